@@ -1,0 +1,450 @@
+module lhn_top
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // mesh request, in
+    input  logic            mesh_hn_req_valid,
+    input  req_flit_t       mesh_hn_req_flit,
+    output logic      [1:0] hn_mesh_req_credit,
+
+    // mesh snoop, out
+    output logic      hn_mesh_snp_valid,
+    output snp_flit_t hn_mesh_snp_flit,
+    input  logic      mesh_hn_snp_credit,
+
+    // mesh response, in
+    input  logic       mesh_hn_rsp_valid,
+    input  rspi_flit_t mesh_hn_rsp_flit,
+    output logic       hn_mesh_rsp_credit,
+
+    // mesh response, out
+    output logic       hn_mesh_rsp_valid,
+    output rspo_flit_t hn_mesh_rsp_flit,
+    input  logic       mesh_hn_rsp_credit,
+
+    // mesh data, in
+    input  logic      mesh_hn_dat_valid,
+    input  dat_flit_t mesh_hn_dat_flit,
+    output logic      hn_mesh_dat_credit,
+
+    // mesh data, out
+    output logic      hn_mesh_dat_valid,
+    output dat_flit_t hn_mesh_dat_flit,
+    input  logic      mesh_hn_dat_credit,
+
+    // memory master, write address
+    output logic                hn_mem_awvalid,
+    output logic [  MemIdW-1:0] hn_mem_awid,
+    output logic [AxiAddrW-1:0] hn_mem_awaddr,
+    output logic [         7:0] hn_mem_awlen,
+    output logic [         2:0] hn_mem_awsize,
+    output logic [         1:0] hn_mem_awburst,
+    input  logic                mem_hn_awready,
+
+    // memory master, write data
+    output logic                hn_mem_wvalid,
+    output logic [AxiDataW-1:0] hn_mem_wdata,
+    output logic [AxiStrbW-1:0] hn_mem_wstrb,
+    output logic                hn_mem_wlast,
+    input  logic                mem_hn_wready,
+
+    // memory master, write response
+    input  logic              mem_hn_bvalid,
+    input  logic [MemIdW-1:0] mem_hn_bid,
+    input  logic [       1:0] mem_hn_bresp,
+    output logic              hn_mem_bready,
+
+    // memory master, read address
+    output logic                hn_mem_arvalid,
+    output logic [  MemIdW-1:0] hn_mem_arid,
+    output logic [AxiAddrW-1:0] hn_mem_araddr,
+    output logic [         7:0] hn_mem_arlen,
+    output logic [         2:0] hn_mem_arsize,
+    output logic [         1:0] hn_mem_arburst,
+    input  logic                mem_hn_arready,
+
+    // memory master, read data
+    input  logic                mem_hn_rvalid,
+    input  logic [  MemIdW-1:0] mem_hn_rid,
+    input  logic [AxiDataW-1:0] mem_hn_rdata,
+    input  logic [         1:0] mem_hn_rresp,
+    input  logic                mem_hn_rlast,
+    output logic                hn_mem_rready,
+
+    // i/o slave, write address
+    input  logic                io_hn_awvalid,
+    input  logic [   IoIdW-1:0] io_hn_awid,
+    input  logic [AxiAddrW-1:0] io_hn_awaddr,
+    input  logic [         7:0] io_hn_awlen,
+    input  logic [         2:0] io_hn_awsize,
+    input  logic [         1:0] io_hn_awburst,
+    output logic                hn_io_awready,
+
+    // i/o slave, write data
+    input  logic                io_hn_wvalid,
+    input  logic [AxiDataW-1:0] io_hn_wdata,
+    input  logic [AxiStrbW-1:0] io_hn_wstrb,
+    input  logic                io_hn_wlast,
+    output logic                hn_io_wready,
+
+    // i/o slave, write response
+    output logic             hn_io_bvalid,
+    output logic [IoIdW-1:0] hn_io_bid,
+    output logic [      1:0] hn_io_bresp,
+    input  logic             io_hn_bready,
+
+    // i/o slave, read address
+    input  logic                io_hn_arvalid,
+    input  logic [   IoIdW-1:0] io_hn_arid,
+    input  logic [AxiAddrW-1:0] io_hn_araddr,
+    input  logic [         7:0] io_hn_arlen,
+    input  logic [         2:0] io_hn_arsize,
+    input  logic [         1:0] io_hn_arburst,
+    output logic                hn_io_arready,
+
+    // i/o slave, read data
+    output logic                hn_io_rvalid,
+    output logic [   IoIdW-1:0] hn_io_rid,
+    output logic [AxiDataW-1:0] hn_io_rdata,
+    output logic [         1:0] hn_io_rresp,
+    output logic                hn_io_rlast,
+    input  logic                io_hn_rready,
+
+    // apb
+    input  logic                apb_hn_psel,
+    input  logic                apb_hn_penable,
+    input  logic                apb_hn_pwrite,
+    input  logic [ApbAddrW-1:0] apb_hn_paddr,
+    input  logic [ApbDataW-1:0] apb_hn_pwdata,
+    output logic [ApbDataW-1:0] hn_apb_prdata,
+    output logic                hn_apb_pready,
+    output logic                hn_apb_pslverr,
+
+    output logic hn_irq
+);
+
+  logic                        rst_sync_n;
+
+  // ingress to trackers
+  logic                        ing_trk_core_valid;
+  req_flit_t                   ing_trk_core_req;
+  logic                        trk_ing_core_ready;
+  logic                        ing_trk_evict_valid;
+  req_flit_t                   ing_trk_evict_req;
+  logic                        trk_ing_evict_ready;
+  logic          [ QuotaW-1:0] trk_ing_core_free;
+
+  // ingress and trackers to response out
+  logic                        ing_out_rsp_valid;
+  rspo_flit_t                  ing_out_rsp_flit;
+  logic                        out_ing_rsp_ready;
+  logic                        trk_out_rsp_valid;
+  rspo_flit_t                  trk_out_rsp_flit;
+  logic                        out_trk_rsp_ready;
+
+  // trackers to directory pipeline
+  logic                        trk_dir_issue_valid_d1;
+  dir_issue_t                  trk_dir_issue_d1;
+  logic          [DirWays-1:0] trk_dir_locked_ways_d2;
+  logic                        trk_dir_lock_held_d4;
+  logic                        trk_dir_bi_avail;
+  logic          [  HtagW-1:0] trk_dir_bi_htag;
+
+  // directory pipeline to trackers
+  logic                        dir_init_done;
+  logic                        dir_trk_hazard_d4;
+  logic                        dir_trk_bi_claim_d4;
+  logic          [    LaW-1:0] dir_trk_bi_line_d4;
+  logic                        dir_trk_disp_valid_d5;
+  dir_trk_disp_t               dir_trk_disp_d5;
+  logic                        dir_trk_bi_valid_d5;
+  dir_trk_disp_t               dir_trk_bi_d5;
+
+  // directory pipeline dispatch
+  logic                        dir_snp_valid_d5;
+  snp_disp_t                   dir_snp_disp_d5;
+  logic                        dir_bi_valid_d5;
+  snp_disp_t                   dir_bi_snp_d5;
+  logic                        dir_mem_rd_valid_d5;
+  mem_rd_disp_t                dir_mem_rd_d5;
+  logic                        dir_mem_wdb_take_d5;
+  logic                        mem_dir_wdb_avail;
+  logic          [   WdbW-1:0] mem_dir_wdb_slot;
+
+  // back-invalidation engine to snoop issue
+  logic                        bi_snp_valid;
+  snp_disp_t                   bi_snp_disp;
+  logic                        snp_bi_ready;
+
+  // downstream slack for issue
+  logic                        snp_trk_ready;
+
+  // response collection
+  logic                        rsp_trk_ack_valid;
+  snp_ack_t                    rsp_trk_ack;
+  logic                        rsp_trk_compack_valid;
+  logic          [  HtagW-1:0] rsp_trk_compack_htag;
+  logic                        rsp_trk_data_valid;
+  logic          [  HtagW-1:0] rsp_trk_data_htag;
+  logic                        rsp_trk_data_beat;
+  logic                        rsp_mem_wdb_valid;
+  wdb_fill_t                   rsp_mem_wdb_fill;
+  logic                        rsp_snp_ack_valid;
+  logic          [  CoreW-1:0] rsp_snp_ack_src;
+
+  // memory interface
+  logic                        mem_trk_sent_valid;
+  logic          [   TrkW-1:0] mem_trk_sent_trk;
+  logic                        trk_mem_wr_valid;
+  mem_wr_req_t                 trk_mem_wr_req;
+  logic                        mem_trk_wr_ready;
+  logic                        mem_out_dat_valid;
+  dat_flit_t                   mem_out_dat_flit;
+  logic                        out_mem_dat_ready;
+
+  // settings held at their reset values until the control block is built
+  quota_t                      ctrl_trk_quota;
+  logic          [DirWays-1:0] ctrl_dir_retired_ways;
+
+  assign ctrl_trk_quota.core = QuotaCoreDefault;
+  assign ctrl_trk_quota.io = QuotaIoDefault;
+  assign ctrl_trk_quota.evict = QuotaEvictDefault;
+  assign ctrl_dir_retired_ways = '0;
+
+  lhn_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  lhn_ingress u_ingress (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .mesh_hn_req_valid  (mesh_hn_req_valid),
+      .mesh_hn_req_flit   (mesh_hn_req_flit),
+      .hn_mesh_req_credit (hn_mesh_req_credit),
+      .dir_ing_init_done  (dir_init_done),
+      .ing_trk_core_valid (ing_trk_core_valid),
+      .ing_trk_core_req   (ing_trk_core_req),
+      .trk_ing_core_ready (trk_ing_core_ready),
+      .trk_ing_core_free  (trk_ing_core_free),
+      .ing_trk_evict_valid(ing_trk_evict_valid),
+      .ing_trk_evict_req  (ing_trk_evict_req),
+      .trk_ing_evict_ready(trk_ing_evict_ready),
+      .ing_out_rsp_valid  (ing_out_rsp_valid),
+      .ing_out_rsp_flit   (ing_out_rsp_flit),
+      .out_ing_rsp_ready  (out_ing_rsp_ready)
+  );
+
+  lhn_tracker u_tracker (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .dir_trk_init_done     (dir_init_done),
+      .ctrl_trk_quota        (ctrl_trk_quota),
+      .ing_trk_core_valid    (ing_trk_core_valid),
+      .ing_trk_core_req      (ing_trk_core_req),
+      .trk_ing_core_ready    (trk_ing_core_ready),
+      .trk_ing_core_free     (trk_ing_core_free),
+      .ing_trk_evict_valid   (ing_trk_evict_valid),
+      .ing_trk_evict_req     (ing_trk_evict_req),
+      .trk_ing_evict_ready   (trk_ing_evict_ready),
+      .snp_trk_ready         (snp_trk_ready),
+      .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
+      .trk_dir_issue_d1      (trk_dir_issue_d1),
+      .trk_dir_locked_ways_d2(trk_dir_locked_ways_d2),
+      .trk_dir_lock_held_d4  (trk_dir_lock_held_d4),
+      .trk_dir_bi_avail      (trk_dir_bi_avail),
+      .trk_dir_bi_htag       (trk_dir_bi_htag),
+      .dir_trk_hazard_d4     (dir_trk_hazard_d4),
+      .dir_trk_bi_claim_d4   (dir_trk_bi_claim_d4),
+      .dir_trk_bi_line_d4    (dir_trk_bi_line_d4),
+      .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
+      .dir_trk_disp_d5       (dir_trk_disp_d5),
+      .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
+      .dir_trk_bi_d5         (dir_trk_bi_d5),
+      .rsp_trk_ack_valid     (rsp_trk_ack_valid),
+      .rsp_trk_ack           (rsp_trk_ack),
+      .rsp_trk_compack_valid (rsp_trk_compack_valid),
+      .rsp_trk_compack_htag  (rsp_trk_compack_htag),
+      .rsp_trk_data_valid    (rsp_trk_data_valid),
+      .rsp_trk_data_htag     (rsp_trk_data_htag),
+      .rsp_trk_data_beat     (rsp_trk_data_beat),
+      .mem_trk_sent_valid    (mem_trk_sent_valid),
+      .mem_trk_sent_trk      (mem_trk_sent_trk),
+      .trk_mem_wr_valid      (trk_mem_wr_valid),
+      .trk_mem_wr_req        (trk_mem_wr_req),
+      .mem_trk_wr_ready      (mem_trk_wr_ready),
+      .trk_out_rsp_valid     (trk_out_rsp_valid),
+      .trk_out_rsp_flit      (trk_out_rsp_flit),
+      .out_trk_rsp_ready     (out_trk_rsp_ready)
+  );
+
+  lhn_dir_pipe u_dir_pipe (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .dir_init_done         (dir_init_done),
+      .ctrl_dir_retired_ways (ctrl_dir_retired_ways),
+      .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
+      .trk_dir_issue_d1      (trk_dir_issue_d1),
+      .trk_dir_locked_ways_d2(trk_dir_locked_ways_d2),
+      .trk_dir_lock_held_d4  (trk_dir_lock_held_d4),
+      .trk_dir_bi_avail      (trk_dir_bi_avail),
+      .trk_dir_bi_htag       (trk_dir_bi_htag),
+      .mem_dir_wdb_avail     (mem_dir_wdb_avail),
+      .mem_dir_wdb_slot      (mem_dir_wdb_slot),
+      .dir_trk_hazard_d4     (dir_trk_hazard_d4),
+      .dir_trk_bi_claim_d4   (dir_trk_bi_claim_d4),
+      .dir_trk_bi_line_d4    (dir_trk_bi_line_d4),
+      .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
+      .dir_trk_disp_d5       (dir_trk_disp_d5),
+      .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
+      .dir_trk_bi_d5         (dir_trk_bi_d5),
+      .dir_snp_valid_d5      (dir_snp_valid_d5),
+      .dir_snp_disp_d5       (dir_snp_disp_d5),
+      .dir_bi_valid_d5       (dir_bi_valid_d5),
+      .dir_bi_snp_d5         (dir_bi_snp_d5),
+      .dir_mem_rd_valid_d5   (dir_mem_rd_valid_d5),
+      .dir_mem_rd_d5         (dir_mem_rd_d5),
+      .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5)
+  );
+
+  lhn_bi_engine u_bi_engine (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .dir_bi_valid_d5(dir_bi_valid_d5),
+      .dir_bi_snp_d5  (dir_bi_snp_d5),
+      .bi_snp_valid   (bi_snp_valid),
+      .bi_snp_disp    (bi_snp_disp),
+      .snp_bi_ready   (snp_bi_ready)
+  );
+
+  lhn_snoop_issue u_snoop_issue (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .dir_snp_valid_d5  (dir_snp_valid_d5),
+      .dir_snp_disp_d5   (dir_snp_disp_d5),
+      .snp_trk_ready     (snp_trk_ready),
+      .bi_snp_valid      (bi_snp_valid),
+      .bi_snp_disp       (bi_snp_disp),
+      .snp_bi_ready      (snp_bi_ready),
+      .rsp_snp_ack_valid (rsp_snp_ack_valid),
+      .rsp_snp_ack_src   (rsp_snp_ack_src),
+      .hn_mesh_snp_valid (hn_mesh_snp_valid),
+      .hn_mesh_snp_flit  (hn_mesh_snp_flit),
+      .mesh_hn_snp_credit(mesh_hn_snp_credit)
+  );
+
+  lhn_rsp_collect u_rsp_collect (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .dir_rsp_init_done    (dir_init_done),
+      .mesh_hn_rsp_valid    (mesh_hn_rsp_valid),
+      .mesh_hn_rsp_flit     (mesh_hn_rsp_flit),
+      .hn_mesh_rsp_credit   (hn_mesh_rsp_credit),
+      .mesh_hn_dat_valid    (mesh_hn_dat_valid),
+      .mesh_hn_dat_flit     (mesh_hn_dat_flit),
+      .hn_mesh_dat_credit   (hn_mesh_dat_credit),
+      .rsp_trk_ack_valid    (rsp_trk_ack_valid),
+      .rsp_trk_ack          (rsp_trk_ack),
+      .rsp_trk_compack_valid(rsp_trk_compack_valid),
+      .rsp_trk_compack_htag (rsp_trk_compack_htag),
+      .rsp_trk_data_valid   (rsp_trk_data_valid),
+      .rsp_trk_data_htag    (rsp_trk_data_htag),
+      .rsp_trk_data_beat    (rsp_trk_data_beat),
+      .rsp_mem_wdb_valid    (rsp_mem_wdb_valid),
+      .rsp_mem_wdb_fill     (rsp_mem_wdb_fill),
+      .rsp_snp_ack_valid    (rsp_snp_ack_valid),
+      .rsp_snp_ack_src      (rsp_snp_ack_src)
+  );
+
+  lhn_mem_if u_mem_if (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .dir_mem_rd_valid_d5(dir_mem_rd_valid_d5),
+      .dir_mem_rd_d5      (dir_mem_rd_d5),
+      .dir_mem_wdb_take_d5(dir_mem_wdb_take_d5),
+      .mem_dir_wdb_avail  (mem_dir_wdb_avail),
+      .mem_dir_wdb_slot   (mem_dir_wdb_slot),
+      .rsp_mem_wdb_valid  (rsp_mem_wdb_valid),
+      .rsp_mem_wdb_fill   (rsp_mem_wdb_fill),
+      .trk_mem_wr_valid   (trk_mem_wr_valid),
+      .trk_mem_wr_req     (trk_mem_wr_req),
+      .mem_trk_wr_ready   (mem_trk_wr_ready),
+      .mem_trk_sent_valid (mem_trk_sent_valid),
+      .mem_trk_sent_trk   (mem_trk_sent_trk),
+      .mem_out_dat_valid  (mem_out_dat_valid),
+      .mem_out_dat_flit   (mem_out_dat_flit),
+      .out_mem_dat_ready  (out_mem_dat_ready),
+      .hn_mem_awvalid     (hn_mem_awvalid),
+      .hn_mem_awid        (hn_mem_awid),
+      .hn_mem_awaddr      (hn_mem_awaddr),
+      .hn_mem_awlen       (hn_mem_awlen),
+      .hn_mem_awsize      (hn_mem_awsize),
+      .hn_mem_awburst     (hn_mem_awburst),
+      .mem_hn_awready     (mem_hn_awready),
+      .hn_mem_wvalid      (hn_mem_wvalid),
+      .hn_mem_wdata       (hn_mem_wdata),
+      .hn_mem_wstrb       (hn_mem_wstrb),
+      .hn_mem_wlast       (hn_mem_wlast),
+      .mem_hn_wready      (mem_hn_wready),
+      .mem_hn_bvalid      (mem_hn_bvalid),
+      .mem_hn_bid         (mem_hn_bid),
+      .mem_hn_bresp       (mem_hn_bresp),
+      .hn_mem_bready      (hn_mem_bready),
+      .hn_mem_arvalid     (hn_mem_arvalid),
+      .hn_mem_arid        (hn_mem_arid),
+      .hn_mem_araddr      (hn_mem_araddr),
+      .hn_mem_arlen       (hn_mem_arlen),
+      .hn_mem_arsize      (hn_mem_arsize),
+      .hn_mem_arburst     (hn_mem_arburst),
+      .mem_hn_arready     (mem_hn_arready),
+      .mem_hn_rvalid      (mem_hn_rvalid),
+      .mem_hn_rid         (mem_hn_rid),
+      .mem_hn_rdata       (mem_hn_rdata),
+      .mem_hn_rresp       (mem_hn_rresp),
+      .mem_hn_rlast       (mem_hn_rlast),
+      .hn_mem_rready      (hn_mem_rready)
+  );
+
+  lhn_out_arb u_out_arb (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .ing_out_rsp_valid (ing_out_rsp_valid),
+      .ing_out_rsp_flit  (ing_out_rsp_flit),
+      .out_ing_rsp_ready (out_ing_rsp_ready),
+      .trk_out_rsp_valid (trk_out_rsp_valid),
+      .trk_out_rsp_flit  (trk_out_rsp_flit),
+      .out_trk_rsp_ready (out_trk_rsp_ready),
+      .hn_mesh_rsp_valid (hn_mesh_rsp_valid),
+      .hn_mesh_rsp_flit  (hn_mesh_rsp_flit),
+      .mesh_hn_rsp_credit(mesh_hn_rsp_credit),
+      .mem_out_dat_valid (mem_out_dat_valid),
+      .mem_out_dat_flit  (mem_out_dat_flit),
+      .out_mem_dat_ready (out_mem_dat_ready),
+      .hn_mesh_dat_valid (hn_mesh_dat_valid),
+      .hn_mesh_dat_flit  (hn_mesh_dat_flit),
+      .mesh_hn_dat_credit(mesh_hn_dat_credit)
+  );
+
+  // i/o bridge not built: the slave accepts nothing
+  assign hn_io_awready = 1'b0;
+  assign hn_io_wready = 1'b0;
+  assign hn_io_bvalid = 1'b0;
+  assign hn_io_bid = '0;
+  assign hn_io_bresp = '0;
+  assign hn_io_arready = 1'b0;
+  assign hn_io_rvalid = 1'b0;
+  assign hn_io_rid = '0;
+  assign hn_io_rdata = '0;
+  assign hn_io_rresp = '0;
+  assign hn_io_rlast = 1'b0;
+
+  // control block not built: every apb access completes with an error
+  assign hn_apb_prdata = '0;
+  assign hn_apb_pready = 1'b1;
+  assign hn_apb_pslverr = 1'b1;
+  assign hn_irq = 1'b0;
+
+endmodule
