@@ -1,0 +1,532 @@
+module tb_ing;
+  import lhn_pkg::*;
+
+  localparam int unsigned NumTxn = 1 << TxnW;
+  localparam int unsigned DrainLimit = 100000;
+  localparam int unsigned ResetHold = 3;
+
+  typedef enum int {
+    TXN_IDLE,
+    TXN_SENT,
+    TXN_RETRIED,
+    TXN_GRANTED,
+    TXN_RESENT
+  } txn_state_e;
+
+  logic                    clk;
+  logic                    rst_n;
+  logic                    mesh_hn_req_valid;
+  req_flit_t               mesh_hn_req_flit;
+  logic       [       1:0] hn_mesh_req_credit;
+  logic                    dir_ing_init_done;
+  logic                    ing_trk_core_valid;
+  req_flit_t               ing_trk_core_req;
+  logic                    trk_ing_core_ready;
+  logic       [QuotaW-1:0] trk_ing_core_free;
+  logic                    ing_trk_evict_valid;
+  req_flit_t               ing_trk_evict_req;
+  logic                    trk_ing_evict_ready;
+  logic                    ing_out_rsp_valid;
+  rspo_flit_t              ing_out_rsp_flit;
+  logic                    out_ing_rsp_ready;
+
+  lhn_ingress u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .mesh_hn_req_valid  (mesh_hn_req_valid),
+      .mesh_hn_req_flit   (mesh_hn_req_flit),
+      .hn_mesh_req_credit (hn_mesh_req_credit),
+      .dir_ing_init_done  (dir_ing_init_done),
+      .ing_trk_core_valid (ing_trk_core_valid),
+      .ing_trk_core_req   (ing_trk_core_req),
+      .trk_ing_core_ready (trk_ing_core_ready),
+      .trk_ing_core_free  (trk_ing_core_free),
+      .ing_trk_evict_valid(ing_trk_evict_valid),
+      .ing_trk_evict_req  (ing_trk_evict_req),
+      .trk_ing_evict_ready(trk_ing_evict_ready),
+      .ing_out_rsp_valid  (ing_out_rsp_valid),
+      .ing_out_rsp_flit   (ing_out_rsp_flit),
+      .out_ing_rsp_ready  (out_ing_rsp_ready)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // settings
+  string       name;
+  int unsigned seed;
+  int unsigned trackers;
+  int unsigned accept_pct;
+  int unsigned release_pct;
+  int unsigned rsp_ready_pct;
+  int unsigned evict_ready_pct;
+  int unsigned load_pct;
+  int unsigned evict_pct;
+  int unsigned amo_pct;
+  int unsigned traffic_cycles;
+  int unsigned reset_at;
+  int unsigned no_retry;
+  int unsigned need_buffer;
+  int unsigned check_latency;
+
+  // core models
+  txn_state_e  txn_state       [NumCores] [NumTxn];
+  req_flit_t   txn_req         [NumCores] [NumTxn];
+  longint      txn_sent        [NumCores] [NumTxn];
+  int          retried         [NumCores] [     $];
+  int          resend_queue    [       $];
+  int          outstanding;
+  int          core_credits;
+  int          evict_credits;
+  req_flit_t   notice_queue    [       $];
+  bit          init_seen;
+  bit          init_prev;
+  longint      init_cycle;
+  int          initial_credits;
+
+  // grant order reference
+  int          model_pending   [NumCores];
+  int          model_list      [       $];
+
+  // tracker model
+  int          busy;
+  int          free_now;
+
+  // resends granted and not yet issued, as seen at the ports
+  int          promised;
+  int          buffer_peak;
+  int          buffer_cycles;
+
+  // first access after a reset
+  bit          probe_armed;
+  bit          probe_wait;
+  longint      probe_cycle;
+  req_flit_t   probe_req;
+
+  longint      cycle;
+  longint      watchdog;
+  int          new_count;
+  int          issued_count;
+  int          resend_count;
+  int          retry_count;
+  int          grant_count;
+  int          error_count;
+  int          notice_count;
+  int          reset_count;
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  task automatic fail(string reason);
+    $display("RESULT %s FAIL %s (cycle %0d, seed %0d)", name, reason, cycle, seed);
+    $fatal(1, reason);
+  endtask
+
+  function automatic int arg_or(string pattern, int unsigned fallback);
+    int unsigned value;
+    if ($value$plusargs(pattern, value)) begin
+      return value;
+    end
+    return fallback;
+  endfunction
+
+  task automatic clear_model();
+    for (int c = 0; c < NumCores; c++) begin
+      for (int t = 0; t < NumTxn; t++) begin
+        txn_state[c][t] = TXN_IDLE;
+      end
+      retried[c].delete();
+      model_pending[c] = 0;
+    end
+    resend_queue.delete();
+    notice_queue.delete();
+    model_list.delete();
+    outstanding = 0;
+    core_credits = 0;
+    evict_credits = 0;
+    busy = 0;
+    init_seen = 1'b0;
+    init_prev = 1'b0;
+    initial_credits = 0;
+    retry_count = 0;
+    grant_count = 0;
+    resend_count = 0;
+    promised = 0;
+  endtask
+
+  // new flits and resends
+  task automatic drive_mesh(bit generate_new);
+    req_flit_t flit;
+    mesh_hn_req_valid = 1'b0;
+    mesh_hn_req_flit  = '0;
+
+    if ((resend_queue.size() != 0) && (core_credits > 0)) begin
+      int key = resend_queue.pop_front();
+      int c = key / NumTxn;
+      int t = key % NumTxn;
+      flit = txn_req[c][t];
+      flit.granted = 1'b1;
+      txn_req[c][t] = flit;
+      txn_state[c][t] = TXN_RESENT;
+      txn_sent[c][t] = cycle;
+      core_credits--;
+      mesh_hn_req_valid = 1'b1;
+      mesh_hn_req_flit  = flit;
+      return;
+    end
+
+    if (!(generate_new && (chance(load_pct) || (probe_armed && core_credits > 0)))) begin
+      return;
+    end
+
+    if (!probe_armed && chance(evict_pct)) begin
+      if (evict_credits > 0) begin
+        flit = '0;
+        flit.op = chance(50) ? REQ_EVICT : REQ_WRITEBACK;
+        flit.src = CoreW'($urandom % NumCores);
+        flit.addr = {PaW'({$urandom, $urandom}) >> LineOffW, LineOffW'(0)};
+        evict_credits--;
+        notice_queue.push_back(flit);
+        notice_count++;
+        mesh_hn_req_valid = 1'b1;
+        mesh_hn_req_flit  = flit;
+      end
+      return;
+    end
+
+    if (core_credits > 0) begin
+      int c = $urandom % NumCores;
+      int t = $urandom % NumTxn;
+      if (txn_state[c][t] != TXN_IDLE) begin
+        return;
+      end
+      flit = '0;
+      flit.src = CoreW'(c);
+      flit.txn = TxnW'(t);
+      flit.granted = 1'b0;
+      flit.addr = {PaW'({$urandom, $urandom}) >> LineOffW, LineOffW'(0)};
+      if (!probe_armed && chance(amo_pct)) begin
+        flit.op = REQ_AMO;
+        flit.addr[5:0] = 6'($urandom & 32'h38);
+        flit.amo_op = AMO_ADD;
+        flit.amo_size = AMO_SIZE_D;
+        flit.amo_data = {$urandom, $urandom};
+        flit.amo_compare = {$urandom, $urandom};
+      end else begin
+        flit.op = chance(50) ? REQ_READ_SHARED : REQ_READ_UNIQUE;
+      end
+      txn_req[c][t]   = flit;
+      txn_state[c][t] = TXN_SENT;
+      txn_sent[c][t]  = cycle;
+      outstanding++;
+      new_count++;
+      core_credits--;
+      mesh_hn_req_valid = 1'b1;
+      mesh_hn_req_flit  = flit;
+      if (probe_armed) begin
+        probe_armed = 1'b0;
+        probe_wait  = 1'b1;
+        probe_cycle = cycle;
+        probe_req   = flit;
+      end
+    end
+  endtask
+
+  // observe the handshakes of one cycle
+  task automatic observe();
+    // link credits
+    if (hn_mesh_req_credit != '0 && !init_prev) begin
+      fail("credit returned before directory init");
+    end
+    if (hn_mesh_req_credit[0]) begin
+      core_credits++;
+      if (initial_credits < int'(CoreQueueDepth)) begin
+        initial_credits++;
+      end
+    end
+    if (hn_mesh_req_credit[1]) begin
+      evict_credits++;
+    end
+    if (core_credits > int'(CoreQueueDepth) || evict_credits > int'(EvictQueueDepth)) begin
+      fail("more credits than queue entries");
+    end
+    if (init_seen && initial_credits < int'(CoreQueueDepth) &&
+        cycle > init_cycle + CoreQueueDepth + 2) begin
+      fail("initial core credits late");
+    end
+
+    // first access after reset is presented in the next cycle
+    if (probe_wait && cycle == probe_cycle + 1) begin
+      probe_wait = 1'b0;
+      if (!ing_trk_core_valid || ing_trk_core_req.src != probe_req.src ||
+          ing_trk_core_req.txn != probe_req.txn || ing_trk_core_req.addr != probe_req.addr) begin
+        fail("first request after reset not presented in the next cycle");
+      end
+    end
+
+    // notices in order
+    if (ing_trk_evict_valid && trk_ing_evict_ready) begin
+      req_flit_t expected;
+      if (notice_queue.size() == 0) begin
+        fail("notice issued that was never sent");
+      end
+      expected = notice_queue.pop_front();
+      if (ing_trk_evict_req != expected) begin
+        fail("notice out of order or corrupted");
+      end
+    end
+
+    // core request issued to a tracker
+    if (ing_trk_core_valid && trk_ing_core_ready) begin
+      req_flit_t got = ing_trk_core_req;
+      int c = int'(got.src);
+      int t = int'(got.txn);
+      txn_state_e want = got.granted ? TXN_RESENT : TXN_SENT;
+      if (txn_state[c][t] != want) begin
+        fail($sformatf("core %0d txn %0d issued in state %s", c, t, txn_state[c][t].name()));
+      end
+      if (got != txn_req[c][t]) begin
+        fail("issued request differs from the one sent");
+      end
+      if (got.op != REQ_READ_SHARED && got.op != REQ_READ_UNIQUE) begin
+        fail("non-read request issued");
+      end
+      if (!got.granted && free_now <= promised) begin
+        fail(
+            $sformatf(
+            "new request issued with %0d free trackers and %0d resends promised", free_now, promised
+            ));
+      end
+      if (check_latency != 0 && !got.granted && cycle != txn_sent[c][t] + 1) begin
+        fail($sformatf("idle request issued %0d cycles after arrival", cycle - txn_sent[c][t]));
+      end
+      txn_state[c][t] = TXN_IDLE;
+      outstanding--;
+      issued_count++;
+      if (got.granted) begin
+        resend_count++;
+        promised--;
+      end
+      busy++;
+    end
+
+    // responses
+    if (ing_out_rsp_valid && out_ing_rsp_ready) begin
+      rspo_flit_t rsp = ing_out_rsp_flit;
+      int c = int'(rsp.dst);
+      int t = int'(rsp.txn);
+      case (rsp.op)
+        RSPO_RETRY: begin
+          if (txn_state[c][t] != TXN_SENT) begin
+            fail($sformatf("retry for core %0d txn %0d in state %s", c, t, txn_state[c][t].name()));
+          end
+          if (txn_req[c][t].op == REQ_AMO) begin
+            fail("amo retried");
+          end
+          if (rsp.line != txn_req[c][t].addr[PaW-1:LineOffW]) begin
+            fail("retry line wrong");
+          end
+          if (no_retry != 0) begin
+            fail("retry while trackers were free");
+          end
+          txn_state[c][t] = TXN_RETRIED;
+          retried[c].push_back(t);
+          if (model_pending[c] == 0) begin
+            model_list.push_back(c);
+          end
+          model_pending[c]++;
+          retry_count++;
+        end
+        RSPO_CREDIT_GRANT: begin
+          int expected_core;
+          int t_resend;
+          if (model_list.size() == 0) begin
+            fail("credit grant with no core waiting");
+          end
+          expected_core = model_list.pop_front();
+          if (c != expected_core) begin
+            fail($sformatf("credit grant to core %0d, core %0d waits longest", c, expected_core));
+          end
+          model_pending[c]--;
+          if (model_pending[c] != 0) begin
+            model_list.push_back(c);
+          end
+          t_resend = retried[c].pop_front();
+          txn_state[c][t_resend] = TXN_GRANTED;
+          resend_queue.push_back(c * NumTxn + t_resend);
+          grant_count++;
+          promised++;
+        end
+        RSPO_ERROR: begin
+          if (txn_state[c][t] != TXN_SENT || txn_req[c][t].op != REQ_AMO) begin
+            fail("error response for a request that is not a new amo");
+          end
+          if (rsp.line != txn_req[c][t].addr[PaW-1:LineOffW]) begin
+            fail("error line wrong");
+          end
+          txn_state[c][t] = TXN_IDLE;
+          outstanding--;
+          error_count++;
+        end
+        default: fail($sformatf("unexpected response %s", rsp.op.name()));
+      endcase
+    end
+
+    // granted buffer use, for coverage only
+    if (u_dut.grant_buf_count != '0) begin
+      buffer_cycles++;
+    end
+    if (int'(u_dut.grant_buf_count) > buffer_peak) begin
+      buffer_peak = int'(u_dut.grant_buf_count);
+    end
+
+    // tracker model frees at random
+    if (busy > 0 && chance(release_pct)) begin
+      busy--;
+    end
+    if (busy > 0 && chance(release_pct / 2)) begin
+      busy--;
+    end
+
+    init_prev = dir_ing_init_done;
+  endtask
+
+  // one clock cycle
+  task automatic step(bit generate_new);
+    @(posedge clk);
+    cycle++;
+    if (cycle > watchdog) begin
+      fail("cycle watchdog");
+    end
+    #1;
+    free_now = int'(trackers) - busy;
+    trk_ing_core_free = QuotaW'(free_now);
+    trk_ing_evict_ready = chance(evict_ready_pct);
+    drive_mesh(generate_new && init_seen);
+    #2;
+    trk_ing_core_ready = ing_trk_core_valid && (trackers > busy) && chance(accept_pct);
+    out_ing_rsp_ready  = ing_out_rsp_valid && chance(rsp_ready_pct);
+    #1;
+    observe();
+  endtask
+
+  // reset and directory init
+  task automatic reset_phase(bit mid_traffic);
+    int init_delay;
+    #1;
+    rst_n = 1'b0;
+    dir_ing_init_done = 1'b0;
+    mesh_hn_req_valid = 1'b0;
+    trk_ing_core_ready = 1'b0;
+    out_ing_rsp_ready = 1'b0;
+    clear_model();
+    #1;
+    if (ing_trk_core_valid || ing_trk_evict_valid || ing_out_rsp_valid || hn_mesh_req_credit != '0)
+    begin
+      fail("output valid during reset");
+    end
+    repeat (ResetHold) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    reset_count++;
+    init_delay = 16 + ($urandom % 200);
+    for (int i = 0; i < init_delay; i++) begin
+      step(1'b0);
+      if (ing_trk_core_valid || ing_trk_evict_valid || ing_out_rsp_valid) begin
+        fail("output valid before directory init");
+      end
+    end
+    #1;
+    dir_ing_init_done = 1'b1;
+    init_prev = 1'b1;
+    init_seen = 1'b1;
+    init_cycle = cycle;
+    probe_armed = mid_traffic || (reset_count == 1);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("name=%s", name)) begin
+      name = "ing";
+    end
+    seed = arg_or("seed=%d", 1);
+    trackers = arg_or("trackers=%d", 24);
+    accept_pct = arg_or("accept=%d", 70);
+    release_pct = arg_or("release=%d", 20);
+    rsp_ready_pct = arg_or("rsp_ready=%d", 70);
+    evict_ready_pct = arg_or("evict_ready=%d", 60);
+    load_pct = arg_or("load=%d", 90);
+    evict_pct = arg_or("evict=%d", 30);
+    amo_pct = arg_or("amo=%d", 5);
+    traffic_cycles = arg_or("cycles=%d", 20000);
+    reset_at = arg_or("reset_at=%d", 0);
+    no_retry = arg_or("no_retry=%d", 0);
+    check_latency = arg_or("latency=%d", 0);
+    need_buffer = arg_or("need_buffer=%d", 0);
+    buffer_peak = 0;
+    buffer_cycles = 0;
+    watchdog = longint'(traffic_cycles) + DrainLimit + 2000;
+    void'($urandom(seed));
+    $display("%s: seed %0d trackers %0d accept %0d release %0d load %0d", name, seed, trackers,
+             accept_pct, release_pct, load_pct);
+
+    cycle = 0;
+    probe_armed = 1'b0;
+    probe_wait = 1'b0;
+    trk_ing_core_free = '0;
+    trk_ing_evict_ready = 1'b0;
+    rst_n = 1'b1;
+    reset_phase(1'b0);
+
+    // traffic
+    for (int i = 0; i < int'(traffic_cycles); i++) begin
+      step(1'b1);
+      if (reset_at != 0 && i == int'(reset_at)) begin
+        reset_phase(1'b1);
+      end
+    end
+
+    // drain
+    for (int i = 0; i <= int'(DrainLimit); i++) begin
+      if (outstanding == 0 && notice_queue.size() == 0 && resend_queue.size() == 0 &&
+          core_credits == int'(CoreQueueDepth) && evict_credits == int'(EvictQueueDepth)) begin
+        break;
+      end
+      if (i == int'(DrainLimit)) begin
+        fail($sformatf(
+             "watchdog: %0d requests and %0d notices never finished",
+             outstanding,
+             notice_queue.size()
+             ));
+      end
+      step(1'b0);
+    end
+    repeat (20) begin
+      step(1'b0);
+      if (ing_trk_core_valid || ing_trk_evict_valid || ing_out_rsp_valid || hn_mesh_req_credit != 0)
+      begin
+        fail("activity after drain");
+      end
+    end
+    if (model_list.size() != 0) begin
+      fail("cores still waiting for a credit grant");
+    end
+    if (retry_count != grant_count || grant_count != resend_count) begin
+      fail($sformatf(
+           "retries %0d, grants %0d, resends issued %0d", retry_count, grant_count, resend_count));
+    end
+    if (new_count == 0 || issued_count == 0) begin
+      fail("no traffic");
+    end
+    $display("%s: %0d requests, %0d issued, %0d retried, %0d granted, %0d errors, %0d notices",
+             name, new_count, issued_count, retry_count, grant_count, error_count, notice_count);
+    $display("%s: granted buffer held resends in %0d cycles, peak %0d", name, buffer_cycles,
+             buffer_peak);
+    if (buffer_peak < int'(need_buffer)) begin
+      fail($sformatf("granted buffer peak %0d, test needs %0d", buffer_peak, need_buffer));
+    end
+    $display("RESULT %s PASS", name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,39 @@
+ING_FILES := rtl/lhn_pkg.sv rtl/lhn_fifo.sv rtl/lhn_ingress.sv rtl/lhn_ingress_chk.sv \
+	dv/unit/ing/tb_ing.sv
+OUT_ARB_FILES := rtl/lhn_pkg.sv rtl/lhn_rr_arb.sv rtl/lhn_out_arb.sv rtl/lhn_out_arb_chk.sv \
+	dv/unit/ing/tb_out_arb.sv
+
+# moderate tracker pressure, every handshake randomly stalled
+TESTS += ing_random
+ing_random_TOP := tb_ing
+ing_random_BUILD := ing_tb
+ing_random_FILES := $(ING_FILES)
+ing_random_ARGS := +name=ing_random +seed=1 +trackers=24 +accept=70 +release=20 +cycles=20000
+
+# few trackers, so most requests are retried and the granted buffer fills
+TESTS += ing_scarce
+ing_scarce_TOP := tb_ing
+ing_scarce_BUILD := ing_tb
+ing_scarce_FILES := $(ING_FILES)
+ing_scarce_ARGS := +name=ing_scarce +seed=2 +trackers=3 +accept=50 +release=8 +cycles=20000
+
+# ample trackers and no backpressure: no retry, every request issued one cycle after arrival
+TESTS += ing_ample
+ing_ample_TOP := tb_ing
+ing_ample_BUILD := ing_tb
+ing_ample_FILES := $(ING_FILES)
+ing_ample_ARGS := +name=ing_ample +seed=3 +trackers=127 +accept=100 +release=100 \
+	+rsp_ready=100 +evict_ready=100 +load=100 +no_retry=1 +latency=1 +cycles=10000
+
+# reset in mid-traffic, then a request in the first cycle a credit allows
+TESTS += ing_reset
+ing_reset_TOP := tb_ing
+ing_reset_BUILD := ing_tb
+ing_reset_FILES := $(ING_FILES)
+ing_reset_ARGS := +name=ing_reset +seed=4 +trackers=6 +accept=60 +release=10 +cycles=12000 \
+	+reset_at=5000
+
+TESTS += out_arb_random
+out_arb_random_TOP := tb_out_arb
+out_arb_random_FILES := $(OUT_ARB_FILES)
+out_arb_random_ARGS := +name=out_arb_random +seed=1 +cycles=20000

@@ -1,0 +1,129 @@
+module lhn_out_arb
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // response sources
+    input  logic       ing_out_rsp_valid,
+    input  rspo_flit_t ing_out_rsp_flit,
+    output logic       out_ing_rsp_ready,
+    input  logic       trk_out_rsp_valid,
+    input  rspo_flit_t trk_out_rsp_flit,
+    output logic       out_trk_rsp_ready,
+
+    // mesh response out
+    output logic       hn_mesh_rsp_valid,
+    output rspo_flit_t hn_mesh_rsp_flit,
+    input  logic       mesh_hn_rsp_credit,
+
+    // read data source
+    input  logic      mem_out_dat_valid,
+    input  dat_flit_t mem_out_dat_flit,
+    output logic      out_mem_dat_ready,
+
+    // mesh data out
+    output logic      hn_mesh_dat_valid,
+    output dat_flit_t hn_mesh_dat_flit,
+    input  logic      mesh_hn_dat_credit
+);
+
+  localparam int unsigned NumRspSrc = 2;
+  localparam int unsigned SrcIng = 0;
+  localparam int unsigned SrcTrk = 1;
+
+  // response credits and arbitration
+  logic       [  CreditW-1:0] rsp_credit_q;
+  logic                       rsp_credit_avail;
+  logic       [NumRspSrc-1:0] rsp_req;
+  logic       [NumRspSrc-1:0] rsp_grant;
+  logic                       rsp_send;
+  rspo_flit_t                 rsp_flit_sel;
+  logic                       rsp_valid_q;
+  rspo_flit_t                 rsp_flit_q;
+
+  // data credits
+  logic       [  CreditW-1:0] dat_credit_q;
+  logic                       dat_send;
+  logic                       dat_valid_q;
+  dat_flit_t                  dat_flit_q;
+
+  // response arbitration
+  assign rsp_credit_avail = (rsp_credit_q != '0);
+  assign rsp_req[SrcIng]  = ing_out_rsp_valid && rsp_credit_avail;
+  assign rsp_req[SrcTrk]  = trk_out_rsp_valid && rsp_credit_avail;
+
+  lhn_rr_arb #(
+      .Width(NumRspSrc)
+  ) u_rsp_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rsp_req),
+      .advance(rsp_send),
+      .grant  (rsp_grant)
+  );
+
+  assign rsp_send = (rsp_grant != '0);
+  assign out_ing_rsp_ready = rsp_grant[SrcIng];
+  assign out_trk_rsp_ready = rsp_grant[SrcTrk];
+  assign rsp_flit_sel = rsp_grant[SrcTrk] ? trk_out_rsp_flit : ing_out_rsp_flit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_credit_q <= '0;
+    end else if (rsp_send != mesh_hn_rsp_credit) begin
+      rsp_credit_q <= rsp_send ? rsp_credit_q - 1'b1 : rsp_credit_q + 1'b1;
+    end
+  end
+
+  // response port register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_send;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_send) begin
+      rsp_flit_q <= rsp_flit_sel;
+    end
+  end
+
+  assign hn_mesh_rsp_valid = rsp_valid_q;
+  assign hn_mesh_rsp_flit = rsp_flit_q;
+
+  // data credits
+  // Ready depends on the credit alone, so the memory interface can choose between
+  // cut-through and its buffer without a path back from this valid.
+  assign out_mem_dat_ready = (dat_credit_q != '0);
+  assign dat_send = mem_out_dat_valid && out_mem_dat_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dat_credit_q <= '0;
+    end else if (dat_send != mesh_hn_dat_credit) begin
+      dat_credit_q <= dat_send ? dat_credit_q - 1'b1 : dat_credit_q + 1'b1;
+    end
+  end
+
+  // data port register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dat_valid_q <= 1'b0;
+    end else begin
+      dat_valid_q <= dat_send;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dat_send) begin
+      dat_flit_q <= mem_out_dat_flit;
+    end
+  end
+
+  assign hn_mesh_dat_valid = dat_valid_q;
+  assign hn_mesh_dat_flit  = dat_flit_q;
+
+endmodule
