@@ -1,0 +1,672 @@
+`timescale 1ns / 1ps
+
+module tb_dir_pipe;
+  import lhn_pkg::*;
+  import tb_dir_pkg::*;
+
+  localparam int unsigned Cycles = 12000;
+  localparam int unsigned DrainCycles = 40;
+  localparam int unsigned MacroW = 256;
+  localparam int unsigned NumMacros = DirRowW / MacroW;
+  localparam int unsigned NumTags = 22;
+  localparam int unsigned NumSets = 10;
+
+  logic                        clk;
+  logic                        rst_n;
+  logic                        dir_init_done;
+  logic          [DirWays-1:0] ctrl_dir_retired_ways;
+  logic                        trk_dir_issue_valid_d1;
+  dir_issue_t                  trk_dir_issue_d1;
+  logic          [DirWays-1:0] trk_dir_locked_ways_d2;
+  logic                        trk_dir_lock_held_d4;
+  logic                        trk_dir_bi_avail;
+  logic          [  HtagW-1:0] trk_dir_bi_htag;
+  logic                        mem_dir_wdb_avail;
+  logic          [   WdbW-1:0] mem_dir_wdb_slot;
+  logic                        dir_trk_hazard_d4;
+  logic                        dir_trk_bi_claim_d4;
+  logic          [    LaW-1:0] dir_trk_bi_line_d4;
+  logic                        dir_trk_disp_valid_d5;
+  dir_trk_disp_t               dir_trk_disp_d5;
+  logic                        dir_trk_bi_valid_d5;
+  dir_trk_disp_t               dir_trk_bi_d5;
+  logic                        dir_snp_valid_d5;
+  snp_disp_t                   dir_snp_disp_d5;
+  logic                        dir_bi_valid_d5;
+  snp_disp_t                   dir_bi_snp_d5;
+  logic                        dir_mem_rd_valid_d5;
+  mem_rd_disp_t                dir_mem_rd_d5;
+  logic                        dir_mem_wdb_take_d5;
+
+  lhn_dir_pipe u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .dir_init_done         (dir_init_done),
+      .ctrl_dir_retired_ways (ctrl_dir_retired_ways),
+      .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
+      .trk_dir_issue_d1      (trk_dir_issue_d1),
+      .trk_dir_locked_ways_d2(trk_dir_locked_ways_d2),
+      .trk_dir_lock_held_d4  (trk_dir_lock_held_d4),
+      .trk_dir_bi_avail      (trk_dir_bi_avail),
+      .trk_dir_bi_htag       (trk_dir_bi_htag),
+      .mem_dir_wdb_avail     (mem_dir_wdb_avail),
+      .mem_dir_wdb_slot      (mem_dir_wdb_slot),
+      .dir_trk_hazard_d4     (dir_trk_hazard_d4),
+      .dir_trk_bi_claim_d4   (dir_trk_bi_claim_d4),
+      .dir_trk_bi_line_d4    (dir_trk_bi_line_d4),
+      .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
+      .dir_trk_disp_d5       (dir_trk_disp_d5),
+      .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
+      .dir_trk_bi_d5         (dir_trk_bi_d5),
+      .dir_snp_valid_d5      (dir_snp_valid_d5),
+      .dir_snp_disp_d5       (dir_snp_disp_d5),
+      .dir_bi_valid_d5       (dir_bi_valid_d5),
+      .dir_bi_snp_d5         (dir_bi_snp_d5),
+      .dir_mem_rd_valid_d5   (dir_mem_rd_valid_d5),
+      .dir_mem_rd_d5         (dir_mem_rd_d5),
+      .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // one operation as the model sees it
+  typedef struct {
+    logic               valid;
+    dir_issue_t         issue;
+    logic               hazard;
+    dir_row_t           snap;
+    logic               snap_corrected;
+    logic [DirWays-1:0] locked;
+    disp_e              disp;
+    logic               active;
+    logic               write;
+    logic [WayW-1:0]    way;
+    dir_entry_t         entry;
+    enc_out_t           enc;
+    logic               claim;
+    logic [WayW-1:0]    victim_way;
+    logic [LaW-1:0]     victim_line;
+    dir_shr_t           victim_shr;
+    logic               victim_slot;
+    logic [HtagW-1:0]   bi_htag;
+    logic               take;
+  } model_op_t;
+
+  // model state
+  ref_code_t                 tag_ref;
+  ref_code_t                 shr_ref;
+  logic        [DirRowW-1:0] ram_model          [DirBanks] [DirRows];
+  dir_entry_t                golden             [ DirSets] [DirWays];
+  logic                      slot_valid         [DirBanks];
+  logic        [   RowW-1:0] slot_row           [DirBanks];
+  dir_row_t                  slot_data          [DirBanks];
+  model_op_t                 stage              [     2:5];
+  int                        victim_start;
+
+  // stimulus pools
+  logic        [   TagW-1:0] tag_pool           [ NumTags];
+  logic        [   SetW-1:0] set_pool           [ NumSets];
+  string                     mode;
+  string                     test_name;
+  int unsigned               seed;
+  int unsigned               errors;
+  logic        [ NumWdb-1:0] wdb_free;
+  bit                        trace;
+
+  // coverage counters
+  int unsigned               n_issued;
+  int unsigned               n_active;
+  int unsigned               n_writes;
+  int unsigned               n_stage_hazard;
+  int unsigned               n_slot_hazard;
+  int unsigned               n_port_conflict;
+  int unsigned               n_chained;
+  int unsigned               n_no_victim;
+  int unsigned               n_no_bi;
+  int unsigned               n_slot_replay;
+  int unsigned               n_claims;
+  int unsigned               n_claim_slot;
+  int unsigned               n_corrected_writes;
+  int unsigned               n_injected;
+  int unsigned               n_invalidations;
+  int unsigned               n_mismatch_rows;
+
+  // backdoor to the behavioural macros
+  event                      inject_event;
+  event                      compare_event;
+  event                      scramble_event;
+  logic        [  BankW-1:0] inject_bank;
+  logic        [   RowW-1:0] inject_row;
+  int unsigned               inject_pos;
+
+  for (genvar bank = 0; bank < DirBanks; bank++) begin : g_hook_bank
+    for (genvar macro = 0; macro < NumMacros; macro++) begin : g_hook_macro
+      always @(inject_event) begin
+        if (inject_bank == bank && inject_pos / MacroW == macro) begin
+          u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[inject_row][inject_pos % MacroW] =
+              ~u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[inject_row][inject_pos % MacroW];
+        end
+      end
+      always @(scramble_event) begin
+        for (int row = 0; row < int'(DirRows); row++) begin
+          u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[row] = {8{$urandom()}};
+        end
+      end
+      always @(compare_event) begin
+        for (int row = 0; row < int'(DirRows); row++) begin
+          if (u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[row] !==
+              ram_model[bank][row][macro*MacroW+:MacroW]) begin
+            if (n_mismatch_rows < 5) begin
+              $display("ram bank %0d row %0d macro %0d differs from the model", bank, row, macro);
+            end
+            n_mismatch_rows++;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic fail(input string reason);
+    $display("RESULT %s FAIL %s", test_name, reason);
+    $fatal(1, "tb_dir_pipe: %s", reason);
+  endtask
+
+  task automatic mismatch(input string what);
+    $display("%0t: mismatch: %s", $time, what);
+    errors++;
+    if (errors > 10) fail("too many mismatches");
+  endtask
+
+  function automatic model_op_t empty_op();
+    model_op_t op;
+    op.valid = 1'b0;
+    op.issue = '0;
+    op.hazard = 1'b0;
+    op.snap = '0;
+    op.snap_corrected = 1'b0;
+    op.locked = '0;
+    op.disp = DISP_REPLAY;
+    op.active = 1'b0;
+    op.write = 1'b0;
+    op.way = '0;
+    op.entry = '0;
+    op.enc = '0;
+    op.claim = 1'b0;
+    op.victim_way = '0;
+    op.victim_line = '0;
+    op.victim_shr = '0;
+    op.victim_slot = 1'b0;
+    op.bi_htag = '0;
+    op.take = 1'b0;
+    return op;
+  endfunction
+
+  function automatic logic [SetW-1:0] op_set(input model_op_t op);
+    return la_set(op.issue.line);
+  endfunction
+
+  function automatic dir_row_t encode_row(input logic [SetW-1:0] set);
+    dir_row_t row;
+    for (int w = 0; w < int'(DirWays); w++) begin
+      row[w] = ref_encode_entry(tag_ref, shr_ref, golden[set][w]);
+    end
+    return row;
+  endfunction
+
+  function automatic logic [DirWays-1:0] sparse_mask(input int unsigned n);
+    logic [DirWays-1:0] mask;
+    for (int w = 0; w < int'(DirWays); w++) mask[w] = ($urandom_range(n - 1) == 0);
+    return mask;
+  endfunction
+
+  // random operation on the pools
+  function automatic dir_issue_t random_issue();
+    dir_issue_t  issue;
+    int unsigned pick;
+    issue = '0;
+    pick  = $urandom_range(99);
+    if (pick < 35) issue.op = OP_READ_SHARED;
+    else if (pick < 55) issue.op = OP_READ_UNIQUE;
+    else if (pick < 70) issue.op = OP_EVICT;
+    else if (pick < 82) issue.op = OP_WRITEBACK;
+    else if (pick < 87) issue.op = OP_AMO;
+    else if (pick < 93) issue.op = OP_IO_READ;
+    else issue.op = OP_IO_WRITE;
+    issue.cls = (issue.op == OP_EVICT || issue.op == OP_WRITEBACK) ? CLS_EVICT :
+                (issue.op == OP_IO_READ || issue.op == OP_IO_WRITE) ? CLS_IO : CLS_CORE;
+    issue.trk = TrkW'($urandom_range(NumTrk - 1));
+    issue.gen = 1'($urandom());
+    issue.line = la_from(tag_pool[$urandom_range(NumTags-1)], set_pool[$urandom_range(NumSets-1)]);
+    issue.req_core = CoreW'($urandom_range(7));
+    issue.req_txn = TxnW'($urandom());
+    issue.lock_owned = 1'($urandom());
+    return issue;
+  endfunction
+
+  task automatic inject_error();
+    logic [SetW-1:0] set;
+    int way;
+    logic tag_word;
+    int bit_index;
+    int base;
+    int width;
+    logic [RefMaxCodeW-1:0] word;
+    ref_code_t code;
+    set = set_pool[$urandom_range(NumSets-1)];
+    way = $urandom_range(DirWays - 1);
+    tag_word = 1'($urandom());
+    code = tag_word ? tag_ref : shr_ref;
+    width = tag_word ? TagWordW : ShrWordW;
+    base = way * EntryW + (tag_word ? ShrWordW : 0);
+    word = '0;
+    for (int p = 0; p < width; p++) word[p] = ram_model[set_bank(set)][set_row(set)][base+p];
+    if (ref_syndrome(code, word) != 0) return;
+    bit_index = $urandom_range(width - 1);
+    inject_bank = set_bank(set);
+    inject_row = set_row(set);
+    inject_pos = base + bit_index;
+    ram_model[inject_bank][inject_row][inject_pos] = ~ram_model[inject_bank][inject_row][inject_pos];
+    ->inject_event;
+    n_injected++;
+  endtask
+
+  // d5: compare every output with the operation recorded in d4
+  task automatic check_d5(output dir_row_t post_row, output logic post_valid);
+    model_op_t op;
+    enc_out_t victim_enc;
+    dir_issue_t victim_issue;
+    dir_trk_disp_t expected;
+    snp_disp_t expected_snp;
+    op = stage[5];
+    post_valid = op.valid && op.write;
+    post_row = '0;
+    if (dir_trk_disp_valid_d5 !== op.valid) mismatch("disposition valid");
+    if (op.valid) begin
+      expected = '0;
+      expected.trk = op.issue.trk;
+      expected.disp = op.disp;
+      expected.set = op_set(op);
+      if (op.active) begin
+        expected.way = op.way;
+        expected.acks = op.enc.acks;
+        expected.mem_read = op.enc.mem_read;
+        expected.data_capture = op.enc.need_slot;
+        expected.slot = op.enc.need_slot ? mem_dir_wdb_slot : '0;
+        expected.answer = op.enc.answer;
+        expected.state = op.enc.state;
+        expected.comp_follows = op.enc.comp_follows;
+      end else begin
+        expected.way = dir_trk_disp_d5.way;
+      end
+      if (dir_trk_disp_d5 !== expected) begin
+        mismatch($sformatf("disposition %p expected %p", dir_trk_disp_d5, expected));
+      end
+    end
+
+    // operation dispatch
+    if (dir_snp_valid_d5 !== (op.valid && op.active && op.enc.snp_valid)) mismatch("snoop valid");
+    if (dir_snp_valid_d5) begin
+      expected_snp = op.enc.snp;
+      if (op.enc.need_slot) expected_snp.slot = mem_dir_wdb_slot;
+      if (dir_snp_disp_d5 !== expected_snp) mismatch("snoop dispatch");
+    end
+    if (dir_mem_rd_valid_d5 !== (op.valid && op.active && op.enc.mem_read))
+      mismatch("mem read valid");
+    if (dir_mem_rd_valid_d5 && dir_mem_rd_d5 !== op.enc.mem_rd) mismatch("mem read dispatch");
+    if (dir_mem_wdb_take_d5 !== (op.valid && op.active && op.take)) mismatch("slot take");
+
+    // back-invalidation of the victim
+    victim_issue = '0;
+    victim_issue.trk = op.bi_htag[TrkW-1:0];
+    victim_issue.gen = op.bi_htag[TrkW];
+    victim_issue.cls = CLS_EVICT;
+    victim_issue.op = OP_BACK_INV;
+    victim_issue.line = op.victim_line;
+    victim_issue.lock_owned = 1'b1;
+    victim_enc = enc_double(victim_issue, 1'b1, op.victim_shr, mem_dir_wdb_slot);
+    if (dir_trk_bi_valid_d5 !== (op.valid && op.claim)) mismatch("back-invalidation valid");
+    if (op.valid && op.claim) begin
+      if (victim_enc.need_slot != op.victim_slot) mismatch("model victim slot prediction");
+      expected = '0;
+      expected.trk = op.bi_htag[TrkW-1:0];
+      expected.disp = DISP_ACTIVE;
+      expected.set = op_set(op);
+      expected.way = op.victim_way;
+      expected.acks = victim_enc.acks;
+      expected.data_capture = op.victim_slot;
+      expected.slot = op.victim_slot ? mem_dir_wdb_slot : '0;
+      expected.answer = victim_enc.answer;
+      expected.state = victim_enc.state;
+      expected.comp_follows = victim_enc.comp_follows;
+      if (dir_trk_bi_d5 !== expected) begin
+        mismatch($sformatf("victim disposition %p expected %p", dir_trk_bi_d5, expected));
+      end
+      expected_snp = victim_enc.snp;
+      if (op.victim_slot) expected_snp.slot = mem_dir_wdb_slot;
+      if (dir_bi_valid_d5 !== victim_enc.snp_valid) mismatch("victim snoop valid");
+      if (dir_bi_valid_d5 && dir_bi_snp_d5 !== expected_snp) mismatch("victim snoop dispatch");
+    end else if (dir_bi_valid_d5 !== 1'b0) begin
+      mismatch("victim snoop without a claim");
+    end
+
+    // row write, checked against the whole set re-encoded from the model
+    if (u_dut.post_valid_d5 !== post_valid) mismatch("row write valid");
+    if (post_valid) begin
+      golden[op_set(op)][op.way] = op.entry;
+      post_row = encode_row(op_set(op));
+      if (u_dut.post_data_d5 !== post_row) begin
+        for (int w = 0; w < int'(DirWays); w++) begin
+          if (u_dut.post_data_d5[w] !== post_row[w]) begin
+            $display("way %0d got %h expected %h (op way %0d)", w, u_dut.post_data_d5[w],
+                     post_row[w], op.way);
+          end
+        end
+        mismatch($sformatf("row written to set %0h", op_set(op)));
+      end
+      n_writes++;
+      if (op.snap_corrected) n_corrected_writes++;
+      if (!op.entry.tag.valid) n_invalidations++;
+    end
+  endtask
+
+  // d4: lookup outcome from the model directory
+  task automatic evaluate_d4();
+    model_op_t op;
+    logic [SetW-1:0] set;
+    logic [DirWays-1:0] valid_ways;
+    int holders[DirWays];
+    int hit_way;
+    dir_shr_t hit_shr;
+    int victim;
+    logic needs_bi;
+    logic slot_free;
+    logic resource_replay;
+    op = stage[4];
+    if (dir_trk_hazard_d4 !== (op.valid && op.hazard)) mismatch("hazard");
+    if (!op.valid) begin
+      if (dir_trk_bi_claim_d4 !== 1'b0) mismatch("claim without an operation");
+      return;
+    end
+    set = op_set(op);
+    op.active = 1'b0;
+    op.write = 1'b0;
+    op.claim = 1'b0;
+    op.take = 1'b0;
+    op.victim_slot = 1'b0;
+    op.snap_corrected = 1'b0;
+    if (op.hazard) begin
+      op.disp = DISP_REPLAY;
+    end else begin
+      // the row read must be the model directory, after correction
+      hit_way = -1;
+      for (int w = 0; w < int'(DirWays); w++) begin
+        logic [RefMaxCodeW-1:0] word;
+        logic [RefMaxCodeW-1:0] fixed;
+        dir_code_t code;
+        int status;
+        code   = op.snap[w];
+        word   = RefMaxCodeW'({code.tag_word.check, code.tag_word.data});
+        status = ref_decode(tag_ref, word, fixed);
+        if (status == 2 || fixed[TagDataW-1:0] !== golden[set][w].tag) begin
+          mismatch($sformatf("stale or bad tag read, set %0h way %0d", set, w));
+        end
+        if (status == 1) op.snap_corrected = 1'b1;
+        word   = RefMaxCodeW'({code.shr_word.check, code.shr_word.data});
+        status = ref_decode(shr_ref, word, fixed);
+        if (status == 2 || fixed[ShrDataW-1:0] !== golden[set][w].shr) begin
+          mismatch($sformatf("stale or bad sharer read, set %0h way %0d", set, w));
+        end
+        if (status == 1) op.snap_corrected = 1'b1;
+        valid_ways[w] = golden[set][w].tag.valid;
+        holders[w] = ref_holders(golden[set][w].shr);
+        if (golden[set][w].tag.valid && golden[set][w].tag.tag == la_tag(op.issue.line)) begin
+          hit_way = w;
+        end
+      end
+      hit_shr = (hit_way >= 0) ? golden[set][hit_way].shr : '0;
+      op.enc = enc_double(op.issue, hit_way >= 0, hit_shr, mem_dir_wdb_slot);
+      victim = ref_victim(valid_ways, op.locked, ctrl_dir_retired_ways, holders, victim_start);
+      needs_bi = op.enc.alloc && victim >= 0 && valid_ways[victim];
+      op.victim_slot = needs_bi && (golden[set][victim].shr.state != DST_S ||
+                                    golden[set][victim].shr.mode == MODE_UNKNOWN);
+      slot_free = mem_dir_wdb_avail && !(stage[5].valid && stage[5].active && stage[5].take);
+      resource_replay = 1'b0;
+      if (op.enc.alloc && victim < 0) begin
+        resource_replay = 1'b1;
+        if (!trk_dir_lock_held_d4) n_no_victim++;
+      end else if (needs_bi && !trk_dir_bi_avail) begin
+        resource_replay = 1'b1;
+        if (!trk_dir_lock_held_d4) n_no_bi++;
+      end else if ((op.enc.need_slot && op.victim_slot) ||
+                   ((op.enc.need_slot || op.victim_slot) && !slot_free)) begin
+        resource_replay = 1'b1;
+        if (!trk_dir_lock_held_d4) n_slot_replay++;
+      end
+      if (trk_dir_lock_held_d4) begin
+        op.disp = DISP_CHAINED;
+        n_chained++;
+      end else if (resource_replay) begin
+        op.disp = DISP_REPLAY;
+      end else begin
+        op.disp   = DISP_ACTIVE;
+        op.active = 1'b1;
+        n_active++;
+        op.write = op.enc.alloc || op.enc.entry_write;
+        op.way   = op.enc.alloc ? WayW'(victim) : WayW'((hit_way >= 0) ? hit_way : 0);
+        op.entry = '0;
+        if (op.enc.alloc || op.enc.entry_keep) begin
+          op.entry.tag.valid = 1'b1;
+          op.entry.tag.tag = la_tag(op.issue.line);
+          op.entry.shr = op.enc.shr_next;
+        end
+        op.take = op.enc.need_slot || op.victim_slot;
+        if (needs_bi) begin
+          op.claim = 1'b1;
+          op.victim_way = WayW'(victim);
+          op.victim_line = la_from(golden[set][victim].tag.tag, set);
+          op.victim_shr = golden[set][victim].shr;
+          op.bi_htag = trk_dir_bi_htag;
+          n_claims++;
+          if (op.victim_slot) n_claim_slot++;
+        end
+        if (op.enc.alloc) victim_start = (victim + 1) % DirWays;
+      end
+    end
+    if (dir_trk_bi_claim_d4 !== op.claim) mismatch("back-invalidation claim");
+    if (op.claim && dir_trk_bi_line_d4 !== op.victim_line) mismatch("victim line");
+    stage[4] = op;
+  endtask
+
+  // d1 hazard and bank ports, then the posted write of d5
+  task automatic step_d1_and_banks(input dir_row_t post_row, input logic post_valid);
+    model_op_t op;
+    logic [SetW-1:0] set;
+    logic [BankW-1:0] bank;
+    logic [RowW-1:0] row;
+    logic [BankW-1:0] post_bank;
+    op = empty_op();
+    op.valid = trk_dir_issue_valid_d1;
+    op.issue = trk_dir_issue_d1;
+    set = la_set(op.issue.line);
+    bank = set_bank(set);
+    row = set_row(set);
+    post_bank = set_bank(op_set(stage[5]));
+    if (op.valid) begin
+      n_issued++;
+      for (int s = 2; s <= 5; s++) begin
+        if (stage[s].valid && op_set(stage[s]) == set && !op.hazard) begin
+          op.hazard = 1'b1;
+          n_stage_hazard++;
+        end
+      end
+      if (!op.hazard && slot_valid[bank] && slot_row[bank] == row) begin
+        op.hazard = 1'b1;
+        n_slot_hazard++;
+      end
+      if (!op.hazard && slot_valid[bank] && post_valid && post_bank == bank) begin
+        op.hazard = 1'b1;
+        n_port_conflict++;
+      end
+      if (!op.hazard) op.snap = ram_model[bank][row];
+    end
+    if (trace) begin
+      $display(
+          "%0t d1 v%0d set %h bank %0d row %h hz %0d | post v%0d bank %0d row %h | slots %b dut %b",
+          $time, op.valid, set, bank, row, op.hazard, post_valid, post_bank, set_row(op_set(
+                                                                                     stage[5])), {
+          slot_valid[7], slot_valid[6], slot_valid[5], slot_valid[4], slot_valid[3], slot_valid[2],
+          slot_valid[1], slot_valid[0]}, u_dut.bank_slot_valid);
+    end
+    for (int b = 0; b < int'(DirBanks); b++) begin
+      if (!(op.valid && !op.hazard && bank == BankW'(b)) && slot_valid[b]) begin
+        ram_model[b][slot_row[b]] = slot_data[b];
+        slot_valid[b] = 1'b0;
+      end
+      if (post_valid && post_bank == BankW'(b)) begin
+        if (slot_valid[b]) mismatch("model posted slot overflow");
+        slot_valid[b] = 1'b1;
+        slot_row[b]   = set_row(op_set(stage[5]));
+        slot_data[b]  = post_row;
+      end
+    end
+    stage[5] = stage[4];
+    stage[4] = stage[3];
+    stage[3] = stage[2];
+    stage[2] = op;
+  endtask
+
+  initial begin
+    int unsigned init_cycles;
+    dir_row_t post_row;
+    logic post_valid;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("mode=%s", mode)) mode = "spread";
+    trace = $test$plusargs("trace");
+    test_name = (mode == "bank") ? "dir_pipe_bank" : "dir_pipe";
+    $display("tb_dir_pipe seed %0d mode %s", seed, mode);
+    void'($urandom(seed));
+    errors  = 0;
+    tag_ref = ref_code_build(TagDataW);
+    shr_ref = ref_code_build(ShrDataW);
+    for (int b = 0; b < int'(DirBanks); b++) begin
+      slot_valid[b] = 1'b0;
+      slot_row[b]   = '0;
+      slot_data[b]  = '0;
+      for (int r = 0; r < int'(DirRows); r++) ram_model[b][r] = '0;
+    end
+    for (int s = 0; s < int'(DirSets); s++) begin
+      for (int w = 0; w < int'(DirWays); w++) golden[s][w] = '0;
+    end
+    for (int s = 2; s <= 5; s++) stage[s] = empty_op();
+    victim_start = 0;
+    for (int t = 0; t < int'(NumTags); t++) tag_pool[t] = TagW'($urandom());
+
+    // bank mode puts most sets in bank 0 so that its posted slot is busy
+    for (int s = 0; s < int'(NumSets); s++) begin
+      if (mode == "bank") begin
+        set_pool[s] = (s < 8) ? {RowW'(s * 29 + 3), 3'd0} : {RowW'(s * 7), 3'd5};
+      end else begin
+        set_pool[s] = SetW'($urandom());
+      end
+    end
+
+    rst_n = 1'b0;
+    ctrl_dir_retired_ways = '0;
+    trk_dir_issue_valid_d1 = 1'b0;
+    trk_dir_issue_d1 = '0;
+    trk_dir_locked_ways_d2 = '0;
+    trk_dir_lock_held_d4 = 1'b0;
+    trk_dir_bi_avail = 1'b0;
+    trk_dir_bi_htag = '0;
+    mem_dir_wdb_avail = 1'b0;
+    mem_dir_wdb_slot = '0;
+    wdb_free = 32'h0000_000f;
+    #1;
+    ->scramble_event;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // directory clear
+    init_cycles = 0;
+    while (!dir_init_done) begin
+      @(negedge clk);
+      init_cycles++;
+      if (init_cycles > DirRows + 10) fail("directory clear did not finish");
+    end
+    $display("directory clear took %0d cycles", init_cycles);
+    if (init_cycles < DirRows) fail("directory clear too short");
+
+    for (int unsigned cycle = 0; cycle < Cycles + DrainCycles; cycle++) begin
+      logic draining;
+      @(negedge clk);
+      draining = (cycle >= Cycles);
+      if (!draining && $urandom_range(39) == 0) inject_error();
+      if ($urandom_range(299) == 0) begin
+        ctrl_dir_retired_ways = ($urandom_range(1) == 0) ? '0 : sparse_mask(6);
+      end
+      trk_dir_issue_valid_d1 = !draining && ($urandom_range(99) < 85);
+      trk_dir_issue_d1 = random_issue();
+      trk_dir_locked_ways_d2 = ($urandom_range(24) == 0) ? '1 : sparse_mask(5);
+      stage[2].locked = trk_dir_locked_ways_d2;
+      trk_dir_lock_held_d4 = ($urandom_range(9) == 0);
+      trk_dir_bi_avail = ($urandom_range(99) < 85);
+      trk_dir_bi_htag = HtagW'($urandom());
+      // write buffer: slots free slowly, the offer moves only now and then
+      if ($urandom_range(3) == 0) wdb_free[$urandom_range(NumWdb-1)] = 1'b1;
+      if (!wdb_free[mem_dir_wdb_slot] || $urandom_range(7) == 0) begin
+        for (int k = 0; k < int'(NumWdb); k++) begin
+          int candidate;
+          candidate = (k + int'($urandom_range(NumWdb - 1))) % NumWdb;
+          if (wdb_free[candidate]) begin
+            mem_dir_wdb_slot = WdbW'(candidate);
+            break;
+          end
+        end
+      end
+      mem_dir_wdb_avail = wdb_free[mem_dir_wdb_slot];
+      #1;
+      check_d5(post_row, post_valid);
+      if (dir_mem_wdb_take_d5) begin
+        if (!mem_dir_wdb_avail) mismatch("slot taken while none is offered");
+        wdb_free[mem_dir_wdb_slot] = 1'b0;
+      end
+      evaluate_d4();
+      step_d1_and_banks(post_row, post_valid);
+    end
+
+    // the whole RAM must match the model after the slots drain
+    @(negedge clk);
+    n_mismatch_rows = 0;
+    ->compare_event;
+    #1;
+    if (n_mismatch_rows != 0) mismatch($sformatf("%0d macro rows differ", n_mismatch_rows));
+    for (int b = 0; b < int'(DirBanks); b++) begin
+      if (slot_valid[b]) mismatch("model slot not drained");
+    end
+
+    $display("issued %0d active %0d writes %0d chained %0d claims %0d (with slot %0d)", n_issued,
+             n_active, n_writes, n_chained, n_claims, n_claim_slot);
+    $display("hazards: stage %0d slot %0d port %0d; replays: no victim %0d no tracker %0d slot %0d",
+             n_stage_hazard, n_slot_hazard, n_port_conflict, n_no_victim, n_no_bi, n_slot_replay);
+    $display("errors injected %0d, corrected rows written %0d, invalidations %0d", n_injected,
+             n_corrected_writes, n_invalidations);
+    if (errors != 0) fail($sformatf("%0d mismatches", errors));
+    if (n_writes == 0 || n_stage_hazard == 0 || n_slot_hazard == 0 || n_chained == 0 ||
+        n_claims == 0 || n_claim_slot == 0 || n_no_bi == 0 || n_slot_replay == 0 ||
+        n_corrected_writes == 0 || n_invalidations == 0) begin
+      fail("a pipeline case was never exercised");
+    end
+    if (mode == "bank" && (n_port_conflict == 0 || n_no_victim == 0)) begin
+      fail("port conflict or full set never exercised");
+    end
+    $display("RESULT %s PASS", test_name);
+    $finish;
+  end
+
+  initial begin
+    #((Cycles + DrainCycles + DirRows + 100) * 10);
+    fail("watchdog");
+  end
+
+endmodule

@@ -1,0 +1,638 @@
+module lhn_dir_pipe
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    output logic               dir_init_done,
+    input  logic [DirWays-1:0] ctrl_dir_retired_ways,
+
+    // issue and lock from the trackers
+    input logic                     trk_dir_issue_valid_d1,
+    input dir_issue_t               trk_dir_issue_d1,
+    input logic       [DirWays-1:0] trk_dir_locked_ways_d2,
+    input logic                     trk_dir_lock_held_d4,
+    input logic                     trk_dir_bi_avail,
+    input logic       [  HtagW-1:0] trk_dir_bi_htag,
+
+    // write data buffer offer
+    input logic            mem_dir_wdb_avail,
+    input logic [WdbW-1:0] mem_dir_wdb_slot,
+
+    // d4 to the trackers
+    output logic           dir_trk_hazard_d4,
+    output logic           dir_trk_bi_claim_d4,
+    output logic [LaW-1:0] dir_trk_bi_line_d4,
+
+    // d5 dispositions
+    output logic          dir_trk_disp_valid_d5,
+    output dir_trk_disp_t dir_trk_disp_d5,
+    output logic          dir_trk_bi_valid_d5,
+    output dir_trk_disp_t dir_trk_bi_d5,
+
+    // d5 dispatch
+    output logic         dir_snp_valid_d5,
+    output snp_disp_t    dir_snp_disp_d5,
+    output logic         dir_bi_valid_d5,
+    output snp_disp_t    dir_bi_snp_d5,
+    output logic         dir_mem_rd_valid_d5,
+    output mem_rd_disp_t dir_mem_rd_d5,
+    output logic         dir_mem_wdb_take_d5
+);
+
+  localparam int unsigned HoldersW = CountW + 1;
+  localparam logic [HoldersW-1:0] HoldersUnknown = HoldersW'(NumCores);
+
+  function automatic logic [HoldersW-1:0] holders_of(input dir_mode_e mode,
+                                                     input logic [CountW-1:0] count);
+    case (mode)
+      MODE_POINTER: return HoldersW'(count);
+      MODE_COUNTED: return HoldersW'(count) + HoldersW'(2);
+      default:      return HoldersUnknown;
+    endcase
+  endfunction
+
+  // directory clear
+  logic                                      init_done_q;
+  logic         [    RowW-1:0]               init_row_q;
+
+  // d1
+  logic         [    SetW-1:0]               set_d1;
+  logic         [   BankW-1:0]               bank_d1;
+  logic         [    RowW-1:0]               row_d1;
+  logic                                      set_match_d1;
+  logic                                      port_conflict_d1;
+  logic                                      replay_d1;
+
+  // banks
+  logic         [DirBanks-1:0]               bank_lookup_valid;
+  logic         [DirBanks-1:0]               bank_post_valid;
+  logic         [DirBanks-1:0]               bank_slot_valid;
+  logic         [DirBanks-1:0][    RowW-1:0] bank_slot_row;
+  // drain is watched by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [DirBanks-1:0]               bank_slot_drain;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dir_row_t     [DirBanks-1:0]               bank_read_data;
+
+  // d2
+  logic                                      valid_d2;
+  logic                                      hazard_d2;
+  dir_issue_t                                issue_d2;
+  logic         [    SetW-1:0]               set_d2;
+
+  // d3
+  logic                                      valid_d3;
+  logic                                      hazard_d3;
+  dir_issue_t                                issue_d3;
+  logic         [    SetW-1:0]               set_d3;
+  dir_row_t                                  row_d3;
+  logic         [ DirWays-1:0]               locked_d3;
+  dir_row_t                                  row_fixed_d3;
+  dir_tag_t     [ DirWays-1:0]               tag_d3;
+  dir_shr_t     [ DirWays-1:0]               shr_d3;
+  logic         [ DirWays-1:0]               corrected_d3;
+  logic         [ DirWays-1:0]               tag_bad_d3;
+  logic         [ DirWays-1:0]               shr_bad_d3;
+  logic         [ DirWays-1:0]               hit_d3;
+  logic         [ DirWays-1:0]               occupied_d3;
+  logic         [ DirWays-1:0]               owner_d3;
+  logic         [ DirWays-1:0][HoldersW-1:0] holders_d3;
+
+  // d4
+  logic                                      valid_d4;
+  logic                                      hazard_d4;
+  dir_issue_t                                issue_d4;
+  logic         [    SetW-1:0]               set_d4;
+  dir_row_t                                  row_d4;
+  // check bits and tags of the d4 row are only carried to the write-back
+  /* verilator lint_off UNUSEDSIGNAL */
+  dir_code_t    [ DirWays-1:0]               row_code_d4;
+  dir_code_t                                 victim_code_d4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [ DirWays-1:0]               locked_d4;
+  logic         [ DirWays-1:0]               hit_d4;
+  logic         [ DirWays-1:0]               occupied_d4;
+  logic         [ DirWays-1:0]               owner_d4;
+  logic         [ DirWays-1:0]               tag_bad_d4;
+  logic         [ DirWays-1:0]               shr_bad_d4;
+  logic         [ DirWays-1:0][HoldersW-1:0] holders_d4;
+  logic                                      hit_any_d4;
+  logic         [    WayW-1:0]               hit_way_d4;
+  dir_shr_t                                  hit_shr_d4;
+  logic                                      victim_found_d4;
+  logic         [    WayW-1:0]               victim_way_d4;
+  logic                                      victim_valid_d4;
+  logic                                      victim_owner_d4;
+  logic                                      op_entry_write_d4;
+  logic                                      op_entry_keep_d4;
+  logic                                      op_alloc_d4;
+  dir_shr_t                                  op_shr_next_d4;
+  logic                                      op_snp_valid_d4;
+  snp_disp_t                                 op_snp_d4;
+  logic                                      op_mem_read_d4;
+  mem_rd_disp_t                              op_mem_rd_d4;
+  logic         [    AckW-1:0]               op_acks_d4;
+  logic                                      op_need_slot_d4;
+  ans_e                                      op_answer_d4;
+  grant_e                                    op_state_d4;
+  logic                                      op_comp_follows_d4;
+  logic                                      slot_free_d4;
+  logic                                      needs_bi_d4;
+  logic                                      victim_slot_d4;
+  logic                                      resource_replay_d4;
+  disp_e                                     disp_d4;
+  logic                                      active_d4;
+  logic                                      write_d4;
+  logic         [    WayW-1:0]               way_d4;
+  dir_entry_t                                entry_d4;
+  // no error log or unknown mode in this release, so nothing reads this yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      ecc_uncorrectable_d4;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // d5
+  logic                                      valid_d5;
+  disp_e                                     disp_d5;
+  // only the tracker number and line of the d5 operation are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  dir_issue_t                                issue_d5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [    SetW-1:0]               set_d5;
+  logic                                      active_d5;
+  logic                                      write_d5;
+  logic         [    WayW-1:0]               way_d5;
+  dir_entry_t                                entry_d5;
+  dir_row_t                                  row_d5;
+  logic                                      snp_valid_d5;
+  snp_disp_t                                 snp_d5;
+  logic                                      mem_read_d5;
+  mem_rd_disp_t                              mem_rd_d5;
+  logic         [    AckW-1:0]               acks_d5;
+  logic                                      need_slot_d5;
+  ans_e                                      answer_d5;
+  grant_e                                    state_d5;
+  logic                                      comp_follows_d5;
+  logic                                      take_d5;
+  logic                                      bi_d5;
+  logic         [    WayW-1:0]               victim_way_d5;
+  logic         [     LaW-1:0]               victim_line_d5;
+  dir_shr_t                                  victim_shr_d5;
+  logic                                      victim_slot_d5;
+  logic         [   HtagW-1:0]               bi_htag_d5;
+  dir_code_t                                 post_code_d5;
+  dir_row_t                                  post_data_d5;
+  logic                                      post_valid_d5;
+  logic         [   BankW-1:0]               post_bank_d5;
+  logic         [    RowW-1:0]               post_row_d5;
+  dir_issue_t                                victim_issue_d5;
+  logic                                      victim_entry_write_d5;
+  logic                                      victim_entry_keep_d5;
+  logic                                      victim_alloc_d5;
+  dir_shr_t                                  victim_shr_next_d5;
+  logic                                      victim_snp_valid_d5;
+  snp_disp_t                                 victim_snp_d5;
+  logic                                      victim_mem_read_d5;
+  mem_rd_disp_t                              victim_mem_rd_d5;
+  logic         [    AckW-1:0]               victim_acks_d5;
+  logic                                      victim_need_slot_d5;
+  ans_e                                      victim_answer_d5;
+  grant_e                                    victim_state_d5;
+  logic                                      victim_comp_follows_d5;
+
+  // directory clear, all banks in parallel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+      init_row_q  <= '0;
+    end else if (!init_done_q) begin
+      init_row_q <= init_row_q + 1'b1;
+      if (init_row_q == RowW'(DirRows - 1)) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign dir_init_done = init_done_q;
+
+  // d1 set hazard and port conflict
+  assign set_d1 = la_set(trk_dir_issue_d1.line);
+  assign bank_d1 = set_bank(set_d1);
+  assign row_d1 = set_row(set_d1);
+
+  assign set_match_d1 = (valid_d2 && (set_d2 == set_d1)) ||
+                        (valid_d3 && (set_d3 == set_d1)) ||
+                        (valid_d4 && (set_d4 == set_d1)) ||
+                        (valid_d5 && (set_d5 == set_d1)) ||
+                        (bank_slot_valid[bank_d1] && (bank_slot_row[bank_d1] == row_d1));
+
+  // a full slot that receives another write takes the port from the lookup
+  assign port_conflict_d1 = bank_slot_valid[bank_d1] && post_valid_d5 && (post_bank_d5 == bank_d1);
+
+  assign replay_d1 = set_match_d1 || port_conflict_d1;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < DirBanks; bank++) begin
+      bank_lookup_valid[bank] = trk_dir_issue_valid_d1 && !replay_d1 && (bank_d1 == BankW'(bank));
+      bank_post_valid[bank]   = post_valid_d5 && (post_bank_d5 == BankW'(bank));
+    end
+  end
+
+  for (genvar bank = 0; bank < DirBanks; bank++) begin : g_bank
+    lhn_dir_bank u_bank (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .init_valid  (!init_done_q),
+        .init_row    (init_row_q),
+        .lookup_valid(bank_lookup_valid[bank]),
+        .lookup_row  (row_d1),
+        .post_valid  (bank_post_valid[bank]),
+        .post_row    (post_row_d5),
+        .post_data   (post_data_d5),
+        .slot_valid  (bank_slot_valid[bank]),
+        .slot_row    (bank_slot_row[bank]),
+        .slot_drain  (bank_slot_drain[bank]),
+        .read_data   (bank_read_data[bank])
+    );
+  end
+
+  // d1 to d2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d2  <= 1'b0;
+      hazard_d2 <= 1'b0;
+    end else begin
+      valid_d2 <= trk_dir_issue_valid_d1;
+      if (trk_dir_issue_valid_d1) begin
+        hazard_d2 <= replay_d1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_dir_issue_valid_d1) begin
+      issue_d2 <= trk_dir_issue_d1;
+    end
+  end
+
+  assign set_d2 = la_set(issue_d2.line);
+
+  // d2 to d3, through the bank mux
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d3  <= 1'b0;
+      hazard_d3 <= 1'b0;
+    end else begin
+      valid_d3 <= valid_d2;
+      if (valid_d2) begin
+        hazard_d3 <= hazard_d2;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d2) begin
+      issue_d3  <= issue_d2;
+      locked_d3 <= trk_dir_locked_ways_d2;
+    end
+    if (valid_d2 && !hazard_d2) begin
+      row_d3 <= bank_read_data[set_bank(set_d2)];
+    end
+  end
+
+  assign set_d3 = la_set(issue_d3.line);
+
+  // d3 correction and tag compare
+  lhn_dir_ecc u_ecc (
+      .row_in           (row_d3),
+      .row_fixed        (row_fixed_d3),
+      .way_tag          (tag_d3),
+      .way_shr          (shr_d3),
+      .way_corrected    (corrected_d3),
+      .tag_uncorrectable(tag_bad_d3),
+      .shr_uncorrectable(shr_bad_d3)
+  );
+
+  always_comb begin
+    for (int unsigned way = 0; way < DirWays; way++) begin
+      hit_d3[way] = tag_d3[way].valid && !tag_bad_d3[way] &&
+          (tag_d3[way].tag == la_tag(issue_d3.line));
+      occupied_d3[way] = tag_d3[way].valid || tag_bad_d3[way];
+      owner_d3[way] = (shr_d3[way].state != DST_S) || (shr_d3[way].mode == MODE_UNKNOWN);
+      holders_d3[way] = holders_of(shr_d3[way].mode, shr_d3[way].count);
+    end
+  end
+
+  // corrections are written back only by an operation that writes its row
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_corrected_d3;
+  assign unused_corrected_d3 = |corrected_d3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // d3 to d4
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d4  <= 1'b0;
+      hazard_d4 <= 1'b0;
+    end else begin
+      valid_d4 <= valid_d3;
+      if (valid_d3) begin
+        hazard_d4 <= hazard_d3;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d3) begin
+      issue_d4  <= issue_d3;
+      locked_d4 <= locked_d3;
+    end
+    if (valid_d3 && !hazard_d3) begin
+      row_d4 <= row_fixed_d3;
+      hit_d4 <= hit_d3;
+      occupied_d4 <= occupied_d3;
+      owner_d4 <= owner_d3;
+      tag_bad_d4 <= tag_bad_d3;
+      shr_bad_d4 <= shr_bad_d3;
+      holders_d4 <= holders_d3;
+    end
+  end
+
+  assign set_d4 = la_set(issue_d4.line);
+  assign row_code_d4 = row_d4;
+
+  // d4 hit select
+  always_comb begin
+    hit_any_d4 = |hit_d4;
+    hit_way_d4 = '0;
+    hit_shr_d4 = '0;
+    for (int unsigned way = 0; way < DirWays; way++) begin
+      hit_way_d4 = hit_way_d4 | (WayW'(way) & {WayW{hit_d4[way]}});
+      hit_shr_d4 = hit_shr_d4 | (row_code_d4[way].shr_word.data & {ShrDataW{hit_d4[way]}});
+    end
+  end
+
+  // d4 victim
+  lhn_dir_victim #(
+      .HoldersW(HoldersW)
+  ) u_victim (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .way_valid   (occupied_d4),
+      .way_locked  (locked_d4),
+      .way_retired (ctrl_dir_retired_ways | tag_bad_d4),
+      .way_holders (holders_d4),
+      .advance     (active_d4 && op_alloc_d4),
+      .found       (victim_found_d4),
+      .way         (victim_way_d4),
+      .victim_valid(victim_valid_d4)
+  );
+
+  assign victim_code_d4  = row_code_d4[victim_way_d4];
+  assign victim_owner_d4 = owner_d4[victim_way_d4];
+
+  // d4 sharer encoding of the operation
+  lhn_sharer_enc u_enc_op (
+      .issue       (issue_d4),
+      .hit         (hit_any_d4),
+      .shr         (hit_shr_d4),
+      .slot        (mem_dir_wdb_slot),
+      .entry_write (op_entry_write_d4),
+      .entry_keep  (op_entry_keep_d4),
+      .alloc       (op_alloc_d4),
+      .shr_next    (op_shr_next_d4),
+      .snp_valid   (op_snp_valid_d4),
+      .snp         (op_snp_d4),
+      .mem_read    (op_mem_read_d4),
+      .mem_rd      (op_mem_rd_d4),
+      .acks        (op_acks_d4),
+      .need_slot   (op_need_slot_d4),
+      .answer      (op_answer_d4),
+      .state       (op_state_d4),
+      .comp_follows(op_comp_follows_d4)
+  );
+
+  // The slot offered in d4 is the one taken in d5, so a slot that the d5
+  // operation takes in this cycle is not free for the d4 operation.
+  assign slot_free_d4 = mem_dir_wdb_avail && !take_d5;
+
+  assign needs_bi_d4 = op_alloc_d4 && victim_valid_d4;
+  assign victim_slot_d4 = needs_bi_d4 && victim_owner_d4;
+
+  assign resource_replay_d4 = (op_alloc_d4 && !victim_found_d4) ||
+                              (needs_bi_d4 && !trk_dir_bi_avail) ||
+                              (op_need_slot_d4 && victim_slot_d4) ||
+                              ((op_need_slot_d4 || victim_slot_d4) && !slot_free_d4);
+
+  always_comb begin
+    if (hazard_d4) begin
+      disp_d4 = DISP_REPLAY;
+    end else if (trk_dir_lock_held_d4) begin
+      disp_d4 = DISP_CHAINED;
+    end else if (resource_replay_d4) begin
+      disp_d4 = DISP_REPLAY;
+    end else begin
+      disp_d4 = DISP_ACTIVE;
+    end
+  end
+
+  assign active_d4 = valid_d4 && (disp_d4 == DISP_ACTIVE);
+  assign write_d4 = active_d4 && (op_alloc_d4 || op_entry_write_d4);
+  assign way_d4 = op_alloc_d4 ? victim_way_d4 : hit_way_d4;
+
+  // new entry, zero when invalidated
+  always_comb begin
+    entry_d4 = '0;
+    if (op_alloc_d4 || op_entry_keep_d4) begin
+      entry_d4.tag.valid = 1'b1;
+      entry_d4.tag.tag = la_tag(issue_d4.line);
+      entry_d4.shr = op_shr_next_d4;
+    end
+  end
+
+  assign dir_trk_hazard_d4 = valid_d4 && hazard_d4;
+  assign dir_trk_bi_claim_d4 = active_d4 && needs_bi_d4;
+  assign dir_trk_bi_line_d4 = la_from(victim_code_d4.tag_word.data.tag, set_d4);
+
+  // Unknown mode is not built: an uncorrectable codeword is only flagged
+  // here, its tag way is kept out of hit and victim choice, and the
+  // codeword is written back unchanged.
+  assign ecc_uncorrectable_d4 = valid_d4 && !hazard_d4 && (|{tag_bad_d4, shr_bad_d4});
+
+  // d4 to d5
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d5 <= 1'b0;
+      active_d5 <= 1'b0;
+      write_d5 <= 1'b0;
+      take_d5 <= 1'b0;
+      bi_d5 <= 1'b0;
+      disp_d5 <= DISP_REPLAY;
+    end else begin
+      valid_d5 <= valid_d4;
+      active_d5 <= active_d4;
+      write_d5 <= write_d4;
+      take_d5 <= active_d4 && (op_need_slot_d4 || victim_slot_d4);
+      bi_d5 <= active_d4 && needs_bi_d4;
+      if (valid_d4) begin
+        disp_d5 <= disp_d4;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d4) begin
+      issue_d5 <= issue_d4;
+      way_d5   <= way_d4;
+    end
+    if (write_d4) begin
+      entry_d5 <= entry_d4;
+      row_d5   <= row_d4;
+    end
+    if (active_d4) begin
+      snp_valid_d5 <= op_snp_valid_d4;
+      snp_d5 <= op_snp_d4;
+      mem_read_d5 <= op_mem_read_d4;
+      mem_rd_d5 <= op_mem_rd_d4;
+      acks_d5 <= op_acks_d4;
+      need_slot_d5 <= op_need_slot_d4;
+      answer_d5 <= op_answer_d4;
+      state_d5 <= op_state_d4;
+      comp_follows_d5 <= op_comp_follows_d4;
+    end
+    if (active_d4 && needs_bi_d4) begin
+      victim_way_d5 <= victim_way_d4;
+      victim_line_d5 <= dir_trk_bi_line_d4;
+      victim_shr_d5 <= victim_code_d4.shr_word.data;
+      victim_slot_d5 <= victim_slot_d4;
+      bi_htag_d5 <= trk_dir_bi_htag;
+    end
+  end
+
+  assign set_d5 = la_set(issue_d5.line);
+
+  // d5 row build, the changed way re-encoded
+  assign post_code_d5.tag_word.data = entry_d5.tag;
+  assign post_code_d5.shr_word.data = entry_d5.shr;
+
+  lhn_secded_enc #(
+      .DataW (TagDataW),
+      .CheckW(TagCheckW)
+  ) u_tag_enc (
+      .data (entry_d5.tag),
+      .check(post_code_d5.tag_word.check)
+  );
+
+  lhn_secded_enc #(
+      .DataW (ShrDataW),
+      .CheckW(ShrCheckW)
+  ) u_shr_enc (
+      .data (entry_d5.shr),
+      .check(post_code_d5.shr_word.check)
+  );
+
+  always_comb begin
+    for (int unsigned way = 0; way < DirWays; way++) begin
+      post_data_d5[way] = (way_d5 == WayW'(way)) ? post_code_d5 : row_d5[way];
+    end
+  end
+
+  assign post_valid_d5 = write_d5;
+  assign post_bank_d5  = set_bank(set_d5);
+  assign post_row_d5   = set_row(set_d5);
+
+  // d5 sharer encoding of the victim
+  always_comb begin
+    victim_issue_d5 = '0;
+    victim_issue_d5.trk = bi_htag_d5[TrkW-1:0];
+    victim_issue_d5.gen = bi_htag_d5[TrkW];
+    victim_issue_d5.cls = CLS_EVICT;
+    victim_issue_d5.op = OP_BACK_INV;
+    victim_issue_d5.line = victim_line_d5;
+    victim_issue_d5.lock_owned = 1'b1;
+  end
+
+  lhn_sharer_enc u_enc_victim (
+      .issue       (victim_issue_d5),
+      .hit         (1'b1),
+      .shr         (victim_shr_d5),
+      .slot        (mem_dir_wdb_slot),
+      .entry_write (victim_entry_write_d5),
+      .entry_keep  (victim_entry_keep_d5),
+      .alloc       (victim_alloc_d5),
+      .shr_next    (victim_shr_next_d5),
+      .snp_valid   (victim_snp_valid_d5),
+      .snp         (victim_snp_d5),
+      .mem_read    (victim_mem_read_d5),
+      .mem_rd      (victim_mem_rd_d5),
+      .acks        (victim_acks_d5),
+      .need_slot   (victim_need_slot_d5),
+      .answer      (victim_answer_d5),
+      .state       (victim_state_d5),
+      .comp_follows(victim_comp_follows_d5)
+  );
+
+  // The victim's entry is overwritten by the allocation, and the checker
+  // compares its slot need with the d4 prediction.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_victim_d5;
+  assign unused_victim_d5 = ^{victim_entry_write_d5, victim_entry_keep_d5, victim_alloc_d5,
+                              victim_shr_next_d5, victim_mem_read_d5, victim_mem_rd_d5,
+                              victim_need_slot_d5};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // d5 dispositions
+  always_comb begin
+    dir_trk_disp_d5 = '0;
+    dir_trk_disp_d5.trk = issue_d5.trk;
+    dir_trk_disp_d5.disp = disp_d5;
+    dir_trk_disp_d5.set = set_d5;
+    dir_trk_disp_d5.way = way_d5;
+    if (active_d5) begin
+      dir_trk_disp_d5.acks = acks_d5;
+      dir_trk_disp_d5.mem_read = mem_read_d5;
+      dir_trk_disp_d5.data_capture = need_slot_d5;
+      dir_trk_disp_d5.slot = need_slot_d5 ? mem_dir_wdb_slot : '0;
+      dir_trk_disp_d5.answer = answer_d5;
+      dir_trk_disp_d5.state = state_d5;
+      dir_trk_disp_d5.comp_follows = comp_follows_d5;
+    end
+  end
+
+  assign dir_trk_disp_valid_d5 = valid_d5;
+
+  always_comb begin
+    dir_trk_bi_d5 = '0;
+    dir_trk_bi_d5.trk = bi_htag_d5[TrkW-1:0];
+    dir_trk_bi_d5.disp = DISP_ACTIVE;
+    dir_trk_bi_d5.set = set_d5;
+    dir_trk_bi_d5.way = victim_way_d5;
+    dir_trk_bi_d5.acks = victim_acks_d5;
+    dir_trk_bi_d5.data_capture = victim_slot_d5;
+    dir_trk_bi_d5.slot = victim_slot_d5 ? mem_dir_wdb_slot : '0;
+    dir_trk_bi_d5.answer = victim_answer_d5;
+    dir_trk_bi_d5.state = victim_state_d5;
+    dir_trk_bi_d5.comp_follows = victim_comp_follows_d5;
+  end
+
+  assign dir_trk_bi_valid_d5 = bi_d5;
+
+  // d5 dispatch, slots as offered in d5
+  always_comb begin
+    dir_snp_disp_d5 = snp_d5;
+    if (need_slot_d5) begin
+      dir_snp_disp_d5.slot = mem_dir_wdb_slot;
+    end
+    dir_bi_snp_d5 = victim_snp_d5;
+    if (victim_slot_d5) begin
+      dir_bi_snp_d5.slot = mem_dir_wdb_slot;
+    end
+  end
+
+  assign dir_snp_valid_d5 = active_d5 && snp_valid_d5;
+  assign dir_bi_valid_d5 = bi_d5 && victim_snp_valid_d5;
+  assign dir_mem_rd_valid_d5 = active_d5 && mem_read_d5;
+  assign dir_mem_rd_d5 = mem_rd_d5;
+  assign dir_mem_wdb_take_d5 = take_d5;
+
+endmodule

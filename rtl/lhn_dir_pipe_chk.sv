@@ -1,0 +1,161 @@
+// only the tracker number and disposition fields of the structs are checked
+/* verilator lint_off UNUSEDSIGNAL */
+// assertions sample rst_n in disable iff while the design resets with it
+/* verilator lint_off SYNCASYNCNET */
+module lhn_dir_pipe_chk
+  import lhn_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   dir_init_done,
+    input logic                                   trk_dir_issue_valid_d1,
+    input dir_issue_t                             trk_dir_issue_d1,
+    input logic                                   mem_dir_wdb_avail,
+    input logic                                   valid_d2,
+    input logic                                   hazard_d2,
+    input logic          [    SetW-1:0]           set_d2,
+    input logic                                   valid_d3,
+    input logic                                   hazard_d3,
+    input logic          [    SetW-1:0]           set_d3,
+    input logic                                   valid_d4,
+    input logic                                   hazard_d4,
+    input logic          [    SetW-1:0]           set_d4,
+    input logic          [ DirWays-1:0]           hit_d4,
+    input logic                                   valid_d5,
+    input logic                                   active_d5,
+    input logic          [    SetW-1:0]           set_d5,
+    input logic                                   post_valid_d5,
+    input logic                                   bi_d5,
+    input logic                                   victim_slot_d5,
+    input logic                                   victim_need_slot_d5,
+    input logic                                   victim_mem_read_d5,
+    input logic          [DirBanks-1:0]           bank_post_valid,
+    input logic          [DirBanks-1:0]           bank_slot_valid,
+    input logic          [DirBanks-1:0][RowW-1:0] bank_slot_row,
+    input logic          [DirBanks-1:0]           bank_slot_drain,
+    input logic          [DirBanks-1:0]           bank_lookup_valid,
+    input logic                                   dir_trk_disp_valid_d5,
+    input dir_trk_disp_t                          dir_trk_disp_d5,
+    input logic                                   dir_trk_bi_valid_d5,
+    input logic                                   dir_snp_valid_d5,
+    input logic                                   dir_bi_valid_d5,
+    input logic                                   dir_mem_rd_valid_d5,
+    input logic                                   dir_mem_wdb_take_d5
+);
+
+  logic [3:0]           writer_valid;
+  logic [3:0][SetW-1:0] writer_set;
+
+  // operations in d2..d5 that may still write
+  assign writer_valid = {
+    valid_d5 && active_d5, valid_d4 && !hazard_d4, valid_d3 && !hazard_d3, valid_d2 && !hazard_d2
+  };
+  assign writer_set = {set_d5, set_d4, set_d3, set_d2};
+
+  for (genvar first = 0; first < 4; first++) begin : g_first
+    for (genvar second = first + 1; second < 4; second++) begin : g_second
+      a_one_writer_per_set :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(writer_valid[first] && writer_valid[second] &&
+          (writer_set[first] == writer_set[second])));
+    end
+
+    a_writer_not_posted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(writer_valid[first] && bank_slot_valid[set_bank(
+        writer_set[first]
+    )] && (bank_slot_row[set_bank(
+        writer_set[first]
+    )] == set_row(
+        writer_set[first]
+    ))));
+  end
+
+  for (genvar bank = 0; bank < DirBanks; bank++) begin : g_bank
+    a_slot_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bank_post_valid[bank] |-> (!bank_slot_valid[bank] || bank_slot_drain[bank]));
+
+    a_port_one_user :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(bank_lookup_valid[bank] && bank_slot_drain[bank]));
+  end
+
+  a_replay_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp != DISP_ACTIVE)) |->
+      (!post_valid_d5 && !dir_snp_valid_d5 && !dir_bi_valid_d5 && !dir_trk_bi_valid_d5 &&
+       !dir_mem_rd_valid_d5 && !dir_mem_wdb_take_d5));
+
+  a_disp_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_dir_issue_valid_d1 |-> ##4 (dir_trk_disp_valid_d5 &&
+      (dir_trk_disp_d5.trk == $past(
+      trk_dir_issue_d1.trk, 4
+  ))));
+
+  a_disp_has_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_trk_disp_valid_d5 |-> $past(
+      trk_dir_issue_valid_d1, 4
+  ));
+
+  a_init_done_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_init_done |=> dir_init_done);
+
+  a_no_issue_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !dir_init_done |-> !trk_dir_issue_valid_d1);
+
+  a_take_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_mem_wdb_take_d5 |-> mem_dir_wdb_avail);
+
+  a_hit_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_d4 && !hazard_d4) |-> $onehot0(
+      hit_d4
+  ));
+
+  a_victim_slot_predicted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bi_d5 |-> ((victim_need_slot_d5 == victim_slot_d5) && !victim_mem_read_d5));
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind lhn_dir_pipe lhn_dir_pipe_chk u_lhn_dir_pipe_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .dir_init_done         (dir_init_done),
+    .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
+    .trk_dir_issue_d1      (trk_dir_issue_d1),
+    .mem_dir_wdb_avail     (mem_dir_wdb_avail),
+    .valid_d2              (valid_d2),
+    .hazard_d2             (hazard_d2),
+    .set_d2                (set_d2),
+    .valid_d3              (valid_d3),
+    .hazard_d3             (hazard_d3),
+    .set_d3                (set_d3),
+    .valid_d4              (valid_d4),
+    .hazard_d4             (hazard_d4),
+    .set_d4                (set_d4),
+    .hit_d4                (hit_d4),
+    .valid_d5              (valid_d5),
+    .active_d5             (active_d5),
+    .set_d5                (set_d5),
+    .post_valid_d5         (post_valid_d5),
+    .bi_d5                 (bi_d5),
+    .victim_slot_d5        (victim_slot_d5),
+    .victim_need_slot_d5   (victim_need_slot_d5),
+    .victim_mem_read_d5    (victim_mem_read_d5),
+    .bank_post_valid       (bank_post_valid),
+    .bank_slot_valid       (bank_slot_valid),
+    .bank_slot_row         (bank_slot_row),
+    .bank_slot_drain       (bank_slot_drain),
+    .bank_lookup_valid     (bank_lookup_valid),
+    .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
+    .dir_trk_disp_d5       (dir_trk_disp_d5),
+    .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
+    .dir_snp_valid_d5      (dir_snp_valid_d5),
+    .dir_bi_valid_d5       (dir_bi_valid_d5),
+    .dir_mem_rd_valid_d5   (dir_mem_rd_valid_d5),
+    .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5)
+);
