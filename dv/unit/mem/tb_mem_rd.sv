@@ -1,0 +1,224 @@
+module tb_mem_rd;
+  import lhn_pkg::*;
+
+  `include "unit/mem/mem_if_harness.svh"
+
+  localparam int unsigned RandomReads = 4000;
+  localparam longint WatchdogCycles = 200000;
+  localparam longint RateWindow = 3000;
+
+  typedef struct {
+    bit           active;
+    mem_rd_disp_t disp;
+    bit [1:0]     beats;
+  } trk_sb_t;
+
+  string       name = "mem_rd";
+  int unsigned seed;
+  trk_sb_t     sb              [NumTrk];
+  bit          gen             [NumTrk];
+  int unsigned ready_pct;
+  int          completed;
+  longint      beats_out;
+  longint      disp_cycle;
+  longint      ar_cycle;
+
+  task automatic fail(string reason);
+    $display("RESULT %s FAIL %s", name, reason);
+    $fatal(1, reason);
+  endtask
+
+  // data-out backpressure
+  always @(posedge clk) begin
+    out_mem_dat_ready <= ($urandom % 100) < ready_pct;
+  end
+
+  // scoreboard
+  always @(posedge clk) begin
+    if (rst_n && mem_out_dat_valid && out_mem_dat_ready) begin
+      dat_flit_t             flit;
+      logic      [ TrkW-1:0] trk;
+      logic      [BeatW-1:0] expect_data;
+      flit = mem_out_dat_flit;
+      trk  = flit.htag[TrkW-1:0];
+      beats_out++;
+      if (trk >= TrkW'(NumTrk) || !sb[trk].active) begin
+        fail($sformatf("data beat for idle tracker %0d", trk));
+      end
+      expect_data = u_mem.peek(sb[trk].disp.line) [flit.beat*BeatW+:BeatW];
+      if (flit.op != DAT_READ || flit.src != '0 || flit.dst != sb[trk].disp.req_core ||
+          flit.txn != sb[trk].disp.req_txn || flit.htag != sb[trk].disp.htag ||
+          flit.state != sb[trk].disp.state || flit.comp_follows != sb[trk].disp.comp_follows) begin
+        fail($sformatf("bad fields for tracker %0d", trk));
+      end
+      if (flit.data != expect_data) begin
+        fail($sformatf("bad data for tracker %0d beat %0d", trk, flit.beat));
+      end
+      if (sb[trk].beats[flit.beat]) begin
+        fail($sformatf("beat %0d of tracker %0d sent twice", flit.beat, trk));
+      end
+      sb[trk].beats[flit.beat] = 1'b1;
+    end
+    if (rst_n && mem_trk_sent_valid) begin
+      if (!sb[mem_trk_sent_trk].active || sb[mem_trk_sent_trk].beats != 2'b11) begin
+        fail($sformatf("sent for tracker %0d before both beats", mem_trk_sent_trk));
+      end
+      sb[mem_trk_sent_trk].active = 1'b0;
+      completed++;
+    end
+    if (rst_n && dir_mem_rd_valid_d5 && disp_cycle < 0) begin
+      disp_cycle = cycle;
+    end
+    if (rst_n && hn_mem_arvalid && ar_cycle < 0) begin
+      ar_cycle = cycle;
+    end
+  end
+
+  task automatic dispatch(int trk);
+    mem_rd_disp_t disp;
+    gen[trk] = !gen[trk];
+    disp.trk = TrkW'(trk);
+    disp.htag = {gen[trk], TrkW'(trk)};
+    disp.line = {$urandom, $urandom};
+    disp.req_core = CoreW'($urandom);
+    disp.req_txn = TxnW'($urandom);
+    disp.state = grant_e'($urandom % 4);
+    disp.comp_follows = 1'($urandom);
+    sb[trk].active = 1'b1;
+    sb[trk].disp = disp;
+    sb[trk].beats = 2'b00;
+    dir_mem_rd_valid_d5 <= 1'b1;
+    dir_mem_rd_d5 <= disp;
+  endtask
+
+  function automatic int pick_free();
+    int start;
+    start = $urandom % NumTrk;
+    for (int i = 0; i < NumTrk; i++) begin
+      if (!sb[(start+i)%NumTrk].active) begin
+        return (start + i) % NumTrk;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic drain(int target);
+    while (completed < target) begin
+      @(posedge clk);
+    end
+  endtask
+
+  initial begin
+    int     issued;
+    longint start_cycle;
+    longint start_beats;
+    real    rate;
+
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    $display("%s seed %0d", name, seed);
+    void'($urandom(seed));
+    cycle = 0;
+    disp_cycle = -1;
+    ar_cycle = -1;
+    ready_pct = 100;
+    mem_ready_pct = 100;
+    mem_lat_min = 20;
+    mem_lat_max = 20;
+    rst_n = 1'b0;
+    dir_mem_rd_valid_d5 = 1'b0;
+    dir_mem_rd_d5 = '0;
+    dir_mem_wdb_take_d5 = 1'b0;
+    rsp_mem_wdb_valid = 1'b0;
+    rsp_mem_wdb_fill = '0;
+    trk_mem_wr_valid = 1'b0;
+    trk_mem_wr_req = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    // idle latency: ar one cycle after the dispatch
+    dispatch(5);
+    @(posedge clk);
+    dir_mem_rd_valid_d5 <= 1'b0;
+    drain(1);
+    if (ar_cycle != disp_cycle + 1) begin
+      fail($sformatf("idle ar took %0d cycles", ar_cycle - disp_cycle));
+    end
+    $display("idle dispatch to arvalid: %0d cycle", ar_cycle - disp_cycle);
+
+    // random latency, order and backpressure
+    ready_pct = 60;
+    mem_ready_pct = 70;
+    mem_lat_min = 2;
+    mem_lat_max = 90;
+    issued = 0;
+    while (issued < RandomReads) begin
+      @(posedge clk);
+      dir_mem_rd_valid_d5 <= 1'b0;
+      if (($urandom % 100) < 70) begin
+        int trk;
+        trk = pick_free();
+        if (trk >= 0) begin
+          dispatch(trk);
+          issued++;
+        end
+      end
+    end
+    @(posedge clk);
+    dir_mem_rd_valid_d5 <= 1'b0;
+    drain(1 + RandomReads);
+    $display("random reads completed: %0d", completed - 1);
+
+    // sustained rate, no backpressure, 120 cycles of latency
+    ready_pct = 100;
+    mem_ready_pct = 100;
+    mem_lat_min = 120;
+    mem_lat_max = 120;
+    start_cycle = 0;
+    start_beats = 0;
+    for (longint c = 0; c < 400 + RateWindow; c++) begin
+      @(posedge clk);
+      dir_mem_rd_valid_d5 <= 1'b0;
+      begin
+        int trk;
+        trk = pick_free();
+        if (trk >= 0) begin
+          dispatch(trk);
+        end
+      end
+      if (c == 400) begin
+        start_cycle = cycle;
+        start_beats = beats_out;
+      end
+    end
+    rate = real'(beats_out - start_beats) / real'(cycle - start_cycle);
+    @(posedge clk);
+    dir_mem_rd_valid_d5 <= 1'b0;
+    $display("sustained data-out rate: %0.3f beats per cycle", rate);
+    if (rate < 0.95) begin
+      fail($sformatf("sustained rate %0.3f below 0.95 beats per cycle", rate));
+    end
+    repeat (300) @(posedge clk);
+    foreach (sb[i]) begin
+      if (sb[i].active) begin
+        fail($sformatf("tracker %0d never completed", i));
+      end
+    end
+    if (u_mem.errors != 0) begin
+      fail("memory model errors");
+    end
+    $display("RESULT %s PASS", name);
+    $finish;
+  end
+
+  initial begin
+    #1;
+    while (cycle < WatchdogCycles) begin
+      @(posedge clk);
+    end
+    fail("watchdog");
+  end
+
+endmodule

@@ -1,0 +1,140 @@
+module lhn_mem_if
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // directory pipeline
+    input  logic                    dir_mem_rd_valid_d5,
+    input  mem_rd_disp_t            dir_mem_rd_d5,
+    input  logic                    dir_mem_wdb_take_d5,
+    output logic                    mem_dir_wdb_avail,
+    output logic         [WdbW-1:0] mem_dir_wdb_slot,
+
+    // response collection
+    input logic      rsp_mem_wdb_valid,
+    input wdb_fill_t rsp_mem_wdb_fill,
+
+    // trackers
+    input  logic                   trk_mem_wr_valid,
+    input  mem_wr_req_t            trk_mem_wr_req,
+    output logic                   mem_trk_wr_ready,
+    output logic                   mem_trk_sent_valid,
+    output logic        [TrkW-1:0] mem_trk_sent_trk,
+
+    // data out
+    output logic      mem_out_dat_valid,
+    output dat_flit_t mem_out_dat_flit,
+    input  logic      out_mem_dat_ready,
+
+    // write address
+    output logic                hn_mem_awvalid,
+    output logic [  MemIdW-1:0] hn_mem_awid,
+    output logic [AxiAddrW-1:0] hn_mem_awaddr,
+    output logic [         7:0] hn_mem_awlen,
+    output logic [         2:0] hn_mem_awsize,
+    output logic [         1:0] hn_mem_awburst,
+    input  logic                mem_hn_awready,
+
+    // write data
+    output logic                hn_mem_wvalid,
+    output logic [AxiDataW-1:0] hn_mem_wdata,
+    output logic [AxiStrbW-1:0] hn_mem_wstrb,
+    output logic                hn_mem_wlast,
+    input  logic                mem_hn_wready,
+
+    // write response
+    input  logic              mem_hn_bvalid,
+    input  logic [MemIdW-1:0] mem_hn_bid,
+    input  logic [       1:0] mem_hn_bresp,
+    output logic              hn_mem_bready,
+
+    // read address
+    output logic                hn_mem_arvalid,
+    output logic [  MemIdW-1:0] hn_mem_arid,
+    output logic [AxiAddrW-1:0] hn_mem_araddr,
+    output logic [         7:0] hn_mem_arlen,
+    output logic [         2:0] hn_mem_arsize,
+    output logic [         1:0] hn_mem_arburst,
+    input  logic                mem_hn_arready,
+
+    // read data
+    input  logic                mem_hn_rvalid,
+    input  logic [  MemIdW-1:0] mem_hn_rid,
+    input  logic [AxiDataW-1:0] mem_hn_rdata,
+    input  logic [         1:0] mem_hn_rresp,
+    input  logic                mem_hn_rlast,
+    output logic                hn_mem_rready
+);
+
+  logic [ LaW-1:0] rd_wr_hazard_line;
+  logic            wr_rd_hazard_hit;
+  logic [WdbW-1:0] wr_rd_hazard_slot;
+  logic            wr_rd_bresp_valid;
+  logic [WdbW-1:0] wr_rd_bresp_slot;
+
+  lhn_mem_rd u_mem_rd (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dir_mem_rd_valid_d5(dir_mem_rd_valid_d5),
+      .dir_mem_rd_d5      (dir_mem_rd_d5),
+      .mem_out_dat_valid  (mem_out_dat_valid),
+      .mem_out_dat_flit   (mem_out_dat_flit),
+      .out_mem_dat_ready  (out_mem_dat_ready),
+      .mem_trk_sent_valid (mem_trk_sent_valid),
+      .mem_trk_sent_trk   (mem_trk_sent_trk),
+      .rd_wr_hazard_line  (rd_wr_hazard_line),
+      .wr_rd_hazard_hit   (wr_rd_hazard_hit),
+      .wr_rd_hazard_slot  (wr_rd_hazard_slot),
+      .wr_rd_bresp_valid  (wr_rd_bresp_valid),
+      .wr_rd_bresp_slot   (wr_rd_bresp_slot),
+      .hn_mem_arvalid     (hn_mem_arvalid),
+      .hn_mem_arid        (hn_mem_arid),
+      .hn_mem_araddr      (hn_mem_araddr),
+      .hn_mem_arlen       (hn_mem_arlen),
+      .hn_mem_arsize      (hn_mem_arsize),
+      .hn_mem_arburst     (hn_mem_arburst),
+      .mem_hn_arready     (mem_hn_arready),
+      .mem_hn_rvalid      (mem_hn_rvalid),
+      .mem_hn_rid         (mem_hn_rid),
+      .mem_hn_rdata       (mem_hn_rdata),
+      .mem_hn_rresp       (mem_hn_rresp),
+      .mem_hn_rlast       (mem_hn_rlast),
+      .hn_mem_rready      (hn_mem_rready)
+  );
+
+  lhn_mem_wr u_mem_wr (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dir_mem_wdb_take_d5(dir_mem_wdb_take_d5),
+      .mem_dir_wdb_avail  (mem_dir_wdb_avail),
+      .mem_dir_wdb_slot   (mem_dir_wdb_slot),
+      .rsp_mem_wdb_valid  (rsp_mem_wdb_valid),
+      .rsp_mem_wdb_fill   (rsp_mem_wdb_fill),
+      .trk_mem_wr_valid   (trk_mem_wr_valid),
+      .trk_mem_wr_req     (trk_mem_wr_req),
+      .mem_trk_wr_ready   (mem_trk_wr_ready),
+      .rd_wr_hazard_line  (rd_wr_hazard_line),
+      .wr_rd_hazard_hit   (wr_rd_hazard_hit),
+      .wr_rd_hazard_slot  (wr_rd_hazard_slot),
+      .wr_rd_bresp_valid  (wr_rd_bresp_valid),
+      .wr_rd_bresp_slot   (wr_rd_bresp_slot),
+      .hn_mem_awvalid     (hn_mem_awvalid),
+      .hn_mem_awid        (hn_mem_awid),
+      .hn_mem_awaddr      (hn_mem_awaddr),
+      .hn_mem_awlen       (hn_mem_awlen),
+      .hn_mem_awsize      (hn_mem_awsize),
+      .hn_mem_awburst     (hn_mem_awburst),
+      .mem_hn_awready     (mem_hn_awready),
+      .hn_mem_wvalid      (hn_mem_wvalid),
+      .hn_mem_wdata       (hn_mem_wdata),
+      .hn_mem_wstrb       (hn_mem_wstrb),
+      .hn_mem_wlast       (hn_mem_wlast),
+      .mem_hn_wready      (mem_hn_wready),
+      .mem_hn_bvalid      (mem_hn_bvalid),
+      .mem_hn_bid         (mem_hn_bid),
+      .mem_hn_bresp       (mem_hn_bresp),
+      .hn_mem_bready      (hn_mem_bready)
+  );
+
+endmodule

@@ -1,0 +1,351 @@
+module lhn_mem_if_chk
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    dir_mem_rd_valid_d5,
+    input mem_rd_disp_t            dir_mem_rd_d5,
+    input logic                    dir_mem_wdb_take_d5,
+    input logic                    mem_dir_wdb_avail,
+    input logic         [WdbW-1:0] mem_dir_wdb_slot,
+    input logic                    rsp_mem_wdb_valid,
+    input wdb_fill_t               rsp_mem_wdb_fill,
+    input logic                    trk_mem_wr_valid,
+    input mem_wr_req_t             trk_mem_wr_req,
+    input logic                    mem_trk_wr_ready,
+    input logic                    mem_trk_sent_valid,
+    input logic         [TrkW-1:0] mem_trk_sent_trk,
+    input logic                    mem_out_dat_valid,
+    input dat_flit_t               mem_out_dat_flit,
+    input logic                    out_mem_dat_ready,
+
+    input logic                hn_mem_awvalid,
+    input logic [  MemIdW-1:0] hn_mem_awid,
+    input logic [AxiAddrW-1:0] hn_mem_awaddr,
+    input logic [         7:0] hn_mem_awlen,
+    input logic [         2:0] hn_mem_awsize,
+    input logic [         1:0] hn_mem_awburst,
+    input logic                mem_hn_awready,
+    input logic                hn_mem_wvalid,
+    input logic [AxiDataW-1:0] hn_mem_wdata,
+    input logic [AxiStrbW-1:0] hn_mem_wstrb,
+    input logic                hn_mem_wlast,
+    input logic                mem_hn_wready,
+    input logic                mem_hn_bvalid,
+    input logic [  MemIdW-1:0] mem_hn_bid,
+    input logic                hn_mem_bready,
+    input logic                hn_mem_arvalid,
+    input logic [  MemIdW-1:0] hn_mem_arid,
+    input logic [AxiAddrW-1:0] hn_mem_araddr,
+    input logic [         7:0] hn_mem_arlen,
+    input logic [         2:0] hn_mem_arsize,
+    input logic [         1:0] hn_mem_arburst,
+    input logic                mem_hn_arready,
+    input logic                mem_hn_rvalid,
+    input logic [  MemIdW-1:0] mem_hn_rid,
+    input logic                mem_hn_rlast,
+    input logic                hn_mem_rready,
+
+    // internal queues
+    input logic rd_queue_push_valid,
+    input logic rd_queue_push_ready,
+    input logic rd_wake_push_valid,
+    input logic rd_wake_push_ready,
+    input logic rd_spill_push_valid,
+    input logic rd_spill_push_ready,
+    input logic rd_out_push_valid,
+    input logic rd_out_push_ready,
+    input logic wr_new_push_valid,
+    input logic wr_new_push_ready,
+    input logic wr_wake_push_valid,
+    input logic wr_wake_push_ready,
+    input logic wr_wq_push_valid,
+    input logic wr_wq_push_ready,
+    input logic wr_wout_push_valid,
+    input logic wr_wout_push_ready
+);
+
+  typedef enum logic [1:0] {
+    SLOT_FREE  = 2'd0,
+    SLOT_TAKEN = 2'd1,
+    SLOT_LIVE  = 2'd2
+  } slot_state_e;
+
+  logic                              out_of_reset_q;
+  logic        [NumTrk-1:0]          rd_active_q;
+  logic        [NumTrk-1:0]          ar_out_q;
+  slot_state_e [NumWdb-1:0]          slot_state_q;
+  logic        [NumWdb-1:0][LaW-1:0] slot_line_q;
+  logic        [NumWdb-1:0]          slot_aw_sent_q;
+  logic                              offer_avail_q;
+  logic        [  WdbW-1:0]          offer_slot_q;
+  logic                              ar_fire;
+  logic                              aw_fire;
+  logic                              r_fire;
+  logic                              b_fire;
+  logic                              wr_fire;
+  logic        [   LaW-1:0]          ar_line;
+  logic        [   LaW-1:0]          aw_line;
+  logic                              ar_line_live;
+  logic                              aw_line_busy;
+
+  assign ar_fire = hn_mem_arvalid && mem_hn_arready;
+  assign aw_fire = hn_mem_awvalid && mem_hn_awready;
+  assign r_fire  = mem_hn_rvalid && hn_mem_rready;
+  assign b_fire  = mem_hn_bvalid && hn_mem_bready;
+  assign wr_fire = trk_mem_wr_valid && mem_trk_wr_ready;
+  assign ar_line = hn_mem_araddr[AxiAddrW-1:LineOffW];
+  assign aw_line = hn_mem_awaddr[AxiAddrW-1:LineOffW];
+
+  always_comb begin
+    ar_line_live = 1'b0;
+    aw_line_busy = 1'b0;
+    for (int s = 0; s < NumWdb; s++) begin
+      if ((slot_state_q[s] == SLOT_LIVE) && (slot_line_q[s] == ar_line)) begin
+        ar_line_live = 1'b1;
+      end
+      if (slot_aw_sent_q[s] && (slot_line_q[s] == aw_line)) begin
+        aw_line_busy = 1'b1;
+      end
+    end
+  end
+
+  // shadow state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+      rd_active_q <= '0;
+      ar_out_q <= '0;
+      slot_state_q <= {NumWdb{SLOT_FREE}};
+      slot_aw_sent_q <= '0;
+      offer_avail_q <= 1'b0;
+      offer_slot_q <= '0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+      offer_avail_q  <= mem_dir_wdb_avail;
+      offer_slot_q   <= mem_dir_wdb_slot;
+      if (mem_trk_sent_valid) begin
+        rd_active_q[mem_trk_sent_trk] <= 1'b0;
+      end
+      if (dir_mem_rd_valid_d5) begin
+        rd_active_q[dir_mem_rd_d5.trk] <= 1'b1;
+      end
+      if (r_fire && mem_hn_rlast) begin
+        ar_out_q[TrkW'(mem_hn_rid)] <= 1'b0;
+      end
+      if (ar_fire) begin
+        ar_out_q[TrkW'(hn_mem_arid)] <= 1'b1;
+      end
+      if (dir_mem_wdb_take_d5) begin
+        slot_state_q[offer_slot_q] <= SLOT_TAKEN;
+      end
+      if (wr_fire) begin
+        slot_state_q[trk_mem_wr_req.slot] <= trk_mem_wr_req.write ? SLOT_LIVE : SLOT_FREE;
+      end
+      if (aw_fire) begin
+        slot_aw_sent_q[WdbW'(hn_mem_awid)] <= 1'b1;
+      end
+      if (b_fire) begin
+        slot_state_q[WdbW'(mem_hn_bid)]   <= SLOT_FREE;
+        slot_aw_sent_q[WdbW'(mem_hn_bid)] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_fire && trk_mem_wr_req.write) begin
+      slot_line_q[trk_mem_wr_req.slot] <= trk_mem_wr_req.line;
+    end
+  end
+
+  // axi handshakes hold until ready
+  ar_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hn_mem_arvalid && !mem_hn_arready |=> hn_mem_arvalid && $stable(
+      hn_mem_arid
+  ) && $stable(
+      hn_mem_araddr
+  ) && $stable(
+      hn_mem_arlen
+  ) && $stable(
+      hn_mem_arsize
+  ) && $stable(
+      hn_mem_arburst
+  ));
+
+  aw_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hn_mem_awvalid && !mem_hn_awready |=> hn_mem_awvalid && $stable(
+      hn_mem_awid
+  ) && $stable(
+      hn_mem_awaddr
+  ) && $stable(
+      hn_mem_awlen
+  ) && $stable(
+      hn_mem_awsize
+  ) && $stable(
+      hn_mem_awburst
+  ));
+
+  w_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hn_mem_wvalid && !mem_hn_wready |=> hn_mem_wvalid && $stable(
+      hn_mem_wdata
+  ) && $stable(
+      hn_mem_wstrb
+  ) && $stable(
+      hn_mem_wlast
+  ));
+
+  dat_out_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_out_dat_valid && !out_mem_dat_ready |=> mem_out_dat_valid && $stable(
+      mem_out_dat_flit
+  ));
+
+  // ready held high once out of reset
+  rready_high_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> hn_mem_rready);
+
+  bready_high_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> hn_mem_bready);
+
+  // reads
+  dispatch_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dir_mem_rd_valid_d5 |-> (dir_mem_rd_d5.trk < TrkW'(NumTrk)) && !rd_active_q[dir_mem_rd_d5.trk]);
+
+  ar_one_per_trk_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_fire |-> (hn_mem_arid < MemIdW'(NumTrk)) && !ar_out_q[TrkW'(hn_mem_arid)] &&
+        rd_active_q[TrkW'(hn_mem_arid)]);
+
+  ar_after_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !ar_line_live);
+
+  r_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r_fire |-> (mem_hn_rid < MemIdW'(NumTrk)) && ar_out_q[TrkW'(mem_hn_rid)]);
+
+  sent_active_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_trk_sent_valid |-> rd_active_q[mem_trk_sent_trk]);
+
+  // write data buffer slots
+  offer_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_dir_wdb_avail |-> (slot_state_q[mem_dir_wdb_slot] == SLOT_FREE));
+
+  take_offered_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dir_mem_wdb_take_d5 |-> offer_avail_q && (slot_state_q[offer_slot_q] == SLOT_FREE));
+
+  fill_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_mem_wdb_valid |-> (slot_state_q[rsp_mem_wdb_fill.slot] == SLOT_TAKEN));
+
+  write_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_fire |-> (slot_state_q[trk_mem_wr_req.slot] == SLOT_TAKEN));
+
+  aw_live_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_fire |-> (hn_mem_awid < MemIdW'(NumWdb)) &&
+        (slot_state_q[WdbW'(hn_mem_awid)] == SLOT_LIVE) && !slot_aw_sent_q[WdbW'(hn_mem_awid)]);
+
+  aw_one_per_line_a :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> !aw_line_busy);
+
+  b_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_fire |-> (mem_hn_bid < MemIdW'(NumWdb)) && slot_aw_sent_q[WdbW'(mem_hn_bid)]);
+
+  // internal queues never overflow
+  rd_queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_queue_push_valid |-> rd_queue_push_ready);
+
+  rd_wake_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_wake_push_valid |-> rd_wake_push_ready);
+
+  rd_spill_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_spill_push_valid |-> rd_spill_push_ready);
+
+  rd_out_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_out_push_valid |-> rd_out_push_ready);
+
+  wr_new_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_new_push_valid |-> wr_new_push_ready);
+
+  wr_wake_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_wake_push_valid |-> wr_wake_push_ready);
+
+  wr_wq_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_wq_push_valid |-> wr_wq_push_ready);
+
+  wr_wout_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_wout_push_valid |-> wr_wout_push_ready);
+
+endmodule
+
+bind lhn_mem_if lhn_mem_if_chk u_mem_if_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .dir_mem_rd_valid_d5(dir_mem_rd_valid_d5),
+    .dir_mem_rd_d5      (dir_mem_rd_d5),
+    .dir_mem_wdb_take_d5(dir_mem_wdb_take_d5),
+    .mem_dir_wdb_avail  (mem_dir_wdb_avail),
+    .mem_dir_wdb_slot   (mem_dir_wdb_slot),
+    .rsp_mem_wdb_valid  (rsp_mem_wdb_valid),
+    .rsp_mem_wdb_fill   (rsp_mem_wdb_fill),
+    .trk_mem_wr_valid   (trk_mem_wr_valid),
+    .trk_mem_wr_req     (trk_mem_wr_req),
+    .mem_trk_wr_ready   (mem_trk_wr_ready),
+    .mem_trk_sent_valid (mem_trk_sent_valid),
+    .mem_trk_sent_trk   (mem_trk_sent_trk),
+    .mem_out_dat_valid  (mem_out_dat_valid),
+    .mem_out_dat_flit   (mem_out_dat_flit),
+    .out_mem_dat_ready  (out_mem_dat_ready),
+    .hn_mem_awvalid     (hn_mem_awvalid),
+    .hn_mem_awid        (hn_mem_awid),
+    .hn_mem_awaddr      (hn_mem_awaddr),
+    .hn_mem_awlen       (hn_mem_awlen),
+    .hn_mem_awsize      (hn_mem_awsize),
+    .hn_mem_awburst     (hn_mem_awburst),
+    .mem_hn_awready     (mem_hn_awready),
+    .hn_mem_wvalid      (hn_mem_wvalid),
+    .hn_mem_wdata       (hn_mem_wdata),
+    .hn_mem_wstrb       (hn_mem_wstrb),
+    .hn_mem_wlast       (hn_mem_wlast),
+    .mem_hn_wready      (mem_hn_wready),
+    .mem_hn_bvalid      (mem_hn_bvalid),
+    .mem_hn_bid         (mem_hn_bid),
+    .hn_mem_bready      (hn_mem_bready),
+    .hn_mem_arvalid     (hn_mem_arvalid),
+    .hn_mem_arid        (hn_mem_arid),
+    .hn_mem_araddr      (hn_mem_araddr),
+    .hn_mem_arlen       (hn_mem_arlen),
+    .hn_mem_arsize      (hn_mem_arsize),
+    .hn_mem_arburst     (hn_mem_arburst),
+    .mem_hn_arready     (mem_hn_arready),
+    .mem_hn_rvalid      (mem_hn_rvalid),
+    .mem_hn_rid         (mem_hn_rid),
+    .mem_hn_rlast       (mem_hn_rlast),
+    .hn_mem_rready      (hn_mem_rready),
+    .rd_queue_push_valid(u_mem_rd.queue_push_valid),
+    .rd_queue_push_ready(u_mem_rd.queue_push_ready),
+    .rd_wake_push_valid (u_mem_rd.wake_push_valid),
+    .rd_wake_push_ready (u_mem_rd.wake_push_ready),
+    .rd_spill_push_valid(u_mem_rd.spill_push_valid),
+    .rd_spill_push_ready(u_mem_rd.spill_push_ready),
+    .rd_out_push_valid  (u_mem_rd.out_push_valid),
+    .rd_out_push_ready  (u_mem_rd.out_push_ready),
+    .wr_new_push_valid  (u_mem_wr.new_push_valid),
+    .wr_new_push_ready  (u_mem_wr.new_push_ready),
+    .wr_wake_push_valid (u_mem_wr.wake_push_valid),
+    .wr_wake_push_ready (u_mem_wr.wake_push_ready),
+    .wr_wq_push_valid   (u_mem_wr.aw_fire),
+    .wr_wq_push_ready   (u_mem_wr.wq_push_ready),
+    .wr_wout_push_valid (u_mem_wr.w_rd_valid_q),
+    .wr_wout_push_ready (u_mem_wr.wout_push_ready)
+);

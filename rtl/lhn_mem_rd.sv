@@ -1,0 +1,396 @@
+module lhn_mem_rd
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // read dispatch
+    input logic         dir_mem_rd_valid_d5,
+    input mem_rd_disp_t dir_mem_rd_d5,
+
+    // data out
+    output logic                 mem_out_dat_valid,
+    output dat_flit_t            mem_out_dat_flit,
+    input  logic                 out_mem_dat_ready,
+    output logic                 mem_trk_sent_valid,
+    output logic      [TrkW-1:0] mem_trk_sent_trk,
+
+    // write hazard lookup
+    output logic [ LaW-1:0] rd_wr_hazard_line,
+    input  logic            wr_rd_hazard_hit,
+    input  logic [WdbW-1:0] wr_rd_hazard_slot,
+    input  logic            wr_rd_bresp_valid,
+    input  logic [WdbW-1:0] wr_rd_bresp_slot,
+
+    // read address
+    output logic                hn_mem_arvalid,
+    output logic [  MemIdW-1:0] hn_mem_arid,
+    output logic [AxiAddrW-1:0] hn_mem_araddr,
+    output logic [         7:0] hn_mem_arlen,
+    output logic [         2:0] hn_mem_arsize,
+    output logic [         1:0] hn_mem_arburst,
+    input  logic                mem_hn_arready,
+
+    // read data
+    input  logic                mem_hn_rvalid,
+    // only ids below NumTrk are issued, so the high id bits are not decoded
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [  MemIdW-1:0] mem_hn_rid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [AxiDataW-1:0] mem_hn_rdata,
+    // a non-okay response is not expected and is ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [         1:0] mem_hn_rresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                mem_hn_rlast,
+    output logic                hn_mem_rready
+);
+
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned RdbDepth = NumTrk * BeatsPerLine;
+  localparam int unsigned RdbAddrW = $clog2(RdbDepth);
+  localparam int unsigned SpillCountW = $clog2(RdbDepth + 1);
+  localparam int unsigned TrkQueueCountW = $clog2(NumTrk + 1);
+  localparam int unsigned WakeCountW = $clog2(NumWdb + 1);
+
+  typedef struct packed {
+    logic [HtagW-1:0] htag;
+    logic [CoreW-1:0] req_core;
+    logic [TxnW-1:0]  req_txn;
+    grant_e           state;
+    logic             comp_follows;
+  } rd_meta_t;
+
+  typedef struct packed {
+    logic [TrkW-1:0] trk;
+    logic            beat;
+  } rdb_ref_t;
+
+  typedef struct packed {
+    logic [TrkW-1:0] trk;
+    dat_flit_t       flit;
+  } out_entry_t;
+
+  // queue status, watched only by the bound checker because every queue is
+  // sized so that it cannot overflow
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      queue_push_ready;
+  logic       [TrkQueueCountW-1:0]           queue_count;
+  logic                                      wake_push_ready;
+  logic       [    WakeCountW-1:0]           wake_count;
+  logic                                      spill_push_ready;
+  logic       [   SpillCountW-1:0]           spill_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // per-tracker dispatch state
+  rd_meta_t   [        NumTrk-1:0]           meta_q;
+  logic       [        NumTrk-1:0][ LaW-1:0] line_q;
+  logic       [        NumTrk-1:0]           half_sent_q;
+
+  // reads held behind a write, one per write slot at most
+  logic       [        NumWdb-1:0]           wait_valid_q;
+  logic       [        NumWdb-1:0][TrkW-1:0] wait_trk_q;
+
+  // ar queues
+  logic                                      queue_push_valid;
+  logic                                      queue_pop_valid;
+  logic       [          TrkW-1:0]           queue_pop_trk;
+  logic                                      queue_pop_ready;
+  logic                                      wake_push_valid;
+  logic       [          TrkW-1:0]           wake_push_trk;
+  logic                                      wake_pop_valid;
+  logic       [          TrkW-1:0]           wake_pop_trk;
+  logic                                      wake_pop_ready;
+
+  // ar register
+  logic                                      ar_valid_q;
+  logic       [          TrkW-1:0]           ar_trk_q;
+  logic       [           LaW-1:0]           ar_line_q;
+  logic                                      ar_load;
+  logic                                      ar_bypass;
+  logic       [          TrkW-1:0]           ar_trk_next;
+  logic       [           LaW-1:0]           ar_line_next;
+  logic                                      dispatch_hazard;
+
+  // r stage
+  logic                                      rready_q;
+  logic                                      r_valid_r1;
+  logic       [          TrkW-1:0]           r_trk_r1;
+  logic                                      r_beat_r1;
+  logic       [         BeatW-1:0]           r_data_r1;
+
+  // spill path
+  logic                                      cut_through;
+  logic                                      spill_push_valid;
+  rdb_ref_t                                  spill_push_ref;
+  logic                                      spill_pop_valid;
+  rdb_ref_t                                  spill_pop_ref;
+  logic                                      spill_read;
+  logic                                      rdb_valid_q;
+  rdb_ref_t                                  rdb_ref_q;
+  logic       [         BeatW-1:0]           rdb_rd_data;
+
+  // output queue
+  logic                                      out_push_valid;
+  logic                                      out_push_ready;
+  out_entry_t                                out_push_entry;
+  logic                                      out_pop_valid;
+  out_entry_t                                out_pop_entry;
+  logic       [     OutCountW-1:0]           out_count;
+  logic                                      out_fire;
+  logic       [          TrkW-1:0]           out_sel_trk;
+  logic                                      out_sel_beat;
+  logic       [         BeatW-1:0]           out_sel_data;
+  rd_meta_t                                  out_sel_meta;
+  logic                                      sent_valid_q;
+  logic       [          TrkW-1:0]           sent_trk_q;
+
+  // dispatch record
+  always_ff @(posedge clk) begin
+    if (dir_mem_rd_valid_d5) begin
+      meta_q[dir_mem_rd_d5.trk].htag <= dir_mem_rd_d5.htag;
+      meta_q[dir_mem_rd_d5.trk].req_core <= dir_mem_rd_d5.req_core;
+      meta_q[dir_mem_rd_d5.trk].req_txn <= dir_mem_rd_d5.req_txn;
+      meta_q[dir_mem_rd_d5.trk].state <= dir_mem_rd_d5.state;
+      meta_q[dir_mem_rd_d5.trk].comp_follows <= dir_mem_rd_d5.comp_follows;
+      line_q[dir_mem_rd_d5.trk] <= dir_mem_rd_d5.line;
+    end
+  end
+
+  // write hazard
+  assign rd_wr_hazard_line = dir_mem_rd_d5.line;
+  assign dispatch_hazard   = dir_mem_rd_valid_d5 && wr_rd_hazard_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid_q <= '0;
+    end else begin
+      if (wr_rd_bresp_valid) begin
+        wait_valid_q[wr_rd_bresp_slot] <= 1'b0;
+      end
+      if (dispatch_hazard) begin
+        wait_valid_q[wr_rd_hazard_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dispatch_hazard) begin
+      wait_trk_q[wr_rd_hazard_slot] <= dir_mem_rd_d5.trk;
+    end
+  end
+
+  assign wake_push_valid = wr_rd_bresp_valid && wait_valid_q[wr_rd_bresp_slot];
+  assign wake_push_trk   = wait_trk_q[wr_rd_bresp_slot];
+
+  lhn_fifo #(
+      .Width(TrkW),
+      .Depth(NumWdb)
+  ) u_wake_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(wake_push_valid),
+      .push_data (wake_push_trk),
+      .push_ready(wake_push_ready),
+      .pop_valid (wake_pop_valid),
+      .pop_data  (wake_pop_trk),
+      .pop_ready (wake_pop_ready),
+      .count     (wake_count)
+  );
+
+  // ar source: woken reads, then queued reads, then the dispatch itself
+  assign ar_load = !ar_valid_q || mem_hn_arready;
+  assign wake_pop_ready = ar_load;
+  assign queue_pop_ready = ar_load && !wake_pop_valid;
+  assign ar_bypass = ar_load && !wake_pop_valid && !queue_pop_valid && dir_mem_rd_valid_d5 &&
+      !wr_rd_hazard_hit;
+  assign queue_push_valid = dir_mem_rd_valid_d5 && !wr_rd_hazard_hit && !ar_bypass;
+
+  lhn_fifo #(
+      .Width(TrkW),
+      .Depth(NumTrk)
+  ) u_queue_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(queue_push_valid),
+      .push_data (dir_mem_rd_d5.trk),
+      .push_ready(queue_push_ready),
+      .pop_valid (queue_pop_valid),
+      .pop_data  (queue_pop_trk),
+      .pop_ready (queue_pop_ready),
+      .count     (queue_count)
+  );
+
+  always_comb begin
+    ar_trk_next  = dir_mem_rd_d5.trk;
+    ar_line_next = dir_mem_rd_d5.line;
+    if (wake_pop_valid) begin
+      ar_trk_next  = wake_pop_trk;
+      ar_line_next = line_q[wake_pop_trk];
+    end else if (queue_pop_valid) begin
+      ar_trk_next  = queue_pop_trk;
+      ar_line_next = line_q[queue_pop_trk];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_q <= wake_pop_valid || queue_pop_valid || ar_bypass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      ar_trk_q  <= ar_trk_next;
+      ar_line_q <= ar_line_next;
+    end
+  end
+
+  assign hn_mem_arvalid = ar_valid_q;
+  assign hn_mem_arid = MemIdW'(ar_trk_q);
+  assign hn_mem_araddr = {ar_line_q, {LineOffW{1'b0}}};
+  assign hn_mem_arlen = 8'd1;
+  assign hn_mem_arsize = 3'd5;
+  assign hn_mem_arburst = 2'b01;
+
+  // r capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rready_q   <= 1'b0;
+      r_valid_r1 <= 1'b0;
+    end else begin
+      rready_q   <= 1'b1;
+      r_valid_r1 <= mem_hn_rvalid && rready_q;
+    end
+  end
+
+  // a two-beat burst from an aligned address, so rlast names the beat
+  always_ff @(posedge clk) begin
+    if (mem_hn_rvalid) begin
+      r_trk_r1  <= TrkW'(mem_hn_rid);
+      r_beat_r1 <= mem_hn_rlast;
+      r_data_r1 <= mem_hn_rdata;
+    end
+  end
+
+  assign hn_mem_rready = rready_q;
+
+  // cut through only when nothing older is buffered or being read back
+  assign cut_through = r_valid_r1 && !spill_pop_valid && !rdb_valid_q && out_push_ready;
+  assign spill_push_valid = r_valid_r1 && !cut_through;
+  assign spill_push_ref.trk = r_trk_r1;
+  assign spill_push_ref.beat = r_beat_r1;
+
+  lhn_fifo #(
+      .Width($bits(rdb_ref_t)),
+      .Depth(RdbDepth)
+  ) u_spill_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(spill_push_valid),
+      .push_data (spill_push_ref),
+      .push_ready(spill_push_ready),
+      .pop_valid (spill_pop_valid),
+      .pop_data  (spill_pop_ref),
+      .pop_ready (spill_read),
+      .count     (spill_count)
+  );
+
+  // read back only with room for the data a cycle later
+  assign spill_read = spill_pop_valid &&
+      ((out_count + OutCountW'(rdb_valid_q)) <= OutCountW'(OutDepth - 2));
+
+  lhn_ram_1r1w #(
+      .Depth(RdbDepth),
+      .Width(BeatW)
+  ) u_rdb_ram (
+      .clk    (clk),
+      .wr_en  (spill_push_valid),
+      .wr_addr(RdbAddrW'({r_trk_r1, r_beat_r1})),
+      .wr_data(r_data_r1),
+      .wr_mask({BeatW{1'b1}}),
+      .rd_en  (spill_read),
+      .rd_addr(RdbAddrW'({spill_pop_ref.trk, spill_pop_ref.beat})),
+      .rd_data(rdb_rd_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdb_valid_q <= 1'b0;
+    end else begin
+      rdb_valid_q <= spill_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spill_read) begin
+      rdb_ref_q <= spill_pop_ref;
+    end
+  end
+
+  // flit build
+  assign out_push_valid = cut_through || rdb_valid_q;
+  assign out_sel_trk = rdb_valid_q ? rdb_ref_q.trk : r_trk_r1;
+  assign out_sel_beat = rdb_valid_q ? rdb_ref_q.beat : r_beat_r1;
+  assign out_sel_data = rdb_valid_q ? rdb_rd_data : r_data_r1;
+  assign out_sel_meta = meta_q[out_sel_trk];
+
+  always_comb begin
+    out_push_entry.trk = out_sel_trk;
+    out_push_entry.flit.op = DAT_READ;
+    out_push_entry.flit.src = '0;
+    out_push_entry.flit.dst = out_sel_meta.req_core;
+    out_push_entry.flit.txn = out_sel_meta.req_txn;
+    out_push_entry.flit.htag = out_sel_meta.htag;
+    out_push_entry.flit.slot = '0;
+    out_push_entry.flit.state = out_sel_meta.state;
+    out_push_entry.flit.comp_follows = out_sel_meta.comp_follows;
+    out_push_entry.flit.beat = out_sel_beat;
+    out_push_entry.flit.data = out_sel_data;
+  end
+
+  lhn_fifo #(
+      .Width($bits(out_entry_t)),
+      .Depth(OutDepth)
+  ) u_out_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(out_push_valid),
+      .push_data (out_push_entry),
+      .push_ready(out_push_ready),
+      .pop_valid (out_pop_valid),
+      .pop_data  (out_pop_entry),
+      .pop_ready (out_mem_dat_ready),
+      .count     (out_count)
+  );
+
+  assign mem_out_dat_valid = out_pop_valid;
+  assign mem_out_dat_flit = out_pop_entry.flit;
+  assign out_fire = out_pop_valid && out_mem_dat_ready;
+
+  // line sent after its second beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_sent_q  <= '0;
+      sent_valid_q <= 1'b0;
+    end else begin
+      sent_valid_q <= out_fire && half_sent_q[out_pop_entry.trk];
+      if (out_fire) begin
+        half_sent_q[out_pop_entry.trk] <= !half_sent_q[out_pop_entry.trk];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_fire) begin
+      sent_trk_q <= out_pop_entry.trk;
+    end
+  end
+
+  assign mem_trk_sent_valid = sent_valid_q;
+  assign mem_trk_sent_trk   = sent_trk_q;
+
+endmodule
