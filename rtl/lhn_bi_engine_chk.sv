@@ -1,0 +1,48 @@
+// a checker reads only some fields, and its assertions are disabled in reset
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+module lhn_bi_engine_chk
+  import lhn_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input logic      dir_bi_valid_d5,
+    input logic      victim_push_ready,
+    input snp_disp_t dir_bi_snp_d5,
+    input logic      bi_snp_valid,
+    input snp_disp_t bi_snp_disp,
+    input logic      snp_bi_ready
+);
+
+  // back-invalidations hold eviction-class trackers, so the victim queue has room
+  victim_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_bi_valid_d5 |-> victim_push_ready);
+
+  victim_dispatch_has_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dir_bi_valid_d5 |-> (dir_bi_snp_d5.fwd_valid || (dir_bi_snp_d5.inv_mask != '0)));
+
+  // offer held until taken
+  offer_held_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bi_snp_valid && !snp_bi_ready) |=> bi_snp_valid);
+
+  offer_held_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (bi_snp_valid && !snp_bi_ready) |=> $stable(
+      bi_snp_disp
+  ));
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind lhn_bi_engine lhn_bi_engine_chk u_bi_engine_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .dir_bi_valid_d5  (dir_bi_valid_d5),
+    .victim_push_ready(victim_push_ready),
+    .dir_bi_snp_d5    (dir_bi_snp_d5),
+    .bi_snp_valid     (bi_snp_valid),
+    .bi_snp_disp      (bi_snp_disp),
+    .snp_bi_ready     (snp_bi_ready)
+);
