@@ -318,9 +318,11 @@ AXI4 I/O slave and APB
 
 The I/O bridge, the atomic unit and the control block are not built in this
 release. The I/O slave accepts no transfer (every ready and valid is held low).
-Every APB access completes in one cycle with ``hn_apb_pslverr`` set and
-``hn_apb_prdata`` zero. ``hn_irq`` is held low. ``REQ_AMO`` is answered with
-``RSPO_ERROR``.
+While the block is out of reset every APB access completes in one cycle with
+``hn_apb_pslverr`` set and ``hn_apb_prdata`` zero, and while it is in reset
+``hn_apb_pready`` is low. ``hn_irq`` is held low. ``REQ_AMO`` is answered with
+``RSPO_ERROR``. The register map that the control block will implement is
+given under Control registers.
 
 Idle latency
 ------------
@@ -331,6 +333,10 @@ or ARVALID is presented. On an idle slice it is seven cycles. The limit is
 eight.
 
 .. include:: protocol.rst
+
+.. include:: registers.rst
+
+.. include:: concurrency.rst
 
 Home actions in pointer mode
 ----------------------------

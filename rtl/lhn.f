@@ -2,4 +2,24 @@ rtl/lhn_pkg.sv
 rtl/lhn_rst_sync.sv
 rtl/lhn_fifo.sv
 rtl/lhn_rr_arb.sv
+rtl/lhn_ram_sp.sv
+rtl/lhn_ram_1r1w.sv
+rtl/lhn_secded_enc.sv
+rtl/lhn_secded_dec.sv
+rtl/lhn_dir_ecc.sv
+rtl/lhn_dir_bank.sv
+rtl/lhn_dir_victim.sv
+rtl/lhn_sharer_enc.sv
+rtl/lhn_dir_pipe.sv
+rtl/lhn_bi_engine.sv
+rtl/lhn_snoop_issue.sv
+rtl/lhn_ingress.sv
+rtl/lhn_out_arb.sv
+rtl/lhn_trk_lock.sv
+rtl/lhn_trk_state.sv
+rtl/lhn_tracker.sv
+rtl/lhn_rsp_collect.sv
+rtl/lhn_mem_rd.sv
+rtl/lhn_mem_wr.sv
+rtl/lhn_mem_if.sv
 rtl/lhn_top.sv

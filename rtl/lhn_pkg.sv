@@ -1,5 +1,8 @@
 package lhn_pkg;
 
+  // constants are shared by every unit and not each unit uses each one
+  /* verilator lint_off UNUSEDPARAM */
+
   // system geometry
   localparam int unsigned NumCores = 64;
   localparam int unsigned CoreW = 6;
@@ -279,6 +282,9 @@ package lhn_pkg;
 
   typedef logic [DirWays-1:0][EntryW-1:0] dir_row_t;
 
+  // each helper uses only its own field of the address it is given
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // line address split
   function automatic logic [SetW-1:0] la_set(input logic [LaW-1:0] la);
     return la[SetW+3:4];
@@ -300,6 +306,8 @@ package lhn_pkg;
   function automatic logic [RowW-1:0] set_row(input logic [SetW-1:0] set);
     return set[SetW-1:BankW];
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // operations carried by the directory pipeline
   typedef enum logic [3:0] {
@@ -409,5 +417,7 @@ package lhn_pkg;
     logic [QuotaW-1:0] io;
     logic [QuotaW-1:0] core;
   } quota_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -4,17 +4,20 @@ module lhn_rst_sync (
     output logic rst_sync_n
 );
 
-  logic [1:0] sync_q;
+  logic first_q;
+  logic second_q;
 
   // asserted asynchronously, released on the second edge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sync_q <= 2'b00;
+      first_q  <= 1'b0;
+      second_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      first_q  <= 1'b1;
+      second_q <= first_q;
     end
   end
 
-  assign rst_sync_n = sync_q[1];
+  assign rst_sync_n = second_q;
 
 endmodule

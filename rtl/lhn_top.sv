@@ -73,6 +73,9 @@ module lhn_top
     input  logic                mem_hn_rlast,
     output logic                hn_mem_rready,
 
+    // the i/o bridge and the control block are not built, so their inputs are unused
+    /* verilator lint_off UNUSEDSIGNAL */
+
     // i/o slave, write address
     input  logic                io_hn_awvalid,
     input  logic [   IoIdW-1:0] io_hn_awid,
@@ -123,6 +126,7 @@ module lhn_top
     output logic                hn_apb_pslverr,
 
     output logic hn_irq
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic                        rst_sync_n;
@@ -441,10 +445,10 @@ module lhn_top
   assign hn_io_rresp = '0;
   assign hn_io_rlast = 1'b0;
 
-  // control block not built: every apb access completes with an error
+  // control block not built: every apb access completes with an error once out of reset
   assign hn_apb_prdata = '0;
-  assign hn_apb_pready = 1'b1;
-  assign hn_apb_pslverr = 1'b1;
+  assign hn_apb_pready = rst_sync_n;
+  assign hn_apb_pslverr = rst_sync_n;
   assign hn_irq = 1'b0;
 
 endmodule

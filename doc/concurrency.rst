@@ -1,0 +1,246 @@
+Concurrent requests
+-------------------
+
+This section gives the outcome wherever two requests can meet on one resource
+other than the protocol state of a cache line, or states that their order is
+free. Requests to one line are serialized by the line lock, and their outcomes
+are given by the protocol. A row marked "not built" describes a feature that
+this release does not contain.
+
+Control registers against traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 56 14
+
+   * - Meeting
+     - Outcome
+     - Release
+   * - ``TRK_QUOTA`` write while trackers of that class are busy
+     - No transaction is aborted. Allocations from the cycle after the write
+       are checked against the new quota, so a class above a lowered quota
+       shrinks as its trackers free.
+     - Not built
+   * - Lowered core quota while credit grants are outstanding
+     - Every grant already sent is honored. Its resend waits in the
+       granted-request buffer until a tracker within the new quota is free.
+     - Not built
+   * - ``WAY_RETIRE`` write while an allocation to that way is in the pipeline
+     - An allocation chosen before the cycle after the write stands, and the
+       sweep back-invalidates it. No later allocation chooses the way.
+     - Not built
+   * - ``WAY_RETIRE`` write that re-enables a way during a sweep
+     - The sweep leaves the way alone in every set that it visits after the
+       write.
+     - Not built
+   * - ``DOMAIN_CTL`` leave while the core has requests queued
+     - A core-class request of the core that has no tracker by the cycle after
+       the write is answered with ``RSPO_ERROR``, and the core is removed from
+       the retry list.
+     - Not built
+   * - ``DOMAIN_CTL`` leave while the core has requests active or chained
+     - They complete normally, and the scan starts only after the last of
+       them has left its completion entry.
+     - Not built
+   * - ``DOMAIN_CTL`` leave while a named snoop or a broadcast to the core is
+       in flight
+     - The mask bit is cleared only after the core's named snoops have been
+       answered, and ``DONE`` is set only after every broadcast that included
+       the core has been reported delivered.
+     - Not built
+   * - ``DOMAIN_CTL`` join while a broadcast is in flight
+     - New broadcasts wait, the mask bit is set after the last delivery
+       report, and the waiting broadcasts then use the new mask. A full-ack
+       broadcast takes its mask and its ack count in the same cycle.
+     - Not built
+   * - Leave scan and way sweep requested together
+     - The back-invalidation engine runs one walk at a time, in the order in
+       which the writes were accepted.
+     - Not built
+   * - Second ``DOMAIN_CTL`` write or a second retiring ``WAY_RETIRE`` write
+       while the first operation runs
+     - Refused with ``hn_apb_pslverr``.
+     - Not built
+   * - ``ECC_CTL`` marker clear against requests to the same set
+     - The clear is one directory pass, ordered against the requests by the
+       set hazard. A request ordered before it is served as an unknown entry,
+       and one ordered after it is served normally. The order is free.
+     - Not built
+   * - ``ECC_INJECT`` write in the cycle of a row write
+     - The row posted in the cycle of the write is not changed. The next row
+       posted is.
+     - Not built
+   * - Status event and W1C write to the same ``IRQ_STS`` or ``ECC_LOG.VALID``
+       bit in one cycle
+     - The bit stays set, and ``ECC_LOG`` holds the new error.
+     - Not built
+   * - Error count and W1C write to the same ``ECC_STS`` field in one cycle
+     - The field is cleared and the new errors are counted, so it reads the
+       number counted in that cycle.
+     - Not built
+   * - Register writes during the directory clear after reset
+     - Accepted. Domain operations, sweeps and marker clears start when the
+       clear has finished.
+     - Not built
+
+Trackers and credits
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 56 14
+
+   * - Meeting
+     - Outcome
+     - Release
+   * - Two core requests for the last free tracker
+     - The request channel delivers one flit per cycle, so the home takes them
+       in its own arrival order. Which one gets the tracker is free as seen
+       by the cores, and the other is answered with ``RSPO_RETRY``.
+     - Built
+   * - Granted resend and new request when a tracker is free
+     - The resend is served first. A new request is answered with
+       ``RSPO_RETRY`` while any granted resend waits.
+     - Built
+   * - Order of ``RSPO_CREDIT_GRANT``
+     - Every retried request gets one grant. Cores wait for grants in a list
+       ordered by their oldest ungranted retry, and a core that still has
+       retried requests after a grant goes back to the tail, so cores are
+       served round-robin. A grant is sent while the grants outstanding plus
+       the resends in the granted-request buffer are fewer than the free core
+       trackers plus ``GrantBufDepth``.
+     - Built
+   * - ``RSPO_CREDIT_GRANT`` arriving at a core before its ``RSPO_RETRY``
+     - The mesh keeps no order between them, so a core must hold a grant until
+       the retry it belongs to has arrived, and then resend its oldest retried
+       request.
+     - Built
+   * - Core requests, notices and re-issues at issue
+     - A woken chain successor or a replay is issued ahead of a new core
+       request, and a core request ahead of an eviction notice. A waiting
+       notice is issued after at most three issue cycles in which it was
+       passed over. The order between operations on different lines is
+       otherwise free.
+     - Built
+   * - Sweep and leave-scan back-invalidations at issue
+     - The back-invalidation engine takes turns round-robin with requests, and
+       starts a back-invalidation only while the eviction class and the
+       response-in channel have room to spare.
+     - Not built
+   * - Two operations on different lines of one set
+     - The later is replayed while the earlier is in the pipeline or its row
+       write is posted, so a replayed operation can be overtaken. The order is
+       free.
+     - Built
+   * - Notices and back-invalidations for eviction-class trackers
+     - Back-invalidations never take the last ``EvictKeepFromBi`` trackers of
+       the eviction quota, and sweeps and leave scans hold at most half of it.
+     - Built (sweeps and scans not built)
+   * - Finished trackers when every completion entry is taken
+     - A finished tracker keeps its line lock and its tracker until an entry
+       frees. The order is free.
+     - Built
+   * - Counted or full-ack broadcasts when every broadcast slot is taken
+     - The broadcast waits for a delivery report to free a slot. The order is
+       free.
+     - Not built
+
+Eviction queue and data buffers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 56 14
+
+   * - Meeting
+     - Outcome
+     - Release
+   * - Two notices for different lines in the eviction queue
+     - The order is free. In this release the queue is served oldest first.
+       Once counted broadcast is built, the queue is searched by line, so a
+       notice that is absorbed by a broadcast leaves out of order.
+     - Built
+   * - Snoop data and a pulled write-back for one write data buffer slot
+     - Cannot happen. Each slot has one owner, which names it in exactly one
+       snoop or pull.
+     - Built
+   * - I/O partial write and an owner's dirty line in one slot
+     - The slot is byte-masked, and the I/O bytes replace the owner's bytes in
+       either arrival order.
+     - Not built
+   * - Classes competing for write data buffer lines
+     - Every class has a reserved share of the buffer, and I/O writes take
+       their lines in AW order.
+     - Not built
+
+I/O port
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 56 14
+
+   * - Meeting
+     - Outcome
+     - Release
+   * - I/O write and core request to the same line
+     - The order is the home's serialization order, which is the order in
+       which they take the line lock. A core read ordered after the write
+       returns the written bytes.
+     - Not built
+   * - Two I/O writes with the same ID
+     - Their coherence requests run concurrently. They commit in AW order, and
+       BRESP is returned in that order.
+     - Not built
+   * - Two I/O writes with different IDs
+     - The order of commit and BRESP is free.
+     - Not built
+   * - Two I/O reads with the same ID
+     - Read data is returned in AR order.
+     - Not built
+   * - Two I/O reads with different IDs
+     - The order is free. The beats of one burst are never interleaved with
+       another burst.
+     - Not built
+   * - I/O read and I/O write
+     - AXI4 sets no order between its read and write channels. To the same
+       line they follow the home's serialization order.
+     - Not built
+
+Memory port
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 56 14
+
+   * - Meeting
+     - Outcome
+     - Release
+   * - A read and a write of the same line
+     - A write handed to the memory interface first is issued first, and the
+       read waits until its BRESP. A write never meets an earlier read of the
+       same line, because both belong to transactions that hold the line lock.
+     - Built
+   * - Two writes of the same line
+     - The second AW is issued only after BRESP of the first.
+     - Built
+   * - Reads and writes of different lines
+     - The order is free. One AR can be issued per cycle.
+     - Built
+   * - Read data of different ARIDs
+     - The memory may return it in any order and interleaved. RREADY is held
+       high.
+     - Built
+
+Reset
+~~~~~
+
+A reset in mid-traffic loses every request, snoop, transfer and register
+write in flight, and no outcome is defined for them. The mesh, the cores, the
+memory controller and the I/O masters must be reset together with the block,
+because their credits and outstanding transactions would otherwise disagree
+with the block's. Resetting the block alone is not supported. An APB access
+that is in progress when reset is asserted is dropped, and one that starts
+during reset is held by ``hn_apb_pready`` until reset ends.
