@@ -1,0 +1,566 @@
+module lhn_tracker
+  import lhn_pkg::*;
+(
+    input logic   clk,
+    input logic   rst_n,
+    input logic   dir_trk_init_done,
+    // no i/o request reaches the trackers in this release, so the i/o quota is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input quota_t ctrl_trk_quota,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // ingress
+    input  logic                   ing_trk_core_valid,
+    input  req_flit_t              ing_trk_core_req,
+    output logic                   trk_ing_core_ready,
+    output logic      [QuotaW-1:0] trk_ing_core_free,
+    input  logic                   ing_trk_evict_valid,
+    input  req_flit_t              ing_trk_evict_req,
+    output logic                   trk_ing_evict_ready,
+
+    // directory pipeline
+    input  logic                        snp_trk_ready,
+    output logic                        trk_dir_issue_valid_d1,
+    output dir_issue_t                  trk_dir_issue_d1,
+    output logic          [DirWays-1:0] trk_dir_locked_ways_d2,
+    output logic                        trk_dir_lock_held_d4,
+    output logic                        trk_dir_bi_avail,
+    output logic          [  HtagW-1:0] trk_dir_bi_htag,
+    input  logic                        dir_trk_hazard_d4,
+    input  logic                        dir_trk_bi_claim_d4,
+    input  logic          [    LaW-1:0] dir_trk_bi_line_d4,
+    input  logic                        dir_trk_disp_valid_d5,
+    input  dir_trk_disp_t               dir_trk_disp_d5,
+    input  logic                        dir_trk_bi_valid_d5,
+    input  dir_trk_disp_t               dir_trk_bi_d5,
+
+    // response collection
+    input logic                 rsp_trk_ack_valid,
+    input snp_ack_t             rsp_trk_ack,
+    input logic                 rsp_trk_compack_valid,
+    input logic     [HtagW-1:0] rsp_trk_compack_htag,
+    input logic                 rsp_trk_data_valid,
+    input logic     [HtagW-1:0] rsp_trk_data_htag,
+    input logic                 rsp_trk_data_beat,
+
+    // memory interface
+    input  logic                   mem_trk_sent_valid,
+    input  logic        [TrkW-1:0] mem_trk_sent_trk,
+    output logic                   trk_mem_wr_valid,
+    output mem_wr_req_t            trk_mem_wr_req,
+    input  logic                   mem_trk_wr_ready,
+
+    // response out
+    output logic       trk_out_rsp_valid,
+    output rspo_flit_t trk_out_rsp_flit,
+    input  logic       out_trk_rsp_ready
+);
+
+  localparam int unsigned SumW = QuotaW + 1;
+  localparam logic [1:0] NoticeTurn = 2'd3;
+
+  // tracker pool
+  logic       [NumTrk-1:0]            trk_valid_q;
+  logic       [NumTrk-1:0]            trk_gen_q;
+  cls_e       [NumTrk-1:0]            trk_cls_q;
+  dir_op_e    [NumTrk-1:0]            trk_op_q;
+  logic       [NumTrk-1:0][  LaW-1:0] trk_line_q;
+  logic       [NumTrk-1:0][CoreW-1:0] trk_core_q;
+  logic       [NumTrk-1:0][ TxnW-1:0] trk_txn_q;
+  logic       [NumTrk-1:0]            trk_reissue_q;
+  logic       [NumTrk-1:0]            trk_reissue_owned_q;
+  logic       [NumTrk-1:0]            trk_needs_compack;
+  logic       [NumTrk-1:0]            trk_alloc;
+
+  // class usage
+  logic       [QuotaW-1:0]            used_core_q;
+  logic       [QuotaW-1:0]            used_io_q;
+  logic       [QuotaW-1:0]            used_evict_q;
+  logic       [QuotaW-1:0]            free_count_q;
+  logic       [QuotaW-1:0]            owed_core;
+  logic       [QuotaW-1:0]            owed_io;
+  logic       [QuotaW-1:0]            owed_evict;
+  logic       [  SumW-1:0]            owed_not_core;
+  logic       [  SumW-1:0]            owed_not_evict;
+  logic       [QuotaW-1:0]            core_quota_room;
+  logic       [QuotaW-1:0]            core_pool_room;
+  logic                               core_ok;
+  logic                               evict_ok;
+  logic                               spare_ok;
+
+  // allocation
+  logic       [NumTrk-1:0]            alloc_able;
+  logic       [NumTrk-1:0]            alloc_low;
+  logic       [NumTrk-1:0]            alloc_able_rev;
+  logic       [NumTrk-1:0]            alloc_high_rev;
+  logic       [NumTrk-1:0]            alloc_high;
+  logic                               alloc_any;
+  logic       [  TrkW-1:0]            alloc_low_idx;
+  logic       [  TrkW-1:0]            alloc_high_idx;
+  logic                               alloc_low_gen;
+
+  // back-invalidation spare
+  logic                               spare_valid_q;
+  logic       [  TrkW-1:0]            spare_trk_q;
+  logic                               spare_fill;
+
+  // issue arbitration, d0
+  logic                               issue_en;
+  logic                               core_cand;
+  logic                               evict_cand;
+  logic       [       1:0]            notice_wait_q;
+  logic                               pick_evict;
+  logic                               pick_stage;
+  logic                               pick_core;
+  logic                               alloc_now;
+  cls_e                               alloc_cls;
+  dir_op_e                            alloc_op;
+  // the line offset and amo operands are not kept by the trackers
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_flit_t                          alloc_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // staged re-issue
+  logic                               stage_valid_q;
+  dir_issue_t                         stage_issue_q;
+  logic                               stage_load;
+  logic       [NumTrk-1:0]            reissue_grant;
+  dir_issue_t                         reissue_pick;
+
+  // operation shadow, d2 to d5
+  logic                               op_valid_d2_q;
+  logic                               op_valid_d3_q;
+  logic                               op_valid_d4_q;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                               op_valid_d5_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [  TrkW-1:0]            op_trk_d2_q;
+  logic       [  TrkW-1:0]            op_trk_d3_q;
+  logic       [  TrkW-1:0]            op_trk_d4_q;
+  logic       [  TrkW-1:0]            op_trk_d5_q;
+  logic                               op_owned_d2_q;
+  logic                               op_owned_d3_q;
+  logic                               op_owned_d4_q;
+  logic                               op_notice_d2_q;
+  logic                               op_notice_d3_q;
+  logic                               op_notice_d4_q;
+  logic                               op_hazard_d5_q;
+  logic       [  SetW-1:0]            op_set_d2_q;
+  logic       [  SetW-1:0]            op_set_d3_q;
+  logic       [  SetW-1:0]            op_set_d4_q;
+  logic       [  SetW-1:0]            stage_set;
+  logic                               stage_conflict;
+  logic                               core_stage_set;
+  logic                               evict_stage_set;
+  logic                               op_notice_d1;
+
+  // lock and state
+  logic       [NumTrk-1:0]            lock_head;
+  logic       [NumTrk-1:0]            lock_wake;
+  logic       [NumTrk-1:0]            lock_block;
+  logic       [NumTrk-1:0]            lock_free;
+  logic                               lock_rel_valid;
+  logic       [  TrkW-1:0]            lock_rel_trk;
+  logic                               lock_move_valid;
+  logic       [  TrkW-1:0]            lock_move_trk;
+  logic       [NumTrk-1:0]            state_finished;
+  logic                               replay_d5;
+
+  function automatic logic [TrkW-1:0] trk_index(input logic [NumTrk-1:0] onehot);
+    logic [TrkW-1:0] index;
+    index = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      if (onehot[i]) begin
+        index = index | TrkW'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [QuotaW-1:0] owed(input logic [QuotaW-1:0] used,
+                                             input logic [QuotaW-1:0] reserve);
+    return (used < reserve) ? (reserve - used) : '0;
+  endfunction
+
+  function automatic logic is_notice(input dir_op_e op);
+    return (op == OP_EVICT) || (op == OP_WRITEBACK);
+  endfunction
+
+  // quotas and reserves
+  assign owed_core = owed(used_core_q, ReserveCore);
+  assign owed_io = owed(used_io_q, ReserveIo);
+  assign owed_evict = owed(used_evict_q, ReserveEvict);
+  assign owed_not_core = SumW'(owed_io) + SumW'(owed_evict);
+  assign owed_not_evict = SumW'(owed_core) + SumW'(owed_io);
+
+  assign core_ok = (used_core_q < ctrl_trk_quota.core) && (SumW'(free_count_q) > owed_not_core);
+  assign evict_ok = (used_evict_q < ctrl_trk_quota.evict) && (SumW'(free_count_q) > owed_not_evict);
+  assign spare_ok = !spare_valid_q &&
+      ((SumW'(used_evict_q) + SumW'(EvictKeepFromBi)) < SumW'(ctrl_trk_quota.evict)) &&
+      (SumW'(free_count_q) > owed_not_evict);
+
+  assign core_quota_room = (used_core_q < ctrl_trk_quota.core) ?
+      (ctrl_trk_quota.core - used_core_q) : '0;
+  assign core_pool_room = (SumW'(free_count_q) > owed_not_core) ?
+      QuotaW'(SumW'(free_count_q) - owed_not_core) : '0;
+  assign trk_ing_core_free = (core_quota_room < core_pool_room) ? core_quota_room : core_pool_room;
+
+  // lowest free index for issue, highest for the spare
+  assign alloc_able = ~trk_valid_q & ~lock_block;
+  assign alloc_any = |alloc_able;
+  assign alloc_low = alloc_able & (~alloc_able + 1'b1);
+  assign alloc_able_rev = {<<{alloc_able}};
+  assign alloc_high_rev = alloc_able_rev & (~alloc_able_rev + 1'b1);
+  assign alloc_high = {<<{alloc_high_rev}};
+  assign alloc_low_idx = trk_index(alloc_low);
+  assign alloc_high_idx = trk_index(alloc_high);
+  assign alloc_low_gen = |(alloc_low & ~trk_gen_q);
+
+  // issue arbitration
+  assign issue_en = dir_trk_init_done && snp_trk_ready;
+  assign core_cand = ing_trk_core_valid && core_ok && alloc_any && !core_stage_set;
+  assign evict_cand = ing_trk_evict_valid && evict_ok && alloc_any && !evict_stage_set;
+
+  // a re-issue waits until no operation of its set is ahead of it, because back-to-back
+  // re-issues of one set would replay each other on the set hazard forever
+  assign stage_set = la_set(stage_issue_q.line);
+  assign stage_conflict = stage_valid_q && ((trk_dir_issue_valid_d1 && (la_set(
+      trk_dir_issue_d1.line
+  ) == stage_set)) || (op_valid_d2_q && (op_set_d2_q == stage_set)) ||
+      (op_valid_d3_q && (op_set_d3_q == stage_set)) ||
+      (op_valid_d4_q && (op_set_d4_q == stage_set)));
+
+  // new requests of that set wait behind it, so it cannot starve
+  assign core_stage_set = stage_valid_q && (la_set(
+      ing_trk_core_req.addr[PaW-1:LineOffW]
+  ) == stage_set);
+  assign evict_stage_set = stage_valid_q && (la_set(
+      ing_trk_evict_req.addr[PaW-1:LineOffW]
+  ) == stage_set);
+
+  assign pick_evict = issue_en && evict_cand &&
+      ((notice_wait_q == NoticeTurn) || ((!stage_valid_q || stage_conflict) && !core_cand));
+  assign pick_stage = issue_en && stage_valid_q && !stage_conflict && !pick_evict;
+  assign pick_core = issue_en && core_cand && (!stage_valid_q || stage_conflict) && !pick_evict;
+  assign alloc_now = pick_core || pick_evict;
+
+  assign trk_ing_core_ready = pick_core;
+  assign trk_ing_evict_ready = pick_evict;
+
+  assign alloc_req = pick_evict ? ing_trk_evict_req : ing_trk_core_req;
+  assign alloc_cls = pick_evict ? CLS_EVICT : CLS_CORE;
+
+  always_comb begin
+    case (alloc_req.op)
+      REQ_READ_SHARED: alloc_op = OP_READ_SHARED;
+      REQ_READ_UNIQUE: alloc_op = OP_READ_UNIQUE;
+      REQ_AMO:         alloc_op = OP_AMO;
+      REQ_EVICT:       alloc_op = OP_EVICT;
+      default:         alloc_op = OP_WRITEBACK;
+    endcase
+  end
+
+  // notices take every fourth cycle while they wait
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notice_wait_q <= '0;
+    end else if (pick_evict) begin
+      notice_wait_q <= '0;
+    end else if (issue_en && evict_cand && (notice_wait_q != NoticeTurn)) begin
+      notice_wait_q <= notice_wait_q + 1'b1;
+    end
+  end
+
+  assign spare_fill = spare_ok && alloc_any && !alloc_now;
+
+  always_comb begin
+    trk_alloc = '0;
+    if (alloc_now) begin
+      trk_alloc = alloc_low;
+    end else if (spare_fill) begin
+      trk_alloc = alloc_high;
+    end
+  end
+
+  // re-issue staging, one pick ahead of d0
+  lhn_rr_arb #(
+      .Width(NumTrk)
+  ) u_reissue_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (trk_reissue_q),
+      .advance(stage_load),
+      .grant  (reissue_grant)
+  );
+
+  assign stage_load = (|trk_reissue_q) && (!stage_valid_q || pick_stage);
+
+  always_comb begin
+    reissue_pick = '0;
+    for (int t = 0; t < NumTrk; t++) begin
+      if (reissue_grant[t]) begin
+        reissue_pick.trk = reissue_pick.trk | TrkW'(t);
+        reissue_pick.gen = reissue_pick.gen | trk_gen_q[t];
+        reissue_pick.cls = cls_e'(reissue_pick.cls | trk_cls_q[t]);
+        reissue_pick.op = dir_op_e'(reissue_pick.op | trk_op_q[t]);
+        reissue_pick.line = reissue_pick.line | trk_line_q[t];
+        reissue_pick.req_core = reissue_pick.req_core | trk_core_q[t];
+        reissue_pick.req_txn = reissue_pick.req_txn | trk_txn_q[t];
+        reissue_pick.lock_owned = reissue_pick.lock_owned | trk_reissue_owned_q[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+      stage_issue_q <= '0;
+    end else if (stage_load) begin
+      stage_valid_q <= 1'b1;
+      stage_issue_q <= reissue_pick;
+    end else if (pick_stage) begin
+      stage_valid_q <= 1'b0;
+    end
+  end
+
+  // issue register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_dir_issue_valid_d1 <= 1'b0;
+      trk_dir_issue_d1 <= '0;
+    end else begin
+      trk_dir_issue_valid_d1 <= pick_stage || alloc_now;
+      if (pick_stage) begin
+        trk_dir_issue_d1 <= stage_issue_q;
+      end else if (alloc_now) begin
+        trk_dir_issue_d1.trk <= alloc_low_idx;
+        trk_dir_issue_d1.gen <= alloc_low_gen;
+        trk_dir_issue_d1.cls <= alloc_cls;
+        trk_dir_issue_d1.op <= alloc_op;
+        trk_dir_issue_d1.line <= alloc_req.addr[PaW-1:LineOffW];
+        trk_dir_issue_d1.req_core <= alloc_req.src;
+        trk_dir_issue_d1.req_txn <= alloc_req.txn;
+        trk_dir_issue_d1.lock_owned <= 1'b0;
+      end
+    end
+  end
+
+  // operation shadow through d5
+  assign op_notice_d1 = is_notice(trk_dir_issue_d1.op);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_d2_q <= 1'b0;
+      op_valid_d3_q <= 1'b0;
+      op_valid_d4_q <= 1'b0;
+      op_valid_d5_q <= 1'b0;
+      op_trk_d2_q <= '0;
+      op_trk_d3_q <= '0;
+      op_trk_d4_q <= '0;
+      op_trk_d5_q <= '0;
+      op_owned_d2_q <= 1'b0;
+      op_owned_d3_q <= 1'b0;
+      op_owned_d4_q <= 1'b0;
+      op_notice_d2_q <= 1'b0;
+      op_notice_d3_q <= 1'b0;
+      op_notice_d4_q <= 1'b0;
+      op_hazard_d5_q <= 1'b0;
+      op_set_d2_q <= '0;
+      op_set_d3_q <= '0;
+      op_set_d4_q <= '0;
+    end else begin
+      op_set_d2_q <= la_set(trk_dir_issue_d1.line);
+      op_set_d3_q <= op_set_d2_q;
+      op_set_d4_q <= op_set_d3_q;
+      op_valid_d2_q <= trk_dir_issue_valid_d1;
+      op_valid_d3_q <= op_valid_d2_q;
+      op_valid_d4_q <= op_valid_d3_q;
+      op_valid_d5_q <= op_valid_d4_q;
+      op_trk_d2_q <= trk_dir_issue_d1.trk;
+      op_trk_d3_q <= op_trk_d2_q;
+      op_trk_d4_q <= op_trk_d3_q;
+      op_trk_d5_q <= op_trk_d4_q;
+      op_owned_d2_q <= trk_dir_issue_d1.lock_owned;
+      op_owned_d3_q <= op_owned_d2_q;
+      op_owned_d4_q <= op_owned_d3_q;
+      op_notice_d2_q <= op_notice_d1;
+      op_notice_d3_q <= op_notice_d2_q;
+      op_notice_d4_q <= op_notice_d3_q;
+      op_hazard_d5_q <= op_valid_d4_q && dir_trk_hazard_d4;
+    end
+  end
+
+  assign replay_d5 = dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_REPLAY);
+
+  // tracker pool registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_valid_q <= '0;
+      trk_gen_q <= '0;
+      trk_reissue_q <= '0;
+      trk_reissue_owned_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTrk; t++) begin
+        if (lock_free[t]) begin
+          trk_valid_q[t] <= 1'b0;
+        end
+        if (trk_alloc[t]) begin
+          trk_valid_q[t] <= 1'b1;
+          trk_gen_q[t]   <= !trk_gen_q[t];
+        end
+        if (stage_load && reissue_grant[t]) begin
+          trk_reissue_q[t] <= 1'b0;
+        end
+        if (replay_d5 && (op_trk_d5_q == TrkW'(t))) begin
+          trk_reissue_q[t] <= 1'b1;
+          trk_reissue_owned_q[t] <= lock_head[t];
+        end
+        if (lock_wake[t]) begin
+          trk_reissue_q[t] <= 1'b1;
+          trk_reissue_owned_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_cls_q  <= {NumTrk{CLS_CORE}};
+      trk_op_q   <= {NumTrk{OP_READ_SHARED}};
+      trk_line_q <= '0;
+      trk_core_q <= '0;
+      trk_txn_q  <= '0;
+    end else begin
+      for (int t = 0; t < NumTrk; t++) begin
+        if (alloc_now && alloc_low[t]) begin
+          trk_cls_q[t]  <= alloc_cls;
+          trk_op_q[t]   <= alloc_op;
+          trk_line_q[t] <= alloc_req.addr[PaW-1:LineOffW];
+          trk_core_q[t] <= alloc_req.src;
+          trk_txn_q[t]  <= alloc_req.txn;
+        end else if (spare_fill && alloc_high[t]) begin
+          trk_cls_q[t]  <= CLS_EVICT;
+          trk_op_q[t]   <= OP_BACK_INV;
+          trk_core_q[t] <= '0;
+          trk_txn_q[t]  <= '0;
+        end
+        if (dir_trk_bi_claim_d4 && (spare_trk_q == TrkW'(t))) begin
+          trk_line_q[t] <= dir_trk_bi_line_d4;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      trk_needs_compack[t] = (trk_cls_q[t] == CLS_CORE) &&
+          ((trk_op_q[t] == OP_READ_SHARED) || (trk_op_q[t] == OP_READ_UNIQUE));
+    end
+  end
+
+  // back-invalidation spare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_valid_q <= 1'b0;
+      spare_trk_q   <= '0;
+    end else if (spare_fill) begin
+      spare_valid_q <= 1'b1;
+      spare_trk_q   <= alloc_high_idx;
+    end else if (dir_trk_bi_claim_d4) begin
+      spare_valid_q <= 1'b0;
+    end
+  end
+
+  assign trk_dir_bi_avail = spare_valid_q;
+  assign trk_dir_bi_htag  = {trk_gen_q[spare_trk_q], spare_trk_q};
+
+  // class usage counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_core_q <= '0;
+      used_io_q <= '0;
+      used_evict_q <= '0;
+      free_count_q <= QuotaW'(NumTrk);
+    end else begin
+      used_core_q <= used_core_q + QuotaW'(pick_core) -
+          QuotaW'(lock_rel_valid && (trk_cls_q[lock_rel_trk] == CLS_CORE)) -
+          QuotaW'(lock_move_valid && (trk_cls_q[lock_move_trk] == CLS_CORE));
+      used_io_q <= used_io_q -
+          QuotaW'(lock_rel_valid && (trk_cls_q[lock_rel_trk] == CLS_IO)) -
+          QuotaW'(lock_move_valid && (trk_cls_q[lock_move_trk] == CLS_IO));
+      used_evict_q <= used_evict_q + QuotaW'(pick_evict) + QuotaW'(spare_fill) -
+          QuotaW'(lock_rel_valid && (trk_cls_q[lock_rel_trk] == CLS_EVICT)) -
+          QuotaW'(lock_move_valid && (trk_cls_q[lock_move_trk] == CLS_EVICT));
+      free_count_q <= free_count_q - QuotaW'(alloc_now) - QuotaW'(spare_fill) +
+          QuotaW'(lock_rel_valid) + QuotaW'(lock_move_valid);
+    end
+  end
+
+  lhn_trk_lock u_lock (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .pool_lock_valid         (trk_valid_q),
+      .pool_lock_gen           (trk_gen_q),
+      .pool_lock_line          (trk_line_q),
+      .pool_lock_alloc         (trk_alloc),
+      .state_lock_finished     (state_finished),
+      .pool_lock_needs_compack (trk_needs_compack),
+      .pool_lock_issue_valid_d1(trk_dir_issue_valid_d1),
+      .pool_lock_issue_trk_d1  (trk_dir_issue_d1.trk),
+      .pool_lock_issue_line_d1 (trk_dir_issue_d1.line),
+      .pool_lock_issue_owned_d1(trk_dir_issue_d1.lock_owned),
+      .trk_dir_locked_ways_d2  (trk_dir_locked_ways_d2),
+      .pool_lock_op_valid_d4   (op_valid_d4_q),
+      .pool_lock_op_trk_d4     (op_trk_d4_q),
+      .pool_lock_op_owned_d4   (op_owned_d4_q),
+      .pool_lock_op_notice_d4  (op_notice_d4_q),
+      .dir_trk_hazard_d4       (dir_trk_hazard_d4),
+      .trk_dir_lock_held_d4    (trk_dir_lock_held_d4),
+      .dir_trk_bi_claim_d4     (dir_trk_bi_claim_d4),
+      .pool_lock_bi_trk_d4     (spare_trk_q),
+      .dir_trk_disp_valid_d5   (dir_trk_disp_valid_d5),
+      .dir_trk_disp_d5         (dir_trk_disp_d5),
+      .pool_lock_op_hazard_d5  (op_hazard_d5_q),
+      .rsp_trk_compack_valid   (rsp_trk_compack_valid),
+      .rsp_trk_compack_htag    (rsp_trk_compack_htag),
+      .lock_pool_head          (lock_head),
+      .lock_pool_wake          (lock_wake),
+      .lock_pool_block         (lock_block),
+      .lock_pool_rel_valid     (lock_rel_valid),
+      .lock_pool_rel_trk       (lock_rel_trk),
+      .lock_pool_move_valid    (lock_move_valid),
+      .lock_pool_move_trk      (lock_move_trk),
+      .lock_pool_free          (lock_free)
+  );
+
+  lhn_trk_state u_state (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pool_state_alloc     (trk_alloc),
+      .lock_state_free      (lock_free),
+      .pool_state_gen       (trk_gen_q),
+      .pool_state_line      (trk_line_q),
+      .pool_state_core      (trk_core_q),
+      .pool_state_txn       (trk_txn_q),
+      .state_lock_finished  (state_finished),
+      .dir_trk_disp_valid_d5(dir_trk_disp_valid_d5),
+      .dir_trk_disp_d5      (dir_trk_disp_d5),
+      .dir_trk_bi_valid_d5  (dir_trk_bi_valid_d5),
+      .dir_trk_bi_d5        (dir_trk_bi_d5),
+      .rsp_trk_ack_valid    (rsp_trk_ack_valid),
+      .rsp_trk_ack          (rsp_trk_ack),
+      .rsp_trk_data_valid   (rsp_trk_data_valid),
+      .rsp_trk_data_htag    (rsp_trk_data_htag),
+      .rsp_trk_data_beat    (rsp_trk_data_beat),
+      .mem_trk_sent_valid   (mem_trk_sent_valid),
+      .mem_trk_sent_trk     (mem_trk_sent_trk),
+      .trk_mem_wr_valid     (trk_mem_wr_valid),
+      .trk_mem_wr_req       (trk_mem_wr_req),
+      .mem_trk_wr_ready     (mem_trk_wr_ready),
+      .trk_out_rsp_valid    (trk_out_rsp_valid),
+      .trk_out_rsp_flit     (trk_out_rsp_flit),
+      .out_trk_rsp_ready    (out_trk_rsp_ready)
+  );
+
+endmodule

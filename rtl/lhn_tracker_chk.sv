@@ -1,0 +1,284 @@
+// a checker reads only some fields, and its assertions are disabled in reset
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+module lhn_tracker_chk
+  import lhn_pkg::*;
+(
+    input logic   clk,
+    input logic   rst_n,
+    input quota_t ctrl_trk_quota,
+
+    // pool
+    input logic [NumTrk-1:0]          trk_valid,
+    input logic [NumTrk-1:0]          trk_gen,
+    input cls_e [NumTrk-1:0]          trk_cls,
+    input logic [NumTrk-1:0][LaW-1:0] trk_line,
+    input logic [QuotaW-1:0]          used_core,
+    input logic [QuotaW-1:0]          used_io,
+    input logic [QuotaW-1:0]          used_evict,
+    input logic [QuotaW-1:0]          free_count,
+    input logic                       spare_valid,
+    input logic [  TrkW-1:0]          spare_trk,
+    input logic [NumTrk-1:0]          finished,
+
+    // lock entries
+    input logic [NumTrk-1:0]            lk_valid,
+    input logic [NumTrk-1:0]            lk_head,
+    input logic [NumTrk-1:0]            lk_tail,
+    input logic [NumTrk-1:0][ TrkW-1:0] lk_next,
+    input logic [NumCmp-1:0]            cmp_valid,
+    input logic [NumCmp-1:0][  LaW-1:0] cmp_line,
+    input logic [NumCmp-1:0]            cmp_tail,
+    input logic [NumCmp-1:0][ TrkW-1:0] cmp_next,
+    input logic [NumCmp-1:0][HtagW-1:0] cmp_htag,
+
+    // transaction state
+    input logic [NumTrk-1:0]           active,
+    input logic [NumTrk-1:0][AckW-1:0] acks_left,
+
+    // shadow pipeline
+    input logic            op_valid_d5,
+    input logic [TrkW-1:0] op_trk_d5,
+
+    // ports
+    input logic                      dir_trk_disp_valid_d5,
+    input dir_trk_disp_t             dir_trk_disp_d5,
+    input logic                      dir_trk_bi_claim_d4,
+    input logic                      rsp_trk_ack_valid,
+    input snp_ack_t                  rsp_trk_ack,
+    input logic                      rsp_trk_data_valid,
+    input logic          [HtagW-1:0] rsp_trk_data_htag,
+    input logic                      rsp_trk_compack_valid,
+    input logic          [HtagW-1:0] rsp_trk_compack_htag,
+    input logic                      trk_out_rsp_valid,
+    input rspo_flit_t                trk_out_rsp_flit,
+    input logic                      out_trk_rsp_ready,
+    input logic                      trk_mem_wr_valid,
+    input mem_wr_req_t               trk_mem_wr_req,
+    input logic                      mem_trk_wr_ready
+);
+
+  logic              dup_head;
+  logic              bad_next;
+  logic              compack_known;
+  logic [QuotaW-1:0] count_core;
+  logic [QuotaW-1:0] count_evict;
+  logic [QuotaW-1:0] count_valid;
+  logic [  TrkW-1:0] ack_trk;
+  logic [  TrkW-1:0] data_trk;
+
+  // one head per line over trackers and completion entries
+  always_comb begin
+    dup_head = 1'b0;
+    for (int i = 0; i < NumTrk; i++) begin
+      if (lk_valid[i] && lk_head[i]) begin
+        for (int j = i + 1; j < NumTrk; j++) begin
+          if (lk_valid[j] && lk_head[j] && (trk_line[j] == trk_line[i])) dup_head = 1'b1;
+        end
+        for (int c = 0; c < NumCmp; c++) begin
+          if (cmp_valid[c] && (cmp_line[c] == trk_line[i])) dup_head = 1'b1;
+        end
+      end
+    end
+    for (int c = 0; c < NumCmp; c++) begin
+      for (int d = c + 1; d < NumCmp; d++) begin
+        if (cmp_valid[c] && cmp_valid[d] && (cmp_line[c] == cmp_line[d])) dup_head = 1'b1;
+      end
+    end
+  end
+
+  // a next pointer names a waiting tracker of the same line
+  always_comb begin
+    bad_next = 1'b0;
+    for (int i = 0; i < NumTrk; i++) begin
+      if (lk_valid[i] && !lk_tail[i]) begin
+        if (!lk_valid[lk_next[i]] || lk_head[lk_next[i]] || (lk_next[i] == TrkW'(i)) ||
+            (trk_line[lk_next[i]] != trk_line[i])) begin
+          bad_next = 1'b1;
+        end
+      end
+    end
+    for (int c = 0; c < NumCmp; c++) begin
+      if (cmp_valid[c] && !cmp_tail[c]) begin
+        if (!lk_valid[cmp_next[c]] || lk_head[cmp_next[c]] || (trk_line[cmp_next[c]] != cmp_line[c])) begin
+          bad_next = 1'b1;
+        end
+      end
+    end
+  end
+
+  // usage counters against the pool
+  always_comb begin
+    count_core  = '0;
+    count_evict = '0;
+    count_valid = '0;
+    for (int t = 0; t < NumTrk; t++) begin
+      count_valid = count_valid + QuotaW'(trk_valid[t]);
+      count_core  = count_core + QuotaW'(trk_valid[t] && (trk_cls[t] == CLS_CORE));
+      count_evict = count_evict + QuotaW'(trk_valid[t] && (trk_cls[t] == CLS_EVICT));
+    end
+  end
+
+  always_comb begin
+    compack_known = 1'b0;
+    if (trk_valid[rsp_trk_compack_htag[TrkW-1:0]] &&
+        (trk_gen[rsp_trk_compack_htag[TrkW-1:0]] == rsp_trk_compack_htag[TrkW])) begin
+      compack_known = 1'b1;
+    end
+    for (int c = 0; c < NumCmp; c++) begin
+      if (cmp_valid[c] && (cmp_htag[c] == rsp_trk_compack_htag)) compack_known = 1'b1;
+    end
+  end
+
+  assign ack_trk  = rsp_trk_ack.htag[TrkW-1:0];
+  assign data_trk = rsp_trk_data_htag[TrkW-1:0];
+
+  one_head_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_head);
+
+  chain_link_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_next);
+
+  usage_core_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) count_core == used_core);
+
+  usage_evict_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) count_evict == used_evict);
+
+  free_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) (count_valid + free_count) == QuotaW'(NumTrk));
+
+  // a class grows only while under its quota, so a lowered quota only drains
+  core_within_quota :
+  assert property (@(posedge clk) disable iff (!rst_n) (used_core > $past(
+      used_core
+  )) |-> ($past(
+      used_core
+  ) < $past(
+      ctrl_trk_quota.core
+  )));
+
+  evict_within_quota :
+  assert property (@(posedge clk) disable iff (!rst_n) (used_evict > $past(
+      used_evict
+  )) |-> ($past(
+      used_evict
+  ) < $past(
+      ctrl_trk_quota.evict
+  )));
+
+  reserves_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((used_core > ReserveCore) ? used_core : ReserveCore) + ((used_io > ReserveIo) ? used_io : ReserveIo) +
+        ((used_evict > ReserveEvict) ? used_evict : ReserveEvict) <= QuotaW'(NumTrk));
+
+  spare_is_evict_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spare_valid |-> (trk_valid[spare_trk] && (trk_cls[spare_trk] == CLS_EVICT) && !lk_valid[spare_trk]));
+
+  claim_needs_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_trk_bi_claim_d4 |-> spare_valid);
+
+  // acks and data name a live tracker of the right generation
+  ack_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_trk_ack_valid |-> (trk_valid[ack_trk] && (trk_gen[ack_trk] == rsp_trk_ack.htag[TrkW])));
+
+  ack_not_beyond_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_trk_ack_valid |-> (active[ack_trk] && (acks_left[ack_trk] != '0)));
+
+  data_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_trk_data_valid |-> (trk_valid[data_trk] && active[data_trk] && (trk_gen[data_trk] == rsp_trk_data_htag[TrkW])));
+
+  compack_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_trk_compack_valid |-> compack_known);
+
+  // dispositions agree with the operation the unit tracks in d5
+  disposition_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_trk_disp_valid_d5 == op_valid_d5);
+
+  disposition_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dir_trk_disp_valid_d5 |-> (dir_trk_disp_d5.trk == op_trk_d5));
+
+  active_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_ACTIVE)) |-> lk_head[dir_trk_disp_d5.trk]);
+
+  chained_is_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_CHAINED)) |->
+        (lk_valid[dir_trk_disp_d5.trk] && !lk_head[dir_trk_disp_d5.trk]));
+
+  finished_holds_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) (finished & ~(lk_valid & lk_head)) == '0);
+
+  // response and write offers held until taken
+  rsp_held_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_out_rsp_valid && !out_trk_rsp_ready) |=> trk_out_rsp_valid);
+
+  rsp_held_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_out_rsp_valid && !out_trk_rsp_ready) |=> $stable(
+      trk_out_rsp_flit
+  ));
+
+  wr_held_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_mem_wr_valid && !mem_trk_wr_ready) |=> trk_mem_wr_valid);
+
+  wr_held_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_mem_wr_valid && !mem_trk_wr_ready) |=> $stable(
+      trk_mem_wr_req
+  ));
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind lhn_tracker lhn_tracker_chk u_tracker_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .ctrl_trk_quota       (ctrl_trk_quota),
+    .trk_valid            (trk_valid_q),
+    .trk_gen              (trk_gen_q),
+    .trk_cls              (trk_cls_q),
+    .trk_line             (trk_line_q),
+    .used_core            (used_core_q),
+    .used_io              (used_io_q),
+    .used_evict           (used_evict_q),
+    .free_count           (free_count_q),
+    .spare_valid          (spare_valid_q),
+    .spare_trk            (spare_trk_q),
+    .finished             (state_finished),
+    .lk_valid             (u_lock.lk_valid_q),
+    .lk_head              (u_lock.lk_head_q),
+    .lk_tail              (u_lock.lk_tail_q),
+    .lk_next              (u_lock.lk_next_q),
+    .cmp_valid            (u_lock.cmp_valid_q),
+    .cmp_line             (u_lock.cmp_line_q),
+    .cmp_tail             (u_lock.cmp_tail_q),
+    .cmp_next             (u_lock.cmp_next_q),
+    .cmp_htag             (u_lock.cmp_htag_q),
+    .active               (u_state.active_q),
+    .acks_left            (u_state.acks_left_q),
+    .op_valid_d5          (op_valid_d5_q),
+    .op_trk_d5            (op_trk_d5_q),
+    .dir_trk_disp_valid_d5(dir_trk_disp_valid_d5),
+    .dir_trk_disp_d5      (dir_trk_disp_d5),
+    .dir_trk_bi_claim_d4  (dir_trk_bi_claim_d4),
+    .rsp_trk_ack_valid    (rsp_trk_ack_valid),
+    .rsp_trk_ack          (rsp_trk_ack),
+    .rsp_trk_data_valid   (rsp_trk_data_valid),
+    .rsp_trk_data_htag    (rsp_trk_data_htag),
+    .rsp_trk_compack_valid(rsp_trk_compack_valid),
+    .rsp_trk_compack_htag (rsp_trk_compack_htag),
+    .trk_out_rsp_valid    (trk_out_rsp_valid),
+    .trk_out_rsp_flit     (trk_out_rsp_flit),
+    .out_trk_rsp_ready    (out_trk_rsp_ready),
+    .trk_mem_wr_valid     (trk_mem_wr_valid),
+    .trk_mem_wr_req       (trk_mem_wr_req),
+    .mem_trk_wr_ready     (mem_trk_wr_ready)
+);

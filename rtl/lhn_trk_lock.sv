@@ -1,0 +1,532 @@
+module lhn_trk_lock
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // tracker pool
+    input logic [NumTrk-1:0]          pool_lock_valid,
+    input logic [NumTrk-1:0]          pool_lock_gen,
+    input logic [NumTrk-1:0][LaW-1:0] pool_lock_line,
+    input logic [NumTrk-1:0]          pool_lock_alloc,
+    input logic [NumTrk-1:0]          state_lock_finished,
+    input logic [NumTrk-1:0]          pool_lock_needs_compack,
+
+    // search in d1
+    input  logic               pool_lock_issue_valid_d1,
+    input  logic [   TrkW-1:0] pool_lock_issue_trk_d1,
+    input  logic [    LaW-1:0] pool_lock_issue_line_d1,
+    input  logic               pool_lock_issue_owned_d1,
+    output logic [DirWays-1:0] trk_dir_locked_ways_d2,
+
+    // commit after d4
+    input  logic            pool_lock_op_valid_d4,
+    input  logic [TrkW-1:0] pool_lock_op_trk_d4,
+    input  logic            pool_lock_op_owned_d4,
+    input  logic            pool_lock_op_notice_d4,
+    input  logic            dir_trk_hazard_d4,
+    output logic            trk_dir_lock_held_d4,
+    input  logic            dir_trk_bi_claim_d4,
+    input  logic [TrkW-1:0] pool_lock_bi_trk_d4,
+
+    // way recorded from d5
+    input logic          dir_trk_disp_valid_d5,
+    // only the tracker, disposition and way are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dir_trk_disp_t dir_trk_disp_d5,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          pool_lock_op_hazard_d5,
+
+    // completion acknowledgements
+    input logic             rsp_trk_compack_valid,
+    input logic [HtagW-1:0] rsp_trk_compack_htag,
+
+    // back to the pool
+    output logic [NumTrk-1:0] lock_pool_head,
+    output logic [NumTrk-1:0] lock_pool_wake,
+    output logic [NumTrk-1:0] lock_pool_block,
+    output logic              lock_pool_rel_valid,
+    output logic [  TrkW-1:0] lock_pool_rel_trk,
+    output logic              lock_pool_move_valid,
+    output logic [  TrkW-1:0] lock_pool_move_trk,
+    output logic [NumTrk-1:0] lock_pool_free
+);
+
+  // tracker lock entries
+  logic [ NumTrk-1:0]            lk_valid_q;
+  logic [ NumTrk-1:0]            lk_head_q;
+  logic [ NumTrk-1:0]            lk_tail_q;
+  logic [ NumTrk-1:0][ TrkW-1:0] lk_next_q;
+  logic [ NumTrk-1:0]            lk_way_known_q;
+  logic [ NumTrk-1:0][ WayW-1:0] lk_way_q;
+  logic [ NumTrk-1:0]            lk_compack_q;
+  logic [ NumTrk-1:0][      1:0] lk_cmp_holds_q;
+
+  // completion entries, always heads
+  logic [ NumCmp-1:0]            cmp_valid_q;
+  logic [ NumCmp-1:0][  LaW-1:0] cmp_line_q;
+  logic [ NumCmp-1:0]            cmp_tail_q;
+  logic [ NumCmp-1:0][ TrkW-1:0] cmp_next_q;
+  logic [ NumCmp-1:0][HtagW-1:0] cmp_htag_q;
+  logic [ NumCmp-1:0]            cmp_way_known_q;
+  logic [ NumCmp-1:0][ WayW-1:0] cmp_way_q;
+  logic [ NumCmp-1:0]            cmp_compack_q;
+
+  // picks registered one cycle ahead of their fire
+  logic [ NumTrk-1:0]            rel_trk_oh_q;
+  logic [   TrkW-1:0]            rel_trk_idx_q;
+  logic                          rel_trk_fire_q;
+  logic [ NumCmp-1:0]            rel_cmp_oh_q;
+  logic [   CmpW-1:0]            rel_cmp_idx_q;
+  logic                          rel_cmp_fire_q;
+  logic [ NumTrk-1:0]            mv_trk_oh_q;
+  logic [   TrkW-1:0]            mv_trk_idx_q;
+  logic [ NumCmp-1:0]            mv_cmp_oh_q;
+  logic                          mv_fire_q;
+  logic [    LaW-1:0]            mv_line_q;
+
+  // search vectors
+  logic [NumLock-1:0]            match_d2_q;
+  logic [NumLock-1:0]            match_d3_q;
+  logic [NumLock-1:0]            match_d4_q;
+  logic [NumLock-1:0]            search_d1;
+  logic [NumLock-1:0]            keep_mask;
+  logic [NumLock-1:0]            move_dst;
+  logic [NumLock-1:0]            match_d2_next;
+  logic [NumLock-1:0]            match_d3_next;
+  logic [NumLock-1:0]            match_d4_next;
+  logic [NumLock-1:0]            match_d4_corr;
+  logic [NumLock-1:0]            own_d4;
+  logic [NumLock-1:0]            others_d4;
+  logic [DirWays-1:0]            locked_ways_d1;
+
+  // view of the entries after this edge's releases, moves and wakes
+  logic [NumLock-1:0]            view_head;
+  logic [NumLock-1:0]            view_tail;
+  logic [NumLock-1:0][ TrkW-1:0] view_next;
+
+  logic                          wake_trk_valid;
+  logic                          wake_cmp_valid;
+  logic [   TrkW-1:0]            wake_trk_idx;
+  logic [   TrkW-1:0]            wake_cmp_idx;
+  logic [ NumTrk-1:0]            wake;
+  logic [ NumTrk-1:0]            wake_way_known;
+  logic [ NumTrk-1:0][ WayW-1:0] wake_way;
+
+  logic                          commit;
+  logic                          held;
+  logic [NumLock-1:0]            link_sel;
+  logic [   TrkW-1:0]            link_next;
+  logic                          link_tail;
+
+  logic [   TrkW-1:0]            compack_trk;
+  logic                          compack_gen;
+  logic                          compack_live;
+  logic                          compack_moving;
+  logic [ NumCmp-1:0]            compack_cmp_hit;
+
+  logic [ NumTrk-1:0]            rel_trk_req;
+  logic [ NumTrk-1:0]            rel_trk_grant;
+  logic [ NumTrk-1:0]            mv_req;
+  logic [ NumTrk-1:0]            mv_grant;
+  logic [ NumCmp-1:0]            cmp_free;
+  logic [ NumCmp-1:0]            cmp_free_low;
+  logic                          mv_pick;
+  logic [ NumCmp-1:0]            rel_cmp_req;
+  logic [ NumCmp-1:0]            rel_cmp_grant;
+  logic [    LaW-1:0]            mv_pick_line;
+
+  logic                          disp_way_rec;
+  logic                          bi_claim_valid;
+
+  function automatic logic [TrkW-1:0] trk_index(input logic [NumTrk-1:0] onehot);
+    logic [TrkW-1:0] index;
+    index = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      if (onehot[i]) begin
+        index = index | TrkW'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [CmpW-1:0] cmp_index(input logic [NumCmp-1:0] onehot);
+    logic [CmpW-1:0] index;
+    index = '0;
+    for (int i = 0; i < NumCmp; i++) begin
+      if (onehot[i]) begin
+        index = index | CmpW'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // events firing at this edge
+  assign keep_mask = ~({rel_cmp_oh_q, rel_trk_oh_q} |{{NumCmp{1'b0}}, mv_trk_oh_q});
+  assign move_dst = {mv_cmp_oh_q, {NumTrk{1'b0}}};
+
+  assign wake_trk_valid = rel_trk_fire_q && !lk_tail_q[rel_trk_idx_q];
+  assign wake_trk_idx = lk_next_q[rel_trk_idx_q];
+  assign wake_cmp_valid = rel_cmp_fire_q && !cmp_tail_q[rel_cmp_idx_q];
+  assign wake_cmp_idx = cmp_next_q[rel_cmp_idx_q];
+
+  // successors inherit the way, so it stays locked until they pass again
+  always_comb begin
+    wake = '0;
+    wake_way_known = '0;
+    wake_way = '0;
+    for (int t = 0; t < NumTrk; t++) begin
+      if (wake_trk_valid && (wake_trk_idx == TrkW'(t))) begin
+        wake[t] = 1'b1;
+        wake_way_known[t] = lk_way_known_q[rel_trk_idx_q];
+        wake_way[t] = lk_way_q[rel_trk_idx_q];
+      end
+      if (wake_cmp_valid && (wake_cmp_idx == TrkW'(t))) begin
+        wake[t] = 1'b1;
+        wake_way_known[t] = cmp_way_known_q[rel_cmp_idx_q];
+        wake_way[t] = cmp_way_q[rel_cmp_idx_q];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      view_head[t] = (lk_head_q[t] && !rel_trk_oh_q[t] && !mv_trk_oh_q[t]) || wake[t];
+      view_tail[t] = lk_tail_q[t];
+      view_next[t] = lk_next_q[t];
+    end
+    for (int c = 0; c < NumCmp; c++) begin
+      if (mv_cmp_oh_q[c]) begin
+        view_head[NumTrk+c] = 1'b1;
+        view_tail[NumTrk+c] = lk_tail_q[mv_trk_idx_q];
+        view_next[NumTrk+c] = lk_next_q[mv_trk_idx_q];
+      end else begin
+        view_head[NumTrk+c] = cmp_valid_q[c] && !rel_cmp_oh_q[c];
+        view_tail[NumTrk+c] = cmp_tail_q[c];
+        view_next[NumTrk+c] = cmp_next_q[c];
+      end
+    end
+  end
+
+  // line search, d1
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      search_d1[t] = lk_valid_q[t] && (pool_lock_line[t] == pool_lock_issue_line_d1);
+    end
+    for (int c = 0; c < NumCmp; c++) begin
+      search_d1[NumTrk+c] = cmp_valid_q[c] && (cmp_line_q[c] == pool_lock_issue_line_d1);
+    end
+  end
+
+  // the moving tracker's line is held in a flop so that no mux follows the search
+  assign match_d2_next = (search_d1 & keep_mask) |
+      (move_dst & {NumLock{mv_line_q == pool_lock_issue_line_d1}});
+  assign match_d3_next = (match_d2_q & keep_mask) |
+      (move_dst & {NumLock{match_d2_q[mv_trk_idx_q]}});
+  assign match_d4_next = (match_d3_q & keep_mask) |
+      (move_dst & {NumLock{match_d3_q[mv_trk_idx_q]}});
+  assign match_d4_corr = (match_d4_q & keep_mask) |
+      (move_dst & {NumLock{match_d4_q[mv_trk_idx_q]}});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_d2_q <= '0;
+      match_d3_q <= '0;
+      match_d4_q <= '0;
+    end else begin
+      match_d2_q <= pool_lock_issue_valid_d1 ? match_d2_next : '0;
+      match_d3_q <= match_d3_next;
+      match_d4_q <= match_d4_next;
+    end
+  end
+
+  // locked ways, d1
+  always_comb begin
+    locked_ways_d1 = '0;
+    for (int t = 0; t < NumTrk; t++) begin
+      if (lk_valid_q[t] && lk_way_known_q[t] && (la_set(
+              pool_lock_line[t]
+          ) == la_set(
+              pool_lock_issue_line_d1
+          )) && !(pool_lock_issue_owned_d1 && (pool_lock_issue_trk_d1 == TrkW'(t)))) begin
+        locked_ways_d1[lk_way_q[t]] = 1'b1;
+      end
+    end
+    for (int c = 0; c < NumCmp; c++) begin
+      if (cmp_valid_q[c] && cmp_way_known_q[c] && (la_set(
+              cmp_line_q[c]
+          ) == la_set(
+              pool_lock_issue_line_d1
+          ))) begin
+        locked_ways_d1[cmp_way_q[c]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_dir_locked_ways_d2 <= '0;
+    end else begin
+      trk_dir_locked_ways_d2 <= pool_lock_issue_valid_d1 ? locked_ways_d1 : '0;
+    end
+  end
+
+  // lock result, d4
+  always_comb begin
+    own_d4 = '0;
+    own_d4[pool_lock_op_trk_d4] = 1'b1;
+  end
+
+  assign others_d4 = match_d4_corr & ~own_d4;
+  assign held = |others_d4;
+
+  // an operation that owns its lock is never held by its own waiters
+  assign trk_dir_lock_held_d4 = held && !pool_lock_op_owned_d4;
+  assign commit = pool_lock_op_valid_d4 && !dir_trk_hazard_d4 && !pool_lock_op_owned_d4;
+
+  // requests join at the tail, notices directly behind the head
+  assign link_sel = pool_lock_op_notice_d4 ? (others_d4 & view_head) : (others_d4 & view_tail);
+
+  always_comb begin
+    link_next = '0;
+    for (int i = 0; i < NumLock; i++) begin
+      if (link_sel[i]) begin
+        link_next = link_next | view_next[i];
+      end
+    end
+  end
+
+  assign link_tail = |(link_sel & view_tail);
+
+  assign bi_claim_valid = dir_trk_bi_claim_d4;
+  assign disp_way_rec = dir_trk_disp_valid_d5 && !pool_lock_op_hazard_d5 &&
+      ((dir_trk_disp_d5.disp == DISP_ACTIVE) ||
+       ((dir_trk_disp_d5.disp == DISP_REPLAY) && lk_head_q[dir_trk_disp_d5.trk]));
+
+  // completion acknowledgements
+  assign compack_trk = rsp_trk_compack_htag[TrkW-1:0];
+  assign compack_gen = rsp_trk_compack_htag[TrkW];
+  assign compack_live = rsp_trk_compack_valid && pool_lock_valid[compack_trk] &&
+      (pool_lock_gen[compack_trk] == compack_gen);
+  assign compack_moving = compack_live && mv_fire_q && (mv_trk_idx_q == compack_trk);
+
+  always_comb begin
+    for (int c = 0; c < NumCmp; c++) begin
+      compack_cmp_hit[c] = rsp_trk_compack_valid && cmp_valid_q[c] &&
+          (cmp_htag_q[c] == rsp_trk_compack_htag);
+    end
+  end
+
+  // release and move pickers
+  assign rel_trk_req = pool_lock_valid & lk_head_q & state_lock_finished &
+      (~pool_lock_needs_compack | lk_compack_q) & ~rel_trk_oh_q & ~mv_trk_oh_q;
+  assign mv_req = pool_lock_valid & lk_head_q & state_lock_finished & pool_lock_needs_compack &
+      ~lk_compack_q & ~rel_trk_oh_q & ~mv_trk_oh_q;
+  assign cmp_free = ~cmp_valid_q & ~mv_cmp_oh_q;
+  assign cmp_free_low = cmp_free & (~cmp_free + 1'b1);
+  assign mv_pick = |(mv_grant) && |(cmp_free);
+  assign rel_cmp_req = cmp_valid_q & cmp_compack_q & ~rel_cmp_oh_q;
+
+  lhn_rr_arb #(
+      .Width(NumTrk)
+  ) u_rel_trk_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rel_trk_req),
+      .advance(1'b1),
+      .grant  (rel_trk_grant)
+  );
+
+  lhn_rr_arb #(
+      .Width(NumTrk)
+  ) u_mv_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (mv_req),
+      .advance(mv_pick),
+      .grant  (mv_grant)
+  );
+
+  lhn_rr_arb #(
+      .Width(NumCmp)
+  ) u_rel_cmp_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rel_cmp_req),
+      .advance(1'b1),
+      .grant  (rel_cmp_grant)
+  );
+
+  always_comb begin
+    mv_pick_line = '0;
+    for (int t = 0; t < NumTrk; t++) begin
+      if (mv_grant[t]) begin
+        mv_pick_line = mv_pick_line | pool_lock_line[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_trk_oh_q <= '0;
+      rel_trk_idx_q <= '0;
+      rel_trk_fire_q <= 1'b0;
+      rel_cmp_oh_q <= '0;
+      rel_cmp_idx_q <= '0;
+      rel_cmp_fire_q <= 1'b0;
+      mv_trk_oh_q <= '0;
+      mv_trk_idx_q <= '0;
+      mv_cmp_oh_q <= '0;
+      mv_fire_q <= 1'b0;
+      mv_line_q <= '0;
+    end else begin
+      rel_trk_oh_q <= rel_trk_grant;
+      rel_trk_idx_q <= trk_index(rel_trk_grant);
+      rel_trk_fire_q <= |rel_trk_grant;
+      rel_cmp_oh_q <= rel_cmp_grant;
+      rel_cmp_idx_q <= cmp_index(rel_cmp_grant);
+      rel_cmp_fire_q <= |rel_cmp_grant;
+      mv_fire_q <= mv_pick;
+      mv_trk_oh_q <= mv_pick ? mv_grant : '0;
+      mv_cmp_oh_q <= mv_pick ? cmp_free_low : '0;
+      if (mv_pick) begin
+        mv_trk_idx_q <= trk_index(mv_grant);
+        mv_line_q <= mv_pick_line;
+      end
+    end
+  end
+
+  // tracker lock entries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_valid_q <= '0;
+      lk_head_q <= '0;
+      lk_tail_q <= '0;
+      lk_next_q <= '0;
+      lk_way_known_q <= '0;
+      lk_way_q <= '0;
+      lk_compack_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTrk; t++) begin
+        if (pool_lock_alloc[t]) begin
+          lk_compack_q[t]   <= 1'b0;
+          lk_way_known_q[t] <= 1'b0;
+        end
+
+        if (rel_trk_oh_q[t] || mv_trk_oh_q[t]) begin
+          lk_valid_q[t] <= 1'b0;
+          lk_head_q[t] <= 1'b0;
+          lk_tail_q[t] <= 1'b0;
+          lk_way_known_q[t] <= 1'b0;
+        end
+
+        if (wake[t]) begin
+          lk_head_q[t] <= 1'b1;
+          lk_way_known_q[t] <= wake_way_known[t];
+          lk_way_q[t] <= wake_way[t];
+        end
+
+        if (commit && (pool_lock_op_trk_d4 == TrkW'(t))) begin
+          lk_valid_q[t] <= 1'b1;
+          lk_head_q[t] <= !held;
+          lk_tail_q[t] <= held ? (!pool_lock_op_notice_d4 || link_tail) : 1'b1;
+          lk_next_q[t] <= (held && pool_lock_op_notice_d4) ? link_next : '0;
+          lk_way_known_q[t] <= 1'b0;
+        end
+
+        if (commit && held && link_sel[t]) begin
+          lk_next_q[t] <= pool_lock_op_trk_d4;
+          lk_tail_q[t] <= 1'b0;
+        end
+
+        if (bi_claim_valid && (pool_lock_bi_trk_d4 == TrkW'(t))) begin
+          lk_valid_q[t] <= 1'b1;
+          lk_head_q[t] <= 1'b1;
+          lk_tail_q[t] <= 1'b1;
+          lk_next_q[t] <= '0;
+          lk_way_known_q[t] <= 1'b0;
+        end
+
+        if (disp_way_rec && (dir_trk_disp_d5.trk == TrkW'(t))) begin
+          lk_way_known_q[t] <= 1'b1;
+          lk_way_q[t] <= dir_trk_disp_d5.way;
+        end
+
+        if (compack_live && !compack_moving && (compack_trk == TrkW'(t))) begin
+          lk_compack_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // completion entries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_valid_q <= '0;
+      cmp_line_q <= '0;
+      cmp_tail_q <= '0;
+      cmp_next_q <= '0;
+      cmp_htag_q <= '0;
+      cmp_way_known_q <= '0;
+      cmp_way_q <= '0;
+      cmp_compack_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCmp; c++) begin
+        if (rel_cmp_oh_q[c]) begin
+          cmp_valid_q[c]   <= 1'b0;
+          cmp_compack_q[c] <= 1'b0;
+        end
+
+        if (mv_cmp_oh_q[c]) begin
+          cmp_valid_q[c] <= 1'b1;
+          cmp_line_q[c] <= pool_lock_line[mv_trk_idx_q];
+          cmp_tail_q[c] <= lk_tail_q[mv_trk_idx_q];
+          cmp_next_q[c] <= lk_next_q[mv_trk_idx_q];
+          cmp_htag_q[c] <= {pool_lock_gen[mv_trk_idx_q], mv_trk_idx_q};
+          cmp_way_known_q[c] <= lk_way_known_q[mv_trk_idx_q];
+          cmp_way_q[c] <= lk_way_q[mv_trk_idx_q];
+          cmp_compack_q[c] <= lk_compack_q[mv_trk_idx_q] || compack_moving;
+        end
+
+        if (commit && held && link_sel[NumTrk+c]) begin
+          cmp_next_q[c] <= pool_lock_op_trk_d4;
+          cmp_tail_q[c] <= 1'b0;
+        end
+
+        if (compack_cmp_hit[c]) begin
+          cmp_compack_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // home tags held by completion entries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_cmp_holds_q <= '0;
+    end else begin
+      if (rel_cmp_fire_q) begin
+        lk_cmp_holds_q[cmp_htag_q[rel_cmp_idx_q][TrkW-1:0]][cmp_htag_q[rel_cmp_idx_q][TrkW]] <=
+            1'b0;
+      end
+      if (mv_fire_q) begin
+        lk_cmp_holds_q[mv_trk_idx_q][pool_lock_gen[mv_trk_idx_q]] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      lock_pool_block[t] = lk_cmp_holds_q[t][!pool_lock_gen[t]];
+    end
+  end
+
+  assign lock_pool_head = lk_head_q;
+  assign lock_pool_wake = wake;
+  assign lock_pool_rel_valid = rel_trk_fire_q;
+  assign lock_pool_rel_trk = rel_trk_idx_q;
+  assign lock_pool_move_valid = mv_fire_q;
+  assign lock_pool_move_trk = mv_trk_idx_q;
+  assign lock_pool_free = rel_trk_oh_q | mv_trk_oh_q;
+
+endmodule

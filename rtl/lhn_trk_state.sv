@@ -1,0 +1,278 @@
+module lhn_trk_state
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // tracker pool
+    input  logic [NumTrk-1:0]            pool_state_alloc,
+    input  logic [NumTrk-1:0]            lock_state_free,
+    input  logic [NumTrk-1:0]            pool_state_gen,
+    input  logic [NumTrk-1:0][  LaW-1:0] pool_state_line,
+    input  logic [NumTrk-1:0][CoreW-1:0] pool_state_core,
+    input  logic [NumTrk-1:0][ TxnW-1:0] pool_state_txn,
+    output logic [NumTrk-1:0]            state_lock_finished,
+
+    // dispositions from d5
+    input logic          dir_trk_disp_valid_d5,
+    input dir_trk_disp_t dir_trk_disp_d5,
+    input logic          dir_trk_bi_valid_d5,
+    input dir_trk_disp_t dir_trk_bi_d5,
+
+    // events
+    input logic                 rsp_trk_ack_valid,
+    // an eviction-pending ack counts as an ordinary ack, and generations are checked by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input snp_ack_t             rsp_trk_ack,
+    input logic                 rsp_trk_data_valid,
+    input logic     [HtagW-1:0] rsp_trk_data_htag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                 rsp_trk_data_beat,
+    input logic                 mem_trk_sent_valid,
+    input logic     [ TrkW-1:0] mem_trk_sent_trk,
+
+    // memory writes
+    output logic        trk_mem_wr_valid,
+    output mem_wr_req_t trk_mem_wr_req,
+    input  logic        mem_trk_wr_ready,
+
+    // answers
+    output logic       trk_out_rsp_valid,
+    output rspo_flit_t trk_out_rsp_flit,
+    input  logic       out_trk_rsp_ready
+);
+
+  localparam logic [1:0] BeatsAll = 2'b11;
+
+  logic          [NumTrk-1:0]           active_q;
+  logic          [NumTrk-1:0][AckW-1:0] acks_left_q;
+  logic          [NumTrk-1:0]           mem_wait_q;
+  logic          [NumTrk-1:0]           capture_q;
+  logic          [NumTrk-1:0]           capture_sure_q;
+  logic          [NumTrk-1:0][     1:0] beats_q;
+  logic          [NumTrk-1:0][WdbW-1:0] slot_q;
+  ans_e          [NumTrk-1:0]           answer_q;
+  logic          [NumTrk-1:0]           answer_pend_q;
+  grant_e        [NumTrk-1:0]           grant_q;
+
+  logic          [NumTrk-1:0]           acks_done;
+  logic          [NumTrk-1:0]           answer_ok;
+  logic          [NumTrk-1:0]           write_ok;
+  logic          [NumTrk-1:0]           record;
+  logic          [NumTrk-1:0]           ack_hit;
+  logic          [NumTrk-1:0]           data_hit;
+  logic          [NumTrk-1:0]           sent_hit;
+  logic          [NumTrk-1:0]           record_bi;
+  dir_trk_disp_t [NumTrk-1:0]           rec_disp;
+
+  logic                                 rsp_valid_q;
+  logic          [NumTrk-1:0]           rsp_owner_q;
+  rspo_flit_t                           rsp_flit_q;
+  logic                                 rsp_load;
+  logic          [NumTrk-1:0]           rsp_grant;
+  rspo_flit_t                           rsp_flit_next;
+
+  logic                                 wr_valid_q;
+  logic          [NumTrk-1:0]           wr_owner_q;
+  mem_wr_req_t                          wr_req_q;
+  logic                                 wr_load;
+  logic          [NumTrk-1:0]           wr_grant;
+  mem_wr_req_t                          wr_req_next;
+
+  function automatic rspo_op_e answer_op(input ans_e answer);
+    case (answer)
+      ANS_COMP:      return RSPO_COMP;
+      ANS_GRANT:     return RSPO_GRANT;
+      ANS_EVICT_ACK: return RSPO_EVICT_ACK;
+      ANS_WB_PULL:   return RSPO_WB_PULL;
+      default:       return RSPO_WB_DONE;
+    endcase
+  endfunction
+
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      record_bi[t] = dir_trk_bi_valid_d5 && (dir_trk_bi_d5.trk == TrkW'(t));
+      record[t] = record_bi[t] || (dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_ACTIVE) &&
+                                   (dir_trk_disp_d5.trk == TrkW'(t)));
+      ack_hit[t] = rsp_trk_ack_valid && (rsp_trk_ack.htag[TrkW-1:0] == TrkW'(t));
+      data_hit[t] = rsp_trk_data_valid && (rsp_trk_data_htag[TrkW-1:0] == TrkW'(t));
+      sent_hit[t] = mem_trk_sent_valid && (mem_trk_sent_trk == TrkW'(t));
+    end
+  end
+
+  // the normal and back-invalidation dispositions can name two trackers in one cycle
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      rec_disp[t] = record_bi[t] ? dir_trk_bi_d5 : dir_trk_disp_d5;
+    end
+  end
+
+  // completion conditions
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      acks_done[t] = (acks_left_q[t] == '0);
+      answer_ok[t] = active_q[t] && answer_pend_q[t] &&
+          ((answer_q[t] == ANS_EVICT_ACK) || (answer_q[t] == ANS_WB_DONE) ||
+           (answer_q[t] == ANS_WB_PULL) || acks_done[t]);
+      write_ok[t] = active_q[t] && capture_q[t] && !wr_owner_q[t] &&
+          ((beats_q[t] == BeatsAll) || (acks_done[t] && !capture_sure_q[t] && (beats_q[t] == '0)));
+      state_lock_finished[t] = active_q[t] && !answer_pend_q[t] && !rsp_owner_q[t] &&
+          acks_done[t] && !mem_wait_q[t] && !capture_q[t] && !wr_owner_q[t];
+    end
+  end
+
+  // per-tracker state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+      acks_left_q <= '0;
+      mem_wait_q <= '0;
+      capture_q <= '0;
+      capture_sure_q <= '0;
+      beats_q <= '0;
+      slot_q <= '0;
+      answer_q <= {NumTrk{ANS_NONE}};
+      answer_pend_q <= '0;
+      grant_q <= {NumTrk{GRANT_S}};
+    end else begin
+      for (int t = 0; t < NumTrk; t++) begin
+        if (pool_state_alloc[t] || lock_state_free[t]) begin
+          active_q[t] <= 1'b0;
+          acks_left_q[t] <= '0;
+          mem_wait_q[t] <= 1'b0;
+          capture_q[t] <= 1'b0;
+          answer_pend_q[t] <= 1'b0;
+        end
+
+        if (record[t]) begin
+          active_q[t] <= 1'b1;
+          acks_left_q[t] <= rec_disp[t].acks;
+          mem_wait_q[t] <= rec_disp[t].mem_read;
+          capture_q[t] <= rec_disp[t].data_capture;
+          capture_sure_q[t] <= (rec_disp[t].answer == ANS_WB_PULL);
+          beats_q[t] <= '0;
+          slot_q[t] <= rec_disp[t].slot;
+          answer_q[t] <= rec_disp[t].answer;
+          answer_pend_q[t] <= (rec_disp[t].answer != ANS_NONE);
+          grant_q[t] <= rec_disp[t].state;
+        end
+
+        if (ack_hit[t]) begin
+          acks_left_q[t] <= acks_left_q[t] - 1'b1;
+          if (rsp_trk_ack.data_follows) begin
+            capture_sure_q[t] <= 1'b1;
+          end
+        end
+
+        if (data_hit[t]) begin
+          beats_q[t][rsp_trk_data_beat] <= 1'b1;
+        end
+
+        if (sent_hit[t]) begin
+          mem_wait_q[t] <= 1'b0;
+        end
+
+        if (rsp_load && rsp_grant[t]) begin
+          answer_pend_q[t] <= 1'b0;
+        end
+
+        if (wr_load && wr_grant[t]) begin
+          capture_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // answers, one per cycle, round robin
+  lhn_rr_arb #(
+      .Width(NumTrk)
+  ) u_rsp_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (answer_ok),
+      .advance(rsp_load),
+      .grant  (rsp_grant)
+  );
+
+  assign rsp_load = (|answer_ok) && (!rsp_valid_q || out_trk_rsp_ready);
+
+  always_comb begin
+    rsp_flit_next = '0;
+    for (int t = 0; t < NumTrk; t++) begin
+      if (rsp_grant[t]) begin
+        rsp_flit_next.op = rspo_op_e'(rsp_flit_next.op | answer_op(answer_q[t]));
+        rsp_flit_next.dst = rsp_flit_next.dst | pool_state_core[t];
+        rsp_flit_next.txn = rsp_flit_next.txn | pool_state_txn[t];
+        rsp_flit_next.htag = rsp_flit_next.htag | {pool_state_gen[t], TrkW'(t)};
+        rsp_flit_next.state = grant_e'(rsp_flit_next.state | grant_q[t]);
+        rsp_flit_next.slot = rsp_flit_next.slot | slot_q[t];
+        rsp_flit_next.line = rsp_flit_next.line | pool_state_line[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+      rsp_owner_q <= '0;
+      rsp_flit_q  <= '0;
+    end else begin
+      if (rsp_load) begin
+        rsp_valid_q <= 1'b1;
+        rsp_owner_q <= rsp_grant;
+        rsp_flit_q  <= rsp_flit_next;
+      end else if (out_trk_rsp_ready) begin
+        rsp_valid_q <= 1'b0;
+        rsp_owner_q <= '0;
+      end
+    end
+  end
+
+  assign trk_out_rsp_valid = rsp_valid_q;
+  assign trk_out_rsp_flit  = rsp_flit_q;
+
+  // memory writes, one per cycle, round robin
+  lhn_rr_arb #(
+      .Width(NumTrk)
+  ) u_wr_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (write_ok),
+      .advance(wr_load),
+      .grant  (wr_grant)
+  );
+
+  assign wr_load = (|write_ok) && (!wr_valid_q || mem_trk_wr_ready);
+
+  always_comb begin
+    wr_req_next = '0;
+    for (int t = 0; t < NumTrk; t++) begin
+      if (wr_grant[t]) begin
+        wr_req_next.slot  = wr_req_next.slot | slot_q[t];
+        wr_req_next.line  = wr_req_next.line | pool_state_line[t];
+        wr_req_next.write = wr_req_next.write | (beats_q[t] == BeatsAll);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q <= 1'b0;
+      wr_owner_q <= '0;
+      wr_req_q   <= '0;
+    end else begin
+      if (wr_load) begin
+        wr_valid_q <= 1'b1;
+        wr_owner_q <= wr_grant;
+        wr_req_q   <= wr_req_next;
+      end else if (mem_trk_wr_ready) begin
+        wr_valid_q <= 1'b0;
+        wr_owner_q <= '0;
+      end
+    end
+  end
+
+  assign trk_mem_wr_valid = wr_valid_q;
+  assign trk_mem_wr_req   = wr_req_q;
+
+endmodule
