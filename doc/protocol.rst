@@ -1,0 +1,343 @@
+Coherence protocol
+==================
+
+The slice is the home of every line in its address range. It keeps one directory entry per line held by any core, orders all coherent transactions to a line, and resolves every race at the home. The mesh keeps no order between any two messages, including two messages between the same pair of endpoints. The rules below make each race resolvable without that order, and the message-level model described under `Model checking`_ checks them.
+
+Core states
+-----------
+
+A core holds a line in M, O, E, S or I. While a request is outstanding the core is in a transient state, and while an eviction notice is unanswered the line sits in the core's eviction buffer. The buffer keeps the data of an E, M or O line (clean or dirty) and the fact that an S line was evicted, until the home answers the notice.
+
+.. list-table:: Core states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - I, S, E, M, O
+     - Stable MOESI states. E and M may be written, E silently becoming M.
+   * - IS, IM
+     - ReadShared or ReadUnique sent from I, no data yet.
+   * - SM, OM
+     - ReadUnique sent from S or O. The copy stays readable until the answer.
+   * - EV_S, EV_E, EV_M, EV_O
+     - Evict (from S or E) or WriteBack (from M or O) sent. The buffer serves snoops.
+   * - EV_INV
+     - Notice sent, buffer invalidated by a snoop, waiting for the answer only.
+
+A core has at most one outstanding request per line, at most one notice per line, and does not request a line again until its notice for it has been answered. A core accepts a snoop only when it processes it.
+
+.. list-table:: Core transitions
+   :header-rows: 1
+
+   * - State
+     - Event
+     - Action
+     - Next state
+   * - I
+     - load or store miss
+     - REQ_READ_SHARED or REQ_READ_UNIQUE
+     - IS or IM
+   * - S, O
+     - store
+     - REQ_READ_UNIQUE
+     - SM, OM
+   * - S, E, M, O
+     - eviction
+     - REQ_EVICT (S, E) or REQ_WRITEBACK (M, O)
+     - EV_S, EV_E, EV_M, EV_O
+   * - IS
+     - DAT_READ (GRANT_S or GRANT_E)
+     - RSPI_COMP_ACK
+     - S or E
+   * - IS
+     - DAT_FWD (GRANT_S)
+     - RSPI_COMP_ACK, unless comp_follows and RSPO_COMP not yet seen
+     - S
+   * - IM, SM
+     - DAT_READ (GRANT_M), or DAT_FWD with its RSPO_COMP if comp_follows
+     - RSPI_COMP_ACK
+     - M
+   * - SM, OM
+     - RSPO_GRANT
+     - RSPI_COMP_ACK
+     - M
+   * - S
+     - SNP_INV or counted broadcast
+     - snoop ack
+     - I
+   * - SM
+     - SNP_INV or counted broadcast
+     - snoop ack
+     - IM
+   * - I, IS, IM
+     - SNP_INV
+     - snoop ack, not held
+     - unchanged
+   * - E, M, O
+     - SNP_FWD_SHARED
+     - DAT_FWD (GRANT_S) to the requester, snoop ack
+     - O
+   * - E, M, O (OM)
+     - SNP_FWD_UNIQUE
+     - DAT_FWD (GRANT_M) to the requester, snoop ack
+     - I (IM)
+   * - E, M, O (OM)
+     - SNP_TO_HOME
+     - snoop ack with data
+     - I (IM)
+   * - OM
+     - SNP_FWD_SHARED
+     - DAT_FWD (GRANT_S), snoop ack
+     - OM
+   * - EV_E, EV_M, EV_O
+     - SNP_FWD_SHARED
+     - DAT_FWD from the buffer, ack with evict_pending
+     - EV_O
+   * - EV_E, EV_M, EV_O
+     - SNP_FWD_UNIQUE, SNP_TO_HOME
+     - DAT_FWD or data to the home from the buffer, ack with evict_pending
+     - EV_INV
+   * - EV_S, EV_INV
+     - SNP_INV
+     - ack with evict_pending
+     - EV_INV
+   * - any EV state, I, IS, IM
+     - counted broadcast
+     - none
+     - unchanged
+   * - S, E, I, IS, IM (SM)
+     - full-ack broadcast
+     - snoop ack
+     - I (IM)
+   * - M, O (OM)
+     - full-ack broadcast
+     - snoop ack with data
+     - I (IM)
+   * - any EV state
+     - full-ack broadcast
+     - held back until the notice is answered
+     - unchanged
+   * - EV_S, EV_E, EV_INV, EV_O after Evict
+     - RSPO_EVICT_ACK
+     - buffer freed
+     - I
+   * - EV_M, EV_O after WriteBack
+     - RSPO_WB_PULL
+     - DAT_WRITEBACK from the buffer
+     - I
+   * - EV_INV after WriteBack
+     - RSPO_WB_DONE
+     - buffer freed
+     - I
+
+Any other combination of state and message is a protocol error. In particular, RSPO_WB_DONE never reaches a buffer that still holds the data, RSPO_WB_PULL never reaches a buffer without data, and RSPO_GRANT never reaches a core in IM.
+
+A counted broadcast carries the requesting core (req_core). A core that receives a counted broadcast of its own ReadUnique acks it only while it still holds the line in SM. In every other state it ignores the broadcast, because the home may already have granted the line and the copy can arrive after the data.
+
+Directory entry
+---------------
+
+An entry has a state (DST_S, DST_EM or DST_O), a mode and up to four pointers. The owner of a DST_EM or DST_O line is in pointer 0. In MODE_POINTER the pointers name every holder. When a new sharer does not fit, the entry changes to MODE_COUNTED, keeps the owner in pointer 0 and counts the other sharers exactly. A counted entry whose count reaches zero returns to MODE_POINTER. MODE_UNKNOWN is entered by an uncorrectable error and trusts nothing.
+
+Home actions
+------------
+
+One transaction per line is active. It writes its final directory state in its single pipeline pass and holds the line until every ack has arrived, its requester's RSPI_COMP_ACK has arrived, a broadcast it sent has been reported delivered by the mesh, and every notice it awaits has arrived. Requests and notices for a held line wait for it. The home accepts RSPI_COMP_ACK at any time, including before the last snoop ack.
+
+.. list-table:: Home actions for ReadShared from core R
+   :header-rows: 1
+
+   * - Entry
+     - Snoops
+     - Answer to R
+     - Final entry
+   * - invalid
+     - none
+     - DAT_READ GRANT_E from memory
+     - pointer, DST_EM, owner R
+   * - pointer or counted, DST_S
+     - none
+     - DAT_READ GRANT_S from memory
+     - R added, counted if the pointers are full
+   * - pointer or counted, owner O
+     - SNP_FWD_SHARED to O
+     - DAT_FWD GRANT_S from O
+     - DST_O, owner O, R added
+   * - unknown
+     - full-ack broadcast to the domain mask
+     - DAT_READ GRANT_E after every ack and pulled write-back
+     - pointer, DST_EM, owner R
+
+.. list-table:: Home actions for ReadUnique from core R
+   :header-rows: 1
+
+   * - Entry
+     - Snoops
+     - Answer to R
+     - Final entry
+   * - invalid
+     - none
+     - DAT_READ GRANT_M from memory
+     - pointer, DST_EM, owner R
+   * - pointer, DST_S
+     - SNP_INV to every sharer but R
+     - RSPO_GRANT if R is listed, else DAT_READ GRANT_M, after the acks
+     - pointer, DST_EM, owner R
+   * - pointer, owner R in DST_O
+     - SNP_INV to every other sharer
+     - RSPO_GRANT after the acks
+     - pointer, DST_EM, owner R
+   * - pointer, owner O other than R
+     - SNP_FWD_UNIQUE to O, SNP_INV to the other sharers
+     - DAT_FWD from O, plus RSPO_COMP if other acks are pending (comp_follows)
+     - pointer, DST_EM, owner R
+   * - counted, DST_S
+     - counted broadcast to the domain mask
+     - DAT_READ GRANT_M after the counted acks
+     - pointer, DST_EM, owner R
+   * - counted, owner R
+     - counted broadcast to the mask less R
+     - RSPO_GRANT after the counted acks
+     - pointer, DST_EM, owner R
+   * - counted, owner O other than R
+     - counted broadcast to the mask less O, SNP_FWD_UNIQUE to O with comp_follows
+     - DAT_FWD from O and RSPO_COMP
+     - pointer, DST_EM, owner R
+   * - unknown
+     - full-ack broadcast to the domain mask
+     - DAT_READ GRANT_M after every ack and pulled write-back
+     - pointer, DST_EM, owner R
+
+A back-invalidation (way sweep, conflict victim or domain-exit scan) snoops like a ReadUnique without a requester. The owner gets SNP_TO_HOME, whose data is written to memory, and the entry becomes invalid.
+
+.. list-table:: Home actions for a notice from core C that runs on its own
+   :header-rows: 1
+
+   * - Entry
+     - REQ_EVICT
+     - REQ_WRITEBACK
+   * - C is the owner
+     - owner removed, RSPO_EVICT_ACK
+     - owner removed, RSPO_WB_PULL, line held until DAT_WRITEBACK
+   * - pointer, C is a sharer
+     - pointer cleared, RSPO_EVICT_ACK
+     - protocol error
+   * - counted, C is not the owner
+     - count lowered, RSPO_EVICT_ACK
+     - protocol error
+   * - pointer or invalid, C not named
+     - no change, RSPO_EVICT_ACK
+     - no change, RSPO_WB_DONE
+   * - unknown, or a miss in a set with an unknown-tag marker
+     - no change, RSPO_EVICT_ACK
+     - no change, RSPO_WB_PULL
+
+Removing the owner of a counted entry leaves the count unchanged. An entry with no holder left becomes invalid.
+
+Race rules
+----------
+
+The following rules hold on top of the protocol rules of the architecture.
+
+1. A core has one outstanding request per line and one notice per line, and does not request the line again until the notice has been answered.
+2. A transaction that removes a core from the entry with SNP_INV, SNP_FWD_UNIQUE or SNP_TO_HOME and receives an ack with evict_pending from it awaits that core's notice. The notice counts as arrived once it is in the eviction queue. The transaction then answers it itself, with RSPO_EVICT_ACK or RSPO_WB_DONE (the data came with the snoop), and leaves the directory as it wrote it. Each core has a bounded number of notices outstanding and the eviction queue holds them all, so a full queue cannot block an awaited notice. An owner that gets SNP_FWD_SHARED while evicting forwards from its buffer and stays the owner in DST_O. Its notice is not absorbed and later runs on its own, removing the owner and pulling the data of a WriteBack.
+3. A counted broadcast goes to the domain mask less the owner and expects exactly the counted sharers. A counted sharer that has sent its notice does not ack. Its notice, on arrival, is absorbed (RSPO_EVICT_ACK) and lowers the expected count. Notices from the owner or from the requester never change the count and are never absorbed by a counted broadcast.
+4. A full-ack broadcast is acked by every core in the mask, and a core holding dirty data returns it with the ack. A core with an unanswered notice for the line holds its ack back until the home has answered the notice. During the broadcast the home answers every such notice, with RSPO_EVICT_ACK or, for a WriteBack, RSPO_WB_PULL, and sends the requester's data only after every ack and every pulled write-back is in. The requester's own notice, sent after its grant while the broadcast is still being delivered, is not absorbed. Afterwards no other core holds the line and the entry is exact.
+5. A WriteBack that reaches an unknown entry, or misses in a set with an unknown-tag marker, is pulled. It is never answered with RSPO_WB_DONE, because the home cannot tell whether the data is the only copy.
+6. A requester that receives DAT_FWD with comp_follows set also waits for RSPO_COMP before it sends RSPI_COMP_ACK. A ReadUnique from the listed owner, or from a listed sharer of a DST_S pointer entry, gets RSPO_GRANT. A requester in SM accepts either RSPO_GRANT or data, because a crossing invalidation may have removed its copy before the home issued the request.
+7. An owner in E or M that gets SNP_FWD_SHARED forwards the data and moves to O. The directory records DST_O whatever the response.
+8. An evicting core never acks a counted broadcast. If it is still a counted sharer its notice lowers the count. If it is a former owner whose notice has already run, it is no longer counted.
+
+Meeting requests
+----------------
+
+.. list-table:: Outcomes where two operations meet on one line
+   :header-rows: 1
+
+   * - Operations
+     - Outcome
+   * - Requests from two cores
+     - The first to issue is served. The other waits on the line's chain and runs after the first has its RSPI_COMP_ACK, its acks and its broadcast delivery report.
+   * - Notice crossing SNP_INV
+     - Ack with evict_pending. The transaction awaits the notice and answers it with RSPO_EVICT_ACK.
+   * - Notice crossing SNP_FWD_SHARED
+     - Data forwarded from the buffer, owner kept (DST_O). The notice runs after the transaction, removes the owner and pulls the data of a WriteBack.
+   * - Notice crossing SNP_FWD_UNIQUE
+     - Data forwarded from the buffer. The transaction awaits the notice and answers RSPO_EVICT_ACK or RSPO_WB_DONE.
+   * - Notice crossing SNP_TO_HOME
+     - Data returned with the ack. The transaction awaits the notice and answers RSPO_EVICT_ACK or RSPO_WB_DONE.
+   * - Sharer notice crossing a counted broadcast
+     - No ack. The notice is absorbed with RSPO_EVICT_ACK and lowers the expected count.
+   * - Owner notice during a counted broadcast
+     - The owner was sent its named snoop and the crossing follows that snoop's row.
+   * - Notice crossing a full-ack broadcast
+     - The ack is held back. The home answers the notice (pulling a WriteBack), then the core acks.
+   * - Requester's notice during its own transaction
+     - Waits until the line is released, then runs on its own.
+   * - Counted broadcast copy arriving after the requester's data
+     - Ignored by the requester.
+   * - Uncorrectable error during a transaction
+     - The transaction completes from its tracker. The next operation on the line sees an unknown entry.
+   * - Core leave with a broadcast to it in flight
+     - The leaving core acks a full-ack copy (not held) and ignores a counted copy. DONE waits for the delivery report.
+
+Model checking
+--------------
+
+The protocol is checked with the rumur model checker on two Murphi models of the message level. ``make protocol`` generates each configuration from the model's constants, compiles the verifier with ``cc -O2 -mcx16 -pthread``, runs it on two threads with a limit of five minutes, and fails on any error, time-out or unexpected result.
+
+The message-level model has three cores, one sharer pointer (so counted mode starts at two holders) and one-bit data. It contains the core states and transitions above, the home actions for pointer, counted and unknown modes, named snoops, counted and full-ack broadcasts with the mesh's delivery report, the line lock, RSPI_COMP_ACK at any time, eviction notices with their answers, back-invalidations at any time (way sweep), the domain-exit sequencer for one core, and uncorrectable errors that make any entry unknown at any time. Messages are unordered: each sits in its own slot and any slot may be delivered next, and a second message of one kind to one core and line while the first is in flight is an error. It checks single writer or multiple readers, that every copy holds the latest written value and that memory is current whenever no core owns the line, that a free line's directory entry is exact, that a counted broadcast expects the cores holding the line plus those whose notices are in flight, that a core outside the domain gets no message and holds no line, and, with liveness, that every line lock can always become free, every request can complete and a core leave can finish.
+
+.. list-table:: Model runs
+   :header-rows: 1
+
+   * - Run
+     - Configuration
+     - Expected
+     - States
+     - Time
+   * - msg_line
+     - one line, every feature, no liveness
+     - pass
+     - 1,296,072
+     - 69 s
+   * - msg_line_live
+     - one line, no errors, liveness
+     - pass
+     - 446,684
+     - 71 s
+   * - msg_two_lines
+     - two lines, at most three requests in all, no errors or sweeps, no liveness
+     - pass
+     - 558,697
+     - 46 s
+   * - msg_shortcut_pointer
+     - one line, three pointers (never counted), notices not awaited, no errors
+     - pass
+     - 232,506
+     - 10 s
+   * - msg_shortcut_counted
+     - one line, one pointer, notices not awaited
+     - counterexample
+     - 4,594
+     - 0 s
+   * - msg_shortcut_unknown
+     - one line, three pointers, notices not awaited, errors
+     - counterexample
+     - 4,568
+     - 0 s
+   * - msg_own_notice
+     - one line, the requester's notice absorbed
+     - counterexample
+     - 11,620
+     - 1 s
+
+Times are the verifier's own run time on two threads, measured with ``make protocol``. Compiling each generated verifier takes up to a minute more. Liveness with uncorrectable errors on one line took 268 s, too close to the limit, so the liveness run leaves errors out.
+
+The three counterexample runs keep known-bad variants of the rules as regression checks, and each trace is a directed test case:
+
+* Awaited notices are required once counted mode is reachable. Core 1 reads a line and gets E, then evicts it. Core 0's ReadUnique sends SNP_FWD_UNIQUE, core 1 forwards from its buffer and acks with evict_pending. Without the wait the line is released. Core 2's ReadShared then makes the entry DST_O, owner core 0, counted with one sharer. Core 1's stale notice runs, is taken for a counted sharer's notice and lowers the count to zero, so the entry drops core 2, which still holds S. The shortcut is safe only while every entry stays in pointer mode and no entry can become unknown.
+* With the same shortcut and an uncorrectable error, even pointer mode fails. Core 2 holds M and sends WriteBack. Core 0's ReadUnique takes the data with SNP_FWD_UNIQUE and is released without awaiting the notice. The entry then becomes unknown, core 1's ReadShared sends a full-ack broadcast, and the home pulls core 2's stale WriteBack from a buffer that no longer has the data.
+* If a transaction absorbed its own requester's notice, a requester that was granted M by a counted ReadUnique and evicts before the broadcast is reported delivered would have its WriteBack taken for a counted sharer's notice, and the dirty data would be lost.
+
+The models leave out the following: AMOs, I/O reads and writes and SnpCopy, which reuse the snoop forms checked here; the data channel as a separate message from a data-bearing snoop ack (the tracker waits for both, so the model merges them); credits, Retry, the granted-request buffer and tracker quotas; core join; the contents and ordering of the eviction queue beyond absorption; and memory latency. Uncorrectable errors, sweeps and liveness are checked on one line only, and the two-line run bounds the number of requests, because the full two-line state space does not finish in five minutes. The directory pipeline is not modelled cycle by cycle.

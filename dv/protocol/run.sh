@@ -1,0 +1,86 @@
+#!/bin/sh
+# usage: dv/protocol/run.sh [build-dir]
+set -u
+
+out=${1:-build/protocol}
+here=$(cd "$(dirname "$0")" && pwd)
+limit=${PROTOCOL_TIMEOUT:-300}
+threads=${PROTOCOL_THREADS:-2}
+mkdir -p "$out" || exit 1
+command -v rumur > /dev/null || { echo "FAIL rumur not found"; exit 1; }
+status=0
+
+# check <name> <model> <expect> [CONST=value ...] [nolive]
+# expect is "pass" or the text of the error that the run must report
+check() {
+  name=$1
+  model=$2
+  expect=$3
+  shift 3
+  cp "$here/$model" "$out/$name.m"
+  for arg in "$@"; do
+    if [ "$arg" = nolive ]; then
+      sed -i '/^-- progress/,$d' "$out/$name.m"
+      continue
+    fi
+    key=${arg%%=*}
+    value=${arg#*=}
+    if ! grep -q "^  $key: " "$out/$name.m"; then
+      echo "FAIL $name: no constant $key"
+      status=1
+      return
+    fi
+    sed -i "s/^  $key: .*;/  $key: $value;/" "$out/$name.m"
+  done
+
+  if ! rumur --threads "$threads" --deadlock-detection stuck \
+      --counterexample-trace full "$out/$name.m" -o "$out/$name.c" > "$out/$name.gen.log" 2>&1 ||
+     ! cc -O2 -mcx16 -pthread "$out/$name.c" -o "$out/$name" > "$out/$name.cc.log" 2>&1; then
+    echo "FAIL $name: build (see $out/$name.gen.log, $out/$name.cc.log)"
+    status=1
+    return
+  fi
+
+  start=$(date +%s)
+  timeout "$limit" "$out/$name" > "$out/$name.log" 2>&1
+  rc=$?
+  seconds=$(( $(date +%s) - start ))
+  states=$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .*/\1/p' "$out/$name.log" | tail -1)
+
+  if [ "$rc" -eq 124 ]; then
+    echo "FAIL $name: time-out after ${limit} s"
+    status=1
+  elif [ "$expect" = pass ]; then
+    if [ "$rc" -eq 0 ] && grep -q "No error found" "$out/$name.log"; then
+      echo "PASS $name: ${states} states, ${seconds} s"
+    else
+      echo "FAIL $name: $(grep -A2 'trace for the error' "$out/$name.log" | tail -1 | sed 's/^[[:space:]]*//') (${states} states, trace in $out/$name.log)"
+      status=1
+    fi
+  else
+    if [ "$rc" -ne 0 ] && grep -q "$expect" "$out/$name.log"; then
+      echo "PASS $name: counterexample found as expected, ${states} states, ${seconds} s"
+    else
+      echo "FAIL $name: expected the error \"$expect\" (rc $rc)"
+      status=1
+    fi
+  fi
+}
+
+# adopted rules, one line with every feature, then two lines
+check msg_line lhn_msg.m pass NADDR=1 nolive
+check msg_line_live lhn_msg.m pass NADDR=1 ERRORS=false
+check msg_two_lines lhn_msg.m pass REQ_LIMIT=3 ERRORS=false SWEEP=false nolive
+
+# pointer-mode shortcut without awaited notices
+check msg_shortcut_pointer lhn_msg.m pass NADDR=1 NPTR=3 AWAIT_NOTICES=false ERRORS=false nolive
+check msg_shortcut_counted lhn_msg.m "a free line's directory entry is exact" \
+  NADDR=1 AWAIT_NOTICES=false ERRORS=false SWEEP=false LEAVE=false nolive
+check msg_shortcut_unknown lhn_msg.m "WritebackPull without data" \
+  NADDR=1 NPTR=3 AWAIT_NOTICES=false SWEEP=false LEAVE=false nolive
+
+# the requester's own notice must not be absorbed by its transaction
+check msg_own_notice lhn_msg.m "writeback absorbed as a counted sharer\|counted notice below zero\|a free line's directory entry is exact" \
+  NADDR=1 ABSORB_OWN_NOTICE=true ERRORS=false SWEEP=false LEAVE=false nolive
+
+exit $status
