@@ -1,8 +1,9 @@
 BUILD ?= build
 SEEDS ?= 1
+JOBS ?= 2
 VERILATOR ?= verilator
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-	-Wno-UNUSEDPARAM -Irtl -Idv -j 2 --x-assign unique --x-initial unique -O2 \
+	-Wno-UNUSEDPARAM -Irtl -Idv -j $(JOBS) --x-assign unique --x-initial unique -O2 \
 	-CFLAGS -O1
 
 TESTS :=

@@ -54,9 +54,9 @@ A core has at most one outstanding request per line, at most one notice per line
      - RSPI_COMP_ACK, unless comp_follows and RSPO_COMP not yet seen
      - S
    * - IM, SM
-     - DAT_READ (GRANT_M), or DAT_FWD with its RSPO_COMP if comp_follows
+     - DAT_READ (GRANT_E), or DAT_FWD (GRANT_E or GRANT_M) with its RSPO_COMP if comp_follows
      - RSPI_COMP_ACK
-     - M
+     - E or M
    * - SM, OM
      - RSPO_GRANT
      - RSPI_COMP_ACK
@@ -79,7 +79,7 @@ A core has at most one outstanding request per line, at most one notice per line
      - O
    * - E, M, O (OM)
      - SNP_FWD_UNIQUE
-     - DAT_FWD (GRANT_M) to the requester, snoop ack
+     - DAT_FWD to the requester (GRANT_M from M or O, GRANT_E from E), snoop ack
      - I (IM)
    * - E, M, O (OM)
      - SNP_TO_HOME

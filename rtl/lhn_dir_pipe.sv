@@ -179,6 +179,7 @@ module lhn_dir_pipe
   logic         [     LaW-1:0]               victim_line_d5;
   dir_shr_t                                  victim_shr_d5;
   logic                                      victim_slot_d5;
+  logic                   [      WdbW-1:0]   slot_d5;
   logic         [   HtagW-1:0]               bi_htag_d5;
   dir_code_t                                 post_code_d5;
   dir_row_t                                  post_data_d5;
@@ -496,6 +497,7 @@ module lhn_dir_pipe
       mem_rd_d5 <= op_mem_rd_d4;
       acks_d5 <= op_acks_d4;
       need_slot_d5 <= op_need_slot_d4;
+      slot_d5 <= mem_dir_wdb_slot;
       answer_d5 <= op_answer_d4;
       state_d5 <= op_state_d4;
       comp_follows_d5 <= op_comp_follows_d4;
@@ -556,7 +558,7 @@ module lhn_dir_pipe
       .issue       (victim_issue_d5),
       .hit         (1'b1),
       .shr         (victim_shr_d5),
-      .slot        (mem_dir_wdb_slot),
+      .slot        (slot_d5),
       .entry_write (victim_entry_write_d5),
       .entry_keep  (victim_entry_keep_d5),
       .alloc       (victim_alloc_d5),
@@ -592,7 +594,7 @@ module lhn_dir_pipe
       dir_trk_disp_d5.acks = acks_d5;
       dir_trk_disp_d5.mem_read = mem_read_d5;
       dir_trk_disp_d5.data_capture = need_slot_d5;
-      dir_trk_disp_d5.slot = need_slot_d5 ? mem_dir_wdb_slot : '0;
+      dir_trk_disp_d5.slot = need_slot_d5 ? slot_d5 : '0;
       dir_trk_disp_d5.answer = answer_d5;
       dir_trk_disp_d5.state = state_d5;
       dir_trk_disp_d5.comp_follows = comp_follows_d5;
@@ -609,7 +611,7 @@ module lhn_dir_pipe
     dir_trk_bi_d5.way = victim_way_d5;
     dir_trk_bi_d5.acks = victim_acks_d5;
     dir_trk_bi_d5.data_capture = victim_slot_d5;
-    dir_trk_bi_d5.slot = victim_slot_d5 ? mem_dir_wdb_slot : '0;
+    dir_trk_bi_d5.slot = victim_slot_d5 ? slot_d5 : '0;
     dir_trk_bi_d5.answer = victim_answer_d5;
     dir_trk_bi_d5.state = victim_state_d5;
     dir_trk_bi_d5.comp_follows = victim_comp_follows_d5;
@@ -617,15 +619,15 @@ module lhn_dir_pipe
 
   assign dir_trk_bi_valid_d5 = bi_d5;
 
-  // d5 dispatch, slots as offered in d5
+  // d5 dispatch, the slot offered in d4 is the one taken in d5
   always_comb begin
     dir_snp_disp_d5 = snp_d5;
     if (need_slot_d5) begin
-      dir_snp_disp_d5.slot = mem_dir_wdb_slot;
+      dir_snp_disp_d5.slot = slot_d5;
     end
     dir_bi_snp_d5 = victim_snp_d5;
     if (victim_slot_d5) begin
-      dir_bi_snp_d5.slot = mem_dir_wdb_slot;
+      dir_bi_snp_d5.slot = slot_d5;
     end
   end
 

@@ -91,6 +91,7 @@ module tb_dir_pipe;
     logic               victim_slot;
     logic [HtagW-1:0]   bi_htag;
     logic               take;
+    logic [WdbW-1:0]    slot;
   } model_op_t;
 
   // model state
@@ -112,6 +113,8 @@ module tb_dir_pipe;
   int unsigned               seed;
   int unsigned               errors;
   logic        [ NumWdb-1:0] wdb_free;
+  logic        [   WdbW-1:0] previous_slot;
+  logic                      previous_avail;
   bit                        trace;
 
   // coverage counters
@@ -292,7 +295,7 @@ module tb_dir_pipe;
         expected.acks = op.enc.acks;
         expected.mem_read = op.enc.mem_read;
         expected.data_capture = op.enc.need_slot;
-        expected.slot = op.enc.need_slot ? mem_dir_wdb_slot : '0;
+        expected.slot = op.enc.need_slot ? op.slot : '0;
         expected.answer = op.enc.answer;
         expected.state = op.enc.state;
         expected.comp_follows = op.enc.comp_follows;
@@ -308,7 +311,7 @@ module tb_dir_pipe;
     if (dir_snp_valid_d5 !== (op.valid && op.active && op.enc.snp_valid)) mismatch("snoop valid");
     if (dir_snp_valid_d5) begin
       expected_snp = op.enc.snp;
-      if (op.enc.need_slot) expected_snp.slot = mem_dir_wdb_slot;
+      if (op.enc.need_slot) expected_snp.slot = op.slot;
       if (dir_snp_disp_d5 !== expected_snp) mismatch("snoop dispatch");
     end
     if (dir_mem_rd_valid_d5 !== (op.valid && op.active && op.enc.mem_read))
@@ -324,7 +327,7 @@ module tb_dir_pipe;
     victim_issue.op = OP_BACK_INV;
     victim_issue.line = op.victim_line;
     victim_issue.lock_owned = 1'b1;
-    victim_enc = enc_double(victim_issue, 1'b1, op.victim_shr, mem_dir_wdb_slot);
+    victim_enc = enc_double(victim_issue, 1'b1, op.victim_shr, op.slot);
     if (dir_trk_bi_valid_d5 !== (op.valid && op.claim)) mismatch("back-invalidation valid");
     if (op.valid && op.claim) begin
       if (victim_enc.need_slot != op.victim_slot) mismatch("model victim slot prediction");
@@ -335,7 +338,7 @@ module tb_dir_pipe;
       expected.way = op.victim_way;
       expected.acks = victim_enc.acks;
       expected.data_capture = op.victim_slot;
-      expected.slot = op.victim_slot ? mem_dir_wdb_slot : '0;
+      expected.slot = op.victim_slot ? op.slot : '0;
       expected.answer = victim_enc.answer;
       expected.state = victim_enc.state;
       expected.comp_follows = victim_enc.comp_follows;
@@ -343,7 +346,7 @@ module tb_dir_pipe;
         mismatch($sformatf("victim disposition %p expected %p", dir_trk_bi_d5, expected));
       end
       expected_snp = victim_enc.snp;
-      if (op.victim_slot) expected_snp.slot = mem_dir_wdb_slot;
+      if (op.victim_slot) expected_snp.slot = op.slot;
       if (dir_bi_valid_d5 !== victim_enc.snp_valid) mismatch("victim snoop valid");
       if (dir_bi_valid_d5 && dir_bi_snp_d5 !== expected_snp) mismatch("victim snoop dispatch");
     end else if (dir_bi_valid_d5 !== 1'b0) begin
@@ -425,6 +428,7 @@ module tb_dir_pipe;
         end
       end
       hit_shr = (hit_way >= 0) ? golden[set][hit_way].shr : '0;
+      op.slot = mem_dir_wdb_slot;
       op.enc = enc_double(op.issue, hit_way >= 0, hit_shr, mem_dir_wdb_slot);
       victim = ref_victim(valid_ways, op.locked, ctrl_dir_retired_ways, holders, victim_start);
       needs_bi = op.enc.alloc && victim >= 0 && valid_ways[victim];
@@ -613,6 +617,8 @@ module tb_dir_pipe;
       trk_dir_bi_avail = ($urandom_range(99) < 85);
       trk_dir_bi_htag = HtagW'($urandom());
       // write buffer: slots free slowly, the offer moves only now and then
+      previous_slot = mem_dir_wdb_slot;
+      previous_avail = mem_dir_wdb_avail;
       if ($urandom_range(3) == 0) wdb_free[$urandom_range(NumWdb-1)] = 1'b1;
       if (!wdb_free[mem_dir_wdb_slot] || $urandom_range(7) == 0) begin
         for (int k = 0; k < int'(NumWdb); k++) begin
@@ -627,9 +633,10 @@ module tb_dir_pipe;
       mem_dir_wdb_avail = wdb_free[mem_dir_wdb_slot];
       #1;
       check_d5(post_row, post_valid);
+      // a take in d5 claims the slot offered in the previous cycle
       if (dir_mem_wdb_take_d5) begin
-        if (!mem_dir_wdb_avail) mismatch("slot taken while none is offered");
-        wdb_free[mem_dir_wdb_slot] = 1'b0;
+        if (!previous_avail) mismatch("slot taken while none was offered");
+        wdb_free[previous_slot] = 1'b0;
       end
       evaluate_d4();
       step_d1_and_banks(post_row, post_valid);
