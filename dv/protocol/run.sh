@@ -83,4 +83,14 @@ check msg_shortcut_unknown lhn_msg.m "WritebackPull without data" \
 check msg_own_notice lhn_msg.m "writeback absorbed as a counted sharer\|counted notice below zero\|a free line's directory entry is exact" \
   NADDR=1 ABSORB_OWN_NOTICE=true ERRORS=false SWEEP=false LEAVE=false nolive
 
+# directory pipeline and line lock, cycle by cycle
+check pipe_two_lines lhn_pipe.m pass nolive
+check pipe_line_live lhn_pipe.m pass NLPS=1
+check pipe_three_sets lhn_pipe.m pass NSET=3 NLPS=1
+
+# lock search vector not corrected, full posted slot without the port rule
+check pipe_no_correction lhn_pipe.m "chained behind a freed or reused entry" \
+  NLPS=1 VECTOR_CORRECTION=false nolive
+check pipe_no_port_rule lhn_pipe.m "posted write lost" NSET=3 NLPS=1 PORT_RULE=false nolive
+
 exit $status
