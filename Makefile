@@ -1,6 +1,7 @@
 BUILD ?= build
 SEEDS ?= 1
 JOBS ?= 2
+PARALLEL ?= 1
 VERILATOR ?= verilator
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
 	-Wno-UNUSEDPARAM -Irtl -Idv -j $(JOBS) --x-assign unique --x-initial unique -O2 \
@@ -13,12 +14,20 @@ TESTS :=
 
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/lhn.f 2>/dev/null)
 
-.PHONY: all ci lint elab test sim simbuild protocol clean
+.PHONY: all ci lint elab test sim simbuild protocol synth clean
 
 all: lint elab test
 
-# what continuous integration runs
-ci: lint elab protocol test
+# what continuous integration runs: the protocol models run beside the tests,
+# and the test count is printed last
+ci: lint elab
+	mkdir -p $(BUILD)
+	{ $(MAKE) --no-print-directory protocol > $(BUILD)/protocol.log 2>&1; \
+		echo $$? > $(BUILD)/protocol.status; } & \
+	$(MAKE) --no-print-directory test > $(BUILD)/test.log 2>&1; \
+	echo $$? > $(BUILD)/test.status; wait; \
+	cat $(BUILD)/protocol.log; cat $(BUILD)/test.log; \
+	test "$$(cat $(BUILD)/protocol.status)" = 0 && test "$$(cat $(BUILD)/test.status)" = 0
 
 # verilator and slang over the shipped build
 lint:
@@ -30,6 +39,10 @@ lint:
 elab:
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# ASAP7 synthesis and slow-corner timing, outside continuous integration
+synth:
+	syn/synth.sh $(SYN_TOP)
 
 protocol:
 	dv/protocol/run.sh $(BUILD)/protocol
@@ -55,7 +68,7 @@ $(SIMDIR)/sim: $($(T)_FILES) Makefile
 
 # every test, counted
 test:
-	dv/run_tests.sh $(BUILD) $(TESTS)
+	PARALLEL=$(PARALLEL) dv/run_tests.sh $(BUILD) $(TESTS)
 
 clean:
 	rm -rf build

@@ -1,11 +1,16 @@
 #!/usr/bin/env bash
-# runs every test given and prints the closing count; tests named in
-# dv/tests/known_failures.txt are run and reported but do not fail the run
+# runs every test given, up to PARALLEL at a time, and prints the closing count;
+# tests named in dv/tests/known_failures.txt are run and reported but do not fail the run
 set -u
 build=$1
 shift
 mkdir -p "$build"
+parallel=${PARALLEL:-1}
 known_file=dv/tests/known_failures.txt
+
+printf '%s\n' "$@" | xargs -P "$parallel" -I{} sh -c \
+  'make --no-print-directory sim T={} BUILD="$1" > "$1/{}.log" 2>&1; echo $? > "$1/{}.status"' _ "$build"
+
 passed=0
 failed=0
 known=0
@@ -15,7 +20,8 @@ for t in "$@"; do
   if [ -f "$known_file" ]; then
     reason=$(awk -v t="$t" '$1 == t { $1 = ""; sub(/^ /, ""); print; exit }' "$known_file")
   fi
-  if make --no-print-directory sim T="$t" BUILD="$build" > "$build/$t.log" 2>&1; then
+  status=$(cat "$build/$t.status" 2>/dev/null || echo 1)
+  if [ "$status" = 0 ]; then
     passed=$((passed + 1))
     echo "PASS $t"
     [ -n "$reason" ] && echo "  listed as a known failure but passed: $t"

@@ -130,6 +130,7 @@ module lhn_top
 );
 
   logic                        rst_sync_n;
+  logic                        apb_ready_q;
 
   // ingress to trackers
   logic                        ing_trk_core_valid;
@@ -446,9 +447,17 @@ module lhn_top
   assign hn_io_rlast = 1'b0;
 
   // control block not built: every apb access completes with an error once out of reset
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      apb_ready_q <= 1'b0;
+    end else begin
+      apb_ready_q <= 1'b1;
+    end
+  end
+
   assign hn_apb_prdata = '0;
-  assign hn_apb_pready = rst_sync_n;
-  assign hn_apb_pslverr = rst_sync_n;
+  assign hn_apb_pready = apb_ready_q;
+  assign hn_apb_pslverr = apb_ready_q;
   assign hn_irq = 1'b0;
 
 endmodule
