@@ -57,20 +57,17 @@ module lhn_ingress
   // head decode and tracker headroom
   logic                                    head_is_read;
   logic                                    head_is_refused;
-  logic                                    head_is_resend;
   logic                                    head_is_new;
   logic       [       SumW-1:0]            free_wide;
   logic       [       SumW-1:0]            buffered_wide;
   logic       [       SumW-1:0]            promised_wide;
   logic                                    new_has_tracker;
-  logic                                    resend_has_tracker;
 
   // presentation to the trackers
   logic                                    present_buffer;
   logic                                    present_head;
   logic                                    core_taken;
   logic                                    head_issued;
-  logic                                    resend_issued;
 
   // granted-request buffer
   logic                                    grant_buf_push;
@@ -79,7 +76,6 @@ module lhn_ingress
   req_flit_t                               grant_buf_head;
   logic                                    grant_buf_pop;
   logic       [GrantCountW-1:0]            grant_buf_count;
-  logic                                    head_to_buffer;
 
   // refusals and grants
   logic                                    head_retry;
@@ -88,6 +84,7 @@ module lhn_ingress
   logic                                    retry_fire;
   logic                                    refused_granted;
   logic                                    grant_room;
+  logic                                    req_is_resend;
   logic                                    grant_go;
 
   // grants outstanding plus buffer entries
@@ -130,7 +127,11 @@ module lhn_ingress
 
   // request class split
   assign req_is_evict = (mesh_hn_req_flit.op == REQ_EVICT) || (mesh_hn_req_flit.op == REQ_WRITEBACK);
-  assign core_queue_push = mesh_hn_req_valid && !req_is_evict;
+  // A granted resend goes straight into the granted-request buffer, whose room its
+  // grant reserved, so it never waits behind new requests in the core queue.
+  assign req_is_resend = mesh_hn_req_valid && !req_is_evict && mesh_hn_req_flit.granted &&
+      ((mesh_hn_req_flit.op == REQ_READ_SHARED) || (mesh_hn_req_flit.op == REQ_READ_UNIQUE));
+  assign core_queue_push = mesh_hn_req_valid && !req_is_evict && !req_is_resend;
   assign evict_queue_push = mesh_hn_req_valid && req_is_evict;
 
   lhn_fifo #(
@@ -169,35 +170,28 @@ module lhn_ingress
   assign head_is_read = core_head_valid &&
       ((core_head.op == REQ_READ_SHARED) || (core_head.op == REQ_READ_UNIQUE));
   assign head_is_refused = core_head_valid && !head_is_read;
-  assign head_is_resend = head_is_read && core_head.granted;
-  assign head_is_new = head_is_read && !core_head.granted;
+  assign head_is_new = head_is_read;
 
   // tracker headroom
-  // A new request needs a tracker beyond every promised resend. A resend needs one
-  // beyond the resends already buffered, because those go first.
+  // A new request needs a tracker beyond the resends already buffered, because those
+  // go first.
   assign free_wide = SumW'(trk_ing_core_free);
   assign buffered_wide = SumW'(grant_buf_count);
   assign promised_wide = SumW'(promised_q);
-  assign new_has_tracker = free_wide > promised_wide;
-  assign resend_has_tracker = free_wide > buffered_wide;
+  assign new_has_tracker = free_wide > buffered_wide;
 
   // presentation, buffer head first
   assign present_buffer = grant_buf_valid;
-  assign present_head = !grant_buf_valid &&
-      ((head_is_resend && resend_has_tracker) || (head_is_new && new_has_tracker));
+  assign present_head = !grant_buf_valid && head_is_new && new_has_tracker;
   assign ing_trk_core_valid = present_buffer || present_head;
   assign ing_trk_core_req = present_buffer ? grant_buf_head : core_head;
   assign core_taken = ing_trk_core_valid && trk_ing_core_ready;
   assign grant_buf_pop = core_taken && present_buffer;
   assign head_issued = core_taken && present_head;
-  assign resend_issued = head_issued && head_is_resend;
 
-  // resend without a tracker
-  // A resend that still has a tracker waits at the head while the buffer drains or
-  // issue is stalled. The buffer room is then guaranteed by the grant rule.
-  assign head_to_buffer = head_is_resend && !resend_has_tracker;
-  assign grant_buf_push = head_to_buffer && grant_buf_push_ready;
-  assign grant_buf_blocked = head_to_buffer && !grant_buf_push_ready;
+  // resend arrival
+  assign grant_buf_push = req_is_resend;
+  assign grant_buf_blocked = req_is_resend && !grant_buf_push_ready;
 
   lhn_fifo #(
       .Width(ReqW),
@@ -206,7 +200,7 @@ module lhn_ingress
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(grant_buf_push),
-      .push_data (core_head),
+      .push_data (mesh_hn_req_flit),
       .push_ready(grant_buf_push_ready),
       .pop_valid (grant_buf_valid),
       .pop_data  (grant_buf_head),
@@ -217,26 +211,26 @@ module lhn_ingress
   // grants
   // Grants go ahead of refusals on the single response push. A refusal waits at the
   // head, and the resends that would let grants continue queue behind it.
-  assign grant_room = (promised_wide + buffered_wide) < (free_wide + SumW'(GrantBufDepth));
+  // Every resend lands in the buffer, so grants are bounded by its depth alone.
+  assign grant_room = promised_wide < SumW'(GrantBufDepth);
   assign grant_go = retry_list_valid && grant_room && rsp_push_ready;
 
   // refusals
-  assign head_retry = head_is_new && !new_has_tracker;
+  assign head_retry = head_is_new && (free_wide <= buffered_wide);
   assign head_answer = head_retry || head_is_refused;
   assign head_answer_go = head_answer && rsp_push_ready && !grant_go;
   assign retry_fire = head_answer_go && head_retry;
   assign refused_granted = head_answer_go && head_is_refused && core_head.granted;
 
-  assign core_queue_pop = head_issued || grant_buf_push || head_answer_go;
+  assign core_queue_pop = head_issued || head_answer_go;
 
   // promised count
   always_comb begin
     promised_next = promised_q + PromiseW'(grant_go);
-    promised_next = promised_next - PromiseW'(resend_issued) - PromiseW'(grant_buf_pop) -
-        PromiseW'(refused_granted);
+    promised_next = promised_next - PromiseW'(grant_buf_pop) - PromiseW'(refused_granted);
   end
 
-  assign promised_change = grant_go || resend_issued || grant_buf_pop || refused_granted;
+  assign promised_change = grant_go || grant_buf_pop || refused_granted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,8 +320,9 @@ module lhn_ingress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       core_owed_q <= CoreCredits;
-    end else if (core_queue_pop != core_credit_send) begin
-      core_owed_q <= core_queue_pop ? core_owed_q + 1'b1 : core_owed_q - 1'b1;
+    end else if (core_queue_pop || grant_buf_push || core_credit_send) begin
+      core_owed_q <= core_owed_q + CoreCountW'(core_queue_pop) + CoreCountW'(grant_buf_push) -
+          CoreCountW'(core_credit_send);
     end
   end
 

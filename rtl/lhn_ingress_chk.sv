@@ -134,14 +134,9 @@ module lhn_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !grant_buf_blocked && !(grant_buf_push && !grant_buf_push_ready));
 
-  // Every promised resend fits in a free buffer entry or in a free tracker that the
-  // buffered resends do not need. This holds only while the core free count falls
-  // through ingress allocations alone.
+  // Every resend lands in the buffer, so the promises never exceed its depth.
   promise_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (32'(trk_ing_core_free) >= 32'(grant_buf_count)) ?
-        32'(promised_q) + 32'(grant_buf_count) <= GrantBufDepth + 32'(trk_ing_core_free) :
-        32'(promised_q) <= GrantBufDepth);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(promised_q) <= GrantBufDepth);
 
   promised_covers_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) PromiseW'(grant_buf_count) <= promised_q);

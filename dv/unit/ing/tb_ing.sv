@@ -155,6 +155,17 @@ module tb_ing;
     promised = 0;
   endtask
 
+  // resends that reached the slice in an earlier cycle and are not yet issued
+  function automatic int resends_waiting();
+    int waiting = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      for (int t = 0; t < NumTxn; t++) begin
+        if (txn_state[c][t] == TXN_RESENT && txn_sent[c][t] < cycle) waiting++;
+      end
+    end
+    return waiting;
+  endfunction
+
   // new flits and resends
   task automatic drive_mesh(bit generate_new);
     req_flit_t flit;
@@ -292,11 +303,8 @@ module tb_ing;
       if (got.op != REQ_READ_SHARED && got.op != REQ_READ_UNIQUE) begin
         fail("non-read request issued");
       end
-      if (!got.granted && free_now <= promised) begin
-        fail(
-            $sformatf(
-            "new request issued with %0d free trackers and %0d resends promised", free_now, promised
-            ));
+      if (!got.granted && resends_waiting() != 0) begin
+        fail($sformatf("new request issued ahead of %0d buffered resends", resends_waiting()));
       end
       if (check_latency != 0 && !got.granted && cycle != txn_sent[c][t] + 1) begin
         fail($sformatf("idle request issued %0d cycles after arrival", cycle - txn_sent[c][t]));
