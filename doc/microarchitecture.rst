@@ -178,14 +178,17 @@ classes one per cycle after ``dir_ing_init_done`` rises.
 ``ing_trk_core_valid`` presents one core request, the head of the granted
 request buffer ahead of the head of the core queue. ``trk_ing_core_ready`` is
 asserted in the cycle the tracker unit allocates a tracker for it and issues
-it. A new request at the core queue head that cannot be served, because
-``trk_ing_core_free`` is zero or granted resends are waiting, is answered with
-``RSPO_RETRY`` and its requester is placed on the retry list. A granted resend
-that cannot be served moves into the granted-request buffer. ``RSPO_CREDIT_GRANT``
-is sent to the oldest core on the retry list while the grants outstanding are
-fewer than the free core trackers plus the free entries of the granted-request
-buffer. An AMO request is answered with ``RSPO_ERROR`` until the atomic unit
-is built.
+it. A granted resend (``granted`` set) goes straight into the granted-request
+buffer when it arrives, and its link credit is returned at once. A new request
+at the core queue head is presented when the buffer is empty and
+``trk_ing_core_free`` is not zero. It is answered with ``RSPO_RETRY``, and its
+requester is placed on the retry list, when the free trackers do not exceed
+the buffered resends. ``RSPO_CREDIT_GRANT`` goes to the next core on the retry
+list while the grants not yet issued to a tracker are fewer than
+``GrantBufDepth``, so every resend finds a buffer entry. The retry list holds
+each waiting core once, with a count of its retried requests, and a core that
+still has retried requests after a grant goes back to the tail. An AMO request
+is answered with ``RSPO_ERROR`` until the atomic unit is built.
 
 ``ing_trk_evict_valid`` presents the oldest notice, and ``trk_ing_evict_ready``
 takes it.

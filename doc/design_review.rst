@@ -1,0 +1,241 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second time later by reading the plan
+against the requirements. Each row gives a failing case that was shown, its
+severity, the fix now in the design or the reason for none, and the test or
+run that covers it. A test named as planned does not exist yet.
+
+Ordinary operation
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - A late counted broadcast reaches a core that was granted the line after
+       the broadcasting transaction released it, and invalidates it silently.
+     - Serious
+     - A transaction that broadcast keeps its line until the mesh reports the
+       broadcast delivered. A core accepts a snoop only when it processes it.
+     - Planned with counted broadcast, which is not built.
+   * - O2
+     - An owner's eviction notice lowers a counted sharer count, so a later
+       exclusive grant leaves a sharer valid.
+     - Serious
+     - A counted broadcast excludes the owner, and only a counted sharer's
+       notice lowers the count.
+     - Planned with counted broadcast.
+   * - O3
+     - A clean E owner evicts and answers a forward "not held", so the
+       requester never gets data.
+     - Serious
+     - The eviction buffer keeps E, M and O data until the home answers the
+       notice, and snoops are served from it.
+     - ``top_ref_evict_cross_fwd``
+   * - O4
+     - A CompAck overtakes the owner's snoop ack and is lost.
+     - Serious
+     - A tracker accepts the CompAck at any time and frees without a
+       completion entry when it already has it.
+     - ``top_ref_compack_early``, ``trk_lock``
+   * - O5
+     - Two writes to one line reach memory in reverse order.
+     - Moderate
+     - The memory interface holds a read or write of a line that has a write
+       awaiting BRESP.
+     - ``top_ref_wb_order``, ``mem_raw``
+
+Limits, errors and mode changes
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Every eviction-class tracker holds a counted back-invalidation that
+       waits for a crossing notice, and a WriteBack for an idle line at the
+       head of the eviction queue waits for a tracker, so the awaited notices
+       never arrive.
+     - Serious
+     - Back-invalidations never take the last four eviction-class trackers.
+       In this release transactions never wait for notices, so no tracker
+       waits on the eviction queue. The search of the queue by line comes
+       with counted broadcast.
+     - ``trk_lock`` (spare limit). The queue search is planned with counted
+       broadcast.
+   * - L2
+     - (a) An Evict crossing a named SnpInv arrives after the line has become
+       counted and lowers a count it was never part of. (b) In unknown mode a
+       WriteBack is answered WritebackDone after its data was needed.
+     - Serious
+     - A core with an unanswered notice serves snoops from its eviction
+       buffer and says so. In pointer mode a stale notice finds its sender
+       absent and is answered without change. The wait for the notice is
+       required once counted or unknown entries exist, as the protocol model
+       shows.
+     - ``top_ref_evict_cross_inv``. ``msg_shortcut_counted`` and
+       ``msg_shortcut_unknown`` in ``make protocol`` show the failure without
+       the wait.
+   * - L3
+     - A leaving core's request waits in a chain while the directory scan
+       passes its set, and then sets a pointer to a core outside the domain.
+     - Serious
+     - The sequencer refuses the core's new requests, cancels its grants and
+       waits until none of its transactions remains before it scans. Not
+       built in this release.
+     - Planned with the control block.
+   * - L4
+     - A double-bit error in a tag word drops a way whose line is held in M,
+       and a later read is granted E from stale memory.
+     - Serious
+     - A held way gets its tag rebuilt and becomes unknown. Otherwise the way
+       becomes an unknown-tag marker served as unknown. Not built: this
+       release keeps a way with an uncorrectable tag out of hit and victim
+       choice.
+     - Planned with ECC recovery.
+   * - L5
+     - A counted broadcast reaches the owner of an O line before SnpToHome,
+       so an AMO computes on stale memory.
+     - Serious
+     - The counted broadcast mask excludes the owner.
+     - Planned with counted broadcast and atomics.
+   * - L6
+     - A raised I/O quota lets later same-ID writes hold every write buffer
+       line while the earlier write waits.
+     - Moderate
+     - Every class has a reserved share of the write buffer and I/O writes
+       take lines in AW order. Not built.
+     - Planned with the I/O bridge.
+   * - L7
+     - A sweep revisits a set whose retired-way entry is always held by some
+       transaction.
+     - Moderate
+     - A held entry gets a back-invalidation queued on its line's wait chain.
+       Not built.
+     - Planned with way retirement.
+   * - L8
+     - A join between taking a full-ack broadcast's mask and its count gives
+       one ack too many or too few.
+     - Moderate
+     - Mask and count are taken in the same cycle. Not built.
+     - Planned with full-ack broadcast.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - With lookups held while their bank is written, eight banks saturate at
+       0.89 operations per cycle against a need of 0.82 to 0.90.
+     - Serious
+     - Each bank has a one-row posted write, so lookups do not wait for
+       writes.
+     - ``dir_pipe``, ``dir_pipe_bank``, ``top_read_bw``
+   * - B2
+     - Every allocation through Retry and a grant round trip gives 0.31 lines
+       per cycle.
+     - Serious
+     - Grants run ahead of free trackers by a 16-entry granted-request
+       buffer. A granted resend enters that buffer on arrival instead of the
+       core queue, because a resend queued behind new requests that are
+       being retried left up to 20 trackers idle at full load.
+     - ``ing_random``, ``ing_scarce``, ``top_read_bw``
+   * - B3
+     - Issue arbitration, a 42-bit mux and a 128-entry address search in one
+       cycle come to about 2.3 ns.
+     - Serious
+     - The lookup issues first and the lock search runs in D1 from flops,
+       with its result corrected and applied in D4.
+     - Not measured: synthesis has not been timed.
+   * - B4
+     - The first count placed five stages in four cycles and reached the port
+       in c8.
+     - Moderate
+     - Allocation and issue share c1, and the path reaches the port in c7
+       with output registers.
+     - ``top_idle_latency``
+   * - B5
+     - Eight concurrent sweep back-invalidations push response-in to 1.12
+       flits per cycle at 60% load.
+     - Serious
+     - The engine starts a back-invalidation only with spare response-in
+       capacity and eviction-class headroom. Not built.
+     - Planned with way retirement.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A completion entry frees between the lock search of a new request and
+       D4, and the request chains behind a freed entry that will never wake
+       it.
+     - Serious
+     - The search result is a vector of lock entries, cleared for every entry
+       that releases and moved for every tracker-to-completion move until D4.
+     - ``trk_lock``, ``top_ref_cmp_race_0`` to ``_8``, ``pipe_no_correction``
+       in ``make protocol``
+   * - S2
+     - Sixteen ReadUniques wait for notices, all eviction-class trackers hold
+       chained notices and the awaited notices cannot enter the full eviction
+       queue.
+     - Serious
+     - In this release no transaction waits for a notice, so the dependency
+       cannot form. With counted broadcast an awaited notice counts as
+       arrived once it is in the eviction queue, which holds every
+       outstanding notice.
+     - Planned with counted broadcast.
+   * - S3
+     - A WriteBack to an unknown entry, or missing in a marked set, is
+       answered WritebackDone and the only dirty copy is lost.
+     - Serious
+     - Such a WriteBack is pulled. The sharer encoder already pulls a
+       WriteBack that finds a counted or unknown entry. Marked sets are not
+       built.
+     - Planned with ECC recovery.
+   * - S4
+     - An Evict delayed past a full-ack broadcast lowers a later counted
+       sharer count.
+     - Serious
+     - A core with an unanswered notice delays its full-ack until the home
+       has answered the notice, and the home absorbs such notices during the
+       broadcast. Not built.
+     - ``msg_line`` in ``make protocol`` checks the rule.
+   * - S5
+     - Two writes reach one bank in consecutive cycles while lookups hold the
+       port, and the single posted slot overflows.
+     - Serious
+     - When the slot is full and another write for the bank is in D5, the
+       posted write takes the port and the lookup in D1 is replayed.
+     - ``dir_pipe_bank``, ``pipe_three_sets`` and ``pipe_no_port_rule``
+       in ``make protocol``
