@@ -177,19 +177,19 @@ One transaction per line is active. It writes its final directory state in its s
      - Final entry
    * - invalid
      - none
-     - DAT_READ GRANT_M from memory
+     - DAT_READ GRANT_E from memory
      - pointer, DST_EM, owner R
    * - pointer, DST_S
      - SNP_INV to every sharer but R
-     - RSPO_GRANT if R is listed, else DAT_READ GRANT_M, after the acks
+     - RSPO_GRANT (GRANT_E) after the acks if R is listed, else DAT_READ GRANT_E at once, with comp_follows and RSPO_COMP after the acks when sharers were snooped
      - pointer, DST_EM, owner R
-   * - pointer, owner R in DST_O
-     - SNP_INV to every other sharer
-     - RSPO_GRANT after the acks
+   * - pointer, DST_O, R is the owner or a sharer
+     - SNP_INV to every other holder, the owner included
+     - RSPO_GRANT (GRANT_M) after the acks
      - pointer, DST_EM, owner R
-   * - pointer, owner O other than R
+   * - pointer, owner O other than R, R not listed
      - SNP_FWD_UNIQUE to O, SNP_INV to the other sharers
-     - DAT_FWD from O, plus RSPO_COMP if other acks are pending (comp_follows)
+     - DAT_FWD from O (GRANT_M when dirty, else GRANT_E), plus RSPO_COMP if other acks are pending (comp_follows)
      - pointer, DST_EM, owner R
    * - counted, DST_S
      - counted broadcast to the domain mask

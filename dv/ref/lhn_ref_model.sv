@@ -1,0 +1,1311 @@
+module lhn_ref_model
+  import lhn_pkg::*;
+  import lhn_tb_chk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // mesh request, in
+    input logic            mesh_hn_req_valid,
+    input req_flit_t       mesh_hn_req_flit,
+    input logic      [1:0] hn_mesh_req_credit,
+
+    // mesh snoop, out
+    input logic      hn_mesh_snp_valid,
+    input snp_flit_t hn_mesh_snp_flit,
+    input logic      mesh_hn_snp_credit,
+
+    // mesh response, in
+    input logic       mesh_hn_rsp_valid,
+    input rspi_flit_t mesh_hn_rsp_flit,
+    input logic       hn_mesh_rsp_credit,
+
+    // mesh response, out
+    input logic       hn_mesh_rsp_valid,
+    input rspo_flit_t hn_mesh_rsp_flit,
+    input logic       mesh_hn_rsp_credit,
+
+    // mesh data, in
+    input logic      mesh_hn_dat_valid,
+    input dat_flit_t mesh_hn_dat_flit,
+    input logic      hn_mesh_dat_credit,
+
+    // mesh data, out
+    input logic      hn_mesh_dat_valid,
+    input dat_flit_t hn_mesh_dat_flit,
+    input logic      mesh_hn_dat_credit,
+
+    // memory master, write address
+    input logic                hn_mem_awvalid,
+    input logic [  MemIdW-1:0] hn_mem_awid,
+    input logic [AxiAddrW-1:0] hn_mem_awaddr,
+    input logic [         7:0] hn_mem_awlen,
+    input logic [         2:0] hn_mem_awsize,
+    input logic [         1:0] hn_mem_awburst,
+    input logic                mem_hn_awready,
+
+    // memory master, write data
+    input logic                hn_mem_wvalid,
+    input logic [AxiDataW-1:0] hn_mem_wdata,
+    input logic [AxiStrbW-1:0] hn_mem_wstrb,
+    input logic                hn_mem_wlast,
+    input logic                mem_hn_wready,
+
+    // memory master, write response
+    input logic              mem_hn_bvalid,
+    input logic [MemIdW-1:0] mem_hn_bid,
+    input logic [       1:0] mem_hn_bresp,
+    input logic              hn_mem_bready,
+
+    // memory master, read address
+    input logic                hn_mem_arvalid,
+    input logic [  MemIdW-1:0] hn_mem_arid,
+    input logic [AxiAddrW-1:0] hn_mem_araddr,
+    input logic [         7:0] hn_mem_arlen,
+    input logic [         2:0] hn_mem_arsize,
+    input logic [         1:0] hn_mem_arburst,
+    input logic                mem_hn_arready,
+
+    // memory master, read data
+    input logic                mem_hn_rvalid,
+    input logic [  MemIdW-1:0] mem_hn_rid,
+    input logic [AxiDataW-1:0] mem_hn_rdata,
+    input logic [         1:0] mem_hn_rresp,
+    input logic                mem_hn_rlast,
+    input logic                hn_mem_rready,
+
+    // i/o slave, write address
+    input logic                io_hn_awvalid,
+    input logic [   IoIdW-1:0] io_hn_awid,
+    input logic [AxiAddrW-1:0] io_hn_awaddr,
+    input logic [         7:0] io_hn_awlen,
+    input logic [         2:0] io_hn_awsize,
+    input logic [         1:0] io_hn_awburst,
+    input logic                hn_io_awready,
+
+    // i/o slave, write data
+    input logic                io_hn_wvalid,
+    input logic [AxiDataW-1:0] io_hn_wdata,
+    input logic [AxiStrbW-1:0] io_hn_wstrb,
+    input logic                io_hn_wlast,
+    input logic                hn_io_wready,
+
+    // i/o slave, write response
+    input logic             hn_io_bvalid,
+    input logic [IoIdW-1:0] hn_io_bid,
+    input logic [      1:0] hn_io_bresp,
+    input logic             io_hn_bready,
+
+    // i/o slave, read address
+    input logic                io_hn_arvalid,
+    input logic [   IoIdW-1:0] io_hn_arid,
+    input logic [AxiAddrW-1:0] io_hn_araddr,
+    input logic [         7:0] io_hn_arlen,
+    input logic [         2:0] io_hn_arsize,
+    input logic [         1:0] io_hn_arburst,
+    input logic                hn_io_arready,
+
+    // i/o slave, read data
+    input logic                hn_io_rvalid,
+    input logic [   IoIdW-1:0] hn_io_rid,
+    input logic [AxiDataW-1:0] hn_io_rdata,
+    input logic [         1:0] hn_io_rresp,
+    input logic                hn_io_rlast,
+    input logic                io_hn_rready,
+
+    // apb
+    input logic                apb_hn_psel,
+    input logic                apb_hn_penable,
+    input logic                apb_hn_pwrite,
+    input logic [ApbAddrW-1:0] apb_hn_paddr,
+    input logic [ApbDataW-1:0] apb_hn_pwdata,
+    input logic [ApbDataW-1:0] hn_apb_prdata,
+    input logic                hn_apb_pready,
+    input logic                hn_apb_pslverr,
+
+    input logic hn_irq
+);
+
+  typedef struct {
+    chk_line_t line;
+    chk_data_t data;
+  } write_t;
+
+  typedef struct {
+    int        id;
+    chk_line_t line;
+  } addr_t;
+
+  typedef struct {
+    chk_line_t line;
+    chk_data_t data;
+    int        beats;
+  } read_t;
+
+  typedef struct {
+    chk_data_t             data;
+    logic [2*AxiStrbW-1:0] strb;
+  } wburst_t;
+
+  localparam int unsigned InitCycles = DirRows;
+  localparam longint unsigned RecentClose = 16;
+  localparam longint unsigned SlowLimit = 5000;
+
+  // predicted directory and allocation
+  ref_entry        dir               [chk_line_t];
+  int              set_count         [int];
+  int              victims_owed      [int];
+  int              victims_ahead     [int];
+  longint unsigned closed_at         [chk_line_t];
+  chk_data_t       orphan_ar         [chk_line_t];
+
+  // transactions
+  ref_txn          pend              [         $];
+  ref_txn          act               [         $];
+  int              owed_grant        [  NumCores];
+  int              grant_avail       [  NumCores];
+  int unsigned     next_id;
+  longint unsigned cycle;
+  longint unsigned reset_cycles;
+  bit              been_out_of_reset;
+
+  // memory image
+  chk_data_t       mem_img           [chk_line_t];
+  int              write_busy        [chk_line_t];
+  write_t          write_due         [         $];
+  addr_t           aw_q              [         $];
+  addr_t           b_q               [         $];
+  wburst_t         w_q               [         $];
+  wburst_t         w_data;
+  int              w_beat;
+  read_t           reads             [int];
+
+  // outbound credits
+  int              snp_credits;
+  int              rsp_credits;
+  int              dat_credits;
+
+  function automatic void fail(string text);
+    ref_errors++;
+    chk_error($sformatf("ref cycle %0d: %s", cycle, text));
+  endfunction
+
+  function automatic chk_data_t mem_value(chk_line_t line);
+    return mem_img.exists(line) ? mem_img[line] : mem_init_line(line);
+  endfunction
+
+  function automatic int set_of(chk_line_t line);
+    return int'(la_set(line));
+  endfunction
+
+  function automatic int count_of(int set);
+    return set_count.exists(set) ? set_count[set] : 0;
+  endfunction
+
+  function automatic bit is_core_req(ref_txn t);
+    return t.kind == TK_RS || t.kind == TK_RU || t.kind == TK_AMO;
+  endfunction
+
+  function automatic int first_core(core_mask_t mask);
+    for (int c = 0; c < NumCores; c++) if (mask[c]) return c;
+    return -1;
+  endfunction
+
+  // lookups
+  function automatic ref_txn active_on(chk_line_t line);
+    foreach (act[i]) if (act[i].line == line && act[i].kind != TK_AMO) return act[i];
+    return null;
+  endfunction
+
+  function automatic ref_txn find_req(int core, logic [TxnW-1:0] txn, chk_line_t line);
+    foreach (act[i])
+    if (is_core_req(act[i]) && act[i].core == core && act[i].txn == txn && act[i].line == line)
+      return act[i];
+    foreach (pend[i])
+    if (is_core_req(pend[i]) && pend[i].core == core && pend[i].txn == txn && pend[i].line == line)
+      return pend[i];
+    return null;
+  endfunction
+
+  // a core may reuse a txn number before the home sees its last CompAck
+  function automatic ref_txn find_read(int core, logic [TxnW-1:0] txn);
+    foreach (act[i])
+    if ((act[i].kind == TK_RS || act[i].kind == TK_RU) && act[i].core == core &&
+          act[i].txn == txn && act[i].exp_dat && act[i].dat_beats != 2'b11)
+      return act[i];
+    foreach (pend[i])
+    if ((pend[i].kind == TK_RS || pend[i].kind == TK_RU) && pend[i].core == core &&
+          pend[i].txn == txn)
+      return pend[i];
+    foreach (act[i])
+    if ((act[i].kind == TK_RS || act[i].kind == TK_RU) && act[i].core == core && act[i].txn == txn)
+      return act[i];
+    return null;
+  endfunction
+
+  function automatic ref_txn find_notice(int core, chk_line_t line);
+    foreach (act[i])
+    if ((act[i].kind == TK_EVICT || act[i].kind == TK_WB) && act[i].core == core &&
+          act[i].line == line)
+      return act[i];
+    foreach (pend[i])
+    if ((pend[i].kind == TK_EVICT || pend[i].kind == TK_WB) && pend[i].core == core &&
+          pend[i].line == line)
+      return pend[i];
+    return null;
+  endfunction
+
+  function automatic void drop_pend(ref_txn t);
+    foreach (pend[i]) begin
+      if (pend[i] == t) begin
+        pend.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void drop_act(ref_txn t);
+    foreach (act[i]) begin
+      if (act[i] == t) begin
+        act.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // prediction from the table of home actions in pointer mode
+  function automatic void pick_pointer3(ref_txn t, ref_entry view);
+    if (view.order_known && view.ptr.size() == NumPtrs) begin
+      t.inv_left[view.ptr[NumPtrs-1]] = 1'b1;
+    end else begin
+      t.inv_pick = 1'b1;
+      t.inv_cand = view.sharers();
+    end
+  endfunction
+
+  function automatic ref_entry view_of(ref_txn t);
+    ref_entry view;
+    if (!dir.exists(t.line)) return null;
+    view = dir[t.line].copy();
+    return view;
+  endfunction
+
+  function automatic void predict(ref_txn t);
+    ref_entry view;
+    t.clear_prediction();
+    view = view_of(t);
+    case (t.kind)
+      TK_RS: begin
+        t.exp_compack = 1'b1;
+        if (view != null) begin
+          view.remove(t.core);
+          if (view.ptr.size() == 0) view = null;
+        end
+        if (view == null) begin
+          t.exp_ar = 1'b1;
+          t.exp_dat = 1'b1;
+          t.exp_state = GRANT_E;
+        end else if (!view.has_owner) begin
+          t.exp_ar = 1'b1;
+          t.exp_dat = 1'b1;
+          t.exp_state = GRANT_S;
+          if (view.ptr.size() >= NumPtrs) pick_pointer3(t, view);
+        end else begin
+          t.exp_fwd  = 1'b1;
+          t.fwd_op   = SNP_FWD_SHARED;
+          t.fwd_core = view.owner();
+          if (view.ptr.size() >= NumPtrs) begin
+            pick_pointer3(t, view);
+            t.fwd_cf_free = 1'b1;
+          end
+        end
+      end
+      TK_RU: begin
+        t.exp_compack = 1'b1;
+        if (view != null && view.has_owner && !view.is_o && view.owner() == t.core) begin
+          view.remove(t.core);
+          if (view.ptr.size() == 0) view = null;
+        end
+        if (view == null) begin
+          t.exp_ar = 1'b1;
+          t.exp_dat = 1'b1;
+          t.exp_state = GRANT_E;
+        end else if (view.lists(t.core)) begin
+          t.inv_left = view.mask();
+          t.inv_left[t.core] = 1'b0;
+          t.exp_grant = 1'b1;
+          t.exp_state = view.has_owner ? GRANT_M : GRANT_E;
+        end else if (!view.has_owner) begin
+          t.inv_left = view.mask();
+          t.exp_ar = 1'b1;
+          t.exp_dat = 1'b1;
+          t.exp_state = GRANT_E;
+          t.exp_cf = 1'b1;
+          t.exp_comp = 1'b1;
+        end else begin
+          t.exp_fwd  = 1'b1;
+          t.fwd_op   = SNP_FWD_UNIQUE;
+          t.fwd_core = view.owner();
+          t.inv_left = view.sharers();
+          t.fwd_cf   = view.sharers() != 0;
+          t.exp_comp = t.fwd_cf;
+        end
+      end
+      TK_EVICT: begin
+        t.exp_ans = 1'b1;
+        t.ans_op  = RSPO_EVICT_ACK;
+      end
+      TK_WB: begin
+        t.exp_ans = 1'b1;
+        if (view != null && view.owner() == t.core) begin
+          t.ans_op = RSPO_WB_PULL;
+          t.exp_wb = 1'b1;
+        end else begin
+          t.ans_op = RSPO_WB_DONE;
+        end
+      end
+      TK_BI: begin
+        if (view != null) begin
+          if (view.has_owner) t.home_left[view.owner()] = 1'b1;
+          t.inv_left = view.sharers();
+        end
+      end
+      default: begin
+        t.exp_ans = 1'b1;
+        t.ans_op  = RSPO_ERROR;
+      end
+    endcase
+  endfunction
+
+  function automatic void allocate(ref_txn t);
+    int set;
+    set = set_of(t.line);
+    if (count_of(set) >= int'(DirWays)) begin
+      if (victims_ahead.exists(set) && victims_ahead[set] > 0) begin
+        victims_ahead[set]--;
+        t.alloc_ahead = 1'b1;
+      end else begin
+        victims_owed[set] = victims_owed.exists(set) ? victims_owed[set] + 1 : 1;
+        t.alloc_owed = 1'b1;
+      end
+    end
+    set_count[set] = count_of(set) + 1;
+  endfunction
+
+  function automatic void release_entry(chk_line_t line);
+    dir.delete(line);
+    set_count[set_of(line)] = count_of(set_of(line)) - 1;
+  endfunction
+
+  function automatic ref_entry exclusive_entry(int core);
+    ref_entry e;
+    e = new();
+    e.has_owner = 1'b1;
+    e.is_o = 1'b0;
+    e.order_known = 1'b1;
+    e.ptr.push_back(core);
+    return e;
+  endfunction
+
+  function automatic void add_sharer(ref_entry e, int core);
+    e.remove(core);
+    if (e.ptr.size() >= NumPtrs && e.order_known) e.ptr[NumPtrs-1] = core;
+    else e.ptr.push_back(core);
+  endfunction
+
+  // final directory state, written when the transaction starts
+  function automatic void apply(ref_txn t);
+    ref_entry e;
+    e = dir.exists(t.line) ? dir[t.line] : null;
+    case (t.kind)
+      TK_RS: begin
+        if (e == null) begin
+          allocate(t);
+          dir[t.line] = exclusive_entry(t.core);
+        end else begin
+          e.remove(t.core);
+          if (e.ptr.size() == 0) begin
+            dir[t.line] = exclusive_entry(t.core);
+          end else begin
+            if (e.has_owner) e.is_o = 1'b1;
+            add_sharer(e, t.core);
+          end
+        end
+      end
+      TK_RU: begin
+        if (e == null) allocate(t);
+        dir[t.line] = exclusive_entry(t.core);
+      end
+      TK_EVICT, TK_WB: begin
+        if (e != null && e.lists(t.core) && (t.kind == TK_EVICT || e.owner() == t.core)) begin
+          e.remove(t.core);
+          if (!e.has_owner) e.is_o = 1'b0;
+          if (e.ptr.size() == 0) release_entry(t.line);
+        end
+      end
+      TK_BI:   if (e != null) release_entry(t.line);
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void undo(ref_txn t);
+    int set;
+    set = set_of(t.line);
+    if (t.had_entry) begin
+      dir[t.line] = t.prior;
+    end else if (dir.exists(t.line)) begin
+      dir.delete(t.line);
+      set_count[set] = count_of(set) - 1;
+    end
+    if (t.alloc_owed) victims_owed[set]--;
+    if (t.alloc_ahead) victims_ahead[set]++;
+    t.alloc_owed = 1'b0;
+    t.alloc_ahead = 1'b0;
+    t.started = 1'b0;
+    t.tentative = 1'b0;
+    drop_act(t);
+    pend.push_front(t);
+  endfunction
+
+  function automatic void begin_txn(ref_txn t);
+    t.had_entry = dir.exists(t.line);
+    t.prior = t.had_entry ? dir[t.line].copy() : null;
+    t.alloc_owed = 1'b0;
+    t.alloc_ahead = 1'b0;
+    predict(t);
+    apply(t);
+    t.started = 1'b1;
+    t.started_at = cycle;
+    drop_pend(t);
+    act.push_back(t);
+  endfunction
+
+  // the first output of a transaction fixes its place in the line's order
+  function automatic void start(ref_txn t);
+    ref_txn other;
+    chk_data_t data;
+    bit moved;
+    if (t.started) return;
+    moved = 1'b0;
+    if (t.kind != TK_AMO && !t.absorbed) begin
+      other = active_on(t.line);
+      if (other != null) begin
+        if (other.tentative && other.ar_seen) begin
+          data = other.exp_data;
+          undo(other);
+          moved = 1'b1;
+        end else begin
+          fail($sformatf(
+               "line %h: %s started while %s was active, waiting for%s",
+               t.line,
+               t.name(),
+               other.name(),
+               other.waiting()
+               ));
+          drop_act(other);
+        end
+      end
+    end
+    begin_txn(t);
+    if (t.exp_ar && orphan_ar.exists(t.line)) begin
+      t.ar_seen  = 1'b1;
+      t.exp_data = orphan_ar[t.line];
+      orphan_ar.delete(t.line);
+    end
+    if (moved) begin
+      if (t.exp_ar) begin
+        t.ar_seen  = 1'b1;
+        t.exp_data = data;
+      end else begin
+        fail($sformatf("line %h: memory read issued for no transaction", t.line));
+      end
+    end
+  endfunction
+
+  function automatic void try_finish(ref_txn t);
+    if (t == null || !t.started || !t.finished()) return;
+    drop_act(t);
+    ref_txns_done++;
+    if (t.kind != TK_AMO) closed_at[t.line] = cycle;
+  endfunction
+
+  // victim choice: a valid, unlocked entry with the fewest holders
+  function automatic void check_victim(chk_line_t line);
+    int set;
+    int best;
+    int mine;
+    set  = set_of(line);
+    mine = dir[line].ptr.size();
+    best = NumCores + 1;
+    foreach (dir[other]) begin
+      if (other == line || set_of(other) != set) continue;
+      if (active_on(other) != null) continue;
+      if (closed_at.exists(other) && cycle - closed_at[other] < RecentClose) continue;
+      if (dir[other].ptr.size() < best) best = dir[other].ptr.size();
+    end
+    if (best <= NumCores && mine > best)
+      fail(
+          $sformatf(
+          "line %h: victim has %0d holders, another entry of set %0d has %0d", line, mine, set, best
+          ));
+  endfunction
+
+  function automatic ref_txn start_bi(chk_line_t line);
+    ref_txn t;
+    int set;
+    if (!dir.exists(line)) begin
+      fail($sformatf("line %h: back-invalidation of a line with no entry", line));
+      return null;
+    end
+    set = set_of(line);
+    if (victims_owed.exists(set) && victims_owed[set] > 0) begin
+      victims_owed[set]--;
+    end else begin
+      if (count_of(set) < int'(DirWays))
+        fail($sformatf("line %h: back-invalidation while set %0d has a free way", line, set));
+      victims_ahead[set] = victims_ahead.exists(set) ? victims_ahead[set] + 1 : 1;
+    end
+    check_victim(line);
+    t = new();
+    t.id = next_id++;
+    t.kind = TK_BI;
+    t.core = -1;
+    t.txn = '0;
+    t.line = line;
+    t.arrived = cycle;
+    begin_txn(t);
+    return t;
+  endfunction
+
+  function automatic bit covers_inv(ref_txn t, core_mask_t dest);
+    if (dest == 0) return 1'b0;
+    if (t.inv_pick) return $countones(dest) == 1 && (dest & ~t.inv_cand) == 0;
+    return (dest & ~t.inv_left) == 0;
+  endfunction
+
+  function automatic void note_snoop(ref_txn t, snp_flit_t snp);
+    for (int c = 0; c < NumCores; c++) begin
+      if (snp.dest[c]) begin
+        if (t.ack_wait[c]) fail($sformatf("line %h: second snoop to core %0d", snp.line, c));
+        t.ack_wait[c] = 1'b1;
+        t.snp_htag[c] = snp.htag;
+      end
+    end
+  endfunction
+
+  function automatic void take_inv(ref_txn t, snp_flit_t snp);
+    int victim;
+    if (t.inv_pick) begin
+      victim = first_core(snp.dest);
+      t.inv_pick = 1'b0;
+      if (dir.exists(t.line)) dir[t.line].remove(victim);
+    end else begin
+      t.inv_left &= ~snp.dest;
+    end
+    note_snoop(t, snp);
+  endfunction
+
+  // home outputs
+  function automatic void on_snoop(snp_flit_t snp);
+    ref_txn t;
+    ref_txn cand;
+    int pop;
+    gchk_snoop(snp);
+    ref_snoops_seen++;
+    if (snp_credits <= 0) fail("snoop flit sent without a credit");
+    else snp_credits--;
+    pop = $countones(snp.dest);
+    case (snp.form)
+      DEST_UNICAST:
+      if (pop != 1) fail($sformatf("line %h: unicast snoop to %h", snp.line, snp.dest));
+      DEST_MULTICAST:
+      if (pop < 2 || pop > int'(NumPtrs))
+        fail($sformatf("line %h: multicast snoop to %h", snp.line, snp.dest));
+      default: fail($sformatf("line %h: broadcast snoop in pointer mode", snp.line));
+    endcase
+    case (snp.op)
+      SNP_FWD_SHARED, SNP_FWD_UNIQUE: begin
+        t = find_req(int'(snp.req_core), snp.req_txn, snp.line);
+        if (t == null) begin
+          fail($sformatf(
+               "line %h: %s for core %0d txn %0d, no such request",
+               snp.line,
+               snp.op.name(),
+               snp.req_core,
+               snp.req_txn
+               ));
+          return;
+        end
+        start(t);
+        t.tentative = 1'b0;
+        if (!t.exp_fwd || t.fwd_seen) begin
+          fail($sformatf("%s: unexpected %s to %h", t.name(), snp.op.name(), snp.dest));
+        end else begin
+          if (snp.op != t.fwd_op)
+            fail($sformatf("%s: expected %s, seen %s", t.name(), t.fwd_op.name(), snp.op.name()));
+          if (snp.dest != (core_mask_t'(1) << t.fwd_core))
+            fail($sformatf(
+                 "%s: forward expected to core %0d, seen %h", t.name(), t.fwd_core, snp.dest));
+          if (t.fwd_cf_free) t.exp_comp = snp.comp_follows;
+          else if (snp.comp_follows != t.fwd_cf)
+            fail($sformatf(
+                 "%s: forward comp_follows expected %0d, seen %0d",
+                 t.name(),
+                 t.fwd_cf,
+                 snp.comp_follows
+                 ));
+        end
+        t.fwd_seen = 1'b1;
+        t.htags.push_back(snp.htag);
+        note_snoop(t, snp);
+      end
+      SNP_TO_HOME: begin
+        t = active_on(snp.line);
+        if (t == null) t = start_bi(snp.line);
+        if (t == null) return;
+        if (t.kind != TK_BI || (snp.dest & ~t.home_left) != 0) begin
+          fail($sformatf("%s: unexpected SnpToHome to %h", t.name(), snp.dest));
+        end
+        t.home_left &= ~snp.dest;
+        t.home_sent |= snp.dest;
+        t.snp_slot = snp.slot;
+        note_snoop(t, snp);
+      end
+      SNP_INV: begin
+        t = active_on(snp.line);
+        if (t != null) begin
+          if (!covers_inv(t, snp.dest))
+            fail($sformatf("%s: unexpected SnpInv to %h", t.name(), snp.dest));
+          take_inv(t, snp);
+          return;
+        end
+        cand = null;
+        foreach (pend[i]) begin
+          if (pend[i].line != snp.line || (pend[i].kind != TK_RS && pend[i].kind != TK_RU))
+            continue;
+          predict(pend[i]);
+          if (!covers_inv(pend[i], snp.dest)) continue;
+          if (cand == null || (pend[i].core == int'(snp.req_core) && pend[i].txn == snp.req_txn))
+            cand = pend[i];
+        end
+        if (cand != null) begin
+          start(cand);
+          take_inv(cand, snp);
+          return;
+        end
+        if (dir.exists(
+                snp.line
+            ) && (count_of(
+                set_of(snp.line)
+            ) >= int'(DirWays) || (victims_owed.exists(
+                set_of(snp.line)
+            ) && victims_owed[set_of(
+                snp.line
+            )] > 0))) begin
+          t = start_bi(snp.line);
+          if (t == null) return;
+          if (!covers_inv(t, snp.dest))
+            fail($sformatf("%s: unexpected SnpInv to %h", t.name(), snp.dest));
+          take_inv(t, snp);
+          return;
+        end
+        fail($sformatf("line %h: SnpInv to %h matches no transaction", snp.line, snp.dest));
+      end
+      default: fail($sformatf("line %h: %s not expected in pointer mode", snp.line, snp.op.name()));
+    endcase
+  endfunction
+
+  function automatic void on_rspo(rspo_flit_t rsp, bit injected);
+    ref_txn t;
+    int dst;
+    dst = int'(rsp.dst);
+    if (!injected) begin
+      if (rsp_credits <= 0) fail("response flit sent without a credit");
+      else rsp_credits--;
+    end
+    case (rsp.op)
+      RSPO_RETRY: begin
+        t = find_req(dst, rsp.txn, rsp.line);
+        if (t == null)
+          fail($sformatf(
+               "Retry to core %0d txn %0d line %h, no such request", dst, rsp.txn, rsp.line));
+        else if (t.started && !t.tentative)
+          fail($sformatf("%s: Retry after the request started", t.name()));
+        else begin
+          // a memory read guessed for this request belongs to another one on the line
+          if (t.started) begin
+            orphan_ar[t.line] = t.exp_data;
+            undo(t);
+          end
+          drop_pend(t);
+          owed_grant[dst]++;
+        end
+      end
+      RSPO_CREDIT_GRANT: begin
+        if (owed_grant[dst] == 0) fail($sformatf("CreditGrant to core %0d without a Retry", dst));
+        else owed_grant[dst]--;
+        grant_avail[dst]++;
+      end
+      RSPO_COMP: begin
+        t = find_req(dst, rsp.txn, rsp.line);
+        if (t == null || !t.started) begin
+          fail($sformatf(
+               "Comp to core %0d txn %0d line %h, no such transaction", dst, rsp.txn, rsp.line));
+          return;
+        end
+        t.tentative = 1'b0;
+        if (!t.exp_comp || t.comp_seen) fail($sformatf("%s: unexpected Comp", t.name()));
+        else if (!t.acks_in())
+          fail($sformatf("%s: Comp before every ack, waiting for%s", t.name(), t.waiting()));
+        t.comp_seen = 1'b1;
+        t.htags.push_back(rsp.htag);
+        try_finish(t);
+      end
+      RSPO_GRANT: begin
+        t = find_req(dst, rsp.txn, rsp.line);
+        if (t == null) begin
+          fail($sformatf(
+               "Grant to core %0d txn %0d line %h, no such request", dst, rsp.txn, rsp.line));
+          return;
+        end
+        start(t);
+        t.tentative = 1'b0;
+        if (!t.exp_grant || t.grant_seen) begin
+          fail($sformatf("%s: unexpected Grant", t.name()));
+        end else begin
+          if (rsp.state != t.exp_state)
+            fail($sformatf(
+                 "%s: Grant state expected %s, seen %s",
+                 t.name(),
+                 t.exp_state.name(),
+                 rsp.state.name()
+                 ));
+          if (!t.acks_in())
+            fail($sformatf("%s: Grant before every ack, waiting for%s", t.name(), t.waiting()));
+        end
+        t.grant_seen = 1'b1;
+        t.htags.push_back(rsp.htag);
+        try_finish(t);
+      end
+      RSPO_EVICT_ACK, RSPO_WB_PULL, RSPO_WB_DONE: begin
+        t = find_notice(dst, rsp.line);
+        if (t == null) begin
+          fail($sformatf("%s to core %0d line %h, no such notice", rsp.op.name(), dst, rsp.line));
+          return;
+        end
+        start(t);
+        if (!t.exp_ans || t.ans_seen) begin
+          fail($sformatf("%s: unexpected %s", t.name(), rsp.op.name()));
+        end else if (rsp.op != t.ans_op) begin
+          fail($sformatf(
+               "%s: expected %s, seen %s (entry before: %s)",
+               t.name(),
+               t.ans_op.name(),
+               rsp.op.name(),
+               t.prior == null ? "none" : t.prior.show()
+               ));
+        end
+        t.ans_seen = 1'b1;
+        t.exp_wb   = rsp.op == RSPO_WB_PULL;
+        t.wb_htag  = rsp.htag;
+        t.wb_slot  = rsp.slot;
+        try_finish(t);
+      end
+      RSPO_ERROR: begin
+        t = find_req(dst, rsp.txn, rsp.line);
+        if (t == null || t.kind != TK_AMO) begin
+          fail($sformatf(
+               "Error response to core %0d txn %0d line %h, no AMO", dst, rsp.txn, rsp.line));
+          return;
+        end
+        start(t);
+        t.ans_seen = 1'b1;
+        try_finish(t);
+      end
+      default: fail($sformatf("unknown response op %0d", rsp.op));
+    endcase
+  endfunction
+
+  function automatic void on_dato(dat_flit_t dat);
+    ref_txn t;
+    int beat;
+    if (dat_credits <= 0) fail("data flit sent without a credit");
+    else dat_credits--;
+    if (dat.op != DAT_READ) begin
+      fail($sformatf("data out with op %s to core %0d", dat.op.name(), dat.dst));
+      return;
+    end
+    t = find_read(int'(dat.dst), dat.txn);
+    if (t == null) begin
+      fail($sformatf("read data to core %0d txn %0d, no such request", dat.dst, dat.txn));
+      return;
+    end
+    start(t);
+    t.tentative = 1'b0;
+    beat = int'(dat.beat);
+    if (!t.exp_dat) begin
+      fail($sformatf(
+           "%s: unexpected read data (entry before: %s)",
+           t.name(),
+           t.prior == null ? "none" : t.prior.show()
+           ));
+      return;
+    end
+    if (t.dat_beats[beat]) fail($sformatf("%s: read data beat %0d twice", t.name(), beat));
+    if (dat.state != t.exp_state)
+      fail(
+          $sformatf(
+          "%s: read data state expected %s, seen %s", t.name(), t.exp_state.name(), dat.state.name()
+          ));
+    if (dat.comp_follows != t.exp_cf)
+      fail($sformatf(
+           "%s: read data comp_follows expected %0d, seen %0d", t.name(), t.exp_cf, dat.comp_follows
+           ));
+    if (!t.ar_seen) fail($sformatf("%s: read data before its memory read", t.name()));
+    else if (dat.data !== t.exp_data[beat*BeatW+:BeatW])
+      fail($sformatf(
+           "%s: read data beat %0d expected %h, seen %h",
+           t.name(),
+           beat,
+           t.exp_data[beat*BeatW+:64],
+           dat.data[63:0]
+           ));
+    t.dat_beats[beat] = 1'b1;
+    if (t.dat_beats == 2'b11) ref_reads_checked++;
+    t.htags.push_back(dat.htag);
+    try_finish(t);
+  endfunction
+
+  function automatic void on_ar(int id, logic [AxiAddrW-1:0] addr, logic [7:0] len,
+                                logic [2:0] size, logic [1:0] burst);
+    ref_txn t;
+    ref_txn cand;
+    int cands;
+    chk_line_t line;
+    chk_data_t latest_line;
+    read_t rd;
+    line = addr[AxiAddrW-1:LineOffW];
+    if (addr[LineOffW-1:0] != 0 || len != 8'd1 || size != 3'd5 || burst != 2'd1)
+      fail($sformatf(
+           "line %h: AR burst addr %h len %0d size %0d burst %0d", line, addr, len, size, burst));
+    if ((write_busy.exists(line) && write_busy[line] > 0))
+      fail($sformatf("line %h: memory read while a write awaits BRESP", line));
+    foreach (write_due[i])
+    if (write_due[i].line == line)
+      fail($sformatf("line %h: memory read ahead of a captured write", line));
+    t = active_on(line);
+    if (t != null) begin
+      if (!t.exp_ar || t.ar_seen) begin
+        fail($sformatf("%s: unexpected memory read", t.name()));
+        return;
+      end
+    end else begin
+      cand  = null;
+      cands = 0;
+      foreach (pend[i]) begin
+        if (pend[i].line != line || (pend[i].kind != TK_RS && pend[i].kind != TK_RU)) continue;
+        predict(pend[i]);
+        if (!pend[i].exp_ar) continue;
+        cands++;
+        if (cand == null) cand = pend[i];
+      end
+      if (cand == null) begin
+        fail($sformatf("line %h: memory read that no request needs", line));
+        return;
+      end
+      start(cand);
+      cand.tentative = cands > 1;
+      t = cand;
+    end
+    t.ar_seen  = 1'b1;
+    t.exp_data = mem_value(line);
+    if (t.prior == null || !t.prior.has_owner) begin
+      latest_line = latest_value(line);
+      if (t.exp_data !== latest_line)
+        fail(
+            $sformatf(
+            "%s: memory holds %h, latest store is %h", t.name(), t.exp_data[63:0], latest_line[63:0]
+            ));
+    end
+    rd.line  = line;
+    rd.data  = t.exp_data;
+    rd.beats = 0;
+    if (reads.exists(id)) fail($sformatf("ARID %0d reused before its read data", id));
+    reads[id] = rd;
+  endfunction
+
+  function automatic void on_r(int id, logic [AxiDataW-1:0] data, logic last);
+    if (!reads.exists(id)) begin
+      fail($sformatf("read data for ARID %0d with no read", id));
+      return;
+    end
+    if (data !== reads[id].data[reads[id].beats*BeatW+:BeatW])
+      fail($sformatf(
+           "line %h: memory returned %h, model image %h",
+           reads[id].line,
+           data[63:0],
+           reads[id].data[reads[id].beats*BeatW+:64]
+           ));
+    reads[id].beats++;
+    if (last != (reads[id].beats == 2)) fail($sformatf("ARID %0d: RLAST on the wrong beat", id));
+    if (reads[id].beats >= 2) reads.delete(id);
+  endfunction
+
+  function automatic void pair_writes();
+    addr_t aw;
+    wburst_t burst;
+    chk_data_t data;
+    bit found;
+    while (aw_q.size() > 0 && w_q.size() > 0) begin
+      aw = aw_q.pop_front();
+      burst = w_q.pop_front();
+
+      // memory keeps the bytes whose strobes are low
+      data = mem_value(aw.line);
+      for (int k = 0; k < 2 * AxiStrbW; k++) if (burst.strb[k]) data[k*8+:8] = burst.data[k*8+:8];
+      found = 1'b0;
+      foreach (write_due[i]) begin
+        if (write_due[i].line == aw.line) begin
+          if (write_due[i].data !== data)
+            fail($sformatf(
+                 "line %h: memory line after the write %h, expected %h (strobes %h)",
+                 aw.line,
+                 data,
+                 write_due[i].data,
+                 burst.strb
+                 ));
+          write_due.delete(i);
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found) fail($sformatf("line %h: memory write that no transaction produced", aw.line));
+      mem_img[aw.line] = data;
+      ref_writes_checked++;
+      b_q.push_back(aw);
+    end
+  endfunction
+
+  function automatic void on_aw(int id, logic [AxiAddrW-1:0] addr, logic [7:0] len,
+                                logic [2:0] size, logic [1:0] burst);
+    addr_t aw;
+    aw.id   = id;
+    aw.line = addr[AxiAddrW-1:LineOffW];
+    if (addr[LineOffW-1:0] != 0 || len != 8'd1 || size != 3'd5 || burst != 2'd1)
+      fail($sformatf(
+           "line %h: AW burst addr %h len %0d size %0d burst %0d", aw.line, addr, len, size, burst
+           ));
+    if (write_busy.exists(aw.line) && write_busy[aw.line] > 0)
+      fail($sformatf("line %h: second memory write while one awaits BRESP", aw.line));
+    write_busy[aw.line] = write_busy.exists(aw.line) ? write_busy[aw.line] + 1 : 1;
+    aw_q.push_back(aw);
+    pair_writes();
+  endfunction
+
+  function automatic void on_w(logic [AxiDataW-1:0] data, logic [AxiStrbW-1:0] strb, logic last);
+    w_data.data[w_beat*BeatW+:BeatW] = data;
+    w_data.strb[w_beat*AxiStrbW+:AxiStrbW] = strb;
+    w_beat++;
+    if (last != (w_beat == 2)) fail("WLAST on the wrong beat");
+    if (w_beat >= 2) begin
+      w_q.push_back(w_data);
+      w_beat = 0;
+      pair_writes();
+    end
+  endfunction
+
+  function automatic void on_b(int id);
+    foreach (b_q[i]) begin
+      if (b_q[i].id == id) begin
+        write_busy[b_q[i].line]--;
+        b_q.delete(i);
+        return;
+      end
+    end
+    fail($sformatf("BRESP for AWID %0d with no write", id));
+  endfunction
+
+  // home inputs
+  function automatic void on_req(req_flit_t req);
+    ref_txn t;
+    ref_txn other;
+    t = new();
+    t.id = next_id++;
+    t.core = int'(req.src);
+    t.txn = req.txn;
+    t.line = req.addr[PaW-1:LineOffW];
+    t.arrived = cycle;
+    case (req.op)
+      REQ_READ_SHARED: t.kind = TK_RS;
+      REQ_READ_UNIQUE: t.kind = TK_RU;
+      REQ_AMO: t.kind = TK_AMO;
+      REQ_EVICT: t.kind = TK_EVICT;
+      REQ_WRITEBACK: t.kind = TK_WB;
+      default: begin
+        fail($sformatf("request with unknown op %0d", req.op));
+        return;
+      end
+    endcase
+    if (is_core_req(t)) begin
+      if (req.granted) begin
+        if (grant_avail[t.core] == 0)
+          fail($sformatf("core %0d resent a request without a CreditGrant", t.core));
+        else grant_avail[t.core]--;
+      end
+      other = find_read(t.core, t.txn);
+      if (other != null && !other.started)
+        fail($sformatf("core %0d reused txn %0d of %s", t.core, t.txn, other.name()));
+    end else begin
+      other = find_notice(t.core, t.line);
+      if (other != null)
+        fail($sformatf("core %0d sent a second notice for line %h", t.core, t.line));
+      foreach (act[i]) begin
+        if (act[i].line == t.line && act[i].notice_wait[t.core]) begin
+          act[i].notice_wait[t.core] = 1'b0;
+          t.absorbed = 1'b1;
+          try_finish(act[i]);
+          break;
+        end
+      end
+    end
+    pend.push_back(t);
+  endfunction
+
+  function automatic bit has_htag(ref_txn t, logic [HtagW-1:0] htag);
+    foreach (t.htags[i]) if (t.htags[i] == htag) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void on_rspi(rspi_flit_t rsp);
+    ref_txn t;
+    ref_txn notice;
+    int src;
+    src = int'(rsp.src);
+    case (rsp.op)
+      RSPI_SNP_ACK: begin
+        t = null;
+        foreach (act[i]) begin
+          if (act[i].ack_wait[src] && act[i].snp_htag[src] == rsp.htag) begin
+            t = act[i];
+            break;
+          end
+        end
+        if (t == null) begin
+          fail($sformatf("snoop ack from core %0d htag %h matches no snoop", src, rsp.htag));
+          return;
+        end
+        t.ack_wait[src] = 1'b0;
+
+        // a snoop that removed the core waits for its notice and answers it
+        if (rsp.evict_pending && !(t.exp_fwd && src == t.fwd_core && t.fwd_op == SNP_FWD_SHARED))
+        begin
+          notice = find_notice(src, t.line);
+          if (notice == null) t.notice_wait[src] = 1'b1;
+          else notice.absorbed = 1'b1;
+        end
+        if (rsp.data_follows) begin
+          if (!t.home_sent[src])
+            fail($sformatf(
+                 "%s: core %0d sends data to the home for a snoop that wants none", t.name(), src));
+          else if (t.snp_beats != 2'b11) t.data_wait[src] = 1'b1;
+        end
+        try_finish(t);
+      end
+      RSPI_COMP_ACK: begin
+        t = null;
+        foreach (act[i]) begin
+          if (act[i].core == src && act[i].exp_compack && !act[i].compack_seen && has_htag(
+                  act[i], rsp.htag
+              )) begin
+            t = act[i];
+            break;
+          end
+        end
+        if (t == null) begin
+          fail($sformatf("CompAck from core %0d htag %h matches no transaction", src, rsp.htag));
+          return;
+        end
+        t.compack_seen = 1'b1;
+        try_finish(t);
+      end
+      default: fail($sformatf("%s from core %0d in pointer mode", rsp.op.name(), src));
+    endcase
+  endfunction
+
+  function automatic void on_dati(dat_flit_t dat);
+    ref_txn t;
+    int src;
+    int beat;
+    write_t wr;
+    src = int'(dat.src);
+    beat = int'(dat.beat);
+    t = null;
+    foreach (act[i]) begin
+      if (dat.op == DAT_WRITEBACK && act[i].kind == TK_WB && act[i].core == src &&
+          act[i].exp_wb && act[i].wb_htag == dat.htag) begin
+        t = act[i];
+        break;
+      end
+      if (dat.op == DAT_SNOOP && act[i].home_sent[src] && act[i].snp_htag[src] == dat.htag) begin
+        t = act[i];
+        break;
+      end
+    end
+    if (t == null) begin
+      fail($sformatf("%s from core %0d htag %h matches no transaction", dat.op.name(), src, dat.htag
+           ));
+      return;
+    end
+    wr.line = t.line;
+    if (dat.op == DAT_WRITEBACK) begin
+      if (dat.slot != t.wb_slot)
+        fail($sformatf("%s: write-back slot expected %0d, seen %0d", t.name(), t.wb_slot, dat.slot
+             ));
+      if (t.wb_beats[beat]) fail($sformatf("%s: write-back beat %0d twice", t.name(), beat));
+      t.wb_beats[beat] = 1'b1;
+      t.wb_data[beat*BeatW+:BeatW] = dat.data;
+      if (t.wb_beats == 2'b11) begin
+        wr.data = t.wb_data;
+        write_due.push_back(wr);
+      end
+    end else begin
+      if (dat.slot != t.snp_slot)
+        fail($sformatf("%s: snoop data slot expected %0d, seen %0d", t.name(), t.snp_slot, dat.slot
+             ));
+      if (t.snp_beats[beat]) fail($sformatf("%s: snoop data beat %0d twice", t.name(), beat));
+      t.snp_beats[beat] = 1'b1;
+      t.snp_data[beat*BeatW+:BeatW] = dat.data;
+      if (t.snp_beats == 2'b11) begin
+        wr.data = t.snp_data;
+        write_due.push_back(wr);
+        t.data_wait[src] = 1'b0;
+      end
+    end
+    try_finish(t);
+  endfunction
+
+  // published state and hang check
+  function automatic void publish();
+    int unsigned owed;
+    int unsigned victims;
+    owed = 0;
+    victims = 0;
+    foreach (owed_grant[c]) owed += owed_grant[c];
+    foreach (victims_owed[s]) victims += victims_owed[s];
+    ref_open = pend.size() + act.size();
+    ref_owed_grants = owed;
+    ref_writes_due = write_due.size() + aw_q.size() + w_q.size();
+    ref_victims_owed = victims;
+    ref_open_desc.delete();
+    if (pend.size() + act.size() <= 64) begin
+      foreach (act[i]) ref_open_desc[act[i].id] = {act[i].name(), " waiting for", act[i].waiting()};
+      foreach (pend[i]) ref_open_desc[pend[i].id] = {pend[i].name(), " not started"};
+    end
+  endfunction
+
+  function automatic void check_slow();
+    foreach (act[i]) begin
+      if (!act[i].reported_slow && cycle - act[i].arrived > SlowLimit) begin
+        act[i].reported_slow = 1'b1;
+        fail($sformatf(
+             "%s open for %0d cycles, waiting for%s", act[i].name(), SlowLimit, act[i].waiting()));
+      end
+    end
+    foreach (pend[i]) begin
+      if (!pend[i].reported_slow && cycle - pend[i].arrived > SlowLimit) begin
+        pend[i].reported_slow = 1'b1;
+        fail($sformatf("%s not started after %0d cycles", pend[i].name(), SlowLimit));
+      end
+    end
+  endfunction
+
+  function automatic void model_reset();
+    dir.delete();
+    set_count.delete();
+    victims_owed.delete();
+    victims_ahead.delete();
+    closed_at.delete();
+    orphan_ar.delete();
+    pend.delete();
+    act.delete();
+    owed_grant  = '{default: 0};
+    grant_avail = '{default: 0};
+    write_busy.delete();
+    write_due.delete();
+    aw_q.delete();
+    b_q.delete();
+    w_q.delete();
+    w_beat = 0;
+    reads.delete();
+    snp_credits  = 0;
+    rsp_credits  = 0;
+    dat_credits  = 0;
+    reset_cycles = 0;
+  endfunction
+
+  // dirty lines die with a reset, so the latest value falls back to memory
+  function automatic void reset_latest();
+    latest.delete();
+    foreach (mem_img[line]) latest[line] = mem_img[line];
+  endfunction
+
+  initial ref_present = 1'b1;
+
+  // sampled on the falling edge, where inputs and outputs of one transfer are both stable
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      if (been_out_of_reset) begin
+        reset_latest();
+        been_out_of_reset = 1'b0;
+      end
+      model_reset();
+      if (hn_mesh_snp_valid || hn_mesh_rsp_valid || hn_mesh_dat_valid || hn_mem_awvalid ||
+          hn_mem_wvalid || hn_mem_arvalid || hn_io_bvalid || hn_io_rvalid)
+        fail("output valid during reset");
+      if (hn_mesh_req_credit != 0 || hn_mesh_rsp_credit || hn_mesh_dat_credit)
+        fail("credit returned during reset");
+      if (hn_mem_bready || hn_mem_rready || hn_io_awready || hn_io_wready || hn_io_arready)
+        fail("AXI ready during reset");
+    end else begin
+      been_out_of_reset = 1'b1;
+      cycle++;
+      reset_cycles++;
+      if (reset_cycles <= longint'(InitCycles) &&
+          (hn_mesh_req_credit != 0 || hn_mesh_rsp_credit || hn_mesh_dat_credit))
+        fail($sformatf(
+             "credit returned %0d cycles after reset, before directory clear", reset_cycles));
+
+      // credits from the mesh
+      if (mesh_hn_snp_credit) snp_credits++;
+      if (mesh_hn_rsp_credit) rsp_credits++;
+      if (mesh_hn_dat_credit) dat_credits++;
+
+      // outputs, then inputs of the same cycle
+      if (hn_mesh_snp_valid) on_snoop(hn_mesh_snp_flit);
+      if (hn_mesh_rsp_valid) on_rspo(hn_mesh_rsp_flit, 1'b0);
+      while (ref_inject_rspo.size() > 0) on_rspo(ref_inject_rspo.pop_front(), 1'b1);
+      if (hn_mesh_dat_valid) on_dato(hn_mesh_dat_flit);
+      if (hn_mem_arvalid && mem_hn_arready)
+        on_ar(int'(hn_mem_arid), hn_mem_araddr, hn_mem_arlen, hn_mem_arsize, hn_mem_arburst);
+      if (hn_mem_awvalid && mem_hn_awready)
+        on_aw(int'(hn_mem_awid), hn_mem_awaddr, hn_mem_awlen, hn_mem_awsize, hn_mem_awburst);
+      if (hn_mem_wvalid && mem_hn_wready) on_w(hn_mem_wdata, hn_mem_wstrb, hn_mem_wlast);
+      if (mem_hn_bvalid && hn_mem_bready) on_b(int'(mem_hn_bid));
+      if (mem_hn_rvalid && hn_mem_rready) on_r(int'(mem_hn_rid), mem_hn_rdata, mem_hn_rlast);
+      if (mesh_hn_req_valid) on_req(mesh_hn_req_flit);
+      if (mesh_hn_rsp_valid) on_rspi(mesh_hn_rsp_flit);
+      if (mesh_hn_dat_valid) on_dati(mesh_hn_dat_flit);
+
+      // blocks not built in this release
+      if (hn_io_awready || hn_io_wready || hn_io_arready || hn_io_bvalid || hn_io_rvalid)
+        fail("I/O slave port active");
+      if (hn_irq) fail("interrupt raised");
+      if (apb_hn_psel && apb_hn_penable && hn_apb_pready && (!hn_apb_pslverr || hn_apb_prdata != 0))
+        fail("APB access completed without PSLVERR");
+
+      if ((cycle & 255) == 0) check_slow();
+      publish();
+    end
+  end
+
+endmodule

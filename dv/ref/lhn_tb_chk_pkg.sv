@@ -1,0 +1,437 @@
+package lhn_tb_chk_pkg;
+  import lhn_pkg::*;
+
+  localparam int CacheI = 0;
+  localparam int CacheS = 1;
+  localparam int CacheE = 2;
+  localparam int CacheM = 3;
+  localparam int CacheO = 4;
+
+  localparam int unsigned ErrorPrintLimit = 200;
+
+  typedef logic [LaW-1:0] chk_line_t;
+  typedef logic [LineW-1:0] chk_data_t;
+  typedef logic [NumCores-1:0] core_mask_t;
+
+  int unsigned chk_errors;
+
+  // holders of every line, one mask per state
+  core_mask_t hold_s[chk_line_t];
+  core_mask_t hold_e[chk_line_t];
+  core_mask_t hold_m[chk_line_t];
+  core_mask_t hold_o[chk_line_t];
+
+  // latest stored value and notices in flight
+  chk_data_t latest[chk_line_t];
+  core_mask_t notices[chk_line_t];
+
+  // state published by the reference model for the end-of-test check
+  bit ref_present;
+  int unsigned ref_open;
+  int unsigned ref_owed_grants;
+  int unsigned ref_writes_due;
+  int unsigned ref_victims_owed;
+  string ref_open_desc[int unsigned];
+
+  // activity seen by the checkers
+  int unsigned ref_txns_done;
+  int unsigned ref_snoops_seen;
+  int unsigned ref_reads_checked;
+  int unsigned ref_writes_checked;
+  int unsigned ref_errors;
+
+  // responses handed to the reference model as if seen at the port, for its own test
+  rspo_flit_t ref_inject_rspo[$];
+  int unsigned gchk_loads;
+  int unsigned gchk_stores;
+
+  function automatic void chk_error(string text);
+    chk_errors++;
+    if (chk_errors <= ErrorPrintLimit) $display("%0t CHECK ERROR: %s", $time, text);
+  endfunction
+
+  function automatic chk_data_t mem_init_line(chk_line_t line);
+    return lhn_tb_pkg::init_line(line);
+  endfunction
+
+  function automatic core_mask_t mask_of(ref core_mask_t masks[chk_line_t], input chk_line_t line);
+    return masks.exists(line) ? masks[line] : '0;
+  endfunction
+
+  function automatic core_mask_t holders(chk_line_t line);
+    return mask_of(hold_s, line) | mask_of(hold_e, line) | mask_of(hold_m, line) |
+        mask_of(hold_o, line);
+  endfunction
+
+  function automatic int cache_state(int core, chk_line_t line);
+    if (mask_of(hold_s, line) [core]) return CacheS;
+    if (mask_of(hold_e, line) [core]) return CacheE;
+    if (mask_of(hold_m, line) [core]) return CacheM;
+    if (mask_of(hold_o, line) [core]) return CacheO;
+    return CacheI;
+  endfunction
+
+  function automatic bit notice_in_flight(int core, chk_line_t line);
+    return mask_of(notices, line) [core];
+  endfunction
+
+  function automatic chk_data_t latest_value(chk_line_t line);
+    return latest.exists(line) ? latest[line] : mem_init_line(line);
+  endfunction
+
+  // single writer or several readers
+  function automatic void gchk_cache_state(int core, logic [41:0] line, int state);
+    core_mask_t bit_mask;
+    core_mask_t writers;
+    core_mask_t all;
+    bit_mask = core_mask_t'(1) << core;
+    hold_s[line] = mask_of(hold_s, line) & ~bit_mask;
+    hold_e[line] = mask_of(hold_e, line) & ~bit_mask;
+    hold_m[line] = mask_of(hold_m, line) & ~bit_mask;
+    hold_o[line] = mask_of(hold_o, line) & ~bit_mask;
+    case (state)
+      CacheI: ;
+      CacheS: hold_s[line] |= bit_mask;
+      CacheE: hold_e[line] |= bit_mask;
+      CacheM: hold_m[line] |= bit_mask;
+      CacheO: hold_o[line] |= bit_mask;
+      default: chk_error($sformatf("core %0d line %h: unknown cache state %0d", core, line, state));
+    endcase
+    if (state == CacheI) return;
+    writers = hold_e[line] | hold_m[line];
+    all = holders(line);
+    if ($countones(writers) > 1 || (writers != 0 && all != writers))
+      chk_error($sformatf(
+                "core %0d line %h: state %0d breaks single writer (E/M %h, all %h)",
+                core,
+                line,
+                state,
+                writers,
+                all
+                ));
+    if ($countones(hold_o[line]) > 1)
+      chk_error($sformatf("core %0d line %h: two owners in O (%h)", core, line, hold_o[line]));
+  endfunction
+
+  // every load returns the latest store
+  function automatic void gchk_load(int core, logic [41:0] line, logic [511:0] data);
+    chk_data_t expected;
+    gchk_loads++;
+    if (cache_state(core, line) == CacheI)
+      chk_error($sformatf("core %0d line %h: load without a copy", core, line));
+    expected = latest_value(line);
+    if (data !== expected)
+      chk_error($sformatf(
+                "core %0d line %h: load returned %h, latest store %h",
+                core,
+                line,
+                data[63:0],
+                expected[63:0]
+                ));
+  endfunction
+
+  function automatic void gchk_store(int core, logic [41:0] line, logic [511:0] data);
+    int state;
+    gchk_stores++;
+    state = cache_state(core, line);
+    if (state != CacheE && state != CacheM)
+      chk_error($sformatf("core %0d line %h: store in state %0d", core, line, state));
+    latest[line] = data;
+  endfunction
+
+  function automatic void gchk_notice(int core, logic [41:0] line, bit sent);
+    core_mask_t bit_mask;
+    bit_mask = core_mask_t'(1) << core;
+    if (sent) begin
+      if (notice_in_flight(core, line))
+        chk_error($sformatf("core %0d line %h: second notice in flight", core, line));
+      notices[line] = mask_of(notices, line) | bit_mask;
+    end else begin
+      if (!notice_in_flight(core, line))
+        chk_error($sformatf("core %0d line %h: notice answered twice", core, line));
+      notices[line] = mask_of(notices, line) & ~bit_mask;
+    end
+  endfunction
+
+  // snoop destinations against the true holders
+  function automatic void gchk_snoop(snp_flit_t snp);
+    core_mask_t held;
+    core_mask_t owners;
+    core_mask_t missed;
+    held   = holders(snp.line) | mask_of(notices, snp.line);
+    owners = mask_of(hold_e, snp.line) | mask_of(hold_m, snp.line) | mask_of(hold_o, snp.line);
+    case (snp.op)
+      SNP_BCAST_COUNTED: begin
+        // every sharer outside the owner and requester must be reached
+        missed = mask_of(hold_s, snp.line) & ~snp.dest;
+        missed[snp.req_core] = 1'b0;
+        if (missed != 0)
+          chk_error($sformatf("line %h: counted broadcast misses holders %h", snp.line, missed));
+        if ((snp.dest & owners) != 0)
+          chk_error($sformatf(
+                    "line %h: counted broadcast reaches owner %h", snp.line, snp.dest & owners));
+      end
+      SNP_BCAST_FULL: begin
+        missed = held & ~snp.dest;
+        if (missed != 0)
+          chk_error($sformatf("line %h: full-ack broadcast misses holders %h", snp.line, missed));
+      end
+      default: begin
+        missed = snp.dest & ~held;
+        if (missed != 0)
+          chk_error($sformatf(
+                    "line %h: %s to cores %h that neither hold it nor evict it",
+                    snp.line,
+                    snp.op.name(),
+                    missed
+                    ));
+      end
+    endcase
+  endfunction
+
+  function automatic void gchk_reset();
+    hold_s.delete();
+    hold_e.delete();
+    hold_m.delete();
+    hold_o.delete();
+    notices.delete();
+  endfunction
+
+  // end of test
+  function automatic void ref_final();
+    int unsigned pending_notices;
+    pending_notices = 0;
+    $display(
+        "checked: %0d transactions, %0d snoops, %0d read lines, %0d memory writes, %0d loads, %0d stores",
+        ref_txns_done, ref_snoops_seen, ref_reads_checked, ref_writes_checked, gchk_loads,
+        gchk_stores);
+    foreach (notices[line]) pending_notices += $countones(notices[line]);
+    if (pending_notices != 0)
+      chk_error($sformatf("end of test: %0d notices never answered", pending_notices));
+    if (!ref_present) begin
+      chk_error("end of test: reference model not connected");
+      return;
+    end
+    if (ref_open != 0) begin
+      chk_error($sformatf("end of test: %0d transactions unfinished", ref_open));
+      foreach (ref_open_desc[id]) $display("  open: %s", ref_open_desc[id]);
+    end
+    if (ref_owed_grants != 0)
+      chk_error($sformatf(
+                "end of test: %0d Retry answers never followed by CreditGrant", ref_owed_grants));
+    if (ref_writes_due != 0)
+      chk_error($sformatf("end of test: %0d captured lines never written to memory", ref_writes_due
+                ));
+    if (ref_victims_owed != 0)
+      chk_error($sformatf(
+                "end of test: %0d directory victims never back-invalidated", ref_victims_owed));
+  endfunction
+
+  // directory entry predicted by the reference model
+  class ref_entry;
+    bit has_owner;
+    bit is_o;
+    bit order_known;
+    int ptr[$];
+
+    function ref_entry copy();
+      ref_entry e;
+      e = new();
+      e.has_owner = has_owner;
+      e.is_o = is_o;
+      e.order_known = order_known;
+      e.ptr = ptr;
+      return e;
+    endfunction
+
+    function bit lists(int core);
+      foreach (ptr[i]) if (ptr[i] == core) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function int owner();
+      return has_owner ? ptr[0] : -1;
+    endfunction
+
+    function core_mask_t mask();
+      core_mask_t m;
+      m = '0;
+      foreach (ptr[i]) m[ptr[i]] = 1'b1;
+      return m;
+    endfunction
+
+    function core_mask_t sharers();
+      core_mask_t m;
+      m = mask();
+      if (has_owner) m[ptr[0]] = 1'b0;
+      return m;
+    endfunction
+
+    function void remove(int core);
+      for (int i = 0; i < ptr.size(); i++) begin
+        if (ptr[i] == core) begin
+          if (i != ptr.size() - 1) order_known = 1'b0;
+          if (i == 0 && has_owner) begin
+            has_owner = 1'b0;
+            is_o = 1'b0;
+          end
+          ptr.delete(i);
+          return;
+        end
+      end
+    endfunction
+
+    function string show();
+      string s;
+      s = !has_owner ? "S" : is_o ? "O" : "EM";
+      foreach (ptr[i]) s = {s, $sformatf(" %0d", ptr[i])};
+      return s;
+    endfunction
+  endclass
+
+  typedef enum int {
+    TK_RS,
+    TK_RU,
+    TK_AMO,
+    TK_EVICT,
+    TK_WB,
+    TK_BI
+  } txn_kind_e;
+
+  // one transaction as the model predicts it
+  class ref_txn;
+    int unsigned id;
+    txn_kind_e kind;
+    int core;
+    logic [TxnW-1:0] txn;
+    chk_line_t line;
+    longint unsigned arrived;
+    longint unsigned started_at;
+    bit started;
+    bit tentative;
+    bit absorbed;
+    bit reported_slow;
+
+    // state before the transaction, kept for an undo of a tentative start
+    ref_entry prior;
+    bit had_entry;
+    bit alloc_owed;
+    bit alloc_ahead;
+
+    // snoops
+    bit exp_fwd;
+    bit fwd_seen;
+    snp_op_e fwd_op;
+    int fwd_core;
+    bit fwd_cf;
+    bit fwd_cf_free;
+    core_mask_t inv_left;
+    bit inv_pick;
+    core_mask_t inv_cand;
+    core_mask_t home_left;
+    core_mask_t ack_wait;
+    core_mask_t notice_wait;
+    core_mask_t data_wait;
+    core_mask_t home_sent;
+    logic [HtagW-1:0] snp_htag[NumCores];
+    logic [WdbW-1:0] snp_slot;
+    chk_data_t snp_data;
+    logic [1:0] snp_beats;
+
+    // memory read and answer
+    bit exp_ar;
+    bit ar_seen;
+    chk_data_t exp_data;
+    bit exp_dat;
+    logic [1:0] dat_beats;
+    grant_e exp_state;
+    bit exp_cf;
+    bit exp_comp;
+    bit comp_seen;
+    bit exp_grant;
+    bit grant_seen;
+    bit exp_compack;
+    bit compack_seen;
+    bit exp_ans;
+    bit ans_seen;
+    rspo_op_e ans_op;
+    logic [HtagW-1:0] htags[$];
+
+    // write-back data
+    bit exp_wb;
+    logic [1:0] wb_beats;
+    logic [HtagW-1:0] wb_htag;
+    logic [WdbW-1:0] wb_slot;
+    chk_data_t wb_data;
+
+    function string name();
+      return $sformatf("#%0d %s core %0d txn %0d line %h", id, kind.name(), core, txn, line);
+    endfunction
+
+    function void clear_prediction();
+      exp_fwd = 0;
+      fwd_seen = 0;
+      fwd_cf = 0;
+      fwd_cf_free = 0;
+      fwd_core = -1;
+      inv_left = '0;
+      inv_pick = 0;
+      inv_cand = '0;
+      home_left = '0;
+      ack_wait = '0;
+      notice_wait = '0;
+      data_wait = '0;
+      home_sent = '0;
+      snp_beats = '0;
+      exp_ar = 0;
+      ar_seen = 0;
+      exp_dat = 0;
+      dat_beats = '0;
+      exp_state = GRANT_S;
+      exp_cf = 0;
+      exp_comp = 0;
+      comp_seen = 0;
+      exp_grant = 0;
+      grant_seen = 0;
+      exp_compack = 0;
+      compack_seen = 0;
+      exp_ans = 0;
+      ans_seen = 0;
+      exp_wb = 0;
+      wb_beats = '0;
+      htags.delete();
+    endfunction
+
+    function bit acks_in();
+      return (!exp_fwd || fwd_seen) && inv_left == 0 && !inv_pick && home_left == 0 &&
+          ack_wait == 0;
+    endfunction
+
+    function bit finished();
+      return started && acks_in() && data_wait == 0 && notice_wait == 0 &&
+          (!exp_ar || ar_seen) && (!exp_dat || dat_beats == 2'b11) && (!exp_comp || comp_seen) &&
+          (!exp_grant || grant_seen) && (!exp_compack || compack_seen) && (!exp_ans || ans_seen) &&
+          (!exp_wb || wb_beats == 2'b11);
+    endfunction
+
+    function string waiting();
+      string s;
+      s = started ? "" : " not started";
+      if (exp_fwd && !fwd_seen) s = {s, " forward"};
+      if (inv_left != 0 || inv_pick) s = {s, " SnpInv"};
+      if (home_left != 0) s = {s, " SnpToHome"};
+      if (ack_wait != 0) s = {s, $sformatf(" acks %h", ack_wait)};
+      if (data_wait != 0) s = {s, " snoop data"};
+      if (notice_wait != 0) s = {s, $sformatf(" notices %h", notice_wait)};
+      if (exp_ar && !ar_seen) s = {s, " AR"};
+      if (exp_dat && dat_beats != 2'b11) s = {s, " read data"};
+      if (exp_comp && !comp_seen) s = {s, " Comp"};
+      if (exp_grant && !grant_seen) s = {s, " Grant"};
+      if (exp_compack && !compack_seen) s = {s, " CompAck"};
+      if (exp_ans && !ans_seen) s = {s, $sformatf(" %s", ans_op.name())};
+      if (exp_wb && wb_beats != 2'b11) s = {s, " write-back data"};
+      return s;
+    endfunction
+  endclass
+
+endpackage
