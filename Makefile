@@ -10,7 +10,6 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNU
 TESTS :=
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tests/tests.mk
--include dv/ref/ref_tests.mk
 
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/lhn.f 2>/dev/null)
 

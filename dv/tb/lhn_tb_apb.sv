@@ -1,0 +1,79 @@
+// models take whole flits and ports and use only the fields they act on
+/* verilator lint_off UNUSEDSIGNAL */
+// models keep behavioural state updated in clocked processes, so blocking assignments are intended
+/* verilator lint_off BLKSEQ */
+module lhn_tb_apb
+  import lhn_pkg::*;
+  import lhn_tb_pkg::*;
+(
+    input  logic                clk,
+    input  logic                rst_n,
+    output logic                apb_hn_psel,
+    output logic                apb_hn_penable,
+    output logic                apb_hn_pwrite,
+    output logic [ApbAddrW-1:0] apb_hn_paddr,
+    output logic [ApbDataW-1:0] apb_hn_pwdata,
+    input  logic [ApbDataW-1:0] hn_apb_prdata,
+    input  logic                hn_apb_pready,
+    input  logic                hn_apb_pslverr
+);
+
+  localparam int ReadyLimit = 64;
+
+  bit          last_error;
+  int unsigned last_wait;
+  int unsigned accesses;
+
+  initial begin
+    apb_hn_psel = 1'b0;
+    apb_hn_penable = 1'b0;
+    apb_hn_pwrite = 1'b0;
+    apb_hn_paddr = '0;
+    apb_hn_pwdata = '0;
+  end
+
+  // setup phase now, access phase on the next edge
+  task automatic access (bit write, logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] wdata,
+                         output logic [ApbDataW-1:0] rdata);
+    apb_hn_psel <= 1'b1;
+    apb_hn_penable <= 1'b0;
+    apb_hn_pwrite <= write;
+    apb_hn_paddr <= addr;
+    apb_hn_pwdata <= wdata;
+    @(posedge clk);
+    apb_hn_penable <= 1'b1;
+    last_wait = 0;
+    do begin
+      @(posedge clk);
+      last_wait++;
+      if (last_wait > ReadyLimit) begin
+        tb_error($sformatf("APB access to %h got no PREADY in %0d cycles", addr, ReadyLimit));
+        break;
+      end
+    end while (!hn_apb_pready);
+    rdata = hn_apb_prdata;
+    last_error = hn_apb_pslverr;
+    accesses++;
+    apb_hn_psel <= 1'b0;
+    apb_hn_penable <= 1'b0;
+  endtask
+
+  task automatic wr(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] data);
+    logic [ApbDataW-1:0] unused;
+    access (1'b1, addr, data, unused);
+  endtask
+
+  task automatic rd(logic [ApbAddrW-1:0] addr, output logic [ApbDataW-1:0] data);
+    access (1'b0, addr, '0, data);
+  endtask
+
+  task automatic poll(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] value, int limit = 100000);
+    logic [ApbDataW-1:0] data;
+    for (int n = 0; n < limit; n++) begin
+      rd(addr, data);
+      if (data == value && !last_error) return;
+    end
+    tb_error($sformatf("APB poll of %h never read %h", addr, value));
+  endtask
+
+endmodule

@@ -1,0 +1,311 @@
+// models keep behavioural state updated in clocked processes, so blocking assignments are intended
+/* verilator lint_off BLKSEQ */
+module lhn_tb_mesh
+  import lhn_pkg::*;
+  import lhn_tb_pkg::*;
+(
+    input  logic             clk,
+    input  logic             rst_n,
+    output logic             mesh_hn_req_valid,
+    output req_flit_t        mesh_hn_req_flit,
+    input  logic       [1:0] hn_mesh_req_credit,
+    input  logic             hn_mesh_snp_valid,
+    input  snp_flit_t        hn_mesh_snp_flit,
+    output logic             mesh_hn_snp_credit,
+    output logic             mesh_hn_rsp_valid,
+    output rspi_flit_t       mesh_hn_rsp_flit,
+    input  logic             hn_mesh_rsp_credit,
+    input  logic             hn_mesh_rsp_valid,
+    input  rspo_flit_t       hn_mesh_rsp_flit,
+    output logic             mesh_hn_rsp_credit,
+    output logic             mesh_hn_dat_valid,
+    output dat_flit_t        mesh_hn_dat_flit,
+    input  logic             hn_mesh_dat_credit,
+    input  logic             hn_mesh_dat_valid,
+    input  dat_flit_t        hn_mesh_dat_flit,
+    output logic             mesh_hn_dat_credit
+);
+
+  // credits held toward the home
+  int          core_credits;
+  int          evict_credits;
+  int          rsp_credits;
+  int          dat_credits;
+
+  // credits still to be given to the home for outbound channels
+  int          snp_initial;
+  int          rsp_initial;
+  int          dat_initial;
+  int          snp_in_mesh;
+  int          rsp_in_mesh;
+  int          dat_in_mesh;
+
+  bit          trace;
+  longint      first_credit_cycle;
+  longint      reset_end_cycle;
+  int unsigned req_sent;
+  int unsigned dat_out_beats;
+
+  // a flit whose class has a credit and whose due time has come
+  function automatic int pick(ref msg_t q[$], input chan_e chan);
+    int op;
+    for (int i = 0; i < q.size(); i++) begin
+      if (q[i].due > cyc) continue;
+      case (chan)
+        CH_REQ:  op = int'(q[i].req.op);
+        CH_RSPI: op = int'(q[i].rspi.op);
+        default: op = int'(q[i].dat.op);
+      endcase
+      if (held(chan, op, q[i].core)) continue;
+      if (chan == CH_REQ) begin
+        if ((q[i].req.op == REQ_EVICT || q[i].req.op == REQ_WRITEBACK) ? evict_credits == 0 :
+            core_credits == 0)
+          continue;
+      end
+      return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit credit_now();
+    return mesh_cfg.credit_bp_pct == 0 || $urandom_range(99) >= mesh_cfg.credit_bp_pct;
+  endfunction
+
+  // fan a snoop out to every destination bit
+  function automatic void snoop_out(snp_flit_t flit);
+    msg_t m;
+    int   copies;
+    m.chan = CH_SNP;
+    m.snp  = flit;
+    copies = $countones(flit.dest);
+    if (copies == 0) begin
+      tb_error("snoop with no destination");
+      return;
+    end
+    case (flit.form)
+      DEST_UNICAST: if (copies != 1) tb_error("unicast snoop with several destinations");
+      DEST_MULTICAST: if (copies < 2 || copies > 4) tb_error("multicast snoop destination count");
+      DEST_BROADCAST: ;
+      default: tb_error("snoop with unknown destination form");
+    endcase
+    m.bcast = bcast_next;
+    bcast_left[bcast_next] = copies;
+    bcast_next++;
+    for (int c = 0; c < NumCores; c++) if (flit.dest[c]) deliver(m, c);
+  endfunction
+
+  initial trace = $test$plusargs("trace");
+
+  // flit trace at the slice boundary, with +trace
+  always @(posedge clk)
+    if (trace && rst_n) begin
+      if (mesh_hn_req_valid)
+        $display(
+            "[%0d] req  in  %s src %0d txn %0d granted %0d line %h",
+            cyc,
+            mesh_hn_req_flit.op.name(),
+            mesh_hn_req_flit.src,
+            mesh_hn_req_flit.txn,
+            mesh_hn_req_flit.granted,
+            line_of(
+                mesh_hn_req_flit.addr
+            )
+        );
+      if (mesh_hn_rsp_valid)
+        $display(
+            "[%0d] rsp  in  %s src %0d htag %0d held %0d ep %0d df %0d bslot %0d",
+            cyc,
+            mesh_hn_rsp_flit.op.name(),
+            mesh_hn_rsp_flit.src,
+            mesh_hn_rsp_flit.htag,
+            mesh_hn_rsp_flit.held,
+            mesh_hn_rsp_flit.evict_pending,
+            mesh_hn_rsp_flit.data_follows,
+            mesh_hn_rsp_flit.bslot
+        );
+      if (mesh_hn_dat_valid)
+        $display(
+            "[%0d] dat  in  %s src %0d htag %0d slot %0d beat %0d",
+            cyc,
+            mesh_hn_dat_flit.op.name(),
+            mesh_hn_dat_flit.src,
+            mesh_hn_dat_flit.htag,
+            mesh_hn_dat_flit.slot,
+            mesh_hn_dat_flit.beat
+        );
+      if (hn_mesh_snp_valid)
+        $display(
+            "[%0d] snp  out %s %s dest %h line %h htag %0d req %0d/%0d cf %0d slot %0d",
+            cyc,
+            hn_mesh_snp_flit.op.name(),
+            hn_mesh_snp_flit.form.name(),
+            hn_mesh_snp_flit.dest,
+            hn_mesh_snp_flit.line,
+            hn_mesh_snp_flit.htag,
+            hn_mesh_snp_flit.req_core,
+            hn_mesh_snp_flit.req_txn,
+            hn_mesh_snp_flit.comp_follows,
+            hn_mesh_snp_flit.slot
+        );
+      if (hn_mesh_rsp_valid)
+        $display(
+            "[%0d] rsp  out %s dst %0d txn %0d htag %0d state %s slot %0d line %h",
+            cyc,
+            hn_mesh_rsp_flit.op.name(),
+            hn_mesh_rsp_flit.dst,
+            hn_mesh_rsp_flit.txn,
+            hn_mesh_rsp_flit.htag,
+            hn_mesh_rsp_flit.state.name(),
+            hn_mesh_rsp_flit.slot,
+            hn_mesh_rsp_flit.line
+        );
+      if (hn_mesh_req_credit != 0 || hn_mesh_rsp_credit || hn_mesh_dat_credit)
+        $display(
+            "[%0d] credit out req %b rsp %0d dat %0d",
+            cyc,
+            hn_mesh_req_credit,
+            hn_mesh_rsp_credit,
+            hn_mesh_dat_credit
+        );
+      if (hn_mesh_dat_valid)
+        $display(
+            "[%0d] dat  out %s dst %0d txn %0d htag %0d state %s cf %0d beat %0d",
+            cyc,
+            hn_mesh_dat_flit.op.name(),
+            hn_mesh_dat_flit.dst,
+            hn_mesh_dat_flit.txn,
+            hn_mesh_dat_flit.htag,
+            hn_mesh_dat_flit.state.name(),
+            hn_mesh_dat_flit.comp_follows,
+            hn_mesh_dat_flit.beat
+        );
+    end
+
+  always @(posedge clk or negedge rst_n) begin
+    int   i;
+    msg_t m;
+    if (!rst_n) begin
+      network_reset();
+      mesh_hn_req_valid  <= 1'b0;
+      mesh_hn_req_flit   <= '0;
+      mesh_hn_rsp_valid  <= 1'b0;
+      mesh_hn_rsp_flit   <= '0;
+      mesh_hn_dat_valid  <= 1'b0;
+      mesh_hn_dat_flit   <= '0;
+      mesh_hn_snp_credit <= 1'b0;
+      mesh_hn_rsp_credit <= 1'b0;
+      mesh_hn_dat_credit <= 1'b0;
+      core_credits = 0;
+      evict_credits = 0;
+      rsp_credits = 0;
+      dat_credits = 0;
+      snp_initial = int'(mesh_cfg.out_credits);
+      rsp_initial = int'(mesh_cfg.out_credits);
+      dat_initial = int'(mesh_cfg.out_credits);
+      snp_in_mesh = 0;
+      rsp_in_mesh = 0;
+      dat_in_mesh = 0;
+      first_credit_cycle = -1;
+      reset_end_cycle = -1;
+    end else begin
+      if (reset_end_cycle < 0) reset_end_cycle = cyc;
+
+      // credits from the home
+      if (hn_mesh_req_credit != 0 && first_credit_cycle < 0) first_credit_cycle = cyc;
+      if (hn_mesh_req_credit[0]) core_credits++;
+      if (hn_mesh_req_credit[1]) evict_credits++;
+      if (hn_mesh_rsp_credit) rsp_credits++;
+      if (hn_mesh_dat_credit) dat_credits++;
+      if (core_credits > int'(CoreQueueDepth) || evict_credits > int'(EvictQueueDepth) ||
+          rsp_credits > int'(RspInCredits) || dat_credits > int'(DatInCredits))
+        tb_error("home returned more credits than its initial count");
+
+      // flits from the home
+      if (hn_mesh_snp_valid) begin
+        snp_in_mesh++;
+        if (snp_in_mesh > int'(mesh_cfg.out_credits)) tb_error("snoop flit without a credit");
+        snoop_out(hn_mesh_snp_flit);
+      end
+      if (hn_mesh_rsp_valid) begin
+        rsp_in_mesh++;
+        if (rsp_in_mesh > int'(mesh_cfg.out_credits)) tb_error("response flit without a credit");
+        m.chan  = CH_RSPO;
+        m.rspo  = hn_mesh_rsp_flit;
+        m.bcast = -1;
+        deliver(m, int'(hn_mesh_rsp_flit.dst));
+      end
+      if (hn_mesh_dat_valid) begin
+        dat_in_mesh++;
+        dat_out_beats++;
+        if (dat_in_mesh > int'(mesh_cfg.out_credits)) tb_error("data flit without a credit");
+        m.chan  = CH_DATO;
+        m.dat   = hn_mesh_dat_flit;
+        m.bcast = -1;
+        deliver(m, int'(hn_mesh_dat_flit.dst));
+      end
+
+      // credit returns, initial ones first
+      mesh_hn_snp_credit <= 1'b0;
+      mesh_hn_rsp_credit <= 1'b0;
+      mesh_hn_dat_credit <= 1'b0;
+      if (snp_initial > 0) begin
+        snp_initial--;
+        mesh_hn_snp_credit <= 1'b1;
+      end else if (snp_credit_owed > 0 && credit_now()) begin
+        snp_credit_owed--;
+        snp_in_mesh--;
+        mesh_hn_snp_credit <= 1'b1;
+      end
+      if (rsp_initial > 0) begin
+        rsp_initial--;
+        mesh_hn_rsp_credit <= 1'b1;
+      end else if (rsp_credit_owed > 0 && credit_now()) begin
+        rsp_credit_owed--;
+        rsp_in_mesh--;
+        mesh_hn_rsp_credit <= 1'b1;
+      end
+      if (dat_initial > 0) begin
+        dat_initial--;
+        mesh_hn_dat_credit <= 1'b1;
+      end else if (dat_credit_owed > 0 && credit_now()) begin
+        dat_credit_owed--;
+        dat_in_mesh--;
+        mesh_hn_dat_credit <= 1'b1;
+      end
+
+      // flits to the home
+      mesh_hn_req_valid <= 1'b0;
+      mesh_hn_rsp_valid <= 1'b0;
+      mesh_hn_dat_valid <= 1'b0;
+      i = pick(home_req_q, CH_REQ);
+      if (i >= 0) begin
+        if (home_req_q[i].req.op == REQ_EVICT || home_req_q[i].req.op == REQ_WRITEBACK)
+          evict_credits--;
+        else core_credits--;
+        mesh_hn_req_valid <= 1'b1;
+        mesh_hn_req_flit  <= home_req_q[i].req;
+        req_sent++;
+        home_req_q.delete(i);
+      end
+      if (rsp_credits > 0) begin
+        i = pick(home_rsp_q, CH_RSPI);
+        if (i >= 0) begin
+          rsp_credits--;
+          mesh_hn_rsp_valid <= 1'b1;
+          mesh_hn_rsp_flit  <= home_rsp_q[i].rspi;
+          home_rsp_q.delete(i);
+        end
+      end
+      if (dat_credits > 0) begin
+        i = pick(home_dat_q, CH_DATI);
+        if (i >= 0) begin
+          dat_credits--;
+          mesh_hn_dat_valid <= 1'b1;
+          mesh_hn_dat_flit  <= home_dat_q[i].dat;
+          home_dat_q.delete(i);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,267 @@
+// models take whole flits and ports and use only the fields they act on
+/* verilator lint_off UNUSEDSIGNAL */
+package lhn_tb_pkg;
+  import lhn_pkg::*;
+
+  localparam int unsigned MaxOutstanding = 4;
+  localparam int unsigned LatencyLimit = 2000;
+
+  typedef logic [LaW-1:0] line_t;
+  typedef logic [LineW-1:0] line_data_t;
+
+  // cache states as reported to the global checker
+  typedef enum int {
+    ST_I = 0,
+    ST_S = 1,
+    ST_E = 2,
+    ST_M = 3,
+    ST_O = 4
+  } core_state_e;
+
+  // channels seen by the mesh, for delivery and hold rules
+  typedef enum int {
+    CH_REQ  = 0,
+    CH_SNP  = 1,
+    CH_RSPI = 2,
+    CH_RSPO = 3,
+    CH_DATI = 4,
+    CH_DATO = 5,
+    CH_FWD  = 6
+  } chan_e;
+
+  typedef struct {
+    chan_e      chan;
+    req_flit_t  req;
+    snp_flit_t  snp;
+    rspi_flit_t rspi;
+    rspo_flit_t rspo;
+    dat_flit_t  dat;
+    longint     due;
+    int         core;
+    int         bcast;
+  } msg_t;
+
+  typedef struct {
+    chan_e chan;
+    int    op;
+    int    core;
+  } hold_rule_t;
+
+  // per-core traffic settings, written by tests
+  typedef struct {
+    bit          random_on;
+    bit          stream;
+    int unsigned rate_permil;
+    int unsigned write_pct;
+    int unsigned evict_permil;
+    int unsigned capacity;
+    int unsigned max_outstanding;
+    line_t       base;
+    int unsigned lines;
+  } core_cfg_t;
+
+  // mesh settings
+  typedef struct {
+    int unsigned delay_min;
+    int unsigned delay_max;
+    int unsigned credit_bp_pct;
+    int unsigned out_credits;
+  } mesh_cfg_t;
+
+  longint cyc;
+  core_cfg_t core_cfg[NumCores];
+  mesh_cfg_t mesh_cfg = '{delay_min: 1, delay_max: 4, credit_bp_pct: 0, out_credits: 16};
+  int core_busy[NumCores];
+  int core_issued[NumCores];
+  int core_done[NumCores];
+  int core_retries[NumCores];
+  longint latency_sum;
+  longint latency_count;
+  int tb_errors;
+  bit in_reset;
+
+  // network storage
+  msg_t inbox[NumCores][$];
+  msg_t home_req_q[$];
+  msg_t home_rsp_q[$];
+  msg_t home_dat_q[$];
+  hold_rule_t hold_rules[$];
+  int bcast_left[int];
+  int bcast_slot[int];
+  int bcast_next;
+  int snp_credit_owed;
+  int rsp_credit_owed;
+  int dat_credit_owed;
+
+  function automatic void tb_error(string text);
+    tb_errors++;
+    $display("[%0d] TB ERROR: %s", cyc, text);
+  endfunction
+
+  function automatic line_t line_of(logic [PaW-1:0] addr);
+    return addr[PaW-1:LineOffW];
+  endfunction
+
+  // deterministic initial memory contents, shared by the memory model and tests
+  function automatic line_data_t init_line(line_t line);
+    line_data_t data;
+    logic [63:0] word;
+    for (int i = 0; i < 8; i++) begin
+      word = {22'h2a5a5, line} * 64'h9e37_79b9_7f4a_7c15 + 64'(i) * 64'h0123_4567_89ab_cdef;
+      data[i*64+:64] = word ^ {32'(i), 32'hc0de_0000};
+    end
+    return data;
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t data;
+    for (int i = 0; i < 16; i++) data[i*32+:32] = $urandom;
+    return data;
+  endfunction
+
+  function automatic longint delay();
+    return longint'($urandom_range(mesh_cfg.delay_max, mesh_cfg.delay_min));
+  endfunction
+
+  function automatic bit held(chan_e chan, int op, int core);
+    foreach (hold_rules[i]) begin
+      if (hold_rules[i].chan == chan && (hold_rules[i].op < 0 || hold_rules[i].op == op) &&
+          (hold_rules[i].core < 0 || hold_rules[i].core == core))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // hold every message of a channel and opcode (-1 any) to or from a core (-1 any)
+  function automatic void hold(chan_e chan, int op, int core);
+    hold_rules.push_back('{chan: chan, op: op, core: core});
+  endfunction
+
+  function automatic void release_hold(chan_e chan, int op, int core);
+    for (int i = hold_rules.size() - 1; i >= 0; i--) begin
+      if (hold_rules[i].chan == chan && hold_rules[i].op == op && hold_rules[i].core == core)
+        hold_rules.delete(i);
+    end
+  endfunction
+
+  function automatic void release_all();
+    hold_rules.delete();
+  endfunction
+
+  // core to home
+  function automatic void send_req(req_flit_t flit);
+    msg_t m;
+    m.chan  = CH_REQ;
+    m.req   = flit;
+    m.core  = int'(flit.src);
+    m.due   = cyc + delay();
+    m.bcast = -1;
+    home_req_q.push_back(m);
+  endfunction
+
+  function automatic void send_rspi(rspi_flit_t flit);
+    msg_t m;
+    m.chan  = CH_RSPI;
+    m.rspi  = flit;
+    m.core  = int'(flit.src);
+    m.due   = cyc + delay();
+    m.bcast = -1;
+    home_rsp_q.push_back(m);
+  endfunction
+
+  function automatic void send_dat_home(dat_flit_t flit);
+    msg_t m;
+    m.chan  = CH_DATI;
+    m.dat   = flit;
+    m.core  = int'(flit.src);
+    m.due   = cyc + delay();
+    m.bcast = -1;
+    home_dat_q.push_back(m);
+  endfunction
+
+  // owner to requester, never seen by the home
+  function automatic void send_fwd(dat_flit_t flit);
+    msg_t m;
+    m.chan  = CH_FWD;
+    m.dat   = flit;
+    m.core  = int'(flit.dst);
+    m.due   = cyc + delay();
+    m.bcast = -1;
+    inbox[flit.dst].push_back(m);
+  endfunction
+
+  // home to cores, called by the mesh
+  function automatic void deliver(msg_t m, int core);
+    m.core = core;
+    m.due  = cyc + delay();
+    inbox[core].push_back(m);
+  endfunction
+
+  // core side: take one message that is due, in any order
+  function automatic bit take(int core, output msg_t m);
+    int op;
+    for (int i = 0; i < inbox[core].size(); i++) begin
+      if (inbox[core][i].due <= cyc) begin
+        case (inbox[core][i].chan)
+          CH_SNP:  op = int'(inbox[core][i].snp.op);
+          CH_RSPO: op = int'(inbox[core][i].rspo.op);
+          default: op = int'(inbox[core][i].dat.op);
+        endcase
+        if (!held(inbox[core][i].chan, op, core)) begin
+          m = inbox[core][i];
+          inbox[core].delete(i);
+          consumed(m);
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // credits and broadcast delivery reports once a copy is taken
+  function automatic void consumed(msg_t m);
+    rspi_flit_t done;
+    case (m.chan)
+      CH_RSPO: rsp_credit_owed++;
+      CH_DATO: dat_credit_owed++;
+      CH_SNP: begin
+        if (m.bcast < 0) begin
+          snp_credit_owed++;
+        end else if (bcast_left.exists(m.bcast)) begin
+          bcast_left[m.bcast]--;
+          if (bcast_left[m.bcast] == 0) begin
+            snp_credit_owed++;
+            if (m.snp.form == DEST_BROADCAST) begin
+              done = '0;
+              done.op = RSPI_BCAST_DONE;
+              done.bslot = m.snp.bslot;
+              send_rspi(done);
+            end
+            bcast_left.delete(m.bcast);
+          end
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic int network_count();
+    int n;
+    n = home_req_q.size() + home_rsp_q.size() + home_dat_q.size();
+    foreach (inbox[i]) n += inbox[i].size();
+    return n;
+  endfunction
+
+  function automatic void network_reset();
+    foreach (inbox[i]) inbox[i].delete();
+    home_req_q.delete();
+    home_rsp_q.delete();
+    home_dat_q.delete();
+    bcast_left.delete();
+    bcast_slot.delete();
+    snp_credit_owed = 0;
+    rsp_credit_owed = 0;
+    dat_credit_owed = 0;
+  endfunction
+
+endpackage

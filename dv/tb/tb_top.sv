@@ -1,0 +1,556 @@
+// models keep behavioural state updated in clocked processes, so blocking assignments are intended
+/* verilator lint_off BLKSEQ */
+// rst_n is asynchronous at the slice and sampled on the clock by the models
+/* verilator lint_off SYNCASYNCNET */
+module tb_top;
+  import lhn_pkg::*;
+  import lhn_tb_pkg::*;
+
+  logic                       clk;
+  logic                       rst_n;
+
+  // top-level nets, named as the ports of lhn_top
+  logic                       mesh_hn_req_valid;
+  req_flit_t                  mesh_hn_req_flit;
+  logic        [         1:0] hn_mesh_req_credit;
+  logic                       hn_mesh_snp_valid;
+  snp_flit_t                  hn_mesh_snp_flit;
+  logic                       mesh_hn_snp_credit;
+  logic                       mesh_hn_rsp_valid;
+  rspi_flit_t                 mesh_hn_rsp_flit;
+  logic                       hn_mesh_rsp_credit;
+  logic                       hn_mesh_rsp_valid;
+  rspo_flit_t                 hn_mesh_rsp_flit;
+  logic                       mesh_hn_rsp_credit;
+  logic                       mesh_hn_dat_valid;
+  dat_flit_t                  mesh_hn_dat_flit;
+  logic                       hn_mesh_dat_credit;
+  logic                       hn_mesh_dat_valid;
+  dat_flit_t                  hn_mesh_dat_flit;
+  logic                       mesh_hn_dat_credit;
+  logic                       hn_mem_awvalid;
+  logic        [  MemIdW-1:0] hn_mem_awid;
+  logic        [AxiAddrW-1:0] hn_mem_awaddr;
+  logic        [         7:0] hn_mem_awlen;
+  logic        [         2:0] hn_mem_awsize;
+  logic        [         1:0] hn_mem_awburst;
+  logic                       mem_hn_awready;
+  logic                       hn_mem_wvalid;
+  logic        [AxiDataW-1:0] hn_mem_wdata;
+  logic        [AxiStrbW-1:0] hn_mem_wstrb;
+  logic                       hn_mem_wlast;
+  logic                       mem_hn_wready;
+  logic                       mem_hn_bvalid;
+  logic        [  MemIdW-1:0] mem_hn_bid;
+  logic        [         1:0] mem_hn_bresp;
+  logic                       hn_mem_bready;
+  logic                       hn_mem_arvalid;
+  logic        [  MemIdW-1:0] hn_mem_arid;
+  logic        [AxiAddrW-1:0] hn_mem_araddr;
+  logic        [         7:0] hn_mem_arlen;
+  logic        [         2:0] hn_mem_arsize;
+  logic        [         1:0] hn_mem_arburst;
+  logic                       mem_hn_arready;
+  logic                       mem_hn_rvalid;
+  logic        [  MemIdW-1:0] mem_hn_rid;
+  logic        [AxiDataW-1:0] mem_hn_rdata;
+  logic        [         1:0] mem_hn_rresp;
+  logic                       mem_hn_rlast;
+  logic                       hn_mem_rready;
+  logic                       io_hn_awvalid;
+  logic        [   IoIdW-1:0] io_hn_awid;
+  logic        [AxiAddrW-1:0] io_hn_awaddr;
+  logic        [         7:0] io_hn_awlen;
+  logic        [         2:0] io_hn_awsize;
+  logic        [         1:0] io_hn_awburst;
+  logic                       hn_io_awready;
+  logic                       io_hn_wvalid;
+  logic        [AxiDataW-1:0] io_hn_wdata;
+  logic        [AxiStrbW-1:0] io_hn_wstrb;
+  logic                       io_hn_wlast;
+  logic                       hn_io_wready;
+  logic                       hn_io_bvalid;
+  logic        [   IoIdW-1:0] hn_io_bid;
+  logic        [         1:0] hn_io_bresp;
+  logic                       io_hn_bready;
+  logic                       io_hn_arvalid;
+  logic        [   IoIdW-1:0] io_hn_arid;
+  logic        [AxiAddrW-1:0] io_hn_araddr;
+  logic        [         7:0] io_hn_arlen;
+  logic        [         2:0] io_hn_arsize;
+  logic        [         1:0] io_hn_arburst;
+  logic                       hn_io_arready;
+  logic                       hn_io_rvalid;
+  logic        [   IoIdW-1:0] hn_io_rid;
+  logic        [AxiDataW-1:0] hn_io_rdata;
+  logic        [         1:0] hn_io_rresp;
+  logic                       hn_io_rlast;
+  logic                       io_hn_rready;
+  logic                       apb_hn_psel;
+  logic                       apb_hn_penable;
+  logic                       apb_hn_pwrite;
+  logic        [ApbAddrW-1:0] apb_hn_paddr;
+  logic        [ApbDataW-1:0] apb_hn_pwdata;
+  logic        [ApbDataW-1:0] hn_apb_prdata;
+  logic                       hn_apb_pready;
+  logic                       hn_apb_pslverr;
+  logic                       hn_irq;
+
+  // run control
+  string                      test_name;
+  string                      result_name;
+  int unsigned                seed;
+  longint                     max_cycles;
+  bit                         test_claimed;
+  bit                         result_done;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(negedge clk) cyc++;
+
+  lhn_top u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mesh_hn_req_valid (mesh_hn_req_valid),
+      .mesh_hn_req_flit  (mesh_hn_req_flit),
+      .hn_mesh_req_credit(hn_mesh_req_credit),
+      .hn_mesh_snp_valid (hn_mesh_snp_valid),
+      .hn_mesh_snp_flit  (hn_mesh_snp_flit),
+      .mesh_hn_snp_credit(mesh_hn_snp_credit),
+      .mesh_hn_rsp_valid (mesh_hn_rsp_valid),
+      .mesh_hn_rsp_flit  (mesh_hn_rsp_flit),
+      .hn_mesh_rsp_credit(hn_mesh_rsp_credit),
+      .hn_mesh_rsp_valid (hn_mesh_rsp_valid),
+      .hn_mesh_rsp_flit  (hn_mesh_rsp_flit),
+      .mesh_hn_rsp_credit(mesh_hn_rsp_credit),
+      .mesh_hn_dat_valid (mesh_hn_dat_valid),
+      .mesh_hn_dat_flit  (mesh_hn_dat_flit),
+      .hn_mesh_dat_credit(hn_mesh_dat_credit),
+      .hn_mesh_dat_valid (hn_mesh_dat_valid),
+      .hn_mesh_dat_flit  (hn_mesh_dat_flit),
+      .mesh_hn_dat_credit(mesh_hn_dat_credit),
+      .hn_mem_awvalid    (hn_mem_awvalid),
+      .hn_mem_awid       (hn_mem_awid),
+      .hn_mem_awaddr     (hn_mem_awaddr),
+      .hn_mem_awlen      (hn_mem_awlen),
+      .hn_mem_awsize     (hn_mem_awsize),
+      .hn_mem_awburst    (hn_mem_awburst),
+      .mem_hn_awready    (mem_hn_awready),
+      .hn_mem_wvalid     (hn_mem_wvalid),
+      .hn_mem_wdata      (hn_mem_wdata),
+      .hn_mem_wstrb      (hn_mem_wstrb),
+      .hn_mem_wlast      (hn_mem_wlast),
+      .mem_hn_wready     (mem_hn_wready),
+      .mem_hn_bvalid     (mem_hn_bvalid),
+      .mem_hn_bid        (mem_hn_bid),
+      .mem_hn_bresp      (mem_hn_bresp),
+      .hn_mem_bready     (hn_mem_bready),
+      .hn_mem_arvalid    (hn_mem_arvalid),
+      .hn_mem_arid       (hn_mem_arid),
+      .hn_mem_araddr     (hn_mem_araddr),
+      .hn_mem_arlen      (hn_mem_arlen),
+      .hn_mem_arsize     (hn_mem_arsize),
+      .hn_mem_arburst    (hn_mem_arburst),
+      .mem_hn_arready    (mem_hn_arready),
+      .mem_hn_rvalid     (mem_hn_rvalid),
+      .mem_hn_rid        (mem_hn_rid),
+      .mem_hn_rdata      (mem_hn_rdata),
+      .mem_hn_rresp      (mem_hn_rresp),
+      .mem_hn_rlast      (mem_hn_rlast),
+      .hn_mem_rready     (hn_mem_rready),
+      .io_hn_awvalid     (io_hn_awvalid),
+      .io_hn_awid        (io_hn_awid),
+      .io_hn_awaddr      (io_hn_awaddr),
+      .io_hn_awlen       (io_hn_awlen),
+      .io_hn_awsize      (io_hn_awsize),
+      .io_hn_awburst     (io_hn_awburst),
+      .hn_io_awready     (hn_io_awready),
+      .io_hn_wvalid      (io_hn_wvalid),
+      .io_hn_wdata       (io_hn_wdata),
+      .io_hn_wstrb       (io_hn_wstrb),
+      .io_hn_wlast       (io_hn_wlast),
+      .hn_io_wready      (hn_io_wready),
+      .hn_io_bvalid      (hn_io_bvalid),
+      .hn_io_bid         (hn_io_bid),
+      .hn_io_bresp       (hn_io_bresp),
+      .io_hn_bready      (io_hn_bready),
+      .io_hn_arvalid     (io_hn_arvalid),
+      .io_hn_arid        (io_hn_arid),
+      .io_hn_araddr      (io_hn_araddr),
+      .io_hn_arlen       (io_hn_arlen),
+      .io_hn_arsize      (io_hn_arsize),
+      .io_hn_arburst     (io_hn_arburst),
+      .hn_io_arready     (hn_io_arready),
+      .hn_io_rvalid      (hn_io_rvalid),
+      .hn_io_rid         (hn_io_rid),
+      .hn_io_rdata       (hn_io_rdata),
+      .hn_io_rresp       (hn_io_rresp),
+      .hn_io_rlast       (hn_io_rlast),
+      .io_hn_rready      (io_hn_rready),
+      .apb_hn_psel       (apb_hn_psel),
+      .apb_hn_penable    (apb_hn_penable),
+      .apb_hn_pwrite     (apb_hn_pwrite),
+      .apb_hn_paddr      (apb_hn_paddr),
+      .apb_hn_pwdata     (apb_hn_pwdata),
+      .hn_apb_prdata     (hn_apb_prdata),
+      .hn_apb_pready     (hn_apb_pready),
+      .hn_apb_pslverr    (hn_apb_pslverr),
+      .hn_irq            (hn_irq)
+  );
+
+  lhn_ref_model u_ref (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mesh_hn_req_valid (mesh_hn_req_valid),
+      .mesh_hn_req_flit  (mesh_hn_req_flit),
+      .hn_mesh_req_credit(hn_mesh_req_credit),
+      .hn_mesh_snp_valid (hn_mesh_snp_valid),
+      .hn_mesh_snp_flit  (hn_mesh_snp_flit),
+      .mesh_hn_snp_credit(mesh_hn_snp_credit),
+      .mesh_hn_rsp_valid (mesh_hn_rsp_valid),
+      .mesh_hn_rsp_flit  (mesh_hn_rsp_flit),
+      .hn_mesh_rsp_credit(hn_mesh_rsp_credit),
+      .hn_mesh_rsp_valid (hn_mesh_rsp_valid),
+      .hn_mesh_rsp_flit  (hn_mesh_rsp_flit),
+      .mesh_hn_rsp_credit(mesh_hn_rsp_credit),
+      .mesh_hn_dat_valid (mesh_hn_dat_valid),
+      .mesh_hn_dat_flit  (mesh_hn_dat_flit),
+      .hn_mesh_dat_credit(hn_mesh_dat_credit),
+      .hn_mesh_dat_valid (hn_mesh_dat_valid),
+      .hn_mesh_dat_flit  (hn_mesh_dat_flit),
+      .mesh_hn_dat_credit(mesh_hn_dat_credit),
+      .hn_mem_awvalid    (hn_mem_awvalid),
+      .hn_mem_awid       (hn_mem_awid),
+      .hn_mem_awaddr     (hn_mem_awaddr),
+      .hn_mem_awlen      (hn_mem_awlen),
+      .hn_mem_awsize     (hn_mem_awsize),
+      .hn_mem_awburst    (hn_mem_awburst),
+      .mem_hn_awready    (mem_hn_awready),
+      .hn_mem_wvalid     (hn_mem_wvalid),
+      .hn_mem_wdata      (hn_mem_wdata),
+      .hn_mem_wstrb      (hn_mem_wstrb),
+      .hn_mem_wlast      (hn_mem_wlast),
+      .mem_hn_wready     (mem_hn_wready),
+      .mem_hn_bvalid     (mem_hn_bvalid),
+      .mem_hn_bid        (mem_hn_bid),
+      .mem_hn_bresp      (mem_hn_bresp),
+      .hn_mem_bready     (hn_mem_bready),
+      .hn_mem_arvalid    (hn_mem_arvalid),
+      .hn_mem_arid       (hn_mem_arid),
+      .hn_mem_araddr     (hn_mem_araddr),
+      .hn_mem_arlen      (hn_mem_arlen),
+      .hn_mem_arsize     (hn_mem_arsize),
+      .hn_mem_arburst    (hn_mem_arburst),
+      .mem_hn_arready    (mem_hn_arready),
+      .mem_hn_rvalid     (mem_hn_rvalid),
+      .mem_hn_rid        (mem_hn_rid),
+      .mem_hn_rdata      (mem_hn_rdata),
+      .mem_hn_rresp      (mem_hn_rresp),
+      .mem_hn_rlast      (mem_hn_rlast),
+      .hn_mem_rready     (hn_mem_rready),
+      .io_hn_awvalid     (io_hn_awvalid),
+      .io_hn_awid        (io_hn_awid),
+      .io_hn_awaddr      (io_hn_awaddr),
+      .io_hn_awlen       (io_hn_awlen),
+      .io_hn_awsize      (io_hn_awsize),
+      .io_hn_awburst     (io_hn_awburst),
+      .hn_io_awready     (hn_io_awready),
+      .io_hn_wvalid      (io_hn_wvalid),
+      .io_hn_wdata       (io_hn_wdata),
+      .io_hn_wstrb       (io_hn_wstrb),
+      .io_hn_wlast       (io_hn_wlast),
+      .hn_io_wready      (hn_io_wready),
+      .hn_io_bvalid      (hn_io_bvalid),
+      .hn_io_bid         (hn_io_bid),
+      .hn_io_bresp       (hn_io_bresp),
+      .io_hn_bready      (io_hn_bready),
+      .io_hn_arvalid     (io_hn_arvalid),
+      .io_hn_arid        (io_hn_arid),
+      .io_hn_araddr      (io_hn_araddr),
+      .io_hn_arlen       (io_hn_arlen),
+      .io_hn_arsize      (io_hn_arsize),
+      .io_hn_arburst     (io_hn_arburst),
+      .hn_io_arready     (hn_io_arready),
+      .hn_io_rvalid      (hn_io_rvalid),
+      .hn_io_rid         (hn_io_rid),
+      .hn_io_rdata       (hn_io_rdata),
+      .hn_io_rresp       (hn_io_rresp),
+      .hn_io_rlast       (hn_io_rlast),
+      .io_hn_rready      (io_hn_rready),
+      .apb_hn_psel       (apb_hn_psel),
+      .apb_hn_penable    (apb_hn_penable),
+      .apb_hn_pwrite     (apb_hn_pwrite),
+      .apb_hn_paddr      (apb_hn_paddr),
+      .apb_hn_pwdata     (apb_hn_pwdata),
+      .hn_apb_prdata     (hn_apb_prdata),
+      .hn_apb_pready     (hn_apb_pready),
+      .hn_apb_pslverr    (hn_apb_pslverr),
+      .hn_irq            (hn_irq)
+  );
+
+  lhn_tb_mesh u_mesh (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mesh_hn_req_valid (mesh_hn_req_valid),
+      .mesh_hn_req_flit  (mesh_hn_req_flit),
+      .hn_mesh_req_credit(hn_mesh_req_credit),
+      .hn_mesh_snp_valid (hn_mesh_snp_valid),
+      .hn_mesh_snp_flit  (hn_mesh_snp_flit),
+      .mesh_hn_snp_credit(mesh_hn_snp_credit),
+      .mesh_hn_rsp_valid (mesh_hn_rsp_valid),
+      .mesh_hn_rsp_flit  (mesh_hn_rsp_flit),
+      .hn_mesh_rsp_credit(hn_mesh_rsp_credit),
+      .hn_mesh_rsp_valid (hn_mesh_rsp_valid),
+      .hn_mesh_rsp_flit  (hn_mesh_rsp_flit),
+      .mesh_hn_rsp_credit(mesh_hn_rsp_credit),
+      .mesh_hn_dat_valid (mesh_hn_dat_valid),
+      .mesh_hn_dat_flit  (mesh_hn_dat_flit),
+      .hn_mesh_dat_credit(hn_mesh_dat_credit),
+      .hn_mesh_dat_valid (hn_mesh_dat_valid),
+      .hn_mesh_dat_flit  (hn_mesh_dat_flit),
+      .mesh_hn_dat_credit(mesh_hn_dat_credit)
+  );
+
+  lhn_tb_axi_mem u_mem (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hn_mem_awvalid(hn_mem_awvalid),
+      .hn_mem_awid   (hn_mem_awid),
+      .hn_mem_awaddr (hn_mem_awaddr),
+      .hn_mem_awlen  (hn_mem_awlen),
+      .hn_mem_awsize (hn_mem_awsize),
+      .hn_mem_awburst(hn_mem_awburst),
+      .mem_hn_awready(mem_hn_awready),
+      .hn_mem_wvalid (hn_mem_wvalid),
+      .hn_mem_wdata  (hn_mem_wdata),
+      .hn_mem_wstrb  (hn_mem_wstrb),
+      .hn_mem_wlast  (hn_mem_wlast),
+      .mem_hn_wready (mem_hn_wready),
+      .mem_hn_bvalid (mem_hn_bvalid),
+      .mem_hn_bid    (mem_hn_bid),
+      .mem_hn_bresp  (mem_hn_bresp),
+      .hn_mem_bready (hn_mem_bready),
+      .hn_mem_arvalid(hn_mem_arvalid),
+      .hn_mem_arid   (hn_mem_arid),
+      .hn_mem_araddr (hn_mem_araddr),
+      .hn_mem_arlen  (hn_mem_arlen),
+      .hn_mem_arsize (hn_mem_arsize),
+      .hn_mem_arburst(hn_mem_arburst),
+      .mem_hn_arready(mem_hn_arready),
+      .mem_hn_rvalid (mem_hn_rvalid),
+      .mem_hn_rid    (mem_hn_rid),
+      .mem_hn_rdata  (mem_hn_rdata),
+      .mem_hn_rresp  (mem_hn_rresp),
+      .mem_hn_rlast  (mem_hn_rlast),
+      .hn_mem_rready (hn_mem_rready)
+  );
+
+  lhn_tb_io io (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .io_hn_awvalid(io_hn_awvalid),
+      .io_hn_awid   (io_hn_awid),
+      .io_hn_awaddr (io_hn_awaddr),
+      .io_hn_awlen  (io_hn_awlen),
+      .io_hn_awsize (io_hn_awsize),
+      .io_hn_awburst(io_hn_awburst),
+      .hn_io_awready(hn_io_awready),
+      .io_hn_wvalid (io_hn_wvalid),
+      .io_hn_wdata  (io_hn_wdata),
+      .io_hn_wstrb  (io_hn_wstrb),
+      .io_hn_wlast  (io_hn_wlast),
+      .hn_io_wready (hn_io_wready),
+      .hn_io_bvalid (hn_io_bvalid),
+      .hn_io_bid    (hn_io_bid),
+      .hn_io_bresp  (hn_io_bresp),
+      .io_hn_bready (io_hn_bready),
+      .io_hn_arvalid(io_hn_arvalid),
+      .io_hn_arid   (io_hn_arid),
+      .io_hn_araddr (io_hn_araddr),
+      .io_hn_arlen  (io_hn_arlen),
+      .io_hn_arsize (io_hn_arsize),
+      .io_hn_arburst(io_hn_arburst),
+      .hn_io_arready(hn_io_arready),
+      .hn_io_rvalid (hn_io_rvalid),
+      .hn_io_rid    (hn_io_rid),
+      .hn_io_rdata  (hn_io_rdata),
+      .hn_io_rresp  (hn_io_rresp),
+      .hn_io_rlast  (hn_io_rlast),
+      .io_hn_rready (io_hn_rready)
+  );
+
+  lhn_tb_apb apb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb_hn_psel   (apb_hn_psel),
+      .apb_hn_penable(apb_hn_penable),
+      .apb_hn_pwrite (apb_hn_pwrite),
+      .apb_hn_paddr  (apb_hn_paddr),
+      .apb_hn_pwdata (apb_hn_pwdata),
+      .hn_apb_prdata (hn_apb_prdata),
+      .hn_apb_pready (hn_apb_pready),
+      .hn_apb_pslverr(hn_apb_pslverr)
+  );
+
+  // each element of the instance array takes its own slice of the id vector, which must
+  // ascend like the array so that core[i] gets id i
+  /* verilator lint_off ASCRANGE */
+  logic [0:NumCores-1][CoreW-1:0] core_ids;
+  for (genvar i = 0; i < NumCores; i++) begin : g_core_id
+    assign core_ids[i] = CoreW'(i);
+  end
+
+  lhn_tb_core core[NumCores] (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .core_id(core_ids)
+  );
+  /* verilator lint_on ASCRANGE */
+
+  // directed protocol tests
+  lhn_directed_tests u_directed ();
+
+  // results
+  function automatic int errors();
+    return tb_errors + int'(lhn_tb_chk_pkg::chk_errors);
+  endfunction
+
+  task automatic pass_test();
+    if (result_done) return;
+    result_done = 1'b1;
+    $display("RESULT %s PASS", result_name);
+    $finish;
+  endtask
+
+  task automatic fail_test(string reason);
+    if (result_done) return;
+    result_done = 1'b1;
+    $display("RESULT %s FAIL %s", result_name, reason);
+    $fatal(1, "%s", reason);
+  endtask
+
+  function automatic void claim_test();
+    test_claimed = 1'b1;
+  endfunction
+
+  // reset for a number of cycles, every model resets with the slice
+  task automatic apply_reset(int cycles = 5);
+    rst_n <= 1'b0;
+    in_reset = 1'b1;
+    lhn_tb_chk_pkg::gchk_reset();
+    repeat (cycles) @(posedge clk);
+
+    // release between edges, so that the first clock edge after reset sees what the caller
+    // drives next
+    @(negedge clk);
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+  endtask
+
+  task automatic wait_credits(int limit = 2000);
+    int n;
+    n = 0;
+    while (u_mesh.first_credit_cycle < 0 && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (u_mesh.first_credit_cycle < 0) fail_test("no request credit after reset");
+  endtask
+
+  function automatic int busy_cores();
+    int n;
+    n = 0;
+    for (int c = 0; c < NumCores; c++) if (core_busy[c] != 0) n++;
+    return n;
+  endfunction
+
+  function automatic bit quiet();
+    return busy_cores() == 0 && network_count() == 0 && u_mem.is_idle();
+  endfunction
+
+  task automatic stop_random();
+    for (int c = 0; c < NumCores; c++) core_cfg[c].random_on = 1'b0;
+  endtask
+
+  task automatic wait_quiet(int limit = 20000);
+    int n;
+    int still;
+    n = 0;
+    still = 0;
+    while (still < 20) begin
+      @(posedge clk);
+      still = quiet() ? still + 1 : 0;
+      n++;
+      if (n > limit) begin
+        $display("drain: %0d busy cores, %0d messages in the mesh, memory idle %0d", busy_cores(),
+                 network_count(), u_mem.is_idle());
+        fail_test("traffic did not drain");
+        return;
+      end
+    end
+  endtask
+
+  // drain, let the checkers close, and print the one result line
+  task automatic finish_test(int drain_limit = 20000);
+    stop_random();
+    wait_quiet(drain_limit);
+    lhn_tb_chk_pkg::ref_final();
+    if (errors() != 0) fail_test($sformatf("%0d errors", errors()));
+    else pass_test();
+  endtask
+
+  // cycle watchdog and early stop on errors
+  always @(posedge clk) begin
+    if (cyc > max_cycles) fail_test($sformatf("watchdog at cycle %0d", cyc));
+    if (errors() > 100) fail_test($sformatf("%0d errors", errors()));
+  end
+
+  // first snoop or read address after a request
+  longint lat_req_cycle;
+  longint lat_out_cycle;
+  always @(posedge clk)
+    if (rst_n) begin
+      if (mesh_hn_req_valid && lat_req_cycle < 0) lat_req_cycle = cyc;
+      if ((hn_mesh_snp_valid || hn_mem_arvalid) && lat_req_cycle >= 0 && lat_out_cycle < 0)
+        lat_out_cycle = cyc;
+    end
+
+  `include "tests/lhn_top_tests.svh"
+
+  // a real falling edge at time zero, so that every asynchronous reset fires
+  initial begin
+    rst_n = 1'b1;
+    rst_n <= 1'b0;
+    in_reset = 1'b1;
+    lat_req_cycle = -1;
+    lat_out_cycle = -1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("name=%s", result_name)) result_name = {"top_", test_name};
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
+    void'($urandom(seed));
+    $display("test %s seed %0d", test_name, seed);
+    for (int c = 0; c < NumCores; c++)
+    core_cfg[c] = '{
+        random_on: 1'b0,
+        stream: 1'b0,
+        rate_permil: 0,
+        write_pct: 33,
+        evict_permil: 0,
+        capacity: 0,
+        max_outstanding: MaxOutstanding,
+        base: '0,
+        lines: 1
+    };
+    run_top_test();
+    #0;
+    if (!test_claimed) begin
+      repeat (2) @(posedge clk);
+      if (!test_claimed) fail_test($sformatf("unknown test %s", test_name));
+    end
+  end
+
+endmodule
