@@ -340,7 +340,7 @@ The three counterexample runs keep known-bad variants of the rules as regression
 * With the same shortcut and an uncorrectable error, even pointer mode fails. Core 2 holds M and sends WriteBack. Core 0's ReadUnique takes the data with SNP_FWD_UNIQUE and is released without awaiting the notice. The entry then becomes unknown, core 1's ReadShared sends a full-ack broadcast, and the home pulls core 2's stale WriteBack from a buffer that no longer has the data.
 * If a transaction absorbed its own requester's notice, a requester that was granted M by a counted ReadUnique and evicts before the broadcast is reported delivered would have its WriteBack taken for a counted sharer's notice, and the dirty data would be lost.
 
-The models leave out the following: AMOs, I/O reads and writes and SnpCopy, which reuse the snoop forms checked here; the data channel as a separate message from a data-bearing snoop ack (the tracker waits for both, so the model merges them); credits, Retry, the granted-request buffer and tracker quotas; core join; the contents and ordering of the eviction queue beyond absorption; and memory latency. Uncorrectable errors, sweeps and liveness are checked on one line only, and the two-line run bounds the number of requests, because the full two-line state space does not finish in five minutes.
+The models leave out the following: AMOs, I/O reads and writes and SnpCopy, which reuse the snoop forms checked here; the data channel as a separate message from a data-bearing snoop ack (the tracker waits for both, so the model merges them); credits, Retry, the granted-request buffer and tracker quotas; core join; the contents and ordering of the eviction queue beyond absorption; and memory latency. Uncorrectable errors, sweeps and liveness are checked on one line only, and the two-line run bounds the number of requests, because the full two-line state space does not finish in five minutes. The model answers a ReadUnique from a sharer of an owned line by forwarding from the owner. The block answers it in pointer mode by invalidating the owner and granting M, as the pointer-mode table of the interface chapter states, and that answer is not model-checked.
 
 Pipeline model
 --------------
