@@ -239,3 +239,48 @@ Second review
        posted write takes the port and the lookup in D1 is replayed.
      - ``dir_pipe_bank``, ``pipe_three_sets`` and ``pipe_no_port_rule``
        in ``make protocol``
+
+Protocol model findings
+-----------------------
+
+The message-level model changed the rules below while the protocol was specified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A requester granted M by a counted ReadUnique evicts before the
+       delivery report, and its WriteBack is absorbed as a counted sharer's
+       notice, so the dirty data is lost.
+     - Serious
+     - Neither broadcast form absorbs the requester's own notice. It runs on
+       its own after the line is released.
+     - ``msg_own_notice`` in ``make protocol``
+   * - P2
+     - A counted broadcast reaches its own requester after the data, so the
+       copy meets a core in M.
+     - Serious
+     - The counted broadcast carries ``req_core``. The requester acks it only
+       while still upgrading and otherwise ignores it.
+     - ``msg_line`` in ``make protocol``
+   * - P3
+     - An evicting core that forwarded from its eviction buffer acks a
+       counted broadcast while its notice is still unanswered.
+     - Moderate
+     - An evicting core never acks a counted broadcast, in any eviction
+       state.
+     - ``msg_line`` in ``make protocol``
+   * - P4
+     - A ReadUnique from a listed sharer of an owned entry was specified as a
+       Grant without the owner's data.
+     - Moderate
+     - In pointer mode the owner is invalidated and the requester, whose copy
+       equals the owner's, is granted M. The model forwards from the owner
+       instead, and this case of the block is covered by simulation only.
+     - ``top_ref_upgrade_s_of_o``
