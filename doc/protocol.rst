@@ -319,20 +319,20 @@ The message-level model has three cores, one sharer pointer (so counted mode sta
    * - msg_shortcut_counted
      - one line, one pointer, notices not awaited
      - counterexample
-     - 4,594
+     - 7,444
      - 0 s
    * - msg_shortcut_unknown
      - one line, three pointers, notices not awaited, errors
      - counterexample
-     - 4,568
+     - 8,390
      - 0 s
    * - msg_own_notice
      - one line, the requester's notice absorbed
      - counterexample
-     - 11,620
+     - 8,386
      - 1 s
 
-Times are the verifier's own run time on two threads, measured with ``make protocol``. Compiling each generated verifier takes up to a minute more. Liveness with uncorrectable errors on one line took 268 s, too close to the limit, so the liveness run leaves errors out.
+Times are the verifier's own run time, measured with ``make protocol``, on two threads for the runs that must pass and on one thread for the counterexample runs, so that these always report the same first error. Compiling each generated verifier takes up to a minute more. Liveness with uncorrectable errors on one line took 268 s, too close to the limit, so the liveness run leaves errors out.
 
 The three counterexample runs keep known-bad variants of the rules as regression checks, and each trace is a directed test case:
 
@@ -413,15 +413,15 @@ Rumur checks liveness as reachability and assumes no fairness, so the liveness p
    * - pipe_no_correction
      - two sets of one line, search vector not corrected
      - counterexample
-     - 19,726
+     - 39,505
      - 0 s
    * - pipe_no_port_rule
      - three sets of one line, no port rule
      - counterexample
-     - 407
+     - 2,793
      - 0 s
 
-Times are the verifier's run time on two threads through ``make protocol``, and compiling each verifier takes about seven seconds more. With liveness, two sets of two lines did not finish within five minutes, so that run checks safety only.
+Times are the verifier's run time through ``make protocol`` (one thread for the counterexample runs), and compiling each verifier takes about seven seconds more. With liveness, two sets of two lines did not finish within five minutes, so that run checks safety only.
 
 The design as built passes every run. With two sets in a bank the port rule is never needed. The lookup that takes the port from a full slot must miss the set in the slot and the set in D5, and with two sets the set hazard replays it anyway. The port rule runs therefore use three sets.
 

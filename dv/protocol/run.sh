@@ -33,7 +33,11 @@ check() {
     sed -i "s/^  $key: .*;/  $key: $value;/" "$out/$name.m"
   done
 
-  if ! rumur --threads "$threads" --deadlock-detection stuck \
+  # a known-bad run uses one thread, so that the first error found is always the same
+  run_threads=$threads
+  [ "$expect" = pass ] || run_threads=1
+
+  if ! rumur --threads "$run_threads" --deadlock-detection stuck \
       --counterexample-trace full "$out/$name.m" -o "$out/$name.c" > "$out/$name.gen.log" 2>&1 ||
      ! cc -O2 -mcx16 -pthread "$out/$name.c" -o "$out/$name" > "$out/$name.cc.log" 2>&1; then
     echo "FAIL $name: build (see $out/$name.gen.log, $out/$name.cc.log)"
