@@ -59,13 +59,13 @@ The specification is `doc/interface.rst`, with the protocol, registers and
 concurrency chapters it includes. `doc/microarchitecture.rst` describes the
 units, and `sw/lhn_regs.h` gives the register map as C definitions.
 
-
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall`, slang and Verible over the shipped RTL |
 | `make elab` | Yosys elaboration of `lhn_top`, failing on latches, loops, undriven or multiply driven nets |
 | `make protocol` | rumur model checks of the protocol in `dv/protocol/` |
 | `make test` | Every unit and top-level test; the last line reads `N passed, N failed` |
+| `make sim T=<test>` | One test, for example `top_read_bw`; the tests are declared in `dv/tests/tests.mk`, `dv/ref/ref_tests.mk` and `dv/unit/*/unit.mk` |
 | `make ci` | Lint and elaboration, then the protocol models beside the tests; this is what `.ci/run` calls |
 | `make synth` | ASAP7 synthesis and slow-corner timing of `lhn_top` (`doc/implementation.rst`) |
 
