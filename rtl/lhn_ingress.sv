@@ -57,7 +57,6 @@ module lhn_ingress
   // head decode and tracker headroom
   logic                                    head_is_read;
   logic                                    head_is_refused;
-  logic                                    head_is_new;
   logic       [       SumW-1:0]            free_wide;
   logic       [       SumW-1:0]            buffered_wide;
   logic       [       SumW-1:0]            promised_wide;
@@ -170,7 +169,6 @@ module lhn_ingress
   assign head_is_read = core_head_valid &&
       ((core_head.op == REQ_READ_SHARED) || (core_head.op == REQ_READ_UNIQUE));
   assign head_is_refused = core_head_valid && !head_is_read;
-  assign head_is_new = head_is_read;
 
   // tracker headroom
   // A new request needs a tracker beyond the resends already buffered, because those
@@ -182,7 +180,7 @@ module lhn_ingress
 
   // presentation, buffer head first
   assign present_buffer = grant_buf_valid;
-  assign present_head = !grant_buf_valid && head_is_new && new_has_tracker;
+  assign present_head = !grant_buf_valid && head_is_read && new_has_tracker;
   assign ing_trk_core_valid = present_buffer || present_head;
   assign ing_trk_core_req = present_buffer ? grant_buf_head : core_head;
   assign core_taken = ing_trk_core_valid && trk_ing_core_ready;
@@ -209,14 +207,13 @@ module lhn_ingress
   );
 
   // grants
-  // Grants go ahead of refusals on the single response push. A refusal waits at the
-  // head, and the resends that would let grants continue queue behind it.
-  // Every resend lands in the buffer, so grants are bounded by its depth alone.
+  // Grants go ahead of refusals on the single response push. Every resend lands in
+  // the buffer, so grants are bounded by its depth alone.
   assign grant_room = promised_wide < SumW'(GrantBufDepth);
   assign grant_go = retry_list_valid && grant_room && rsp_push_ready;
 
   // refusals
-  assign head_retry = head_is_new && (free_wide <= buffered_wide);
+  assign head_retry = head_is_read && !new_has_tracker;
   assign head_answer = head_retry || head_is_refused;
   assign head_answer_go = head_answer && rsp_push_ready && !grant_go;
   assign retry_fire = head_answer_go && head_retry;
