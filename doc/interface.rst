@@ -125,7 +125,12 @@ signal for one cycle. The sender's counter starts at zero after reset.
 
 The request channel has separate credits and queues for the CORE class
 (``REQ_READ_SHARED``, ``REQ_READ_UNIQUE``, ``REQ_AMO``) and the EVICT class
-(``REQ_EVICT``, ``REQ_WRITEBACK``). The response-in and data-in channels are
+(``REQ_EVICT``, ``REQ_WRITEBACK``). A core has at most ``NoticesPerCore`` (one)
+eviction notice outstanding, from the cycle it is sent until the home's
+``RSPO_EVICT_ACK``, ``RSPO_WB_PULL`` or ``RSPO_WB_DONE`` for it has arrived,
+and the eviction queue has ``EvictQueueDepth`` (64) entries, one per core. A
+notice therefore never waits for queue space, and the home can answer a queued
+notice out of order. The response-in and data-in channels are
 always sunk, and their credits are returned in the cycle after each flit.
 
 Flit formats
@@ -366,9 +371,9 @@ sharers other than the owner.
      - S, R added
    * - ReadShared
      - S, four sharers
-     - SnpInv to the sharer in pointer 3, memory read
+     - None, memory read
      - ``DAT_READ`` in S
-     - S, R in pointer 3
+     - S, counted, five sharers
    * - ReadShared
      - EM
      - SnpFwdShared to O
@@ -381,9 +386,9 @@ sharers other than the owner.
      - O, R added
    * - ReadShared
      - O, four holders
-     - SnpFwdShared to O, SnpInv to pointer 3
+     - SnpFwdShared to O
      - ``DAT_FWD`` in S from O
-     - O, R in pointer 3
+     - O, owner O, counted, four sharers
    * - ReadUnique
      - Miss
      - None, memory read
@@ -437,5 +442,5 @@ A ReadShared from a core that the entry already lists, or a ReadUnique from an
 owner in EM, does not occur when cores follow the protocol. The home serves it
 as if the requester were not listed and never snoops the requester.
 
-The fifth sharer of a line invalidates the sharer in pointer 3 in this
-release, because counted mode is not built yet.
+The fifth holder of a line turns the entry to counted mode, and the home
+actions for counted and unknown entries are given in the protocol chapter.

@@ -56,12 +56,14 @@ package lhn_pkg;
   localparam logic [QuotaW-1:0] EvictKeepFromBi = 7'd4;
 
   // ingress queues and credits
+  // a core has at most one notice outstanding, so the eviction queue has an entry per core
+  localparam int unsigned NoticesPerCore = 1;
   localparam int unsigned CoreQueueDepth = 16;
-  localparam int unsigned EvictQueueDepth = 16;
+  localparam int unsigned EvictQueueDepth = NumCores * NoticesPerCore;
   localparam int unsigned GrantBufDepth = 16;
   localparam int unsigned RspInCredits = 8;
   localparam int unsigned DatInCredits = 8;
-  localparam int unsigned CreditW = 6;
+  localparam int unsigned CreditW = 7;
 
   // data buffers
   localparam int unsigned LineW = 512;
@@ -332,6 +334,13 @@ package lhn_pkg;
     logic             lock_owned;
   } dir_issue_t;
 
+  // broadcast form of the invalidation part of a dispatch
+  typedef enum logic [1:0] {
+    BC_NONE    = 2'd0,
+    BC_COUNTED = 2'd1,
+    BC_FULL    = 2'd2
+  } bcast_e;
+
   // outcome of one pass, reported to the trackers from d5
   typedef enum logic [1:0] {
     DISP_ACTIVE  = 2'd0,
@@ -349,23 +358,32 @@ package lhn_pkg;
   } ans_e;
 
   typedef struct packed {
-    logic [TrkW-1:0] trk;
-    disp_e           disp;
-    logic [SetW-1:0] set;
-    logic [WayW-1:0] way;
-    logic [AckW-1:0] acks;
-    logic            mem_read;
-    logic            data_capture;
-    logic [WdbW-1:0] slot;
-    ans_e            answer;
-    grant_e          state;
-    logic            comp_follows;
+    logic [TrkW-1:0]               trk;
+    disp_e                         disp;
+    logic [SetW-1:0]               set;
+    logic [WayW-1:0]               way;
+    logic [AckW-1:0]               acks;
+    logic                          mem_read;
+    logic                          data_capture;
+    logic [WdbW-1:0]               slot;
+    ans_e                          answer;
+    grant_e                        state;
+    logic                          comp_follows;
+    bcast_e                        bcast;
+    logic                          mem_defer;
+    logic                          owner_valid;
+    logic [CoreW-1:0]              owner;
+    logic [NumPtrs-1:0]            inv_valid;
+    logic [NumPtrs-1:0][CoreW-1:0] inv_core;
   } dir_trk_disp_t;
 
   // snoop dispatch to snoop issue
   typedef struct packed {
     logic [HtagW-1:0]    htag;
     logic [LaW-1:0]      line;
+    bcast_e              bcast;
+    logic                bcast_excl_valid;
+    logic [CoreW-1:0]    bcast_excl;
     logic                fwd_valid;
     snp_op_e             fwd_op;
     logic [CoreW-1:0]    fwd_core;
@@ -410,6 +428,14 @@ package lhn_pkg;
     logic             evict_pending;
     logic             data_follows;
   } snp_ack_t;
+
+  // a queued notice answered without a tracker of its own
+  typedef struct packed {
+    logic [CoreW-1:0] core;
+    ans_e             answer;
+    logic [HtagW-1:0] htag;
+    logic [WdbW-1:0]  slot;
+  } notice_claim_t;
 
   // tracker quotas from the control block
   typedef struct packed {
