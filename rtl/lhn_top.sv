@@ -129,94 +129,121 @@ module lhn_top
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic                        rst_sync_n;
-  logic                        apb_ready_q;
+  logic                                  rst_sync_n;
+  logic                                  apb_ready_q;
 
   // ingress to trackers
-  logic                        ing_trk_core_valid;
-  req_flit_t                   ing_trk_core_req;
-  logic                        trk_ing_core_ready;
-  logic                        ing_trk_evict_valid;
-  req_flit_t                   ing_trk_evict_req;
-  logic                        trk_ing_evict_ready;
-  logic          [ QuotaW-1:0] trk_ing_core_free;
+  logic                                  ing_trk_core_valid;
+  req_flit_t                             ing_trk_core_req;
+  logic                                  trk_ing_core_ready;
+  logic                                  ing_trk_evict_valid;
+  req_flit_t                             ing_trk_evict_req;
+  logic                                  trk_ing_evict_ready;
+  logic          [  QuotaW-1:0]          trk_ing_core_free;
+
+  // eviction queue entries and claims
+  logic          [NumCores-1:0]          ing_trk_evq_valid;
+  logic          [NumCores-1:0][LaW-1:0] ing_trk_evq_line;
+  logic          [NumCores-1:0]          ing_trk_evq_wb;
+  logic                                  trk_ing_claim_valid;
+  notice_claim_t                         trk_ing_claim;
+  logic                                  ing_trk_claim_ready;
 
   // ingress and trackers to response out
-  logic                        ing_out_rsp_valid;
-  rspo_flit_t                  ing_out_rsp_flit;
-  logic                        out_ing_rsp_ready;
-  logic                        trk_out_rsp_valid;
-  rspo_flit_t                  trk_out_rsp_flit;
-  logic                        out_trk_rsp_ready;
+  logic                                  ing_out_rsp_valid;
+  rspo_flit_t                            ing_out_rsp_flit;
+  logic                                  out_ing_rsp_ready;
+  logic                                  trk_out_rsp_valid;
+  rspo_flit_t                            trk_out_rsp_flit;
+  logic                                  out_trk_rsp_ready;
 
   // trackers to directory pipeline
-  logic                        trk_dir_issue_valid_d1;
-  dir_issue_t                  trk_dir_issue_d1;
-  logic          [DirWays-1:0] trk_dir_locked_ways_d2;
-  logic                        trk_dir_lock_held_d4;
-  logic                        trk_dir_bi_avail;
-  logic          [  HtagW-1:0] trk_dir_bi_htag;
+  logic                                  trk_dir_issue_valid_d1;
+  dir_issue_t                            trk_dir_issue_d1;
+  logic          [ DirWays-1:0]          trk_dir_locked_ways_d2;
+  logic                                  trk_dir_lock_held_d4;
+  logic                                  trk_dir_bi_avail;
+  logic          [   HtagW-1:0]          trk_dir_bi_htag;
 
   // directory pipeline to trackers
-  logic                        dir_init_done;
-  logic                        dir_trk_hazard_d4;
-  logic                        dir_trk_bi_claim_d4;
-  logic          [    LaW-1:0] dir_trk_bi_line_d4;
-  logic                        dir_trk_disp_valid_d5;
-  dir_trk_disp_t               dir_trk_disp_d5;
-  logic                        dir_trk_bi_valid_d5;
-  dir_trk_disp_t               dir_trk_bi_d5;
+  logic                                  dir_init_done;
+  logic                                  dir_trk_hazard_d4;
+  logic                                  dir_trk_bi_claim_d4;
+  logic          [     LaW-1:0]          dir_trk_bi_line_d4;
+  logic                                  dir_trk_disp_valid_d5;
+  dir_trk_disp_t                         dir_trk_disp_d5;
+  logic                                  dir_trk_bi_valid_d5;
+  dir_trk_disp_t                         dir_trk_bi_d5;
 
   // directory pipeline dispatch
-  logic                        dir_snp_valid_d5;
-  snp_disp_t                   dir_snp_disp_d5;
-  logic                        dir_bi_valid_d5;
-  snp_disp_t                   dir_bi_snp_d5;
-  logic                        dir_mem_rd_valid_d5;
-  mem_rd_disp_t                dir_mem_rd_d5;
-  logic                        dir_mem_wdb_take_d5;
-  logic                        mem_dir_wdb_avail;
-  logic          [   WdbW-1:0] mem_dir_wdb_slot;
+  logic                                  dir_snp_valid_d5;
+  snp_disp_t                             dir_snp_disp_d5;
+  logic                                  dir_bi_valid_d5;
+  snp_disp_t                             dir_bi_snp_d5;
+  logic                                  dir_mem_rd_valid_d5;
+  mem_rd_disp_t                          dir_mem_rd_d5;
+  logic                                  dir_mem_wdb_take_d5;
+  logic                                  mem_dir_wdb_avail;
+  logic          [    WdbW-1:0]          mem_dir_wdb_slot;
 
   // back-invalidation engine to snoop issue
-  logic                        bi_snp_valid;
-  snp_disp_t                   bi_snp_disp;
-  logic                        snp_bi_ready;
+  logic                                  bi_snp_valid;
+  snp_disp_t                             bi_snp_disp;
+  logic                                  snp_bi_ready;
 
   // downstream slack for issue
-  logic                        snp_trk_ready;
+  logic                                  snp_trk_ready;
+
+  // broadcasts sent and delivered
+  logic                                  snp_trk_bcast_valid;
+  logic          [   HtagW-1:0]          snp_trk_bcast_htag;
+  logic          [    AckW-1:0]          snp_trk_bcast_acks;
+  logic                                  snp_trk_bdone_valid;
+  logic          [   HtagW-1:0]          snp_trk_bdone_htag;
+  logic                                  rsp_snp_bdone_valid;
+  logic          [  BslotW-1:0]          rsp_snp_bdone_slot;
+  // read by the domain-exit sequencer of the control block, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [NumCores-1:0]          snp_ctrl_bcast_pending;
+  logic          [NumCores-1:0]          snp_ctrl_named_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // response collection
-  logic                        rsp_trk_ack_valid;
-  snp_ack_t                    rsp_trk_ack;
-  logic                        rsp_trk_compack_valid;
-  logic          [  HtagW-1:0] rsp_trk_compack_htag;
-  logic                        rsp_trk_data_valid;
-  logic          [  HtagW-1:0] rsp_trk_data_htag;
-  logic                        rsp_trk_data_beat;
-  logic                        rsp_mem_wdb_valid;
-  wdb_fill_t                   rsp_mem_wdb_fill;
-  logic                        rsp_snp_ack_valid;
-  logic          [  CoreW-1:0] rsp_snp_ack_src;
+  logic                                  rsp_trk_ack_valid;
+  snp_ack_t                              rsp_trk_ack;
+  logic                                  rsp_trk_compack_valid;
+  logic          [   HtagW-1:0]          rsp_trk_compack_htag;
+  logic                                  rsp_trk_data_valid;
+  logic          [   HtagW-1:0]          rsp_trk_data_htag;
+  logic                                  rsp_trk_data_beat;
+  logic                                  rsp_mem_wdb_valid;
+  wdb_fill_t                             rsp_mem_wdb_fill;
+  logic                                  rsp_snp_ack_valid;
+  logic          [   CoreW-1:0]          rsp_snp_ack_src;
 
   // memory interface
-  logic                        mem_trk_sent_valid;
-  logic          [   TrkW-1:0] mem_trk_sent_trk;
-  logic                        trk_mem_wr_valid;
-  mem_wr_req_t                 trk_mem_wr_req;
-  logic                        mem_trk_wr_ready;
-  logic                        mem_out_dat_valid;
-  dat_flit_t                   mem_out_dat_flit;
-  logic                        out_mem_dat_ready;
+  logic                                  mem_trk_sent_valid;
+  logic          [    TrkW-1:0]          mem_trk_sent_trk;
+  logic                                  trk_mem_wr_valid;
+  mem_wr_req_t                           trk_mem_wr_req;
+  logic                                  mem_trk_wr_ready;
+  logic                                  trk_mem_rd_valid;
+  mem_rd_disp_t                          trk_mem_rd;
+  logic                                  mem_trk_rd_ready;
+  logic                                  mem_out_dat_valid;
+  dat_flit_t                             mem_out_dat_flit;
+  logic                                  out_mem_dat_ready;
 
   // settings held at their reset values until the control block is built
-  quota_t                      ctrl_trk_quota;
-  logic          [DirWays-1:0] ctrl_dir_retired_ways;
+  quota_t                                ctrl_trk_quota;
+  logic          [ DirWays-1:0]          ctrl_dir_retired_ways;
+  logic          [NumCores-1:0]          ctrl_snp_domain_mask;
 
   assign ctrl_trk_quota.core = QuotaCoreDefault;
   assign ctrl_trk_quota.io = QuotaIoDefault;
   assign ctrl_trk_quota.evict = QuotaEvictDefault;
   assign ctrl_dir_retired_ways = '0;
+  assign ctrl_snp_domain_mask = '1;
 
   lhn_rst_sync u_rst_sync (
       .clk       (clk),
@@ -238,6 +265,12 @@ module lhn_top
       .ing_trk_evict_valid(ing_trk_evict_valid),
       .ing_trk_evict_req  (ing_trk_evict_req),
       .trk_ing_evict_ready(trk_ing_evict_ready),
+      .ing_trk_evq_valid  (ing_trk_evq_valid),
+      .ing_trk_evq_line   (ing_trk_evq_line),
+      .ing_trk_evq_wb     (ing_trk_evq_wb),
+      .trk_ing_claim_valid(trk_ing_claim_valid),
+      .trk_ing_claim      (trk_ing_claim),
+      .ing_trk_claim_ready(ing_trk_claim_ready),
       .ing_out_rsp_valid  (ing_out_rsp_valid),
       .ing_out_rsp_flit   (ing_out_rsp_flit),
       .out_ing_rsp_ready  (out_ing_rsp_ready)
@@ -255,7 +288,18 @@ module lhn_top
       .ing_trk_evict_valid   (ing_trk_evict_valid),
       .ing_trk_evict_req     (ing_trk_evict_req),
       .trk_ing_evict_ready   (trk_ing_evict_ready),
+      .ing_trk_evq_valid     (ing_trk_evq_valid),
+      .ing_trk_evq_line      (ing_trk_evq_line),
+      .ing_trk_evq_wb        (ing_trk_evq_wb),
+      .trk_ing_claim_valid   (trk_ing_claim_valid),
+      .trk_ing_claim         (trk_ing_claim),
+      .ing_trk_claim_ready   (ing_trk_claim_ready),
       .snp_trk_ready         (snp_trk_ready),
+      .snp_trk_bcast_valid   (snp_trk_bcast_valid),
+      .snp_trk_bcast_htag    (snp_trk_bcast_htag),
+      .snp_trk_bcast_acks    (snp_trk_bcast_acks),
+      .snp_trk_bdone_valid   (snp_trk_bdone_valid),
+      .snp_trk_bdone_htag    (snp_trk_bdone_htag),
       .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
       .trk_dir_issue_d1      (trk_dir_issue_d1),
       .trk_dir_locked_ways_d2(trk_dir_locked_ways_d2),
@@ -281,6 +325,9 @@ module lhn_top
       .trk_mem_wr_valid      (trk_mem_wr_valid),
       .trk_mem_wr_req        (trk_mem_wr_req),
       .mem_trk_wr_ready      (mem_trk_wr_ready),
+      .trk_mem_rd_valid      (trk_mem_rd_valid),
+      .trk_mem_rd            (trk_mem_rd),
+      .mem_trk_rd_ready      (mem_trk_rd_ready),
       .trk_out_rsp_valid     (trk_out_rsp_valid),
       .trk_out_rsp_flit      (trk_out_rsp_flit),
       .out_trk_rsp_ready     (out_trk_rsp_ready)
@@ -326,19 +373,29 @@ module lhn_top
   );
 
   lhn_snoop_issue u_snoop_issue (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .dir_snp_valid_d5  (dir_snp_valid_d5),
-      .dir_snp_disp_d5   (dir_snp_disp_d5),
-      .snp_trk_ready     (snp_trk_ready),
-      .bi_snp_valid      (bi_snp_valid),
-      .bi_snp_disp       (bi_snp_disp),
-      .snp_bi_ready      (snp_bi_ready),
-      .rsp_snp_ack_valid (rsp_snp_ack_valid),
-      .rsp_snp_ack_src   (rsp_snp_ack_src),
-      .hn_mesh_snp_valid (hn_mesh_snp_valid),
-      .hn_mesh_snp_flit  (hn_mesh_snp_flit),
-      .mesh_hn_snp_credit(mesh_hn_snp_credit)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .dir_snp_valid_d5      (dir_snp_valid_d5),
+      .dir_snp_disp_d5       (dir_snp_disp_d5),
+      .snp_trk_ready         (snp_trk_ready),
+      .bi_snp_valid          (bi_snp_valid),
+      .bi_snp_disp           (bi_snp_disp),
+      .snp_bi_ready          (snp_bi_ready),
+      .rsp_snp_ack_valid     (rsp_snp_ack_valid),
+      .rsp_snp_ack_src       (rsp_snp_ack_src),
+      .ctrl_snp_domain_mask  (ctrl_snp_domain_mask),
+      .rsp_snp_bdone_valid   (rsp_snp_bdone_valid),
+      .rsp_snp_bdone_slot    (rsp_snp_bdone_slot),
+      .snp_trk_bcast_valid   (snp_trk_bcast_valid),
+      .snp_trk_bcast_htag    (snp_trk_bcast_htag),
+      .snp_trk_bcast_acks    (snp_trk_bcast_acks),
+      .snp_trk_bdone_valid   (snp_trk_bdone_valid),
+      .snp_trk_bdone_htag    (snp_trk_bdone_htag),
+      .snp_ctrl_bcast_pending(snp_ctrl_bcast_pending),
+      .snp_ctrl_named_pending(snp_ctrl_named_pending),
+      .hn_mesh_snp_valid     (hn_mesh_snp_valid),
+      .hn_mesh_snp_flit      (hn_mesh_snp_flit),
+      .mesh_hn_snp_credit    (mesh_hn_snp_credit)
   );
 
   lhn_rsp_collect u_rsp_collect (
@@ -361,7 +418,9 @@ module lhn_top
       .rsp_mem_wdb_valid    (rsp_mem_wdb_valid),
       .rsp_mem_wdb_fill     (rsp_mem_wdb_fill),
       .rsp_snp_ack_valid    (rsp_snp_ack_valid),
-      .rsp_snp_ack_src      (rsp_snp_ack_src)
+      .rsp_snp_ack_src      (rsp_snp_ack_src),
+      .rsp_snp_bdone_valid  (rsp_snp_bdone_valid),
+      .rsp_snp_bdone_slot   (rsp_snp_bdone_slot)
   );
 
   lhn_mem_if u_mem_if (
@@ -377,6 +436,9 @@ module lhn_top
       .trk_mem_wr_valid   (trk_mem_wr_valid),
       .trk_mem_wr_req     (trk_mem_wr_req),
       .mem_trk_wr_ready   (mem_trk_wr_ready),
+      .trk_mem_rd_valid   (trk_mem_rd_valid),
+      .trk_mem_rd         (trk_mem_rd),
+      .mem_trk_rd_ready   (mem_trk_rd_ready),
       .mem_trk_sent_valid (mem_trk_sent_valid),
       .mem_trk_sent_trk   (mem_trk_sent_trk),
       .mem_out_dat_valid  (mem_out_dat_valid),
