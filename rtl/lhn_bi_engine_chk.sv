@@ -20,7 +20,18 @@ module lhn_bi_engine_chk
 
   victim_dispatch_has_target :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dir_bi_valid_d5 |-> (dir_bi_snp_d5.fwd_valid || (dir_bi_snp_d5.inv_mask != '0)));
+    dir_bi_valid_d5 |-> (dir_bi_snp_d5.fwd_valid || (dir_bi_snp_d5.inv_mask != '0) ||
+                         (dir_bi_snp_d5.bcast != BC_NONE)));
+
+  // a victim's named snoop is always SnpToHome to its owner, which its broadcast leaves out
+  victim_named_to_home :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dir_bi_valid_d5 && dir_bi_snp_d5.fwd_valid) |-> (dir_bi_snp_d5.fwd_op == SNP_TO_HOME));
+
+  victim_bcast_excludes_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dir_bi_valid_d5 && (dir_bi_snp_d5.bcast != BC_NONE) && dir_bi_snp_d5.fwd_valid) |->
+      (dir_bi_snp_d5.bcast_excl_valid && (dir_bi_snp_d5.bcast_excl == dir_bi_snp_d5.fwd_core)));
 
   // offer held until taken
   offer_held_valid :

@@ -16,11 +16,14 @@ module lhn_mem_if
     input wdb_fill_t rsp_mem_wdb_fill,
 
     // trackers
-    input  logic                   trk_mem_wr_valid,
-    input  mem_wr_req_t            trk_mem_wr_req,
-    output logic                   mem_trk_wr_ready,
-    output logic                   mem_trk_sent_valid,
-    output logic        [TrkW-1:0] mem_trk_sent_trk,
+    input  logic                    trk_mem_rd_valid,
+    input  mem_rd_disp_t            trk_mem_rd,
+    output logic                    mem_trk_rd_ready,
+    input  logic                    trk_mem_wr_valid,
+    input  mem_wr_req_t             trk_mem_wr_req,
+    output logic                    mem_trk_wr_ready,
+    output logic                    mem_trk_sent_valid,
+    output logic         [TrkW-1:0] mem_trk_sent_trk,
 
     // data out
     output logic      mem_out_dat_valid,
@@ -78,6 +81,9 @@ module lhn_mem_if
       .rst_n              (rst_n),
       .dir_mem_rd_valid_d5(dir_mem_rd_valid_d5),
       .dir_mem_rd_d5      (dir_mem_rd_d5),
+      .trk_mem_rd_valid   (trk_mem_rd_valid),
+      .trk_mem_rd         (trk_mem_rd),
+      .mem_trk_rd_ready   (mem_trk_rd_ready),
       .mem_out_dat_valid  (mem_out_dat_valid),
       .mem_out_dat_flit   (mem_out_dat_flit),
       .out_mem_dat_ready  (out_mem_dat_ready),

@@ -11,6 +11,9 @@ module lhn_mem_if_chk
     input logic         [WdbW-1:0] mem_dir_wdb_slot,
     input logic                    rsp_mem_wdb_valid,
     input wdb_fill_t               rsp_mem_wdb_fill,
+    input logic                    trk_mem_rd_valid,
+    input mem_rd_disp_t            trk_mem_rd,
+    input logic                    mem_trk_rd_ready,
     input logic                    trk_mem_wr_valid,
     input mem_wr_req_t             trk_mem_wr_req,
     input logic                    mem_trk_wr_ready,
@@ -48,6 +51,7 @@ module lhn_mem_if_chk
     input logic                hn_mem_rready,
 
     // internal queues
+    input logic rd_defer_pop,
     input logic rd_queue_push_valid,
     input logic rd_queue_push_ready,
     input logic rd_wake_push_valid,
@@ -89,12 +93,17 @@ module lhn_mem_if_chk
   logic        [   LaW-1:0]          aw_line;
   logic                              ar_line_live;
   logic                              aw_line_busy;
+  logic                              defer_fire;
+  logic        [       1:0]          defer_held_q;
+
+  localparam int unsigned DeferDepth = 2;
 
   assign ar_fire = hn_mem_arvalid && mem_hn_arready;
   assign aw_fire = hn_mem_awvalid && mem_hn_awready;
-  assign r_fire  = mem_hn_rvalid && hn_mem_rready;
-  assign b_fire  = mem_hn_bvalid && hn_mem_bready;
+  assign r_fire = mem_hn_rvalid && hn_mem_rready;
+  assign b_fire = mem_hn_bvalid && hn_mem_bready;
   assign wr_fire = trk_mem_wr_valid && mem_trk_wr_ready;
+  assign defer_fire = trk_mem_rd_valid && mem_trk_rd_ready;
   assign ar_line = hn_mem_araddr[AxiAddrW-1:LineOffW];
   assign aw_line = hn_mem_awaddr[AxiAddrW-1:LineOffW];
 
@@ -121,7 +130,9 @@ module lhn_mem_if_chk
       slot_aw_sent_q <= '0;
       offer_avail_q <= 1'b0;
       offer_slot_q <= '0;
+      defer_held_q <= '0;
     end else begin
+      defer_held_q   <= defer_held_q + 2'(defer_fire) - 2'(rd_defer_pop);
       out_of_reset_q <= 1'b1;
       offer_avail_q  <= mem_dir_wdb_avail;
       offer_slot_q   <= mem_dir_wdb_slot;
@@ -130,6 +141,9 @@ module lhn_mem_if_chk
       end
       if (dir_mem_rd_valid_d5) begin
         rd_active_q[dir_mem_rd_d5.trk] <= 1'b1;
+      end
+      if (defer_fire) begin
+        rd_active_q[trk_mem_rd.trk] <= 1'b1;
       end
       if (r_fire && mem_hn_rlast) begin
         ar_out_q[TrkW'(mem_hn_rid)] <= 1'b0;
@@ -216,6 +230,34 @@ module lhn_mem_if_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     dir_mem_rd_valid_d5 |-> (dir_mem_rd_d5.trk < TrkW'(NumTrk)) && !rd_active_q[dir_mem_rd_d5.trk]);
 
+  // deferred reads: accepted while there is room, never in a pipeline dispatch's cycle,
+  // and dispatched in the first cycle without one
+  defer_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    defer_fire |-> (trk_mem_rd.trk < TrkW'(NumTrk)) && !rd_active_q[trk_mem_rd.trk] &&
+        !(dir_mem_rd_valid_d5 && (dir_mem_rd_d5.trk == trk_mem_rd.trk)));
+
+  defer_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_mem_rd_valid && !mem_trk_rd_ready |=> trk_mem_rd_valid && $stable(
+      trk_mem_rd
+  ));
+
+  defer_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_of_reset_q && (defer_held_q < 2'(DeferDepth)) |-> mem_trk_rd_ready);
+
+  defer_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) defer_held_q <= 2'(DeferDepth));
+
+  defer_after_pipeline_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_defer_pop |-> !dir_mem_rd_valid_d5 && (defer_held_q != '0));
+
+  defer_progress_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !dir_mem_rd_valid_d5 && (defer_held_q != '0) |-> rd_defer_pop);
+
   ar_one_per_trk_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     ar_fire |-> (hn_mem_arid < MemIdW'(NumTrk)) && !ar_out_q[TrkW'(hn_mem_arid)] &&
@@ -298,6 +340,9 @@ bind lhn_mem_if lhn_mem_if_chk u_mem_if_chk (
     .mem_dir_wdb_slot   (mem_dir_wdb_slot),
     .rsp_mem_wdb_valid  (rsp_mem_wdb_valid),
     .rsp_mem_wdb_fill   (rsp_mem_wdb_fill),
+    .trk_mem_rd_valid   (trk_mem_rd_valid),
+    .trk_mem_rd         (trk_mem_rd),
+    .mem_trk_rd_ready   (mem_trk_rd_ready),
     .trk_mem_wr_valid   (trk_mem_wr_valid),
     .trk_mem_wr_req     (trk_mem_wr_req),
     .mem_trk_wr_ready   (mem_trk_wr_ready),
@@ -332,6 +377,7 @@ bind lhn_mem_if lhn_mem_if_chk u_mem_if_chk (
     .mem_hn_rid         (mem_hn_rid),
     .mem_hn_rlast       (mem_hn_rlast),
     .hn_mem_rready      (hn_mem_rready),
+    .rd_defer_pop       (u_mem_rd.defer_pop),
     .rd_queue_push_valid(u_mem_rd.queue_push_valid),
     .rd_queue_push_ready(u_mem_rd.queue_push_ready),
     .rd_wake_push_valid (u_mem_rd.wake_push_valid),

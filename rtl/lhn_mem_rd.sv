@@ -4,9 +4,12 @@ module lhn_mem_rd
     input logic clk,
     input logic rst_n,
 
-    // read dispatch
-    input logic         dir_mem_rd_valid_d5,
-    input mem_rd_disp_t dir_mem_rd_d5,
+    // read dispatch from the pipeline, and deferred reads from the trackers
+    input  logic         dir_mem_rd_valid_d5,
+    input  mem_rd_disp_t dir_mem_rd_d5,
+    input  logic         trk_mem_rd_valid,
+    input  mem_rd_disp_t trk_mem_rd,
+    output logic         mem_trk_rd_ready,
 
     // data out
     output logic                 mem_out_dat_valid,
@@ -46,6 +49,8 @@ module lhn_mem_rd
     output logic                hn_mem_rready
 );
 
+  localparam int unsigned DeferDepth = 2;
+  localparam int unsigned DeferCountW = $clog2(DeferDepth + 1);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned RdbDepth = NumTrk * BeatsPerLine;
@@ -75,92 +80,125 @@ module lhn_mem_rd
   // queue status, watched only by the bound checker because every queue is
   // sized so that it cannot overflow
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                      queue_push_ready;
-  logic       [TrkQueueCountW-1:0]           queue_count;
-  logic                                      wake_push_ready;
-  logic       [    WakeCountW-1:0]           wake_count;
-  logic                                      spill_push_ready;
-  logic       [   SpillCountW-1:0]           spill_count;
+  logic                                        queue_push_ready;
+  logic         [TrkQueueCountW-1:0]           queue_count;
+  logic                                        wake_push_ready;
+  logic         [    WakeCountW-1:0]           wake_count;
+  logic                                        spill_push_ready;
+  logic         [   SpillCountW-1:0]           spill_count;
+  logic         [   DeferCountW-1:0]           defer_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // deferred reads and the dispatch taken this cycle
+  logic                                        defer_valid;
+  mem_rd_disp_t                                defer_head;
+  logic                                        defer_pop;
+  logic                                        disp_valid;
+  mem_rd_disp_t                                disp;
+  logic                                        defer_push_valid;
+  logic                                        defer_push_ready;
+
   // per-tracker dispatch state
-  rd_meta_t   [        NumTrk-1:0]           meta_q;
-  logic       [        NumTrk-1:0][ LaW-1:0] line_q;
-  logic       [        NumTrk-1:0]           half_sent_q;
+  rd_meta_t     [        NumTrk-1:0]           meta_q;
+  logic         [        NumTrk-1:0][ LaW-1:0] line_q;
+  logic         [        NumTrk-1:0]           half_sent_q;
 
   // reads held behind a write, one per write slot at most
-  logic       [        NumWdb-1:0]           wait_valid_q;
-  logic       [        NumWdb-1:0][TrkW-1:0] wait_trk_q;
+  logic         [        NumWdb-1:0]           wait_valid_q;
+  logic         [        NumWdb-1:0][TrkW-1:0] wait_trk_q;
 
   // ar queues
-  logic                                      queue_push_valid;
-  logic                                      queue_pop_valid;
-  logic       [          TrkW-1:0]           queue_pop_trk;
-  logic                                      queue_pop_ready;
-  logic                                      wake_push_valid;
-  logic       [          TrkW-1:0]           wake_push_trk;
-  logic                                      wake_pop_valid;
-  logic       [          TrkW-1:0]           wake_pop_trk;
-  logic                                      wake_pop_ready;
+  logic                                        queue_push_valid;
+  logic                                        queue_pop_valid;
+  logic         [          TrkW-1:0]           queue_pop_trk;
+  logic                                        queue_pop_ready;
+  logic                                        wake_push_valid;
+  logic         [          TrkW-1:0]           wake_push_trk;
+  logic                                        wake_pop_valid;
+  logic         [          TrkW-1:0]           wake_pop_trk;
+  logic                                        wake_pop_ready;
 
   // ar register
-  logic                                      ar_valid_q;
-  logic       [          TrkW-1:0]           ar_trk_q;
-  logic       [           LaW-1:0]           ar_line_q;
-  logic                                      ar_load;
-  logic                                      ar_bypass;
-  logic       [          TrkW-1:0]           ar_trk_next;
-  logic       [           LaW-1:0]           ar_line_next;
-  logic                                      dispatch_hazard;
+  logic                                        ar_valid_q;
+  logic         [          TrkW-1:0]           ar_trk_q;
+  logic         [           LaW-1:0]           ar_line_q;
+  logic                                        ar_load;
+  logic                                        ar_bypass;
+  logic         [          TrkW-1:0]           ar_trk_next;
+  logic         [           LaW-1:0]           ar_line_next;
+  logic                                        dispatch_hazard;
 
   // r stage
-  logic                                      rready_q;
-  logic                                      r_valid_r1;
-  logic       [          TrkW-1:0]           r_trk_r1;
-  logic                                      r_beat_r1;
-  logic       [         BeatW-1:0]           r_data_r1;
+  logic                                        rready_q;
+  logic                                        r_valid_r1;
+  logic         [          TrkW-1:0]           r_trk_r1;
+  logic                                        r_beat_r1;
+  logic         [         BeatW-1:0]           r_data_r1;
 
   // spill path
-  logic                                      cut_through;
-  logic                                      spill_push_valid;
-  rdb_ref_t                                  spill_push_ref;
-  logic                                      spill_pop_valid;
-  rdb_ref_t                                  spill_pop_ref;
-  logic                                      spill_read;
-  logic                                      rdb_valid_q;
-  rdb_ref_t                                  rdb_ref_q;
-  logic       [         BeatW-1:0]           rdb_rd_data;
+  logic                                        cut_through;
+  logic                                        spill_push_valid;
+  rdb_ref_t                                    spill_push_ref;
+  logic                                        spill_pop_valid;
+  rdb_ref_t                                    spill_pop_ref;
+  logic                                        spill_read;
+  logic                                        rdb_valid_q;
+  rdb_ref_t                                    rdb_ref_q;
+  logic         [         BeatW-1:0]           rdb_rd_data;
 
   // output queue
-  logic                                      out_push_valid;
-  logic                                      out_push_ready;
-  out_entry_t                                out_push_entry;
-  logic                                      out_pop_valid;
-  out_entry_t                                out_pop_entry;
-  logic       [     OutCountW-1:0]           out_count;
-  logic                                      out_fire;
-  logic       [          TrkW-1:0]           out_sel_trk;
-  logic                                      out_sel_beat;
-  logic       [         BeatW-1:0]           out_sel_data;
-  rd_meta_t                                  out_sel_meta;
-  logic                                      sent_valid_q;
-  logic       [          TrkW-1:0]           sent_trk_q;
+  logic                                        out_push_valid;
+  logic                                        out_push_ready;
+  out_entry_t                                  out_push_entry;
+  logic                                        out_pop_valid;
+  out_entry_t                                  out_pop_entry;
+  logic         [     OutCountW-1:0]           out_count;
+  logic                                        out_fire;
+  logic         [          TrkW-1:0]           out_sel_trk;
+  logic                                        out_sel_beat;
+  logic         [         BeatW-1:0]           out_sel_data;
+  rd_meta_t                                    out_sel_meta;
+  logic                                        sent_valid_q;
+  logic         [          TrkW-1:0]           sent_trk_q;
+
+  // deferred reads wait in a small queue and take any cycle without a pipeline dispatch
+  assign mem_trk_rd_ready = defer_push_ready && rready_q;
+  assign defer_push_valid = trk_mem_rd_valid && mem_trk_rd_ready;
+
+  lhn_fifo #(
+      .Width($bits(mem_rd_disp_t)),
+      .Depth(DeferDepth)
+  ) u_defer_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(defer_push_valid),
+      .push_data (trk_mem_rd),
+      .push_ready(defer_push_ready),
+      .pop_valid (defer_valid),
+      .pop_data  (defer_head),
+      .pop_ready (defer_pop),
+      .count     (defer_count)
+  );
+
+  assign defer_pop  = defer_valid && !dir_mem_rd_valid_d5;
+  assign disp_valid = dir_mem_rd_valid_d5 || defer_valid;
+  assign disp       = dir_mem_rd_valid_d5 ? dir_mem_rd_d5 : defer_head;
 
   // dispatch record
   always_ff @(posedge clk) begin
-    if (dir_mem_rd_valid_d5) begin
-      meta_q[dir_mem_rd_d5.trk].htag <= dir_mem_rd_d5.htag;
-      meta_q[dir_mem_rd_d5.trk].req_core <= dir_mem_rd_d5.req_core;
-      meta_q[dir_mem_rd_d5.trk].req_txn <= dir_mem_rd_d5.req_txn;
-      meta_q[dir_mem_rd_d5.trk].state <= dir_mem_rd_d5.state;
-      meta_q[dir_mem_rd_d5.trk].comp_follows <= dir_mem_rd_d5.comp_follows;
-      line_q[dir_mem_rd_d5.trk] <= dir_mem_rd_d5.line;
+    if (disp_valid) begin
+      meta_q[disp.trk].htag <= disp.htag;
+      meta_q[disp.trk].req_core <= disp.req_core;
+      meta_q[disp.trk].req_txn <= disp.req_txn;
+      meta_q[disp.trk].state <= disp.state;
+      meta_q[disp.trk].comp_follows <= disp.comp_follows;
+      line_q[disp.trk] <= disp.line;
     end
   end
 
   // write hazard
-  assign rd_wr_hazard_line = dir_mem_rd_d5.line;
-  assign dispatch_hazard   = dir_mem_rd_valid_d5 && wr_rd_hazard_hit;
+  assign rd_wr_hazard_line = disp.line;
+  assign dispatch_hazard   = disp_valid && wr_rd_hazard_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,7 +215,7 @@ module lhn_mem_rd
 
   always_ff @(posedge clk) begin
     if (dispatch_hazard) begin
-      wait_trk_q[wr_rd_hazard_slot] <= dir_mem_rd_d5.trk;
+      wait_trk_q[wr_rd_hazard_slot] <= disp.trk;
     end
   end
 
@@ -203,9 +241,9 @@ module lhn_mem_rd
   assign ar_load = !ar_valid_q || mem_hn_arready;
   assign wake_pop_ready = ar_load;
   assign queue_pop_ready = ar_load && !wake_pop_valid;
-  assign ar_bypass = ar_load && !wake_pop_valid && !queue_pop_valid && dir_mem_rd_valid_d5 &&
+  assign ar_bypass = ar_load && !wake_pop_valid && !queue_pop_valid && disp_valid &&
       !wr_rd_hazard_hit;
-  assign queue_push_valid = dir_mem_rd_valid_d5 && !wr_rd_hazard_hit && !ar_bypass;
+  assign queue_push_valid = disp_valid && !wr_rd_hazard_hit && !ar_bypass;
 
   lhn_fifo #(
       .Width(TrkW),
@@ -214,7 +252,7 @@ module lhn_mem_rd
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(queue_push_valid),
-      .push_data (dir_mem_rd_d5.trk),
+      .push_data (disp.trk),
       .push_ready(queue_push_ready),
       .pop_valid (queue_pop_valid),
       .pop_data  (queue_pop_trk),
@@ -223,8 +261,8 @@ module lhn_mem_rd
   );
 
   always_comb begin
-    ar_trk_next  = dir_mem_rd_d5.trk;
-    ar_line_next = dir_mem_rd_d5.line;
+    ar_trk_next  = disp.trk;
+    ar_line_next = disp.line;
     if (wake_pop_valid) begin
       ar_trk_next  = wake_pop_trk;
       ar_line_next = line_q[wake_pop_trk];

@@ -27,8 +27,11 @@ module lhn_rsp_collect
     output wdb_fill_t rsp_mem_wdb_fill,
 
     // snoop issue
-    output logic             rsp_snp_ack_valid,
-    output logic [CoreW-1:0] rsp_snp_ack_src
+    output logic              rsp_snp_ack_valid,
+    output logic [ CoreW-1:0] rsp_snp_ack_src,
+    output logic [ HtagW-1:0] rsp_snp_ack_htag,
+    output logic              rsp_snp_bdone_valid,
+    output logic [BslotW-1:0] rsp_snp_bdone_slot
 );
 
   logic                     init_seen_q;
@@ -36,10 +39,9 @@ module lhn_rsp_collect
   logic                     rsp_valid_r1;
   logic                     dat_valid_r1;
 
-  // broadcast slots are not used in this release, and data for the home
-  // needs only its slot, beat, tag and payload
-  /* verilator lint_off UNUSEDSIGNAL */
   rspi_flit_t               rsp_flit_r1;
+  // data for the home needs only its slot, beat, tag and payload
+  /* verilator lint_off UNUSEDSIGNAL */
   dat_flit_t                dat_flit_r1;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -80,6 +82,9 @@ module lhn_rsp_collect
   assign rsp_trk_ack.data_follows = rsp_flit_r1.data_follows;
   assign rsp_snp_ack_valid = rsp_trk_ack_valid;
   assign rsp_snp_ack_src = rsp_flit_r1.src;
+  assign rsp_snp_ack_htag = rsp_flit_r1.htag;
+  assign rsp_snp_bdone_valid = rsp_valid_r1 && (rsp_flit_r1.op == RSPI_BCAST_DONE);
+  assign rsp_snp_bdone_slot = rsp_flit_r1.bslot;
   assign rsp_trk_compack_valid = rsp_valid_r1 && (rsp_flit_r1.op == RSPI_COMP_ACK);
   assign rsp_trk_compack_htag = rsp_flit_r1.htag;
 

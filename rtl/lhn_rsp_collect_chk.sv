@@ -9,7 +9,11 @@ module lhn_rsp_collect_chk
     input logic       hn_mesh_rsp_credit,
     input logic       mesh_hn_dat_valid,
     input dat_flit_t  mesh_hn_dat_flit,
-    input logic       hn_mesh_dat_credit
+    input logic       hn_mesh_dat_credit,
+    input logic       rsp_trk_ack_valid,
+    input logic       rsp_trk_compack_valid,
+    input logic       rsp_snp_ack_valid,
+    input logic       rsp_snp_bdone_valid
 );
 
   logic [CreditW-1:0] rsp_held_q;
@@ -50,10 +54,18 @@ module lhn_rsp_collect_chk
   dat_sender_credit_a :
   assert property (@(posedge clk) disable iff (!rst_n) mesh_hn_dat_valid |-> dat_held_q != '0);
 
-  // broadcast delivery reports are not used in this release
-  no_bcast_done_a :
+  rsp_in_op_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mesh_hn_rsp_valid |-> mesh_hn_rsp_flit.op != RSPI_BCAST_DONE);
+    mesh_hn_rsp_valid |-> (mesh_hn_rsp_flit.op != rspi_op_e'(2'd3)));
+
+  // one response flit a cycle goes to exactly one place, and a delivery report is never an ack
+  rsp_routed_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {rsp_trk_ack_valid, rsp_trk_compack_valid, rsp_snp_bdone_valid}
+  ));
+
+  ack_to_both_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_snp_ack_valid == rsp_trk_ack_valid);
 
   dat_in_op_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -63,13 +75,17 @@ module lhn_rsp_collect_chk
 endmodule
 
 bind lhn_rsp_collect lhn_rsp_collect_chk u_rsp_collect_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .dir_rsp_init_done (dir_rsp_init_done),
-    .mesh_hn_rsp_valid (mesh_hn_rsp_valid),
-    .mesh_hn_rsp_flit  (mesh_hn_rsp_flit),
-    .hn_mesh_rsp_credit(hn_mesh_rsp_credit),
-    .mesh_hn_dat_valid (mesh_hn_dat_valid),
-    .mesh_hn_dat_flit  (mesh_hn_dat_flit),
-    .hn_mesh_dat_credit(hn_mesh_dat_credit)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .dir_rsp_init_done    (dir_rsp_init_done),
+    .mesh_hn_rsp_valid    (mesh_hn_rsp_valid),
+    .mesh_hn_rsp_flit     (mesh_hn_rsp_flit),
+    .hn_mesh_rsp_credit   (hn_mesh_rsp_credit),
+    .mesh_hn_dat_valid    (mesh_hn_dat_valid),
+    .mesh_hn_dat_flit     (mesh_hn_dat_flit),
+    .hn_mesh_dat_credit   (hn_mesh_dat_credit),
+    .rsp_trk_ack_valid    (rsp_trk_ack_valid),
+    .rsp_trk_compack_valid(rsp_trk_compack_valid),
+    .rsp_snp_ack_valid    (rsp_snp_ack_valid),
+    .rsp_snp_bdone_valid  (rsp_snp_bdone_valid)
 );

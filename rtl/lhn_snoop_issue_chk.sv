@@ -6,26 +6,44 @@ module lhn_snoop_issue_chk
 #(
     parameter int unsigned OutstandingW = 7
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic                                       dir_snp_valid_d5,
-    input snp_disp_t                                  dir_snp_disp_d5,
-    input logic                                       disp_push_valid,
-    input logic                                       disp_push_ready,
-    input logic                                       dir_bypass,
-    input logic                                       dir_consume,
-    input logic                                       sel_last,
-    input logic                                       send,
-    input logic      [ CreditW-1:0]                   credit_q,
-    input logic                                       mesh_hn_snp_credit,
-    input logic                                       hn_mesh_snp_valid,
-    input snp_flit_t                                  hn_mesh_snp_flit,
-    input logic                                       bi_snp_valid,
-    input logic                                       snp_bi_ready,
-    input logic      [NumCores-1:0]                   outstanding_inc,
-    input logic      [NumCores-1:0]                   outstanding_dec,
-    input logic      [NumCores-1:0][OutstandingW-1:0] outstanding_q
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            dir_snp_valid_d5,
+    input snp_disp_t                                       dir_snp_disp_d5,
+    input logic                                            disp_push_valid,
+    input logic                                            disp_push_ready,
+    input logic                                            dir_bypass,
+    input logic                                            dir_consume,
+    input logic                                            sel_last,
+    input logic                                            send,
+    input logic      [      CreditW-1:0]                   credit_q,
+    input logic                                            mesh_hn_snp_credit,
+    input logic                                            hn_mesh_snp_valid,
+    input snp_flit_t                                       hn_mesh_snp_flit,
+    input logic                                            bi_snp_valid,
+    input snp_disp_t                                       bi_snp_disp,
+    input logic                                            snp_bi_ready,
+    input logic      [     NumCores-1:0]                   ctrl_snp_domain_mask,
+    input logic                                            bcast_send,
+    input snp_disp_t                                       sel_disp,
+    input logic      [NumBcastSlots-1:0]                   bslot_busy_q,
+    input logic                                            rsp_snp_bdone_valid,
+    input logic      [       BslotW-1:0]                   rsp_snp_bdone_slot,
+    input logic                                            snp_trk_bcast_valid,
+    input logic      [        HtagW-1:0]                   snp_trk_bcast_htag,
+    input logic      [         AckW-1:0]                   snp_trk_bcast_acks,
+    input logic                                            snp_trk_bdone_valid,
+    input logic      [        HtagW-1:0]                   snp_trk_bdone_htag,
+    input logic      [     NumCores-1:0]                   outstanding_inc,
+    input logic      [     NumCores-1:0]                   outstanding_dec,
+    input logic      [     NumCores-1:0][OutstandingW-1:0] outstanding_q
 );
+
+  localparam int unsigned SlotCountW = $clog2(NumBcastSlots + 1);
+
+  function automatic logic is_bcast_op(input snp_op_e op);
+    return (op == SNP_BCAST_COUNTED) || (op == SNP_BCAST_FULL);
+  endfunction
 
   // link credits
   credit_no_overflow :
@@ -46,10 +64,37 @@ module lhn_snoop_issue_chk
 
   disp_has_target :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dir_snp_valid_d5 |-> (dir_snp_disp_d5.fwd_valid || (dir_snp_disp_d5.inv_mask != '0)));
+    dir_snp_valid_d5 |-> (dir_snp_disp_d5.fwd_valid || (dir_snp_disp_d5.inv_mask != '0) ||
+                          (dir_snp_disp_d5.bcast != BC_NONE)));
 
   bi_ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) snp_bi_ready |-> bi_snp_valid);
+
+  // dispatch rules: a core named by the dispatch is left out of its broadcast,
+  // a full-ack broadcast goes to the whole domain, and the tag names a tracker
+  for (genvar src = 0; src < 2; src++) begin : g_source
+    logic      valid;
+    snp_disp_t disp;
+
+    assign valid = (src == 0) ? dir_snp_valid_d5 : bi_snp_valid;
+    assign disp  = (src == 0) ? dir_snp_disp_d5 : bi_snp_disp;
+
+    disp_bcast_known :
+    assert property (@(posedge clk) disable iff (!rst_n) valid |-> (disp.bcast != bcast_e'(2'd3)));
+
+    disp_named_excluded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (valid && (disp.bcast != BC_NONE) && disp.fwd_valid) |->
+        (disp.bcast_excl_valid && (disp.bcast_excl == disp.fwd_core)));
+
+    disp_full_whole_domain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (valid && (disp.bcast == BC_FULL)) |-> !disp.bcast_excl_valid);
+
+    disp_htag_tracker :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      valid |-> (disp.htag[TrkW-1:0] < TrkW'(NumTrk)));
+  end
 
   // flit form matches its destinations
   snp_unicast_form :
@@ -68,16 +113,123 @@ module lhn_snoop_issue_chk
       hn_mesh_snp_flit.dest
   ) <= NumPtrs)));
 
-  snp_broadcast_form :
+  snp_named_broadcast_form :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (hn_mesh_snp_valid && (hn_mesh_snp_flit.form == DEST_BROADCAST)) |->
-      ($countones(
+    (hn_mesh_snp_valid && (hn_mesh_snp_flit.form == DEST_BROADCAST) &&
+     !is_bcast_op(
+      hn_mesh_snp_flit.op
+  )) |-> ($countones(
       hn_mesh_snp_flit.dest
   ) > NumPtrs));
+
+  snp_bcast_op_form :
+  assert property (@(posedge clk) disable iff (!rst_n) (hn_mesh_snp_valid && is_bcast_op(
+      hn_mesh_snp_flit.op
+  )) |-> (hn_mesh_snp_flit.form == DEST_BROADCAST));
 
   snp_form_known :
   assert property (@(posedge clk) disable iff (!rst_n)
     hn_mesh_snp_valid |-> (hn_mesh_snp_flit.form != 2'd3));
+
+  // a broadcast goes to the domain mask of the cycle it was registered, less its exclusion
+  logic [NumCores-1:0] send_domain_q;
+  logic [NumCores-1:0] send_excl_q;
+
+  always_ff @(posedge clk) begin
+    send_domain_q <= ctrl_snp_domain_mask;
+    send_excl_q   <= '0;
+    if (sel_disp.bcast_excl_valid) begin
+      send_excl_q[sel_disp.bcast_excl] <= 1'b1;
+    end
+  end
+
+  snp_bcast_dest :
+  assert property (@(posedge clk) disable iff (!rst_n) (hn_mesh_snp_valid && is_bcast_op(
+      hn_mesh_snp_flit.op
+  )) |-> (hn_mesh_snp_flit.dest == (send_domain_q & ~send_excl_q)));
+
+  // broadcast slots: a shadow set when the flit is at the port and cleared by the report
+  logic [NumBcastSlots-1:0]            slot_out_q;
+  logic [NumBcastSlots-1:0][HtagW-1:0] slot_htag_q;
+  logic [   SlotCountW-1:0]            slot_count_q;
+  logic [NumBcastSlots-1:0]            port_take;
+  logic                                port_bcast;
+  logic                                port_bcast_q;
+  logic                                port_full_q;
+  logic [        HtagW-1:0]            port_htag_q;
+  logic [     NumCores-1:0]            port_dest_q;
+  logic                                bdone_q;
+  logic [        HtagW-1:0]            bdone_htag_q;
+
+  assign port_bcast = hn_mesh_snp_valid && is_bcast_op(hn_mesh_snp_flit.op);
+
+  always_comb begin
+    port_take = '0;
+    port_take[hn_mesh_snp_flit.bslot] = port_bcast;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_out_q   <= '0;
+      slot_count_q <= '0;
+      port_bcast_q <= 1'b0;
+      bdone_q      <= 1'b0;
+    end else begin
+      port_bcast_q <= port_bcast;
+      bdone_q <= rsp_snp_bdone_valid;
+      if (rsp_snp_bdone_valid) begin
+        slot_out_q[rsp_snp_bdone_slot] <= 1'b0;
+      end
+      if (port_bcast) begin
+        slot_out_q[hn_mesh_snp_flit.bslot] <= 1'b1;
+      end
+      slot_count_q <= slot_count_q + SlotCountW'(port_bcast) - SlotCountW'(rsp_snp_bdone_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port_bcast) begin
+      slot_htag_q[hn_mesh_snp_flit.bslot] <= hn_mesh_snp_flit.htag;
+      port_full_q <= (hn_mesh_snp_flit.op == SNP_BCAST_FULL);
+      port_htag_q <= hn_mesh_snp_flit.htag;
+      port_dest_q <= hn_mesh_snp_flit.dest;
+    end
+    if (rsp_snp_bdone_valid) begin
+      bdone_htag_q <= slot_htag_q[rsp_snp_bdone_slot];
+    end
+  end
+
+  bslot_free_at_send :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_bcast |-> !slot_out_q[hn_mesh_snp_flit.bslot]);
+
+  bslot_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_count_q <= SlotCountW'(NumBcastSlots));
+
+  bdone_names_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_snp_bdone_valid |-> slot_out_q[rsp_snp_bdone_slot]);
+
+  bslot_busy_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) bslot_busy_q == (slot_out_q | port_take));
+
+  // reports to the trackers
+  bcast_report :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_trk_bcast_valid == port_bcast_q);
+
+  bcast_report_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_trk_bcast_valid |-> ((snp_trk_bcast_htag == port_htag_q) &&
+                             (snp_trk_bcast_acks == (port_full_q ? AckW'($countones(
+      port_dest_q
+  )) : '0))));
+
+  bdone_report :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_trk_bdone_valid == bdone_q);
+
+  bdone_report_htag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_trk_bdone_valid |-> (snp_trk_bdone_htag == bdone_htag_q));
 
   // outstanding named snoops
   for (genvar core = 0; core < NumCores; core++) begin : g_core
@@ -97,23 +249,35 @@ endmodule
 bind lhn_snoop_issue lhn_snoop_issue_chk #(
     .OutstandingW(OutstandingW)
 ) u_snoop_issue_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .dir_snp_valid_d5  (dir_snp_valid_d5),
-    .dir_snp_disp_d5   (dir_snp_disp_d5),
-    .disp_push_valid   (disp_push_valid),
-    .disp_push_ready   (disp_push_ready),
-    .dir_bypass        (dir_bypass),
-    .dir_consume       (dir_consume),
-    .sel_last          (sel_last),
-    .send              (send),
-    .credit_q          (credit_q),
-    .mesh_hn_snp_credit(mesh_hn_snp_credit),
-    .hn_mesh_snp_valid (hn_mesh_snp_valid),
-    .hn_mesh_snp_flit  (hn_mesh_snp_flit),
-    .bi_snp_valid      (bi_snp_valid),
-    .snp_bi_ready      (snp_bi_ready),
-    .outstanding_inc   (outstanding_inc),
-    .outstanding_dec   (outstanding_dec),
-    .outstanding_q     (outstanding_q)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .dir_snp_valid_d5    (dir_snp_valid_d5),
+    .dir_snp_disp_d5     (dir_snp_disp_d5),
+    .disp_push_valid     (disp_push_valid),
+    .disp_push_ready     (disp_push_ready),
+    .dir_bypass          (dir_bypass),
+    .dir_consume         (dir_consume),
+    .sel_last            (sel_last),
+    .send                (send),
+    .credit_q            (credit_q),
+    .mesh_hn_snp_credit  (mesh_hn_snp_credit),
+    .hn_mesh_snp_valid   (hn_mesh_snp_valid),
+    .hn_mesh_snp_flit    (hn_mesh_snp_flit),
+    .bi_snp_valid        (bi_snp_valid),
+    .bi_snp_disp         (bi_snp_disp),
+    .snp_bi_ready        (snp_bi_ready),
+    .ctrl_snp_domain_mask(ctrl_snp_domain_mask),
+    .bcast_send          (bcast_send),
+    .sel_disp            (sel_disp),
+    .bslot_busy_q        (bslot_busy_q),
+    .rsp_snp_bdone_valid (rsp_snp_bdone_valid),
+    .rsp_snp_bdone_slot  (rsp_snp_bdone_slot),
+    .snp_trk_bcast_valid (snp_trk_bcast_valid),
+    .snp_trk_bcast_htag  (snp_trk_bcast_htag),
+    .snp_trk_bcast_acks  (snp_trk_bcast_acks),
+    .snp_trk_bdone_valid (snp_trk_bdone_valid),
+    .snp_trk_bdone_htag  (snp_trk_bdone_htag),
+    .outstanding_inc     (outstanding_inc),
+    .outstanding_dec     (outstanding_dec),
+    .outstanding_q       (outstanding_q)
 );

@@ -7,6 +7,9 @@ logic                        mem_dir_wdb_avail;
 logic         [    WdbW-1:0] mem_dir_wdb_slot;
 logic                        rsp_mem_wdb_valid;
 wdb_fill_t                   rsp_mem_wdb_fill;
+logic                        trk_mem_rd_valid;
+mem_rd_disp_t                trk_mem_rd;
+logic                        mem_trk_rd_ready;
 logic                        trk_mem_wr_valid;
 mem_wr_req_t                 trk_mem_wr_req;
 logic                        mem_trk_wr_ready;
@@ -68,6 +71,9 @@ lhn_mem_if u_dut (
     .mem_dir_wdb_slot   (mem_dir_wdb_slot),
     .rsp_mem_wdb_valid  (rsp_mem_wdb_valid),
     .rsp_mem_wdb_fill   (rsp_mem_wdb_fill),
+    .trk_mem_rd_valid   (trk_mem_rd_valid),
+    .trk_mem_rd         (trk_mem_rd),
+    .mem_trk_rd_ready   (mem_trk_rd_ready),
     .trk_mem_wr_valid   (trk_mem_wr_valid),
     .trk_mem_wr_req     (trk_mem_wr_req),
     .mem_trk_wr_ready   (mem_trk_wr_ready),

@@ -13,15 +13,22 @@ module tb_mem_rd;
     bit [1:0]     beats;
   } trk_sb_t;
 
-  string       name = "mem_rd";
-  int unsigned seed;
-  trk_sb_t     sb              [NumTrk];
-  bit          gen             [NumTrk];
-  int unsigned ready_pct;
-  int          completed;
-  longint      beats_out;
-  longint      disp_cycle;
-  longint      ar_cycle;
+  string        name = "mem_rd";
+  int unsigned  seed;
+  trk_sb_t      sb              [NumTrk];
+  bit           gen             [NumTrk];
+  int unsigned  ready_pct;
+  int           completed;
+  longint       beats_out;
+  longint       disp_cycle;
+  longint       ar_cycle;
+
+  // deferred reads from the trackers, presented in order and held until taken
+  mem_rd_disp_t defer_q         [     $];
+  int unsigned  defer_pct;
+  int           defer_accepted;
+  int           defer_refused;
+  int           defer_with_d5;
 
   task automatic fail(string reason);
     $display("RESULT %s FAIL %s", name, reason);
@@ -31,6 +38,31 @@ module tb_mem_rd;
   // data-out backpressure
   always @(posedge clk) begin
     out_mem_dat_ready <= ($urandom % 100) < ready_pct;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trk_mem_rd_valid <= 1'b0;
+      if (mem_trk_rd_ready) begin
+        fail("deferred read ready in reset");
+      end
+    end else begin
+      if (trk_mem_rd_valid && mem_trk_rd_ready) begin
+        void'(defer_q.pop_front());
+        defer_accepted++;
+        if (dir_mem_rd_valid_d5) begin
+          defer_with_d5++;
+        end
+      end
+      if (trk_mem_rd_valid && !mem_trk_rd_ready) begin
+        defer_refused++;
+      end else if (defer_q.size() > 0 && ($urandom % 100) < defer_pct) begin
+        trk_mem_rd_valid <= 1'b1;
+        trk_mem_rd <= defer_q[0];
+      end else begin
+        trk_mem_rd_valid <= 1'b0;
+      end
+    end
   end
 
   // scoreboard
@@ -73,6 +105,26 @@ module tb_mem_rd;
       ar_cycle = cycle;
     end
   end
+
+  function automatic mem_rd_disp_t new_read(int trk);
+    mem_rd_disp_t disp;
+    gen[trk] = !gen[trk];
+    disp.trk = TrkW'(trk);
+    disp.htag = {gen[trk], TrkW'(trk)};
+    disp.line = {$urandom, $urandom};
+    disp.req_core = CoreW'($urandom);
+    disp.req_txn = TxnW'($urandom);
+    disp.state = grant_e'($urandom % 4);
+    disp.comp_follows = 1'($urandom);
+    sb[trk].active = 1'b1;
+    sb[trk].disp = disp;
+    sb[trk].beats = 2'b00;
+    return disp;
+  endfunction
+
+  task automatic dispatch_deferred(int trk);
+    defer_q.push_back(new_read(trk));
+  endtask
 
   task automatic dispatch(int trk);
     mem_rd_disp_t disp;
@@ -123,6 +175,10 @@ module tb_mem_rd;
     disp_cycle = -1;
     ar_cycle = -1;
     ready_pct = 100;
+    defer_pct = 0;
+    defer_accepted = 0;
+    defer_refused = 0;
+    defer_with_d5 = 0;
     mem_ready_pct = 100;
     mem_lat_min = 20;
     mem_lat_max = 20;
@@ -148,7 +204,25 @@ module tb_mem_rd;
     end
     $display("idle dispatch to arvalid: %0d cycle", ar_cycle - disp_cycle);
 
-    // random latency, order and backpressure
+    // pipeline reads every cycle keep priority, so two deferred reads fill the queue and wait
+    defer_pct = 100;
+    for (int i = 0; i < 4; i++) begin
+      dispatch_deferred(10 + i);
+    end
+    for (int i = 0; i < 12; i++) begin
+      @(posedge clk);
+      dispatch(20 + i);
+    end
+    @(posedge clk);
+    dir_mem_rd_valid_d5 <= 1'b0;
+    if (defer_accepted != 2 || defer_refused == 0 || defer_with_d5 == 0) begin
+      fail($sformatf("%0d deferred reads taken behind pipeline reads", defer_accepted));
+    end
+    drain(1 + 12 + 4);
+    $display("deferred reads behind pipeline reads: %0d refused cycles", defer_refused);
+
+    // random latency, order and backpressure, some reads deferred
+    defer_pct = 70;
     ready_pct = 60;
     mem_ready_pct = 70;
     mem_lat_min = 2;
@@ -160,7 +234,10 @@ module tb_mem_rd;
       if (($urandom % 100) < 70) begin
         int trk;
         trk = pick_free();
-        if (trk >= 0) begin
+        if (trk >= 0 && ($urandom % 100) < 30) begin
+          dispatch_deferred(trk);
+          issued++;
+        end else if (trk >= 0) begin
           dispatch(trk);
           issued++;
         end
@@ -168,8 +245,12 @@ module tb_mem_rd;
     end
     @(posedge clk);
     dir_mem_rd_valid_d5 <= 1'b0;
-    drain(1 + RandomReads);
-    $display("random reads completed: %0d", completed - 1);
+    drain(1 + 16 + RandomReads);
+    $display("random reads completed: %0d, %0d deferred, %0d taken beside a pipeline read",
+             completed - 17, defer_accepted, defer_with_d5);
+    if (defer_accepted < RandomReads / 5 || defer_with_d5 < 50) begin
+      fail("too few deferred reads");
+    end
 
     // sustained rate, no backpressure, 120 cycles of latency
     ready_pct = 100;

@@ -10,6 +10,7 @@ module tb_mem_wr;
     logic [LaW-1:0] line;
     bit             write;
     bit             partial;
+    bit             then_read;
   } wr_want_t;
 
   typedef struct {
@@ -17,6 +18,7 @@ module tb_mem_wr;
     logic [LaW-1:0]  line;
     bit              write;
     bit              partial;
+    bit              then_read;
     bit [1:0]        filled;
     int              fills_left;
   } job_t;
@@ -28,35 +30,42 @@ module tb_mem_wr;
     bit [1:0]         beats;
   } rd_sb_t;
 
-  string                   name;
-  int unsigned             seed;
-  bit                      raw_only;
-  logic        [  LaW-1:0] pool            [PoolLines];
-  logic        [LineW-1:0] ref_line        [logic       [LaW-1:0]];
-  bit                      locked          [logic       [LaW-1:0]];
-  bit                      slot_busy       [   NumWdb];
-  logic        [LineW-1:0] slot_data       [   NumWdb];
-  logic        [     63:0] slot_strb       [   NumWdb];
-  logic        [ WdbW-1:0] spare_slots     [        $];
-  wr_want_t                wr_wants        [        $];
-  logic        [  LaW-1:0] rd_wants        [        $];
-  job_t                    jobs            [        $];
-  rd_sb_t                  rd_sb           [   NumTrk];
-  bit                      gen             [   NumTrk];
-  longint                  b_cycle         [logic       [LaW-1:0]];
-  logic        [  LaW-1:0] aw_line_of      [   NumWdb];
-  longint                  ar_cycle        [logic       [LaW-1:0]];
-  longint                  aw_cycle        [logic       [LaW-1:0]];
-  int                      writes_handed;
-  int                      discards_handed;
-  int                      reads_done;
-  int                      reads_issued;
-  int                      rd_hazards;
-  int                      wr_hazards;
-  int unsigned             take_pct;
-  int unsigned             fill_pct;
-  int unsigned             hand_pct;
-  int unsigned             ready_pct;
+  string                    name;
+  int unsigned              seed;
+  bit                       raw_only;
+  logic         [  LaW-1:0] pool              [PoolLines];
+  logic         [LineW-1:0] ref_line          [logic       [LaW-1:0]];
+  bit                       locked            [logic       [LaW-1:0]];
+  bit                       slot_busy         [   NumWdb];
+  logic         [LineW-1:0] slot_data         [   NumWdb];
+  logic         [     63:0] slot_strb         [   NumWdb];
+  logic         [ WdbW-1:0] spare_slots       [        $];
+  wr_want_t                 wr_wants          [        $];
+  logic         [  LaW-1:0] rd_wants          [        $];
+  job_t                     jobs              [        $];
+  rd_sb_t                   rd_sb             [   NumTrk];
+  bit                       gen               [   NumTrk];
+  longint                   b_cycle           [logic       [LaW-1:0]];
+  logic         [  LaW-1:0] aw_line_of        [   NumWdb];
+  longint                   ar_cycle          [logic       [LaW-1:0]];
+  longint                   aw_cycle          [logic       [LaW-1:0]];
+  int                       writes_handed;
+  int                       discards_handed;
+  int                       reads_done;
+  int                       reads_issued;
+  int                       rd_hazards;
+  int                       wr_hazards;
+  int unsigned              take_pct;
+  int unsigned              fill_pct;
+  int unsigned              hand_pct;
+  int unsigned              ready_pct;
+
+  // deferred reads from the trackers, presented in order and held until taken
+  mem_rd_disp_t             defer_q           [        $];
+  int unsigned              defer_pct;
+  int unsigned              rd_defer_pct;
+  int                       defer_taken;
+  int                       defer_after_write;
 
   task automatic fail(string reason);
     $display("RESULT %s FAIL %s", name, reason);
@@ -89,6 +98,25 @@ module tb_mem_wr;
     return 1'b0;
   endfunction
 
+  // a read expects the line as the writes handed over so far leave it
+  function automatic mem_rd_disp_t new_read(int trk, logic [LaW-1:0] line);
+    mem_rd_disp_t disp;
+    gen[trk] = !gen[trk];
+    disp.trk = TrkW'(trk);
+    disp.htag = {gen[trk], TrkW'(trk)};
+    disp.line = line;
+    disp.req_core = CoreW'($urandom);
+    disp.req_txn = TxnW'($urandom);
+    disp.state = grant_e'($urandom % 4);
+    disp.comp_follows = 1'($urandom);
+    rd_sb[trk].active = 1'b1;
+    rd_sb[trk].disp = disp;
+    rd_sb[trk].expect_line = ref_of(line);
+    rd_sb[trk].beats = 2'b00;
+    reads_issued++;
+    return disp;
+  endfunction
+
   function automatic int free_trk();
     int start;
     start = $urandom % NumTrk;
@@ -107,7 +135,22 @@ module tb_mem_wr;
       rsp_mem_wdb_valid <= 1'b0;
       trk_mem_wr_valid <= 1'b0;
       dir_mem_rd_valid_d5 <= 1'b0;
+      trk_mem_rd_valid <= 1'b0;
     end else begin
+      // deferred reads
+      if (trk_mem_rd_valid && mem_trk_rd_ready) begin
+        void'(defer_q.pop_front());
+        defer_taken++;
+      end
+      if (!(trk_mem_rd_valid && !mem_trk_rd_ready)) begin
+        if (defer_q.size() > 0 && ($urandom % 100) < defer_pct) begin
+          trk_mem_rd_valid <= 1'b1;
+          trk_mem_rd <= defer_q[0];
+        end else begin
+          trk_mem_rd_valid <= 1'b0;
+        end
+      end
+
       // start a job on a slot taken in an earlier cycle
       if (spare_slots.size() > 0 && wr_wants.size() > 0 && !is_locked(wr_wants[0].line)) begin
         job_t     job;
@@ -117,6 +160,7 @@ module tb_mem_wr;
         job.line = want.line;
         job.write = want.write;
         job.partial = want.partial;
+        job.then_read = want.then_read;
         job.filled = 2'b00;
         job.fills_left = want.partial ? 3 : 2;
         locked[job.line] = 1'b1;
@@ -211,8 +255,19 @@ module tb_mem_wr;
           slot_busy[job.slot] = 1'b0;
           discards_handed++;
         end
-        // the tracker releases the line once the write is handed over
-        locked[job.line] = 1'b0;
+        // the tracker releases the line once the write is handed over, unless it reads
+        // the line afterwards, which it does from the next cycle on the deferred port
+        if (job.then_read) begin
+          int trk;
+          trk = free_trk();
+          if (trk < 0) begin
+            fail("no tracker for a deferred read");
+          end
+          defer_q.push_back(new_read(trk, job.line));
+          defer_after_write++;
+        end else begin
+          locked[job.line] = 1'b0;
+        end
       end
 
       // read dispatch on an unlocked line
@@ -222,22 +277,14 @@ module tb_mem_wr;
         trk = free_trk();
         if (trk >= 0) begin
           mem_rd_disp_t disp;
-          gen[trk] = !gen[trk];
-          disp.trk = TrkW'(trk);
-          disp.htag = {gen[trk], TrkW'(trk)};
-          disp.line = rd_wants.pop_front();
-          disp.req_core = CoreW'($urandom);
-          disp.req_txn = TxnW'($urandom);
-          disp.state = grant_e'($urandom % 4);
-          disp.comp_follows = 1'($urandom);
-          rd_sb[trk].active = 1'b1;
-          rd_sb[trk].disp = disp;
-          rd_sb[trk].expect_line = ref_of(disp.line);
-          rd_sb[trk].beats = 2'b00;
+          disp = new_read(trk, rd_wants.pop_front());
           locked[disp.line] = 1'b1;
-          dir_mem_rd_valid_d5 <= 1'b1;
-          dir_mem_rd_d5 <= disp;
-          reads_issued++;
+          if (($urandom % 100) < rd_defer_pct) begin
+            defer_q.push_back(disp);
+          end else begin
+            dir_mem_rd_valid_d5 <= 1'b1;
+            dir_mem_rd_d5 <= disp;
+          end
         end
       end
 
@@ -275,18 +322,19 @@ module tb_mem_wr;
     end
   end
 
-  task automatic want_write(logic [LaW-1:0] line, bit write, bit partial);
+  task automatic want_write(logic [LaW-1:0] line, bit write, bit partial, bit then_read);
     wr_want_t want;
     want.line = line;
     want.write = write;
     want.partial = partial;
+    want.then_read = then_read;
     wr_wants.push_back(want);
   endtask
 
   task automatic wait_idle();
     while (wr_wants.size() > 0 || jobs.size() > 0 || rd_wants.size() > 0 ||
            reads_done != reads_issued || u_mem.writes_done != writes_handed ||
-           trk_mem_wr_valid) begin
+           trk_mem_wr_valid || defer_q.size() > 0 || trk_mem_rd_valid) begin
       @(posedge clk);
     end
     repeat (4) @(posedge clk);
@@ -296,13 +344,34 @@ module tb_mem_wr;
   task automatic directed_raw(logic [LaW-1:0] line);
     mem_lat_min = 60;
     mem_lat_max = 60;
-    want_write(line, 1'b1, 1'b0);
-    want_write(line, 1'b1, 1'b1);
+    want_write(line, 1'b1, 1'b0, 1'b0);
+    want_write(line, 1'b1, 1'b1, 1'b0);
     rd_wants.push_back(line);
     wait_idle();
     if (!(aw_cycle[line] > 0 && ar_cycle[line] > b_cycle[line])) begin
       fail($sformatf(
            "read of line %h issued at %0d before bresp at %0d", line, ar_cycle[line], b_cycle[line]
+           ));
+    end
+  endtask
+
+  // captured data handed over as a write, then the same tracker's deferred read of the line
+  task automatic directed_capture(logic [LaW-1:0] line, bit write);
+    longint start;
+    start = cycle;
+    mem_lat_min = 60;
+    mem_lat_max = 60;
+    want_write(line, write, 1'b0, 1'b1);
+    wait_idle();
+    if (!(ar_cycle.exists(line) && ar_cycle[line] > start)) begin
+      fail($sformatf("deferred read of line %h not issued", line));
+    end
+    if (write && !(ar_cycle[line] > b_cycle[line])) begin
+      fail($sformatf(
+           "deferred read of line %h issued at %0d before bresp at %0d",
+           line,
+           ar_cycle[line],
+           b_cycle[line]
            ));
     end
   endtask
@@ -322,6 +391,10 @@ module tb_mem_wr;
       pool[i] = {$urandom, $urandom};
     end
     cycle = 0;
+    defer_pct = 100;
+    rd_defer_pct = 0;
+    defer_taken = 0;
+    defer_after_write = 0;
     take_pct = 100;
     fill_pct = 100;
     hand_pct = 100;
@@ -347,6 +420,15 @@ module tb_mem_wr;
     directed_raw(pool[1]);
     mem_ready_pct = 50;
     directed_raw(pool[2]);
+    defer_pct = 100;
+    directed_capture(pool[3], 1'b1);
+    directed_capture(pool[4], 1'b0);
+    mem_ready_pct = 100;
+    directed_capture(pool[3], 1'b1);
+    rd_defer_pct = 100;
+    directed_raw(pool[5]);
+    rd_defer_pct  = 0;
+    mem_ready_pct = 50;
     if (rd_hazards == 0 || wr_hazards == 0) begin
       fail($sformatf("hazards not exercised: %0d reads, %0d writes held", rd_hazards, wr_hazards));
     end
@@ -361,12 +443,15 @@ module tb_mem_wr;
       mem_ready_pct = 60;
       mem_lat_min = 1;
       mem_lat_max = 80;
+      defer_pct = 60;
+      rd_defer_pct = 40;
       writes_target = 3000;
       reads_target = 1500;
       while (writes_target > 0 || reads_target > 0) begin
         @(posedge clk);
         if (writes_target > 0 && wr_wants.size() < 8 && ($urandom % 100) < 40) begin
-          want_write(pool[$urandom%PoolLines], ($urandom % 100) < 85, ($urandom % 100) < 30);
+          want_write(pool[$urandom%PoolLines], ($urandom % 100) < 85, ($urandom % 100) < 30,
+                     ($urandom % 100) < 20);
           writes_target--;
         end
         if (reads_target > 0 && rd_wants.size() < 4 && ($urandom % 100) < 25) begin
@@ -377,6 +462,11 @@ module tb_mem_wr;
       wait_idle();
       $display("random: %0d writes, %0d discards, %0d reads, %0d reads and %0d writes held",
                writes_handed, discards_handed, reads_done, rd_hazards, wr_hazards);
+      $display("%0d deferred reads, %0d of them after the tracker's own write or discard",
+               defer_taken, defer_after_write);
+      if (defer_taken < 500 || defer_after_write < 300) begin
+        fail("too few deferred reads");
+      end
     end
 
     // final memory image

@@ -10,39 +10,44 @@ module tb_rsp_collect;
     wdb_fill_t        fill;
   } data_event_t;
 
-  logic                    clk;
-  logic                    rst_n;
-  logic                    dir_rsp_init_done;
-  logic                    mesh_hn_rsp_valid;
-  rspi_flit_t              mesh_hn_rsp_flit;
-  logic                    hn_mesh_rsp_credit;
-  logic                    mesh_hn_dat_valid;
-  dat_flit_t               mesh_hn_dat_flit;
-  logic                    hn_mesh_dat_credit;
-  logic                    rsp_trk_ack_valid;
-  snp_ack_t                rsp_trk_ack;
-  logic                    rsp_trk_compack_valid;
-  logic        [HtagW-1:0] rsp_trk_compack_htag;
-  logic                    rsp_trk_data_valid;
-  logic        [HtagW-1:0] rsp_trk_data_htag;
-  logic                    rsp_trk_data_beat;
-  logic                    rsp_mem_wdb_valid;
-  wdb_fill_t               rsp_mem_wdb_fill;
-  logic                    rsp_snp_ack_valid;
-  logic        [CoreW-1:0] rsp_snp_ack_src;
+  logic                     clk;
+  logic                     rst_n;
+  logic                     dir_rsp_init_done;
+  logic                     mesh_hn_rsp_valid;
+  rspi_flit_t               mesh_hn_rsp_flit;
+  logic                     hn_mesh_rsp_credit;
+  logic                     mesh_hn_dat_valid;
+  dat_flit_t                mesh_hn_dat_flit;
+  logic                     hn_mesh_dat_credit;
+  logic                     rsp_trk_ack_valid;
+  snp_ack_t                 rsp_trk_ack;
+  logic                     rsp_trk_compack_valid;
+  logic        [ HtagW-1:0] rsp_trk_compack_htag;
+  logic                     rsp_trk_data_valid;
+  logic        [ HtagW-1:0] rsp_trk_data_htag;
+  logic                     rsp_trk_data_beat;
+  logic                     rsp_mem_wdb_valid;
+  wdb_fill_t                rsp_mem_wdb_fill;
+  logic                     rsp_snp_ack_valid;
+  logic        [ CoreW-1:0] rsp_snp_ack_src;
+  logic        [ HtagW-1:0] rsp_snp_ack_htag;
+  logic                     rsp_snp_bdone_valid;
+  logic        [BslotW-1:0] rsp_snp_bdone_slot;
 
-  string                   name = "rsp_collect";
-  int unsigned             seed;
-  longint                  cycle;
-  int                      rsp_credits;
-  int                      dat_credits;
-  int unsigned             send_pct;
-  int                      rsp_sent;
-  int                      dat_sent;
-  snp_ack_t                exp_acks              [$];
-  logic        [CoreW-1:0] exp_srcs              [$];
-  logic        [HtagW-1:0] exp_compacks          [$];
-  data_event_t             exp_data              [$];
+  string                    name = "rsp_collect";
+  int unsigned              seed;
+  longint                   cycle;
+  int                       rsp_credits;
+  int                       dat_credits;
+  int unsigned              send_pct;
+  int                       rsp_sent;
+  int                       dat_sent;
+  snp_ack_t                 exp_acks              [$];
+  snp_ack_t                 exp_srcs              [$];
+  logic        [BslotW-1:0] exp_bdones            [$];
+  int                       bdones_sent;
+  logic        [ HtagW-1:0] exp_compacks          [$];
+  data_event_t              exp_data              [$];
 
   initial begin
     clk = 1'b0;
@@ -69,7 +74,10 @@ module tb_rsp_collect;
       .rsp_mem_wdb_valid    (rsp_mem_wdb_valid),
       .rsp_mem_wdb_fill     (rsp_mem_wdb_fill),
       .rsp_snp_ack_valid    (rsp_snp_ack_valid),
-      .rsp_snp_ack_src      (rsp_snp_ack_src)
+      .rsp_snp_ack_src      (rsp_snp_ack_src),
+      .rsp_snp_ack_htag     (rsp_snp_ack_htag),
+      .rsp_snp_bdone_valid  (rsp_snp_bdone_valid),
+      .rsp_snp_bdone_slot   (rsp_snp_bdone_slot)
   );
 
   task automatic fail(string reason);
@@ -97,8 +105,15 @@ module tb_rsp_collect;
       if (rsp_credits > 0 && rsp_sent < Flits && ($urandom % 100) < send_pct) begin
         rspi_flit_t flit;
         flit = rspi_flit_t'({$urandom, $urandom});
-        flit.op = (($urandom % 2) == 0) ? RSPI_SNP_ACK : RSPI_COMP_ACK;
-        if (flit.op == RSPI_SNP_ACK) begin
+        case ($urandom % 5)
+          0, 1: flit.op = RSPI_SNP_ACK;
+          2, 3: flit.op = RSPI_COMP_ACK;
+          default: flit.op = RSPI_BCAST_DONE;
+        endcase
+        if (flit.op == RSPI_BCAST_DONE) begin
+          exp_bdones.push_back(flit.bslot);
+          bdones_sent++;
+        end else if (flit.op == RSPI_SNP_ACK) begin
           snp_ack_t ack;
           ack.htag = flit.htag;
           ack.src = flit.src;
@@ -106,7 +121,7 @@ module tb_rsp_collect;
           ack.evict_pending = flit.evict_pending;
           ack.data_follows = flit.data_follows;
           exp_acks.push_back(ack);
-          exp_srcs.push_back(flit.src);
+          exp_srcs.push_back(ack);
         end else begin
           exp_compacks.push_back(flit.htag);
         end
@@ -154,8 +169,21 @@ module tb_rsp_collect;
         end
       end
       if (rsp_snp_ack_valid) begin
-        if (exp_srcs.size() == 0 || rsp_snp_ack_src != exp_srcs.pop_front()) begin
+        snp_ack_t ack;
+        if (exp_srcs.size() == 0) begin
           fail("unexpected snoop ack to snoop issue");
+        end
+        ack = exp_srcs.pop_front();
+        if (rsp_snp_ack_src != ack.src || rsp_snp_ack_htag != ack.htag) begin
+          fail("snoop ack to snoop issue with wrong fields");
+        end
+      end
+      if (rsp_snp_bdone_valid) begin
+        if (exp_bdones.size() == 0 || rsp_snp_bdone_slot != exp_bdones.pop_front()) begin
+          fail("unexpected delivery report");
+        end
+        if (rsp_trk_ack_valid || rsp_snp_ack_valid || rsp_trk_compack_valid) begin
+          fail("delivery report routed as an ack");
         end
       end
       if (rsp_trk_compack_valid) begin
@@ -193,6 +221,7 @@ module tb_rsp_collect;
     cycle = 0;
     rsp_credits = 0;
     dat_credits = 0;
+    bdones_sent = 0;
     send_pct = 0;
     rst_n = 1'b0;
     dir_rsp_init_done = 1'b0;
@@ -225,8 +254,12 @@ module tb_rsp_collect;
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
+    $display("%0d delivery reports among %0d response flits", bdones_sent, rsp_sent);
+    if (bdones_sent < Flits / 10) begin
+      fail("too few delivery reports");
+    end
     if (exp_acks.size() != 0 || exp_srcs.size() != 0 || exp_compacks.size() != 0 ||
-        exp_data.size() != 0) begin
+        exp_bdones.size() != 0 || exp_data.size() != 0) begin
       fail("flits not routed");
     end
     if (rsp_credits != int'(RspInCredits) || dat_credits != int'(DatInCredits)) begin

@@ -34,16 +34,30 @@ module tb_shr_bi;
   always #5 clk = ~clk;
 
   function automatic snp_disp_t random_disp();
-    snp_disp_t d;
+    snp_disp_t   d;
+    int unsigned kind;
     d = '0;
     d.htag = HtagW'($urandom);
     d.line = LaW'({$urandom, $urandom});
     d.fwd_valid = 1'($urandom);
     d.fwd_op = SNP_TO_HOME;
     d.fwd_core = CoreW'($urandom);
+    d.slot = WdbW'($urandom);
+    kind = $urandom_range(3);
+    if (kind == 1) begin
+      // counted victim: the owner, if any, gets SnpToHome and is left out of the broadcast
+      d.bcast = BC_COUNTED;
+      d.bcast_excl_valid = d.fwd_valid;
+      d.bcast_excl = d.fwd_core;
+      return d;
+    end else if (kind == 2) begin
+      // unknown victim: full-ack broadcast with capture
+      d.bcast = BC_FULL;
+      d.fwd_valid = 1'b0;
+      return d;
+    end
     for (int i = 0; i < 4; i++) if ($urandom_range(1) != 0) d.inv_mask[$urandom_range(63)] = 1;
     if (!d.fwd_valid && d.inv_mask == '0) d.inv_mask[$urandom_range(63)] = 1;
-    d.slot = WdbW'($urandom);
     return d;
   endfunction
 
@@ -64,6 +78,8 @@ module tb_shr_bi;
         else if (bi_snp_disp !== expected[0]) finish_fail("offer out of order or corrupted");
         void'(expected.pop_front());
         popped++;
+        if (bi_snp_disp.bcast == BC_COUNTED) counted_offered++;
+        if (bi_snp_disp.bcast == BC_FULL) full_offered++;
       end
       if (!bi_snp_valid && expected.size() != 0 && !dir_bi_valid_d5) begin
         // nothing may sit in the queue unoffered
@@ -89,6 +105,8 @@ module tb_shr_bi;
   end
 
   int unsigned max_fill;
+  int unsigned counted_offered;
+  int unsigned full_offered;
 
   always @(posedge clk) begin
     if (expected.size() > max_fill) max_fill = expected.size();
@@ -102,13 +120,17 @@ module tb_shr_bi;
     pushed = 0;
     popped = 0;
     max_fill = 0;
+    counted_offered = 0;
+    full_offered = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     wait (cycle > Cycles && expected.size() == 0 && !dir_bi_valid_d5);
     repeat (4) @(posedge clk);
     $display("%0d pushed, %0d offered, deepest %0d", pushed, popped, max_fill);
+    $display("%0d counted and %0d full-ack broadcasts offered", counted_offered, full_offered);
     if (pushed == 0 || pushed != popped) finish_fail("counts differ");
+    if (counted_offered < 100 || full_offered < 100) finish_fail("too few broadcast victims");
     if (max_fill < QueueLimit - 1) finish_fail("queue never filled");
     $display("RESULT shr_bi PASS");
     $finish;

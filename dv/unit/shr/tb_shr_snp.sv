@@ -6,22 +6,63 @@ module tb_shr_snp;
   localparam int unsigned IssueToD5 = 4;
   localparam int unsigned BiLimit = 16;
   localparam int unsigned AckBusy = 80;
+  localparam int unsigned EventBusy = 400;
+  localparam int unsigned TrkSpare = 8;
 
-  logic                  clk;
-  logic                  rst_n;
-  logic                  dir_snp_valid_d5;
-  snp_disp_t             dir_snp_disp_d5;
-  logic                  snp_trk_ready;
-  logic                  dir_bi_valid_d5;
-  snp_disp_t             dir_bi_snp_d5;
-  logic                  bi_snp_valid;
-  snp_disp_t             bi_snp_disp;
-  logic                  snp_bi_ready;
-  logic                  rsp_snp_ack_valid;
-  logic      [CoreW-1:0] rsp_snp_ack_src;
-  logic                  hn_mesh_snp_valid;
-  snp_flit_t             hn_mesh_snp_flit;
-  logic                  mesh_hn_snp_credit;
+  typedef enum int {
+    EV_ACK,
+    EV_BDONE
+  } event_kind_e;
+
+  // a response the cores or the mesh will send
+  typedef struct {
+    event_kind_e      kind;
+    int unsigned      core;
+    logic [HtagW-1:0] htag;
+    bit               named;
+    int unsigned      slot;
+    int unsigned      due;
+  } rsp_event_t;
+
+  // a flit a dispatch must produce; a broadcast's mask and slot are checked when it is sent
+  typedef struct {
+    snp_flit_t           flit;
+    bit                  bcast;
+    logic [NumCores-1:0] excl;
+  } exp_flit_t;
+
+  typedef struct {
+    logic [HtagW-1:0] htag;
+    logic [AckW-1:0]  acks;
+    int unsigned      cycle;
+  } exp_report_t;
+
+  logic                     clk;
+  logic                     rst_n;
+  logic                     dir_snp_valid_d5;
+  snp_disp_t                dir_snp_disp_d5;
+  logic                     snp_trk_ready;
+  logic                     dir_bi_valid_d5;
+  snp_disp_t                dir_bi_snp_d5;
+  logic                     bi_snp_valid;
+  snp_disp_t                bi_snp_disp;
+  logic                     snp_bi_ready;
+  logic      [NumCores-1:0] ctrl_snp_domain_mask;
+  logic      [NumCores-1:0] snp_ctrl_bcast_pending;
+  logic      [NumCores-1:0] snp_ctrl_named_pending;
+  logic                     rsp_snp_ack_valid;
+  logic      [   CoreW-1:0] rsp_snp_ack_src;
+  logic      [   HtagW-1:0] rsp_snp_ack_htag;
+  logic                     rsp_snp_bdone_valid;
+  logic      [  BslotW-1:0] rsp_snp_bdone_slot;
+  logic                     snp_trk_bcast_valid;
+  logic      [   HtagW-1:0] snp_trk_bcast_htag;
+  logic      [    AckW-1:0] snp_trk_bcast_acks;
+  logic                     snp_trk_bdone_valid;
+  logic      [   HtagW-1:0] snp_trk_bdone_htag;
+  logic                     hn_mesh_snp_valid;
+  snp_flit_t                hn_mesh_snp_flit;
+  logic                     mesh_hn_snp_credit;
 
   lhn_bi_engine u_bi_engine (
       .clk            (clk),
@@ -34,72 +75,212 @@ module tb_shr_snp;
   );
 
   lhn_snoop_issue u_dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .dir_snp_valid_d5  (dir_snp_valid_d5),
-      .dir_snp_disp_d5   (dir_snp_disp_d5),
-      .snp_trk_ready     (snp_trk_ready),
-      .bi_snp_valid      (bi_snp_valid),
-      .bi_snp_disp       (bi_snp_disp),
-      .snp_bi_ready      (snp_bi_ready),
-      .rsp_snp_ack_valid (rsp_snp_ack_valid),
-      .rsp_snp_ack_src   (rsp_snp_ack_src),
-      .hn_mesh_snp_valid (hn_mesh_snp_valid),
-      .hn_mesh_snp_flit  (hn_mesh_snp_flit),
-      .mesh_hn_snp_credit(mesh_hn_snp_credit)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .dir_snp_valid_d5      (dir_snp_valid_d5),
+      .dir_snp_disp_d5       (dir_snp_disp_d5),
+      .snp_trk_ready         (snp_trk_ready),
+      .bi_snp_valid          (bi_snp_valid),
+      .bi_snp_disp           (bi_snp_disp),
+      .snp_bi_ready          (snp_bi_ready),
+      .ctrl_snp_domain_mask  (ctrl_snp_domain_mask),
+      .snp_ctrl_bcast_pending(snp_ctrl_bcast_pending),
+      .snp_ctrl_named_pending(snp_ctrl_named_pending),
+      .rsp_snp_ack_valid     (rsp_snp_ack_valid),
+      .rsp_snp_ack_src       (rsp_snp_ack_src),
+      .rsp_snp_ack_htag      (rsp_snp_ack_htag),
+      .rsp_snp_bdone_valid   (rsp_snp_bdone_valid),
+      .rsp_snp_bdone_slot    (rsp_snp_bdone_slot),
+      .snp_trk_bcast_valid   (snp_trk_bcast_valid),
+      .snp_trk_bcast_htag    (snp_trk_bcast_htag),
+      .snp_trk_bcast_acks    (snp_trk_bcast_acks),
+      .snp_trk_bdone_valid   (snp_trk_bdone_valid),
+      .snp_trk_bdone_htag    (snp_trk_bdone_htag),
+      .hn_mesh_snp_valid     (hn_mesh_snp_valid),
+      .hn_mesh_snp_flit      (hn_mesh_snp_flit),
+      .mesh_hn_snp_credit    (mesh_hn_snp_credit)
   );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  int unsigned seed;
-  int unsigned cycle;
-  bit          traffic_on;
-  bit          directed_on;
-  bit          directed_send;
-  snp_disp_t   directed_disp;
+  int unsigned                seed;
+  int unsigned                cycle;
+  bit                         traffic_on;
+
+  // directed dispatches, one per source and cycle
+  bit                         directed_on;
+  bit                         directed_send;
+  snp_disp_t                  directed_disp;
+  bit                         directed_bi_send;
+  snp_disp_t                  directed_bi_disp;
 
   // expected flits per source, in source order
-  snp_flit_t   dir_expected           [        $];
-  snp_flit_t   bi_expected            [        $];
-  int unsigned flits_seen;
-  int unsigned dir_dispatches;
-  int unsigned bi_dispatches;
+  exp_flit_t                  dir_expected           [            $];
+  exp_flit_t                  bi_expected            [            $];
+  int unsigned                flits_seen;
+  int unsigned                bcast_flits_seen;
+  int unsigned                dir_dispatches;
+  int unsigned                bi_dispatches;
+  int unsigned                bcast_counted_seen;
+  int unsigned                bcast_full_seen;
+  int unsigned                bcast_excl_seen;
+  snp_flit_t                  last_bcast_flit;
+  int unsigned                last_flit_cycle;
 
-  // tracker issue to d5 delay line
-  bit          issue_pipe             [IssueToD5];
-  int unsigned issue_pct;
-  int unsigned disp_pct;
+  // trackers: one dispatch each, freed when its flits and acks are done
+  bit                         trk_busy               [       NumTrk];
+  bit                         trk_gen                [       NumTrk];
+  int unsigned                trk_flits              [       NumTrk];
+  int unsigned                trk_acks               [       NumTrk];
+  int unsigned                trk_free_count;
+
+  // tracker issue to d5 delay line, holding the tracker taken at issue
+  int                         issue_pipe             [    IssueToD5];
+  int unsigned                issue_pct;
+  int unsigned                disp_pct;
+  int unsigned                bcast_pct;
 
   // mesh receive buffer and credit return
-  int unsigned mesh_buffers;
-  int unsigned mesh_credits_out;
-  int unsigned mesh_credits_to_return;
-  int unsigned mesh_hold              [        $];
-  int unsigned credit_pct;
+  int unsigned                mesh_buffers;
+  int unsigned                mesh_credits_out;
+  int unsigned                mesh_credits_to_return;
+  int unsigned                mesh_hold              [            $];
+  int unsigned                credit_pct;
 
-  // named snoop acks pending at the cores
-  int unsigned ack_pending            [        $];
-  int unsigned ack_due                [        $];
-  int unsigned outstanding_model      [ NumCores];
-  int unsigned bi_in_flight;
-  bit          acks_busy;
-  int unsigned ready_low;
+  // responses from the cores and the mesh, one a cycle
+  rsp_event_t                 events                 [            $];
+  int unsigned                ack_min;
+  int unsigned                ack_max;
+  int unsigned                bdone_min;
+  int unsigned                bdone_max;
+  int unsigned                counted_ack_pct;
+  bit                         bdone_hold;
+  int                         bdone_release;
 
-  function automatic snp_disp_t random_disp(input bit back_inv);
-    snp_disp_t d;
-    int        form;
+  // named snoops per core, broadcast slots and reports, modelled from the spec
+  int unsigned                outstanding_model      [     NumCores];
+  bit                         slot_busy_model        [NumBcastSlots];
+  logic        [NumCores-1:0] slot_mask_model        [NumBcastSlots];
+  logic        [   HtagW-1:0] slot_htag_model        [NumBcastSlots];
+  int unsigned                slots_in_use;
+  int unsigned                slots_full_cycles;
+  int unsigned                bi_split_cycles;
+  int unsigned                dir_split_cycles;
+  exp_report_t                bcast_reports          [            $];
+  exp_report_t                bdone_reports          [            $];
+
+  // domain mask as the unit saw it in the previous cycle
+  logic        [NumCores-1:0] mask_prev;
+  int unsigned                mask_mode;
+  logic        [NumCores-1:0] mask_force;
+  bit                         mask_forced;
+
+  // whether each ack in flight to the unit answers a named snoop
+  bit                         outstanding_ack_named  [            $];
+
+  // cycle a directed dispatch was seen in d5, and its first and last flits
+  int unsigned                directed_d5_cycle;
+  int unsigned                directed_first_cycle;
+
+  int unsigned                bi_in_flight;
+  bit                         acks_busy;
+  int unsigned                ready_low;
+
+  task automatic finish_fail(input string why);
+    $display("RESULT shr_snp FAIL %s (cycle %0d)", why, cycle);
+    $fatal(1);
+  endtask
+
+  function automatic logic [NumCores-1:0] onehot(input int unsigned core);
+    logic [NumCores-1:0] m;
+    m = '0;
+    m[core] = 1'b1;
+    return m;
+  endfunction
+
+  function automatic logic [NumCores-1:0] random_mask();
+    logic        [NumCores-1:0] m;
+    int unsigned                kind;
+    kind = $urandom_range(9);
+    if (kind < 3) begin
+      m = '1;
+    end else if (kind < 7) begin
+      m = {$urandom, $urandom} | {$urandom, $urandom};
+    end else if (kind < 9) begin
+      m = '0;
+      for (int i = 0; i < $urandom_range(8, 1); i++) m[$urandom_range(63)] = 1'b1;
+    end else begin
+      m = '0;
+    end
+    return m;
+  endfunction
+
+  // trackers
+  function automatic int alloc_trk();
+    int start;
+    if (trk_free_count == 0) return -1;
+    start = $urandom_range(NumTrk - 1);
+    for (int i = 0; i < NumTrk; i++) begin
+      int t;
+      t = (start + i) % NumTrk;
+      if (!trk_busy[t]) begin
+        trk_busy[t]  = 1;
+        trk_gen[t]   = !trk_gen[t];
+        trk_flits[t] = 0;
+        trk_acks[t]  = 0;
+        trk_free_count--;
+        return t;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void release_trk(input int unsigned t);
+    if (trk_busy[t] && trk_flits[t] == 0 && trk_acks[t] == 0) begin
+      trk_busy[t] = 0;
+      trk_free_count++;
+    end
+  endfunction
+
+  function automatic logic [HtagW-1:0] trk_htag(input int unsigned t);
+    return {trk_gen[t], TrkW'(t)};
+  endfunction
+
+  // a dispatch in one of the forms the encoder produces
+  function automatic snp_disp_t random_disp(input bit back_inv, input int unsigned trk);
+    snp_disp_t   d;
+    int unsigned form;
     d = '0;
-    d.htag = HtagW'($urandom);
+    d.htag = trk_htag(trk);
     d.line = LaW'({$urandom, $urandom});
     d.req_core = CoreW'($urandom);
     d.req_txn = TxnW'($urandom);
     d.comp_follows = 1'($urandom);
     d.slot = WdbW'($urandom);
-    d.fwd_valid = 1'($urandom);
-    d.fwd_core = CoreW'($urandom);
     d.fwd_op = back_inv ?
         SNP_TO_HOME : (($urandom_range(1) != 0) ? SNP_FWD_SHARED : SNP_FWD_UNIQUE);
+    if ($urandom_range(99) < bcast_pct) begin
+      form = $urandom_range(3);
+      d.bcast = (form == 3) ? BC_FULL : BC_COUNTED;
+      if (form == 0) begin
+        // owner named and left out of the broadcast
+        d.fwd_valid = 1'b1;
+        d.fwd_core = CoreW'($urandom);
+        d.fwd_op = back_inv ? SNP_TO_HOME : SNP_FWD_UNIQUE;
+        d.bcast_excl_valid = 1'b1;
+        d.bcast_excl = d.fwd_core;
+      end else if (form == 1) begin
+        // requester owns the line and is left out
+        d.bcast_excl_valid = !back_inv;
+        d.bcast_excl = CoreW'($urandom);
+      end
+      // a broadcast replaces the multicast, so any mask left in the dispatch is not sent
+      if ($urandom_range(1) != 0) d.inv_mask = {$urandom, $urandom};
+      return d;
+    end
+    d.fwd_valid = 1'($urandom);
+    d.fwd_core = CoreW'($urandom);
     form = $urandom_range(29);
     if (form < 9) begin
       d.inv_mask = '0;
@@ -113,97 +294,273 @@ module tb_shr_snp;
   endfunction
 
   // flits a dispatch must produce, built from the snoop channel rules
-  task automatic expect_flits(input snp_disp_t d, ref snp_flit_t q[$]);
-    snp_flit_t f;
+  task automatic expect_flits(input snp_disp_t d, ref exp_flit_t q[$]);
+    exp_flit_t e;
     int        n;
-    f = '0;
-    f.line = d.line;
-    f.htag = d.htag;
-    f.req_core = d.req_core;
-    f.req_txn = d.req_txn;
-    f.comp_follows = d.comp_follows;
-    f.slot = d.slot;
+    int        t;
+    t = int'(d.htag[TrkW-1:0]);
+    e.flit = '0;
+    e.bcast = 0;
+    e.excl = '0;
+    e.flit.line = d.line;
+    e.flit.htag = d.htag;
+    e.flit.req_core = d.req_core;
+    e.flit.req_txn = d.req_txn;
+    e.flit.comp_follows = d.comp_follows;
+    e.flit.slot = d.slot;
     if (d.fwd_valid) begin
-      f.op = d.fwd_op;
-      f.form = DEST_UNICAST;
-      f.dest = '0;
-      f.dest[d.fwd_core] = 1'b1;
-      q.push_back(f);
+      e.flit.op   = d.fwd_op;
+      e.flit.form = DEST_UNICAST;
+      e.flit.dest = onehot(d.fwd_core);
+      q.push_back(e);
+      trk_flits[t]++;
+    end
+    if (d.bcast != BC_NONE) begin
+      e.flit.op = (d.bcast == BC_FULL) ? SNP_BCAST_FULL : SNP_BCAST_COUNTED;
+      e.flit.form = DEST_BROADCAST;
+      e.flit.dest = '0;
+      e.bcast = 1;
+      e.excl = d.bcast_excl_valid ? onehot(d.bcast_excl) : '0;
+      q.push_back(e);
+      trk_flits[t]++;
+      return;
     end
     n = $countones(d.inv_mask);
     if (n != 0) begin
-      f.op   = SNP_INV;
-      f.form = (n == 1) ? DEST_UNICAST : (n <= 4) ? DEST_MULTICAST : DEST_BROADCAST;
-      f.dest = d.inv_mask;
-      q.push_back(f);
+      e.flit.op   = SNP_INV;
+      e.flit.form = (n == 1) ? DEST_UNICAST : (n <= 4) ? DEST_MULTICAST : DEST_BROADCAST;
+      e.flit.dest = d.inv_mask;
+      q.push_back(e);
+      trk_flits[t]++;
     end
   endtask
 
-  task automatic finish_fail(input string why);
-    $display("RESULT shr_snp FAIL %s (cycle %0d)", why, cycle);
-    $fatal(1);
+  function automatic bit flit_matches(input exp_flit_t e, input snp_flit_t f);
+    snp_flit_t g;
+    g = f;
+    if (e.bcast) begin
+      g.dest  = '0;
+      g.bslot = '0;
+    end
+    return g == e.flit;
+  endfunction
+
+  function automatic void add_event(input event_kind_e kind, input int unsigned core,
+                                    input logic [HtagW-1:0] htag, input bit named,
+                                    input int unsigned slot, input int unsigned delay);
+    rsp_event_t ev;
+    ev.kind  = kind;
+    ev.core  = core;
+    ev.htag  = htag;
+    ev.named = named;
+    ev.slot  = slot;
+    ev.due   = cycle + delay;
+    events.push_back(ev);
+  endfunction
+
+  // a flit at the port: its place in its source's order, then what the cores and mesh will do
+  task automatic port_flit(input snp_flit_t f);
+    exp_flit_t                  e;
+    logic        [NumCores-1:0] dest;
+    int unsigned                t;
+    if (mesh_credits_out == 0) finish_fail("flit without a credit");
+    mesh_credits_out--;
+    mesh_hold.push_back(cycle + $urandom_range(12));
+    flits_seen++;
+    last_flit_cycle = cycle;
+    if (directed_first_cycle == 0) directed_first_cycle = cycle;
+    if (dir_expected.size() != 0 && flit_matches(dir_expected[0], f)) begin
+      e = dir_expected.pop_front();
+    end else if (bi_expected.size() != 0 && flit_matches(bi_expected[0], f)) begin
+      e = bi_expected.pop_front();
+    end else begin
+      $display("flit %p", f);
+      if (dir_expected.size() != 0) $display("dir head %p", dir_expected[0]);
+      if (bi_expected.size() != 0) $display("bi head %p", bi_expected[0]);
+      finish_fail("unexpected flit");
+    end
+    t = f.htag[TrkW-1:0];
+    trk_flits[t]--;
+
+    if (e.bcast) begin
+      dest = mask_prev & ~e.excl;
+      if (f.dest != dest) begin
+        $display("dest %h, expected %h", f.dest, dest);
+        finish_fail("broadcast mask is not the domain mask less the exclusion");
+      end
+      if (int'(f.bslot) >= NumBcastSlots || slot_busy_model[f.bslot]) begin
+        finish_fail($sformatf("broadcast on slot %0d, which is not free", f.bslot));
+      end
+      slot_busy_model[f.bslot] = 1;
+      slot_mask_model[f.bslot] = dest;
+      slot_htag_model[f.bslot] = f.htag;
+      slots_in_use++;
+      bcast_flits_seen++;
+      last_bcast_flit = f;
+      if (f.op == SNP_BCAST_FULL) bcast_full_seen++;
+      else bcast_counted_seen++;
+      if (e.excl != '0) bcast_excl_seen++;
+      bcast_reports.push_back('{f.htag, (f.op == SNP_BCAST_FULL) ? AckW'($countones(dest)) : '0,
+                              cycle + 1});
+      add_event(EV_BDONE, 0, f.htag, 0, f.bslot, $urandom_range(bdone_max, bdone_min));
+      for (int i = 0; i < NumCores; i++) begin
+        if (dest[i] && (f.op == SNP_BCAST_FULL || $urandom_range(99) < counted_ack_pct)) begin
+          trk_acks[t]++;
+          add_event(EV_ACK, i, f.htag, 0, 0, $urandom_range(ack_max, ack_min));
+        end
+      end
+    end else begin
+      for (int i = 0; i < NumCores; i++) begin
+        if (f.dest[i]) begin
+          outstanding_model[i]++;
+          trk_acks[t]++;
+          add_event(EV_ACK, i, f.htag, 1, 0, $urandom_range(ack_max, ack_min));
+        end
+      end
+    end
   endtask
 
-  int unsigned directed_cycle;
-  int unsigned directed_latency;
+  task automatic check_reports();
+    if (snp_trk_bcast_valid) begin
+      exp_report_t r;
+      if (bcast_reports.size() == 0) finish_fail("broadcast report without a broadcast");
+      r = bcast_reports.pop_front();
+      if (r.cycle != cycle || r.htag != snp_trk_bcast_htag || r.acks != snp_trk_bcast_acks) begin
+        $display("report htag %h acks %0d, expected htag %h acks %0d in cycle %0d",
+                 snp_trk_bcast_htag, snp_trk_bcast_acks, r.htag, r.acks, r.cycle);
+        finish_fail("broadcast report");
+      end
+    end
+    if (bcast_reports.size() != 0 && bcast_reports[0].cycle <= cycle) begin
+      finish_fail("broadcast report missing");
+    end
+    if (snp_trk_bdone_valid) begin
+      exp_report_t r;
+      if (bdone_reports.size() == 0) finish_fail("delivery report without a delivery");
+      r = bdone_reports.pop_front();
+      if (r.cycle != cycle || r.htag != snp_trk_bdone_htag) begin
+        finish_fail("delivery report to the trackers");
+      end
+    end
+    if (bdone_reports.size() != 0 && bdone_reports[0].cycle <= cycle) begin
+      finish_fail("delivery report to the trackers missing");
+    end
+  endtask
+
+  task automatic check_bcast_pending();
+    logic [NumCores-1:0] pending;
+    pending = '0;
+    for (int s = 0; s < NumBcastSlots; s++) if (slot_busy_model[s]) pending |= slot_mask_model[s];
+    if (snp_ctrl_bcast_pending != pending) begin
+      $display("pending %h, expected %h", snp_ctrl_bcast_pending, pending);
+      finish_fail("broadcast pending mask");
+    end
+  endtask
+
+  task automatic check_named();
+    for (int i = 0; i < NumCores; i++) begin
+      if (int'(u_dut.outstanding_q[i]) != outstanding_model[i]) begin
+        finish_fail($sformatf("outstanding count of core %0d", i));
+      end
+      if (snp_ctrl_named_pending[i] != (outstanding_model[i] != 0)) begin
+        finish_fail($sformatf("named pending of core %0d", i));
+      end
+    end
+  endtask
+
+  // next response: the first due event in list order, so reports overtake each other
+  task automatic drive_response();
+    rsp_snp_ack_valid   <= 1'b0;
+    rsp_snp_bdone_valid <= 1'b0;
+    foreach (events[i]) begin
+      if (events[i].due <= cycle) begin
+        if (events[i].kind == EV_BDONE) begin
+          if (bdone_hold && bdone_release != int'(events[i].slot)) continue;
+          rsp_snp_bdone_valid <= 1'b1;
+          rsp_snp_bdone_slot  <= BslotW'(events[i].slot);
+          if (bdone_release == int'(events[i].slot)) bdone_release = -1;
+        end else begin
+          rsp_snp_ack_valid <= 1'b1;
+          rsp_snp_ack_src   <= CoreW'(events[i].core);
+          rsp_snp_ack_htag  <= events[i].htag;
+          if (events[i].named) outstanding_ack_named.push_back(1);
+          else outstanding_ack_named.push_back(0);
+        end
+        events.delete(i);
+        break;
+      end
+    end
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dir_snp_valid_d5 <= 1'b0;
       dir_bi_valid_d5 <= 1'b0;
       rsp_snp_ack_valid <= 1'b0;
+      rsp_snp_bdone_valid <= 1'b0;
       mesh_hn_snp_credit <= 1'b0;
-      foreach (issue_pipe[i]) issue_pipe[i] = 0;
+      ctrl_snp_domain_mask <= '1;
+      mask_prev = '1;
+      foreach (issue_pipe[i]) issue_pipe[i] = -1;
     end else begin
       cycle++;
 
-      // outstanding counters against the model
-      for (int i = 0; i < NumCores; i++) begin
-        if (int'(u_dut.outstanding_q[i]) != outstanding_model[i]) begin
-          finish_fail($sformatf("outstanding count of core %0d", i));
-        end
-      end
-
+      // counts and reports against the model
+      check_reports();
+      check_named();
       if (!snp_trk_ready) ready_low++;
 
-      // flit at the port
-      if (hn_mesh_snp_valid) begin
-        flits_seen++;
-        if (mesh_credits_out == 0) finish_fail("flit without a credit");
-        mesh_credits_out--;
-        mesh_hold.push_back(cycle + $urandom_range(12));
-        if (directed_cycle != 0 && directed_latency == 0) directed_latency = cycle - directed_cycle;
-        if (dir_expected.size() != 0 && hn_mesh_snp_flit == dir_expected[0]) begin
-          void'(dir_expected.pop_front());
-        end else if (bi_expected.size() != 0 && hn_mesh_snp_flit == bi_expected[0]) begin
-          void'(bi_expected.pop_front());
-        end else begin
-          $display("flit %p", hn_mesh_snp_flit);
-          if (dir_expected.size() != 0) $display("dir head %p", dir_expected[0]);
-          if (bi_expected.size() != 0) $display("bi head %p", bi_expected[0]);
-          finish_fail("unexpected flit");
-        end
-        for (int i = 0; i < NumCores; i++) begin
-          if (hn_mesh_snp_flit.dest[i]) begin
-            outstanding_model[i]++;
-            ack_pending.push_back(i);
-            ack_due.push_back(cycle + $urandom_range(40, 2));
-          end
-        end
+      // flit at the port, then the slots and pending mask it leaves
+      if (hn_mesh_snp_valid) port_flit(hn_mesh_snp_flit);
+      check_bcast_pending();
+      if (slots_in_use == NumBcastSlots) slots_full_cycles++;
+      if (u_dut.bi_fwd_done_q && bi_snp_valid && bi_snp_disp.bcast != BC_NONE && !snp_bi_ready) begin
+        bi_split_cycles++;
       end
-      if (rsp_snp_ack_valid) outstanding_model[rsp_snp_ack_src]--;
+      if (u_dut.cand_fwd_done[0] && u_dut.cand_bcast_next[0] && !u_dut.disp_pop) begin
+        dir_split_cycles++;
+      end
+
+      // responses seen by the unit this cycle
+      if (rsp_snp_ack_valid) begin
+        int unsigned t;
+        t = rsp_snp_ack_htag[TrkW-1:0];
+        if (outstanding_ack_named.pop_front()) outstanding_model[rsp_snp_ack_src]--;
+        trk_acks[t]--;
+        release_trk(t);
+      end
+      if (rsp_snp_bdone_valid) begin
+        slot_busy_model[rsp_snp_bdone_slot] = 0;
+        slots_in_use--;
+        bdone_reports.push_back('{slot_htag_model[rsp_snp_bdone_slot], '0, cycle + 1});
+      end
+      if (hn_mesh_snp_valid) release_trk(hn_mesh_snp_flit.htag[TrkW-1:0]);
 
       // dispatches seen by the unit this cycle
       if (dir_snp_valid_d5) begin
+        if (directed_on) begin
+          directed_d5_cycle = cycle;
+          directed_first_cycle = 0;
+        end
         expect_flits(dir_snp_disp_d5, dir_expected);
         dir_dispatches++;
-        if (directed_on && directed_cycle == 0) directed_cycle = cycle;
+        release_trk(dir_snp_disp_d5.htag[TrkW-1:0]);
       end
       if (dir_bi_valid_d5) begin
         expect_flits(dir_bi_snp_d5, bi_expected);
         bi_dispatches++;
       end
       if (snp_bi_ready && bi_snp_valid) bi_in_flight--;
+
+      // domain mask for the next cycle
+      mask_prev = ctrl_snp_domain_mask;
+      if (mask_forced) begin
+        ctrl_snp_domain_mask <= mask_force;
+      end else if (mask_mode == 0) begin
+        ctrl_snp_domain_mask <= '1;
+      end else if (mask_mode == 2 || (mask_mode == 1 && $urandom_range(99) < 10)) begin
+        ctrl_snp_domain_mask <= random_mask();
+      end
 
       // mesh credit return, one per cycle
       mesh_hn_snp_credit <= 1'b0;
@@ -217,26 +574,31 @@ module tb_shr_snp;
         mesh_hn_snp_credit <= 1'b1;
       end
 
-      // one ack per cycle from the oldest due
-      rsp_snp_ack_valid <= 1'b0;
-      if (ack_pending.size() != 0 && ack_due[0] <= cycle) begin
-        rsp_snp_ack_valid <= 1'b1;
-        rsp_snp_ack_src   <= CoreW'(ack_pending.pop_front());
-        void'(ack_due.pop_front());
-      end
+      drive_response();
 
       // trackers bound the named snoops per core, modelled by holding issue while any core is busy
-      acks_busy = 0;
+      acks_busy = (events.size() > EventBusy);
       foreach (outstanding_model[i]) if (outstanding_model[i] >= AckBusy) acks_busy = 1;
 
       // tracker issue, seen at d5 five cycles later
       dir_snp_valid_d5 <= 1'b0;
-      if (issue_pipe[IssueToD5-1] && ($urandom_range(99) < disp_pct)) begin
-        dir_snp_valid_d5 <= 1'b1;
-        dir_snp_disp_d5  <= random_disp(1'b0);
+      if (issue_pipe[IssueToD5-1] >= 0) begin
+        int t;
+        t = issue_pipe[IssueToD5-1];
+        if ($urandom_range(99) < disp_pct) begin
+          dir_snp_valid_d5 <= 1'b1;
+          dir_snp_disp_d5  <= random_disp(1'b0, t);
+        end else begin
+          release_trk(t);
+        end
       end
       for (int i = IssueToD5 - 1; i > 0; i--) issue_pipe[i] = issue_pipe[i-1];
-      issue_pipe[0] = traffic_on && !acks_busy && snp_trk_ready && ($urandom_range(99) < issue_pct);
+      issue_pipe[0] = -1;
+      if (traffic_on && !acks_busy && snp_trk_ready && trk_free_count > TrkSpare && ($urandom_range(
+              99
+          ) < issue_pct)) begin
+        issue_pipe[0] = alloc_trk();
+      end
       if (directed_on) begin
         dir_snp_valid_d5 <= directed_send;
         dir_snp_disp_d5  <= directed_disp;
@@ -245,15 +607,75 @@ module tb_shr_snp;
 
       // victims, bounded by the eviction-class trackers
       dir_bi_valid_d5 <= 1'b0;
-      if (traffic_on && !acks_busy && (bi_in_flight < BiLimit) && ($urandom_range(99) < 15)) begin
+      if (traffic_on && !acks_busy && (bi_in_flight < BiLimit) && trk_free_count > TrkSpare &&
+          ($urandom_range(
+              99
+          ) < 15)) begin
         dir_bi_valid_d5 <= 1'b1;
-        dir_bi_snp_d5   <= random_disp(1'b1);
+        dir_bi_snp_d5   <= random_disp(1'b1, alloc_trk());
         bi_in_flight++;
+      end
+      if (directed_on && directed_bi_send) begin
+        dir_bi_valid_d5 <= 1'b1;
+        dir_bi_snp_d5   <= directed_bi_disp;
+        bi_in_flight++;
+        directed_bi_send = 0;
       end
     end
   end
 
+  // directed dispatches, sent at the next edge while the unit is ready for them
+  task automatic send_dir(input snp_disp_t d);
+    @(negedge clk);
+    while (!snp_trk_ready) @(negedge clk);
+    directed_disp = d;
+    directed_send = 1;
+    @(posedge clk);
+  endtask
+
+  task automatic send_bi(input snp_disp_t d);
+    @(negedge clk);
+    directed_bi_disp = d;
+    directed_bi_send = 1;
+    @(posedge clk);
+  endtask
+
+  function automatic snp_disp_t plain_disp(input int unsigned trk);
+    snp_disp_t d;
+    d = '0;
+    d.htag = trk_htag(trk);
+    d.line = LaW'({$urandom, $urandom});
+    d.req_core = CoreW'($urandom);
+    d.req_txn = TxnW'($urandom);
+    d.slot = WdbW'($urandom);
+    return d;
+  endfunction
+
+  task automatic wait_quiet();
+    wait (events.size() == 0 && dir_expected.size() == 0 && bi_expected.size() == 0 &&
+          mesh_hold.size() == 0 && mesh_credits_to_return == 0 && bcast_reports.size() == 0);
+    repeat (10) @(posedge clk);
+  endtask
+
+  // cycles from d5 to the first and the last flit of a directed dispatch
+  task automatic check_latency(input int unsigned first, input int unsigned last,
+                               input string what);
+    if (directed_first_cycle != directed_d5_cycle + first ||
+        last_flit_cycle != directed_d5_cycle + last) begin
+      finish_fail($sformatf(
+                  "%s: flits after %0d and %0d cycles, expected %0d and %0d",
+                  what,
+                  directed_first_cycle - directed_d5_cycle,
+                  last_flit_cycle - directed_d5_cycle,
+                  first,
+                  last
+                  ));
+    end
+  endtask
+
   initial begin
+    snp_disp_t   d;
+    int unsigned bcast_base;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     $display("seed %0d", seed);
     void'($urandom(seed));
@@ -261,69 +683,210 @@ module tb_shr_snp;
     traffic_on = 0;
     directed_on = 0;
     directed_send = 0;
+    directed_bi_send = 0;
     flits_seen = 0;
+    bcast_flits_seen = 0;
     dir_dispatches = 0;
     bi_dispatches = 0;
+    bcast_counted_seen = 0;
+    bcast_full_seen = 0;
+    bcast_excl_seen = 0;
     mesh_buffers = 8;
     mesh_credits_out = 0;
     mesh_credits_to_return = mesh_buffers;
     credit_pct = 100;
     issue_pct = 0;
     disp_pct = 0;
+    bcast_pct = 40;
+    ack_min = 2;
+    ack_max = 40;
+    bdone_min = 2;
+    bdone_max = 40;
+    counted_ack_pct = 30;
+    bdone_hold = 0;
+    bdone_release = -1;
+    mask_mode = 0;
+    mask_forced = 0;
+    directed_d5_cycle = 0;
+    directed_first_cycle = 0;
+    slots_in_use = 0;
+    slots_full_cycles = 0;
+    bi_split_cycles = 0;
+    dir_split_cycles = 0;
     bi_in_flight = 0;
     ready_low = 0;
-    directed_cycle = 0;
-    directed_latency = 0;
+    trk_free_count = NumTrk;
+    foreach (trk_busy[i]) trk_busy[i] = 0;
+    foreach (trk_gen[i]) trk_gen[i] = 0;
     foreach (outstanding_model[i]) outstanding_model[i] = 0;
+    foreach (slot_busy_model[i]) slot_busy_model[i] = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
+    repeat (20) @(posedge clk);
+    directed_on = 1;
 
     // idle latency, a forward and an invalidation from one dispatch
-    repeat (20) @(posedge clk);
-    @(negedge clk);
-    directed_disp = random_disp(1'b0);
-    directed_disp.fwd_valid = 1'b1;
-    directed_on = 1;
-    directed_send = 1;
+    d = plain_disp(alloc_trk());
+    d.fwd_valid = 1'b1;
+    d.fwd_op = SNP_FWD_UNIQUE;
+    d.fwd_core = 6'd17;
+    d.inv_mask = 64'h0000_0100_0000_0003;
+    send_dir(d);
     repeat (10) @(posedge clk);
-    @(negedge clk);
-    directed_on = 0;
-    if (directed_latency != 1) begin
-      finish_fail($sformatf("idle latency %0d cycles, expected 1", directed_latency));
+    check_latency(1, 2, "forward and invalidation");
+    wait_quiet();
+
+    // idle latency of a broadcast, and its report one cycle after the port
+    d = plain_disp(alloc_trk());
+    d.bcast = BC_COUNTED;
+    send_dir(d);
+    repeat (10) @(posedge clk);
+    check_latency(1, 1, "counted broadcast");
+    if (last_bcast_flit.dest != '1) finish_fail("counted broadcast without exclusion");
+    wait_quiet();
+
+    // named forward, then the counted broadcast to every other core
+    d = plain_disp(alloc_trk());
+    d.bcast = BC_COUNTED;
+    d.fwd_valid = 1'b1;
+    d.fwd_op = SNP_FWD_UNIQUE;
+    d.fwd_core = 6'd9;
+    d.bcast_excl_valid = 1'b1;
+    d.bcast_excl = 6'd9;
+    send_dir(d);
+    repeat (10) @(posedge clk);
+    check_latency(1, 2, "forward and broadcast");
+    if (last_bcast_flit.dest != ~(64'd1 << 9)) finish_fail("exclusion of the owner");
+    wait_quiet();
+
+    // full-ack count of a known mask: 37 cores
+    mask_forced = 1;
+    mask_force  = 64'h0000_001f_ffff_ffff;
+    repeat (2) @(posedge clk);
+    d = plain_disp(alloc_trk());
+    d.bcast = BC_FULL;
+    send_dir(d);
+    wait (snp_trk_bcast_valid);
+    if (snp_trk_bcast_acks != 7'd37) finish_fail("full-ack count of 37 cores");
+    wait_quiet();
+    mask_forced = 0;
+    repeat (2) @(posedge clk);
+
+    // slot exhaustion: ten broadcasts with no delivery report
+    bdone_hold = 1;
+    bcast_base = bcast_flits_seen;
+    for (int i = 0; i < 10; i++) begin
+      d = plain_disp(alloc_trk());
+      d.bcast = (i % 3 == 0) ? BC_FULL : BC_COUNTED;
+      send_dir(d);
+    end
+    d = plain_disp(alloc_trk());
+    d.inv_mask = 64'h0000_0000_0000_0300;
+    send_dir(d);
+    repeat (40) @(posedge clk);
+    if (bcast_flits_seen - bcast_base != NumBcastSlots || slots_in_use != NumBcastSlots) begin
+      finish_fail($sformatf(
+                  "%0d broadcasts sent with every slot held", bcast_flits_seen - bcast_base));
     end
 
-    // random traffic in phases of load and credit return
+    // a victim's named snoop goes ahead while the pipeline's broadcasts wait
+    d = plain_disp(alloc_trk());
+    d.fwd_valid = 1'b1;
+    d.fwd_op = SNP_TO_HOME;
+    d.fwd_core = 6'd3;
+    send_bi(d);
+    repeat (20) @(posedge clk);
+    if (bi_expected.size() != 0) finish_fail("victim snoop held behind a broadcast");
+    if (dir_expected.size() != 3) finish_fail("queued dispatches overtaken");
+    if (bcast_flits_seen - bcast_base != NumBcastSlots)
+      finish_fail("broadcast sent on a held slot");
+
+    // reports out of order: slot 5, then slot 2, then the rest in reverse
+    bdone_release = 5;
+    wait (bcast_flits_seen - bcast_base == NumBcastSlots + 1);
+    @(posedge clk);
+    if (last_bcast_flit.bslot != 3'd5) finish_fail("broadcast not on the one free slot 5");
+    bdone_release = 2;
+    wait (bcast_flits_seen - bcast_base == NumBcastSlots + 2);
+    @(posedge clk);
+    if (last_bcast_flit.bslot != 3'd2) finish_fail("broadcast not on the one free slot 2");
+    for (int s = NumBcastSlots - 1; s >= 0; s--) begin
+      if (slot_busy_model[s]) begin
+        bdone_release = s;
+        wait (bdone_release < 0);
+        @(posedge clk);
+      end
+    end
+    bdone_hold = 0;
+    wait_quiet();
+    if (slots_in_use != 0) finish_fail("slots held after every report");
+
+    // full-ack counts while the domain mask changes every cycle
+    mask_mode = 2;
+    for (int i = 0; i < 24; i++) begin
+      d = plain_disp(alloc_trk());
+      d.bcast = BC_FULL;
+      send_dir(d);
+      if (i % 4 == 0) begin
+        d = plain_disp(alloc_trk());
+        d.bcast = BC_FULL;
+        d.slot = WdbW'(i);
+        send_bi(d);
+      end
+    end
+    wait_quiet();
+    mask_mode   = 0;
+    directed_on = 0;
+    repeat (2) @(posedge clk);
+    $display("directed: %0d broadcasts, %0d flits", bcast_flits_seen, flits_seen);
+
+    // random traffic in phases of load, credit return, report delay and mask changes
     @(negedge clk);
     traffic_on = 1;
     for (int phase = 0; phase < 6; phase++) begin
       issue_pct  = (phase % 2 == 0) ? 90 : 40;
       disp_pct   = (phase % 3 == 0) ? 90 : 50;
       credit_pct = (phase % 3 == 1) ? 20 : 90;
+      bdone_min  = (phase % 2 == 1) ? 30 : 2;
+      bdone_max  = (phase % 2 == 1) ? 120 : 40;
+      bcast_pct  = (phase % 2 == 1) ? 8 : 30;
+      mask_mode  = phase % 3;
       repeat (Cycles / 6) @(posedge clk);
     end
     traffic_on = 0;
     credit_pct = 100;
     repeat (100) @(posedge clk);
-    wait (ack_pending.size() == 0 && mesh_hold.size() == 0 && mesh_credits_to_return == 0);
-    repeat (10) @(posedge clk);
+    wait_quiet();
     $display("%0d pipeline dispatches, %0d victims, %0d flits", dir_dispatches, bi_dispatches,
              flits_seen);
+    $display("%0d counted and %0d full-ack broadcasts, %0d with an exclusion", bcast_counted_seen,
+             bcast_full_seen, bcast_excl_seen);
+    $display("%0d cycles with every broadcast slot held", slots_full_cycles);
+    $display("%0d and %0d cycles with a pipeline or victim forward sent and its broadcast waiting",
+             dir_split_cycles, bi_split_cycles);
+    $display("%0d cycles with snp_trk_ready low", ready_low);
     if (dir_expected.size() != 0 || bi_expected.size() != 0) finish_fail("flits missing");
-    if (ack_pending.size() != 0) finish_fail("acks still pending");
+    if (events.size() != 0) finish_fail("responses still pending");
     foreach (outstanding_model[i]) begin
       if (u_dut.outstanding_q[i] != '0) finish_fail("outstanding count not zero at the end");
     end
+    if (snp_ctrl_bcast_pending != '0 || slots_in_use != 0) finish_fail("broadcasts pending");
+    if (trk_free_count != NumTrk) finish_fail("trackers not all released");
     if (mesh_credits_out != mesh_buffers) finish_fail("credits not all returned");
-    $display("%0d cycles with snp_trk_ready low", ready_low);
     if (ready_low == 0) finish_fail("dispatch queue never reached its slack");
+    if (slots_full_cycles == 0) finish_fail("broadcast slots never ran out");
+    if (dir_split_cycles == 0 || bi_split_cycles == 0) finish_fail("split dispatches not seen");
     if (dir_dispatches < 1000 || bi_dispatches < 1000) finish_fail("too little traffic");
+    if (bcast_counted_seen < 500 || bcast_full_seen < 100 || bcast_excl_seen < 200) begin
+      finish_fail("too few broadcasts");
+    end
     $display("RESULT shr_snp PASS");
     $finish;
   end
 
   initial begin
-    repeat (Cycles * 2) @(posedge clk);
+    repeat (Cycles * 3) @(posedge clk);
     $display("RESULT shr_snp FAIL watchdog");
     $fatal(1);
   end
