@@ -29,16 +29,15 @@ one ``SNP_INV`` to ``inv_mask``, as before. When ``bcast`` is ``BC_COUNTED`` or
      - Copied from the dispatch
 
 The unit owns ``NumBcastSlots`` (8) broadcast slots. A slot holds the home tag
-and the destination mask of one broadcast from the cycle its flit is
-registered until the cycle after its delivery report arrives. A source whose
+and the destination mask of one broadcast. It is taken when the broadcast flit
+is registered and is free again in the cycle after the delivery report. A source whose
 next flit is a broadcast takes no part in arbitration while every slot is
 held, so the other source can still send. A pipeline dispatch is never
 refused for want of a slot. It waits in the dispatch queue, and
 ``snp_trk_ready`` keeps its rule (the queue has room for ``PipeSlack`` more
 dispatches). Because the queue is in order, a pipeline dispatch behind a
-waiting broadcast waits too. A dispatch whose named snoop has gone out and
-whose broadcast waits keeps the arbiter's turn for that source, as a held
-back-invalidation offer does.
+waiting broadcast waits too. A dispatch whose named snoop has gone out stays
+at the head of its source until its broadcast has been sent.
 
 A broadcast flit is sent even when its mask is empty, and the mesh must report
 its delivery like any other.
@@ -96,6 +95,16 @@ in ``snp_ctrl_bcast_pending`` from cycle ``t + 1``. A change of
 ``ctrl_snp_domain_mask`` that takes effect in cycle ``t + 1`` therefore leaves
 every broadcast sent with the old mask visible in the pending vector from that
 cycle on. Named snoops still in the dispatch queue are not yet counted.
+
+Timing
+^^^^^^
+
+``lhn_snoop_issue`` alone was synthesized and timed with ``syn/synth.sh
+lhn_snoop_issue`` (slow corner, the constraints of the block, no wires). The
+population path into ``snp_trk_bcast_acks`` arrives at 1,131 ps (slack
++737 ps), the ack sorting into the per-core counts has +534 ps, and the worst
+path of the unit is the existing ``bi_snp_valid`` to ``snp_bi_ready`` path
+with +335 ps. The unit has about 25,000 cells.
 
 Response collection
 -------------------
