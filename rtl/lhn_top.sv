@@ -383,6 +383,7 @@ module lhn_top
       .snp_bi_ready          (snp_bi_ready),
       .rsp_snp_ack_valid     (rsp_snp_ack_valid),
       .rsp_snp_ack_src       (rsp_snp_ack_src),
+      .rsp_snp_ack_htag      (rsp_snp_ack_htag),
       .ctrl_snp_domain_mask  (ctrl_snp_domain_mask),
       .rsp_snp_bdone_valid   (rsp_snp_bdone_valid),
       .rsp_snp_bdone_slot    (rsp_snp_bdone_slot),
@@ -419,6 +420,7 @@ module lhn_top
       .rsp_mem_wdb_fill     (rsp_mem_wdb_fill),
       .rsp_snp_ack_valid    (rsp_snp_ack_valid),
       .rsp_snp_ack_src      (rsp_snp_ack_src),
+      .rsp_snp_ack_htag     (rsp_snp_ack_htag),
       .rsp_snp_bdone_valid  (rsp_snp_bdone_valid),
       .rsp_snp_bdone_slot   (rsp_snp_bdone_slot)
   );
