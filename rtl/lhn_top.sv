@@ -220,6 +220,7 @@ module lhn_top
   wdb_fill_t                             rsp_mem_wdb_fill;
   logic                                  rsp_snp_ack_valid;
   logic          [   CoreW-1:0]          rsp_snp_ack_src;
+  logic          [   HtagW-1:0]          rsp_snp_ack_htag;
 
   // memory interface
   logic                                  mem_trk_sent_valid;
