@@ -22,7 +22,17 @@ module lhn_ingress
     output req_flit_t ing_trk_evict_req,
     input  logic      trk_ing_evict_ready,
 
-    // retry, credit grant and error responses
+    // eviction queue entries open for claims
+    output logic [NumCores-1:0]          ing_trk_evq_valid,
+    output logic [NumCores-1:0][LaW-1:0] ing_trk_evq_line,
+    output logic [NumCores-1:0]          ing_trk_evq_wb,
+
+    // notices answered without a tracker of their own
+    input  logic          trk_ing_claim_valid,
+    input  notice_claim_t trk_ing_claim,
+    output logic          ing_trk_claim_ready,
+
+    // retry, credit grant, error and notice answers
     output logic       ing_out_rsp_valid,
     output rspo_flit_t ing_out_rsp_flit,
     input  logic       out_ing_rsp_ready
@@ -30,6 +40,7 @@ module lhn_ingress
 
   localparam int unsigned ReqW = $bits(req_flit_t);
   localparam int unsigned RspW = $bits(rspo_flit_t);
+  localparam int unsigned ClaimW = $bits(notice_claim_t);
   localparam int unsigned CoreCountW = $clog2(CoreQueueDepth + 1);
   localparam int unsigned EvictCountW = $clog2(EvictQueueDepth + 1);
   localparam int unsigned GrantCountW = $clog2(GrantBufDepth + 1);
@@ -37,6 +48,8 @@ module lhn_ingress
   localparam int unsigned RetryCountW = $clog2(RetryListDepth + 1);
   localparam int unsigned RspQueueDepth = 2;
   localparam int unsigned RspCountW = $clog2(RspQueueDepth + 1);
+  localparam int unsigned AnswerQueueDepth = 4;
+  localparam int unsigned AnswerCountW = $clog2(AnswerQueueDepth + 1);
   localparam int unsigned PendW = TxnW + 1;
   localparam int unsigned PromiseW = QuotaW + 1;
   localparam int unsigned SumW = QuotaW + 2;
@@ -46,83 +59,123 @@ module lhn_ingress
   localparam int unsigned CreditEvict = 1;
 
   // request class split
-  logic                                    req_is_evict;
-  logic                                    core_queue_push;
-  logic                                    core_queue_pop;
-  logic                                    core_head_valid;
-  req_flit_t                               core_head;
-  logic                                    evict_queue_push;
-  logic                                    evict_queue_pop;
+  logic                                        req_is_evict;
+  logic                                        core_queue_push;
+  logic                                        core_queue_pop;
+  logic                                        core_head_valid;
+  req_flit_t                                   core_head;
 
   // head decode and tracker headroom
-  logic                                    head_is_read;
-  logic                                    head_is_refused;
-  logic       [       SumW-1:0]            free_wide;
-  logic       [       SumW-1:0]            buffered_wide;
-  logic       [       SumW-1:0]            promised_wide;
-  logic                                    new_has_tracker;
+  logic                                        head_is_read;
+  logic                                        head_is_refused;
+  logic          [        SumW-1:0]            free_wide;
+  logic          [        SumW-1:0]            buffered_wide;
+  logic          [        SumW-1:0]            promised_wide;
+  logic                                        new_has_tracker;
 
   // presentation to the trackers
-  logic                                    present_buffer;
-  logic                                    present_head;
-  logic                                    core_taken;
-  logic                                    head_issued;
+  logic                                        present_buffer;
+  logic                                        present_head;
+  logic                                        core_taken;
+  logic                                        head_issued;
 
   // granted-request buffer
-  logic                                    grant_buf_push;
-  logic                                    grant_buf_push_ready;
-  logic                                    grant_buf_valid;
-  req_flit_t                               grant_buf_head;
-  logic                                    grant_buf_pop;
-  logic       [GrantCountW-1:0]            grant_buf_count;
+  logic                                        grant_buf_push;
+  logic                                        grant_buf_push_ready;
+  logic                                        grant_buf_valid;
+  req_flit_t                                   grant_buf_head;
+  logic                                        grant_buf_pop;
+  logic          [ GrantCountW-1:0]            grant_buf_count;
 
   // refusals and grants
-  logic                                    head_retry;
-  logic                                    head_answer;
-  logic                                    head_answer_go;
-  logic                                    retry_fire;
-  logic                                    refused_granted;
-  logic                                    grant_room;
-  logic                                    req_is_resend;
-  logic                                    grant_go;
+  logic                                        head_retry;
+  logic                                        head_answer;
+  logic                                        head_answer_go;
+  logic                                        retry_fire;
+  logic                                        refused_granted;
+  logic                                        grant_room;
+  logic                                        req_is_resend;
+  logic                                        grant_go;
 
   // grants outstanding plus buffer entries
-  logic       [   PromiseW-1:0]            promised_q;
-  logic       [   PromiseW-1:0]            promised_next;
-  logic                                    promised_change;
+  logic          [    PromiseW-1:0]            promised_q;
+  logic          [    PromiseW-1:0]            promised_next;
+  logic                                        promised_change;
 
   // retry list
-  logic       [   NumCores-1:0][PendW-1:0] pending_q;
-  logic                                    retry_list_push;
-  logic       [      CoreW-1:0]            retry_list_push_core;
-  logic                                    retry_list_valid;
-  logic       [      CoreW-1:0]            retry_list_head;
-  logic                                    retry_src_idle;
-  logic                                    grant_core_requeue;
+  logic          [    NumCores-1:0][PendW-1:0] pending_q;
+  logic                                        retry_list_push;
+  logic          [       CoreW-1:0]            retry_list_push_core;
+  logic                                        retry_list_valid;
+  logic          [       CoreW-1:0]            retry_list_head;
+  logic                                        retry_src_idle;
+  logic                                        grant_core_requeue;
 
-  // response queue
-  logic                                    rsp_push;
-  logic                                    rsp_push_ready;
-  rspo_flit_t                              rsp_flit;
+  // eviction queue, one entry per core
+  logic          [    NumCores-1:0]            evq_used_q;
+  logic          [    NumCores-1:0]            evq_open_q;
+  logic          [    NumCores-1:0][  LaW-1:0] evq_line_q;
+  logic          [    NumCores-1:0]            evq_wb_q;
+  logic                                        notice_arrive;
+  logic          [    NumCores-1:0]            arrive_onehot;
+  logic          [    NumCores-1:0]            claim_onehot;
+  logic          [    NumCores-1:0]            take_onehot;
+  logic          [    NumCores-1:0]            answer_onehot;
+  logic                                        claim_fire;
+  logic                                        take_fire;
+
+  // notice offer for issue
+  logic                                        offer_valid_q;
+  logic          [       CoreW-1:0]            offer_core_q;
+  logic          [         LaW-1:0]            offer_line_q;
+  logic                                        offer_wb_q;
+  logic                                        offer_done;
+  logic                                        offer_load;
+  logic          [    NumCores-1:0]            offer_cand;
+  logic          [    NumCores-1:0]            offer_grant;
+  logic                                        offer_grant_any;
+  logic                                        offer_from_flit;
+  logic          [       CoreW-1:0]            offer_core_next;
+  logic          [         LaW-1:0]            offer_line_next;
+  logic                                        offer_wb_next;
+
+  // claimed notices waiting for the response path
+  logic                                        answer_valid;
+  notice_claim_t                               answer_head;
+  logic                                        answer_go;
+  rspo_op_e                                    answer_op;
+  logic          [         LaW-1:0]            answer_line;
+
+  // response queue and its two requesters
+  logic                                        rsp_push;
+  logic                                        rsp_push_ready;
+  rspo_flit_t                                  rsp_flit;
+  logic                                        core_rsp_want;
+  logic                                        core_rsp_allow;
+  logic                                        answer_turn_q;
 
   // link credits
-  logic       [ CoreCountW-1:0]            core_owed_q;
-  logic       [EvictCountW-1:0]            evict_owed_q;
-  logic                                    core_credit_send;
-  logic                                    evict_credit_send;
-  logic       [            1:0]            credit_q;
+  logic          [  CoreCountW-1:0]            core_owed_q;
+  logic          [ EvictCountW-1:0]            evict_owed_q;
+  logic                                        core_credit_send;
+  logic                                        evict_credit_send;
+  logic          [             1:0]            credit_q;
 
   // checker observation points, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    core_queue_push_ready;
-  logic       [ CoreCountW-1:0]            core_queue_count;
-  logic                                    evict_queue_push_ready;
-  logic       [EvictCountW-1:0]            evict_queue_count;
-  logic                                    grant_buf_blocked;
-  logic                                    retry_list_push_ready;
-  logic       [RetryCountW-1:0]            retry_list_count;
-  logic       [  RspCountW-1:0]            rsp_count;
+  logic                                        core_queue_push_ready;
+  logic          [  CoreCountW-1:0]            core_queue_count;
+  logic                                        grant_buf_blocked;
+  logic                                        retry_list_push_ready;
+  logic          [ RetryCountW-1:0]            retry_list_count;
+  logic          [   RspCountW-1:0]            rsp_count;
+  logic                                        answer_push_ready;
+  logic          [AnswerCountW-1:0]            answer_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [NumCores-1:0] core_onehot(input logic [CoreW-1:0] core);
+    return NumCores'(1) << core;
+  endfunction
 
   // request class split
   assign req_is_evict = (mesh_hn_req_flit.op == REQ_EVICT) || (mesh_hn_req_flit.op == REQ_WRITEBACK);
@@ -131,7 +184,7 @@ module lhn_ingress
   assign req_is_resend = mesh_hn_req_valid && !req_is_evict && mesh_hn_req_flit.granted &&
       ((mesh_hn_req_flit.op == REQ_READ_SHARED) || (mesh_hn_req_flit.op == REQ_READ_UNIQUE));
   assign core_queue_push = mesh_hn_req_valid && !req_is_evict && !req_is_resend;
-  assign evict_queue_push = mesh_hn_req_valid && req_is_evict;
+  assign notice_arrive = mesh_hn_req_valid && req_is_evict;
 
   lhn_fifo #(
       .Width(ReqW),
@@ -148,22 +201,129 @@ module lhn_ingress
       .count     (core_queue_count)
   );
 
-  lhn_fifo #(
-      .Width(ReqW),
-      .Depth(EvictQueueDepth)
-  ) u_evict_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(evict_queue_push),
-      .push_data (mesh_hn_req_flit),
-      .push_ready(evict_queue_push_ready),
-      .pop_valid (ing_trk_evict_valid),
-      .pop_data  (ing_trk_evict_req),
-      .pop_ready (trk_ing_evict_ready),
-      .count     (evict_queue_count)
+  // eviction queue events
+  assign claim_fire = trk_ing_claim_valid && ing_trk_claim_ready;
+  assign take_fire = ing_trk_evict_valid && trk_ing_evict_ready;
+  assign arrive_onehot = notice_arrive ? core_onehot(mesh_hn_req_flit.src) : '0;
+  assign claim_onehot = claim_fire ? core_onehot(trk_ing_claim.core) : '0;
+  assign take_onehot = take_fire ? core_onehot(offer_core_q) : '0;
+  assign answer_onehot = answer_go ? core_onehot(answer_head.core) : '0;
+
+  // An entry stays used while its claimed answer waits, and becomes open to claims and
+  // issue in the cycle after its notice arrives.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evq_used_q <= '0;
+      evq_open_q <= '0;
+    end else begin
+      evq_used_q <= (evq_used_q & ~take_onehot & ~answer_onehot) | arrive_onehot;
+      evq_open_q <= (evq_open_q & ~take_onehot & ~claim_onehot) | arrive_onehot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int core = 0; core < NumCores; core++) begin
+      if (arrive_onehot[core]) begin
+        evq_line_q[core] <= mesh_hn_req_flit.addr[PaW-1:LineOffW];
+        evq_wb_q[core]   <= (mesh_hn_req_flit.op == REQ_WRITEBACK);
+      end
+    end
+  end
+
+  assign ing_trk_evq_valid = evq_open_q;
+  assign ing_trk_evq_line = evq_line_q;
+  assign ing_trk_evq_wb = evq_wb_q;
+
+  // notice offer
+  // The offer holds until it is taken or claimed. A notice arriving into an idle offer
+  // is offered in the next cycle, straight from the flit.
+  assign offer_done = offer_valid_q && (take_fire ||
+      (claim_fire && (trk_ing_claim.core == offer_core_q)));
+  assign offer_load = !offer_valid_q || offer_done;
+  assign offer_cand = (evq_open_q & ~take_onehot & ~claim_onehot) | arrive_onehot;
+
+  lhn_rr_arb #(
+      .Width(NumCores)
+  ) u_offer_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (offer_cand),
+      .advance(offer_load),
+      .grant  (offer_grant)
   );
 
-  assign evict_queue_pop = ing_trk_evict_valid && trk_ing_evict_ready;
+  assign offer_grant_any = |offer_grant;
+  assign offer_from_flit = |(offer_grant & arrive_onehot);
+
+  always_comb begin
+    offer_core_next = '0;
+    offer_line_next = '0;
+    offer_wb_next   = 1'b0;
+    for (int core = 0; core < NumCores; core++) begin
+      if (offer_grant[core]) begin
+        offer_core_next = offer_core_next | CoreW'(core);
+        offer_line_next = offer_line_next | evq_line_q[core];
+        offer_wb_next   = offer_wb_next | evq_wb_q[core];
+      end
+    end
+    if (offer_from_flit) begin
+      offer_line_next = mesh_hn_req_flit.addr[PaW-1:LineOffW];
+      offer_wb_next   = (mesh_hn_req_flit.op == REQ_WRITEBACK);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+    end else if (offer_load) begin
+      offer_valid_q <= offer_grant_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offer_load && offer_grant_any) begin
+      offer_core_q <= offer_core_next;
+      offer_line_q <= offer_line_next;
+      offer_wb_q   <= offer_wb_next;
+    end
+  end
+
+  always_comb begin
+    ing_trk_evict_req      = '0;
+    ing_trk_evict_req.op   = offer_wb_q ? REQ_WRITEBACK : REQ_EVICT;
+    ing_trk_evict_req.src  = offer_core_q;
+    ing_trk_evict_req.addr = {offer_line_q, LineOffW'(0)};
+  end
+
+  assign ing_trk_evict_valid = offer_valid_q;
+
+  // claimed notices
+  lhn_fifo #(
+      .Width(ClaimW),
+      .Depth(AnswerQueueDepth)
+  ) u_answer_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(claim_fire),
+      .push_data (trk_ing_claim),
+      .push_ready(answer_push_ready),
+      .pop_valid (answer_valid),
+      .pop_data  (answer_head),
+      .pop_ready (answer_go),
+      .count     (answer_count)
+  );
+
+  assign ing_trk_claim_ready = answer_push_ready;
+
+  always_comb begin
+    case (answer_head.answer)
+      ANS_WB_PULL: answer_op = RSPO_WB_PULL;
+      ANS_WB_DONE: answer_op = RSPO_WB_DONE;
+      default:     answer_op = RSPO_EVICT_ACK;
+    endcase
+  end
+
+  assign answer_line = evq_line_q[answer_head.core];
 
   // head decode
   assign head_is_read = core_head_valid &&
@@ -206,16 +366,30 @@ module lhn_ingress
       .count     (grant_buf_count)
   );
 
+  // response path turns
+  // Notice answers and core responses alternate while both wait, so neither starves.
+  assign core_rsp_want = (retry_list_valid && grant_room) || head_answer;
+  assign answer_go = answer_valid && rsp_push_ready && (!core_rsp_want || answer_turn_q);
+  assign core_rsp_allow = rsp_push_ready && !answer_go;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_turn_q <= 1'b0;
+    end else if (answer_go || grant_go || head_answer_go) begin
+      answer_turn_q <= !answer_go;
+    end
+  end
+
   // grants
-  // Grants go ahead of refusals on the single response push. Every resend lands in
-  // the buffer, so grants are bounded by its depth alone.
+  // Grants go ahead of refusals on the core side. Every resend lands in the buffer, so
+  // grants are bounded by its depth alone.
   assign grant_room = promised_wide < SumW'(GrantBufDepth);
-  assign grant_go = retry_list_valid && grant_room && rsp_push_ready;
+  assign grant_go = retry_list_valid && grant_room && core_rsp_allow;
 
   // refusals
   assign head_retry = head_is_read && !new_has_tracker;
   assign head_answer = head_retry || head_is_refused;
-  assign head_answer_go = head_answer && rsp_push_ready && !grant_go;
+  assign head_answer_go = head_answer && core_rsp_allow && !grant_go;
   assign retry_fire = head_answer_go && head_retry;
   assign refused_granted = head_answer_go && head_is_refused && core_head.granted;
 
@@ -278,7 +452,14 @@ module lhn_ingress
   // response flit
   always_comb begin
     rsp_flit = '0;
-    if (grant_go) begin
+    if (answer_go) begin
+      rsp_flit.op    = answer_op;
+      rsp_flit.dst   = answer_head.core;
+      rsp_flit.htag  = answer_head.htag;
+      rsp_flit.state = GRANT_S;
+      rsp_flit.slot  = answer_head.slot;
+      rsp_flit.line  = answer_line;
+    end else if (grant_go) begin
       rsp_flit.op  = RSPO_CREDIT_GRANT;
       rsp_flit.dst = retry_list_head;
     end else begin
@@ -289,7 +470,7 @@ module lhn_ingress
     end
   end
 
-  assign rsp_push = grant_go || head_answer_go;
+  assign rsp_push = answer_go || grant_go || head_answer_go;
 
   // The two-entry queue keeps the valid and flit held until taken and sustains one
   // response per cycle without a path from the arbiter's ready.
@@ -310,7 +491,8 @@ module lhn_ingress
 
   // link credits
   // The owed counters start at the queue depths, so the initial credits leave one per
-  // cycle once the directory is initialized.
+  // cycle once the directory is initialized. An eviction entry owes its credit once it
+  // is taken or its answer has entered the response queue.
   assign core_credit_send  = dir_ing_init_done && (core_owed_q != '0);
   assign evict_credit_send = dir_ing_init_done && (evict_owed_q != '0);
 
@@ -326,8 +508,9 @@ module lhn_ingress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evict_owed_q <= EvictCredits;
-    end else if (evict_queue_pop != evict_credit_send) begin
-      evict_owed_q <= evict_queue_pop ? evict_owed_q + 1'b1 : evict_owed_q - 1'b1;
+    end else if (take_fire || answer_go || evict_credit_send) begin
+      evict_owed_q <= evict_owed_q + EvictCountW'(take_fire) + EvictCountW'(answer_go) -
+          EvictCountW'(evict_credit_send);
     end
   end
 

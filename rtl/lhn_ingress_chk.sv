@@ -1,4 +1,4 @@
-// rst_n both clears the shadow counters and gates every property through disable iff
+// rst_n both clears the shadow state and gates every property through disable iff
 /* verilator lint_off SYNCASYNCNET */
 module lhn_ingress_chk
   import lhn_pkg::*;
@@ -6,75 +6,155 @@ module lhn_ingress_chk
     parameter int unsigned CoreCountW = $clog2(CoreQueueDepth + 1),
     parameter int unsigned EvictCountW = $clog2(EvictQueueDepth + 1),
     parameter int unsigned GrantCountW = $clog2(GrantBufDepth + 1),
+    parameter int unsigned AnswerCountW = 3,
+    parameter int unsigned AnswerQueueDepth = 4,
+    parameter int unsigned RspQueueDepth = 2,
     parameter int unsigned PendW = TxnW + 1,
     parameter int unsigned PromiseW = QuotaW + 1
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    mesh_hn_req_valid,
-    input logic       [            1:0]            hn_mesh_req_credit,
-    input logic                                    dir_ing_init_done,
-    input logic                                    ing_trk_core_valid,
-    input logic       [     QuotaW-1:0]            trk_ing_core_free,
-    input logic                                    trk_ing_core_ready,
-    input logic                                    ing_trk_evict_valid,
-    input req_flit_t                               ing_trk_evict_req,
-    input logic                                    trk_ing_evict_ready,
-    input logic                                    ing_out_rsp_valid,
-    input rspo_flit_t                              ing_out_rsp_flit,
-    input logic                                    out_ing_rsp_ready,
-    input logic                                    req_is_evict,
-    input logic                                    core_queue_push_ready,
-    input logic                                    core_queue_pop,
-    input logic       [ CoreCountW-1:0]            core_queue_count,
-    input logic                                    evict_queue_push_ready,
-    input logic                                    evict_queue_pop,
-    input logic       [EvictCountW-1:0]            evict_queue_count,
-    input logic       [ CoreCountW-1:0]            core_owed_q,
-    input logic       [EvictCountW-1:0]            evict_owed_q,
-    input logic                                    grant_buf_blocked,
-    input logic                                    grant_buf_push,
-    input logic                                    grant_buf_push_ready,
-    input logic       [GrantCountW-1:0]            grant_buf_count,
-    input logic       [   PromiseW-1:0]            promised_q,
-    input logic                                    retry_fire,
-    input logic                                    grant_go,
-    input logic                                    head_answer_go,
-    input logic                                    rsp_push,
-    input logic                                    rsp_push_ready,
-    input logic       [      CoreW-1:0]            core_head_src,
-    input logic       [   NumCores-1:0][PendW-1:0] pending_q,
-    input logic                                    retry_list_push,
-    input logic       [      CoreW-1:0]            retry_list_push_core,
-    input logic                                    retry_list_push_ready,
-    input logic                                    retry_list_valid,
-    input logic       [      CoreW-1:0]            retry_list_head
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        mesh_hn_req_valid,
+    input req_flit_t                                   mesh_hn_req_flit,
+    input logic          [             1:0]            hn_mesh_req_credit,
+    input logic                                        dir_ing_init_done,
+    input logic                                        ing_trk_core_valid,
+    input logic          [      QuotaW-1:0]            trk_ing_core_free,
+    input logic                                        trk_ing_core_ready,
+    input logic                                        ing_trk_evict_valid,
+    input req_flit_t                                   ing_trk_evict_req,
+    input logic                                        trk_ing_evict_ready,
+    input logic          [    NumCores-1:0]            ing_trk_evq_valid,
+    input logic          [    NumCores-1:0][  LaW-1:0] ing_trk_evq_line,
+    input logic          [    NumCores-1:0]            ing_trk_evq_wb,
+    input logic                                        trk_ing_claim_valid,
+    input notice_claim_t                               trk_ing_claim,
+    input logic                                        ing_trk_claim_ready,
+    input logic                                        ing_out_rsp_valid,
+    input rspo_flit_t                                  ing_out_rsp_flit,
+    input logic                                        out_ing_rsp_ready,
+    input logic                                        req_is_evict,
+    input logic                                        core_queue_push_ready,
+    input logic                                        core_queue_pop,
+    input logic          [  CoreCountW-1:0]            core_queue_count,
+    input logic          [    NumCores-1:0]            evq_used_q,
+    input logic                                        answer_push_ready,
+    input logic          [AnswerCountW-1:0]            answer_count,
+    input logic                                        answer_go,
+    input logic          [       CoreW-1:0]            answer_head_core,
+    input logic          [  CoreCountW-1:0]            core_owed_q,
+    input logic          [ EvictCountW-1:0]            evict_owed_q,
+    input logic                                        grant_buf_blocked,
+    input logic                                        grant_buf_push,
+    input logic                                        grant_buf_push_ready,
+    input logic          [ GrantCountW-1:0]            grant_buf_count,
+    input logic          [    PromiseW-1:0]            promised_q,
+    input logic                                        retry_fire,
+    input logic                                        grant_go,
+    input logic                                        head_answer_go,
+    input logic                                        rsp_push,
+    input logic                                        rsp_push_ready,
+    input logic          [       CoreW-1:0]            core_head_src,
+    input logic          [    NumCores-1:0][PendW-1:0] pending_q,
+    input logic                                        retry_list_push,
+    input logic          [       CoreW-1:0]            retry_list_push_core,
+    input logic                                        retry_list_push_ready,
+    input logic                                        retry_list_valid,
+    input logic          [       CoreW-1:0]            retry_list_head
 );
 
-  localparam int unsigned HeldW = CoreCountW + 1;
+  localparam int unsigned CoreHeldW = CoreCountW + 1;
+  localparam int unsigned EvictHeldW = EvictCountW + 1;
   localparam int unsigned CoreCreditSum = CoreQueueDepth;
   localparam int unsigned EvictCreditSum = EvictQueueDepth;
   localparam int unsigned CreditCore = 0;
   localparam int unsigned CreditEvict = 1;
 
-  // credits held by the mesh
-  logic [   HeldW-1:0] core_held_q;
-  logic [   HeldW-1:0] evict_held_q;
-  logic                core_arrival;
-  logic                evict_arrival;
-  logic [NumCores-1:0] listed_q;
+  typedef enum logic [1:0] {
+    SLOT_EMPTY   = 2'd0,
+    SLOT_OPEN    = 2'd1,
+    SLOT_CLAIMED = 2'd2
+  } slot_e;
 
-  assign core_arrival  = mesh_hn_req_valid && !req_is_evict;
+  // credits held by the mesh
+  logic          [ CoreHeldW-1:0]          core_held_q;
+  logic          [EvictHeldW-1:0]          evict_held_q;
+  logic                                    core_arrival;
+  logic                                    evict_arrival;
+  logic          [  NumCores-1:0]          listed_q;
+
+  // eviction queue shadow, kept from the ports alone
+  slot_e         [  NumCores-1:0]          slot_q;
+  logic          [  NumCores-1:0][LaW-1:0] slot_line_q;
+  logic          [  NumCores-1:0]          slot_wb_q;
+  notice_claim_t [  NumCores-1:0]          slot_claim_q;
+  logic                                    claim_fire;
+  logic                                    take_fire;
+  logic                                    answer_out;
+  logic          [     CoreW-1:0]          arrival_core;
+  logic          [     CoreW-1:0]          claim_core;
+  logic          [     CoreW-1:0]          take_core;
+  logic          [     CoreW-1:0]          answer_core;
+  logic          [  NumCores-1:0]          shadow_open;
+  logic          [  NumCores-1:0]          contents_bad;
+  logic          [  NumCores-1:0]          shadow_claimed;
+
+  assign core_arrival = mesh_hn_req_valid && !req_is_evict;
   assign evict_arrival = mesh_hn_req_valid && req_is_evict;
+  assign claim_fire = trk_ing_claim_valid && ing_trk_claim_ready;
+  assign take_fire = ing_trk_evict_valid && trk_ing_evict_ready;
+  assign answer_out = ing_out_rsp_valid && out_ing_rsp_ready &&
+      ((ing_out_rsp_flit.op == RSPO_EVICT_ACK) || (ing_out_rsp_flit.op == RSPO_WB_PULL) ||
+       (ing_out_rsp_flit.op == RSPO_WB_DONE));
+  assign arrival_core = mesh_hn_req_flit.src;
+  assign claim_core = trk_ing_claim.core;
+  assign take_core = ing_trk_evict_req.src;
+  assign answer_core = ing_out_rsp_flit.dst;
+
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      shadow_open[core] = (slot_q[core] == SLOT_OPEN);
+      shadow_claimed[core] = (slot_q[core] == SLOT_CLAIMED);
+      contents_bad[core] = shadow_open[core] && ((ing_trk_evq_line[core] != slot_line_q[core]) ||
+          (ing_trk_evq_wb[core] != slot_wb_q[core]));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       core_held_q  <= '0;
       evict_held_q <= '0;
     end else begin
-      core_held_q <= core_held_q + HeldW'(hn_mesh_req_credit[CreditCore]) - HeldW'(core_arrival);
-      evict_held_q <= evict_held_q + HeldW'(hn_mesh_req_credit[CreditEvict]) -
-          HeldW'(evict_arrival);
+      core_held_q <= core_held_q + CoreHeldW'(hn_mesh_req_credit[CreditCore]) -
+          CoreHeldW'(core_arrival);
+      evict_held_q <= evict_held_q + EvictHeldW'(hn_mesh_req_credit[CreditEvict]) -
+          EvictHeldW'(evict_arrival);
+    end
+  end
+
+  // eviction queue shadow
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= {NumCores{SLOT_EMPTY}};
+      slot_line_q <= '0;
+      slot_wb_q <= '0;
+      slot_claim_q <= '0;
+    end else begin
+      if (answer_out) begin
+        slot_q[answer_core] <= SLOT_EMPTY;
+      end
+      if (take_fire) begin
+        slot_q[take_core] <= SLOT_EMPTY;
+      end
+      if (claim_fire) begin
+        slot_q[claim_core] <= SLOT_CLAIMED;
+        slot_claim_q[claim_core] <= trk_ing_claim;
+      end
+      if (evict_arrival) begin
+        slot_q[arrival_core] <= SLOT_OPEN;
+        slot_line_q[arrival_core] <= mesh_hn_req_flit.addr[PaW-1:LineOffW];
+        slot_wb_q[arrival_core] <= (mesh_hn_req_flit.op == REQ_WRITEBACK);
+      end
     end
   end
 
@@ -105,30 +185,88 @@ module lhn_ingress_chk
         32'(hn_mesh_req_credit[CreditCore]) == CoreCreditSum);
 
   evict_credits_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(evict_held_q) + 32'(evict_queue_count) + 32'(evict_owed_q) +
-        32'(hn_mesh_req_credit[CreditEvict]) == EvictCreditSum);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(evict_held_q) + 32'($countones(
+      evq_used_q
+  )) + 32'(evict_owed_q) + 32'(hn_mesh_req_credit[CreditEvict]) == EvictCreditSum);
 
   core_owed_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(core_owed_q) <= CoreQueueDepth && !(core_queue_pop && 32'(core_owed_q) == CoreQueueDepth));
 
   evict_owed_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(evict_owed_q) <= EvictQueueDepth &&
-        !(evict_queue_pop && 32'(evict_owed_q) == EvictQueueDepth));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(evict_owed_q) <= EvictQueueDepth);
 
   no_credit_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       dir_ing_init_done
   ) |-> hn_mesh_req_credit == '0);
 
+  // eviction queue
+  // A second notice from a core whose entry is still used breaks the one-notice rule of
+  // the sender.
+  notice_for_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    evict_arrival |-> slot_q[arrival_core] == SLOT_EMPTY && !evq_used_q[arrival_core]);
+
+  evq_valid_matches_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_trk_evq_valid == shadow_open);
+
+  evq_used_covers_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) (shadow_open & ~evq_used_q) == '0);
+
+  evq_contents_match :
+  assert property (@(posedge clk) disable iff (!rst_n) contents_bad == '0);
+
+  claim_names_open_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_fire |-> shadow_open[claim_core]);
+
+  claim_answer_fits_notice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    claim_fire |-> (slot_wb_q[claim_core] ?
+        (trk_ing_claim.answer == ANS_WB_PULL || trk_ing_claim.answer == ANS_WB_DONE) :
+        (trk_ing_claim.answer == ANS_EVICT_ACK)));
+
+  // The tracker does not take the offered notice in the cycle it claims it.
+  never_claimed_and_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(claim_fire && take_fire && claim_core == take_core));
+
+  offer_is_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_evict_valid |-> shadow_open[take_core] &&
+        ing_trk_evict_req.addr == {slot_line_q[take_core], LineOffW'(0)} &&
+        ing_trk_evict_req.op == (slot_wb_q[take_core] ? REQ_WRITEBACK : REQ_EVICT));
+
+  answer_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(answer_count) <= AnswerQueueDepth && !(claim_fire && !answer_push_ready));
+
+  // A claim not yet answered at the port waits in the answer queue or the response queue.
+  answer_queue_holds_claims :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(answer_count) <= 32'($countones(
+      shadow_claimed
+  )) && 32'($countones(
+      shadow_claimed
+  )) <= 32'(answer_count) + RspQueueDepth);
+
+  answer_frees_claimed_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    answer_go |-> evq_used_q[answer_head_core] && !ing_trk_evq_valid[answer_head_core]);
+
+  // Each claimed entry is answered once, with the claim's fields and the entry's line.
+  answer_matches_claim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    answer_out |-> slot_q[answer_core] == SLOT_CLAIMED &&
+        ing_out_rsp_flit.htag == slot_claim_q[answer_core].htag &&
+        ing_out_rsp_flit.slot == slot_claim_q[answer_core].slot &&
+        ing_out_rsp_flit.line == slot_line_q[answer_core] &&
+        ing_out_rsp_flit.txn == '0 && ing_out_rsp_flit.state == GRANT_S &&
+        ing_out_rsp_flit.op == (slot_claim_q[answer_core].answer == ANS_WB_PULL ? RSPO_WB_PULL :
+        (slot_claim_q[answer_core].answer == ANS_WB_DONE ? RSPO_WB_DONE : RSPO_EVICT_ACK)));
+
   // queues
   core_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) core_arrival |-> core_queue_push_ready);
-
-  evict_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) evict_arrival |-> evict_queue_push_ready);
 
   grant_buf_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -145,7 +283,8 @@ module lhn_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n) rsp_push |-> rsp_push_ready);
 
   one_response_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(grant_go && head_answer_go));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(grant_go) + 32'(head_answer_go) + 32'(answer_go) <= 1);
 
   // retry list
   retry_list_unique :
@@ -168,9 +307,10 @@ module lhn_ingress_chk
   core_ready_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) trk_ing_core_ready |-> ing_trk_core_valid);
 
+  // The offer holds until it is taken or claimed.
   evict_held_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ing_trk_evict_valid && !trk_ing_evict_ready |=>
+    ing_trk_evict_valid && !trk_ing_evict_ready && !(claim_fire && claim_core == take_core) |=>
         ing_trk_evict_valid && $stable(
       ing_trk_evict_req
   ));
@@ -184,45 +324,58 @@ module lhn_ingress_chk
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
-bind lhn_ingress lhn_ingress_chk u_ingress_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .mesh_hn_req_valid     (mesh_hn_req_valid),
-    .hn_mesh_req_credit    (hn_mesh_req_credit),
-    .dir_ing_init_done     (dir_ing_init_done),
-    .ing_trk_core_valid    (ing_trk_core_valid),
-    .trk_ing_core_free     (trk_ing_core_free),
-    .trk_ing_core_ready    (trk_ing_core_ready),
-    .ing_trk_evict_valid   (ing_trk_evict_valid),
-    .ing_trk_evict_req     (ing_trk_evict_req),
-    .trk_ing_evict_ready   (trk_ing_evict_ready),
-    .ing_out_rsp_valid     (ing_out_rsp_valid),
-    .ing_out_rsp_flit      (ing_out_rsp_flit),
-    .out_ing_rsp_ready     (out_ing_rsp_ready),
-    .req_is_evict          (req_is_evict),
-    .core_queue_push_ready (core_queue_push_ready),
-    .core_queue_pop        (core_queue_pop),
-    .core_queue_count      (core_queue_count),
-    .evict_queue_push_ready(evict_queue_push_ready),
-    .evict_queue_pop       (evict_queue_pop),
-    .evict_queue_count     (evict_queue_count),
-    .core_owed_q           (core_owed_q),
-    .evict_owed_q          (evict_owed_q),
-    .grant_buf_blocked     (grant_buf_blocked),
-    .grant_buf_push        (grant_buf_push),
-    .grant_buf_push_ready  (grant_buf_push_ready),
-    .grant_buf_count       (grant_buf_count),
-    .promised_q            (promised_q),
-    .retry_fire            (retry_fire),
-    .grant_go              (grant_go),
-    .head_answer_go        (head_answer_go),
-    .rsp_push              (rsp_push),
-    .rsp_push_ready        (rsp_push_ready),
-    .core_head_src         (core_head.src),
-    .pending_q             (pending_q),
-    .retry_list_push       (retry_list_push),
-    .retry_list_push_core  (retry_list_push_core),
-    .retry_list_push_ready (retry_list_push_ready),
-    .retry_list_valid      (retry_list_valid),
-    .retry_list_head       (retry_list_head)
+bind lhn_ingress lhn_ingress_chk #(
+    .AnswerCountW    (AnswerCountW),
+    .AnswerQueueDepth(AnswerQueueDepth),
+    .RspQueueDepth   (RspQueueDepth)
+) u_ingress_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .mesh_hn_req_valid    (mesh_hn_req_valid),
+    .mesh_hn_req_flit     (mesh_hn_req_flit),
+    .hn_mesh_req_credit   (hn_mesh_req_credit),
+    .dir_ing_init_done    (dir_ing_init_done),
+    .ing_trk_core_valid   (ing_trk_core_valid),
+    .trk_ing_core_free    (trk_ing_core_free),
+    .trk_ing_core_ready   (trk_ing_core_ready),
+    .ing_trk_evict_valid  (ing_trk_evict_valid),
+    .ing_trk_evict_req    (ing_trk_evict_req),
+    .trk_ing_evict_ready  (trk_ing_evict_ready),
+    .ing_trk_evq_valid    (ing_trk_evq_valid),
+    .ing_trk_evq_line     (ing_trk_evq_line),
+    .ing_trk_evq_wb       (ing_trk_evq_wb),
+    .trk_ing_claim_valid  (trk_ing_claim_valid),
+    .trk_ing_claim        (trk_ing_claim),
+    .ing_trk_claim_ready  (ing_trk_claim_ready),
+    .ing_out_rsp_valid    (ing_out_rsp_valid),
+    .ing_out_rsp_flit     (ing_out_rsp_flit),
+    .out_ing_rsp_ready    (out_ing_rsp_ready),
+    .req_is_evict         (req_is_evict),
+    .core_queue_push_ready(core_queue_push_ready),
+    .core_queue_pop       (core_queue_pop),
+    .core_queue_count     (core_queue_count),
+    .evq_used_q           (evq_used_q),
+    .answer_push_ready    (answer_push_ready),
+    .answer_count         (answer_count),
+    .answer_go            (answer_go),
+    .answer_head_core     (answer_head.core),
+    .core_owed_q          (core_owed_q),
+    .evict_owed_q         (evict_owed_q),
+    .grant_buf_blocked    (grant_buf_blocked),
+    .grant_buf_push       (grant_buf_push),
+    .grant_buf_push_ready (grant_buf_push_ready),
+    .grant_buf_count      (grant_buf_count),
+    .promised_q           (promised_q),
+    .retry_fire           (retry_fire),
+    .grant_go             (grant_go),
+    .head_answer_go       (head_answer_go),
+    .rsp_push             (rsp_push),
+    .rsp_push_ready       (rsp_push_ready),
+    .core_head_src        (core_head.src),
+    .pending_q            (pending_q),
+    .retry_list_push      (retry_list_push),
+    .retry_list_push_core (retry_list_push_core),
+    .retry_list_push_ready(retry_list_push_ready),
+    .retry_list_valid     (retry_list_valid),
+    .retry_list_head      (retry_list_head)
 );

@@ -4,6 +4,11 @@ module tb_ing;
   localparam int unsigned NumTxn = 1 << TxnW;
   localparam int unsigned DrainLimit = 100000;
   localparam int unsigned ResetHold = 3;
+  // answer queue and response queue of the specification's ingress
+  localparam int unsigned AnswerQueueDepth = 4;
+  localparam int unsigned RspQueueDepth = 2;
+  // core responses that may pass a claimed answer while both kinds wait
+  localparam int unsigned AnswerPassLimit = AnswerQueueDepth + RspQueueDepth + 1;
 
   typedef enum int {
     TXN_IDLE,
@@ -13,22 +18,35 @@ module tb_ing;
     TXN_RESENT
   } txn_state_e;
 
-  logic                    clk;
-  logic                    rst_n;
-  logic                    mesh_hn_req_valid;
-  req_flit_t               mesh_hn_req_flit;
-  logic       [       1:0] hn_mesh_req_credit;
-  logic                    dir_ing_init_done;
-  logic                    ing_trk_core_valid;
-  req_flit_t               ing_trk_core_req;
-  logic                    trk_ing_core_ready;
-  logic       [QuotaW-1:0] trk_ing_core_free;
-  logic                    ing_trk_evict_valid;
-  req_flit_t               ing_trk_evict_req;
-  logic                    trk_ing_evict_ready;
-  logic                    ing_out_rsp_valid;
-  rspo_flit_t              ing_out_rsp_flit;
-  logic                    out_ing_rsp_ready;
+  typedef enum int {
+    NOTICE_IDLE,
+    NOTICE_OPEN,
+    NOTICE_CLAIMED,
+    NOTICE_TAKEN
+  } notice_state_e;
+
+  logic                                  clk;
+  logic                                  rst_n;
+  logic                                  mesh_hn_req_valid;
+  req_flit_t                             mesh_hn_req_flit;
+  logic          [         1:0]          hn_mesh_req_credit;
+  logic                                  dir_ing_init_done;
+  logic                                  ing_trk_core_valid;
+  req_flit_t                             ing_trk_core_req;
+  logic                                  trk_ing_core_ready;
+  logic          [  QuotaW-1:0]          trk_ing_core_free;
+  logic                                  ing_trk_evict_valid;
+  req_flit_t                             ing_trk_evict_req;
+  logic                                  trk_ing_evict_ready;
+  logic          [NumCores-1:0]          ing_trk_evq_valid;
+  logic          [NumCores-1:0][LaW-1:0] ing_trk_evq_line;
+  logic          [NumCores-1:0]          ing_trk_evq_wb;
+  logic                                  trk_ing_claim_valid;
+  notice_claim_t                         trk_ing_claim;
+  logic                                  ing_trk_claim_ready;
+  logic                                  ing_out_rsp_valid;
+  rspo_flit_t                            ing_out_rsp_flit;
+  logic                                  out_ing_rsp_ready;
 
   lhn_ingress u_dut (
       .clk                (clk),
@@ -44,6 +62,12 @@ module tb_ing;
       .ing_trk_evict_valid(ing_trk_evict_valid),
       .ing_trk_evict_req  (ing_trk_evict_req),
       .trk_ing_evict_ready(trk_ing_evict_ready),
+      .ing_trk_evq_valid  (ing_trk_evq_valid),
+      .ing_trk_evq_line   (ing_trk_evq_line),
+      .ing_trk_evq_wb     (ing_trk_evq_wb),
+      .trk_ing_claim_valid(trk_ing_claim_valid),
+      .trk_ing_claim      (trk_ing_claim),
+      .ing_trk_claim_ready(ing_trk_claim_ready),
       .ing_out_rsp_valid  (ing_out_rsp_valid),
       .ing_out_rsp_flit   (ing_out_rsp_flit),
       .out_ing_rsp_ready  (out_ing_rsp_ready)
@@ -53,66 +77,94 @@ module tb_ing;
   always #5 clk = ~clk;
 
   // settings
-  string       name;
-  int unsigned seed;
-  int unsigned trackers;
-  int unsigned accept_pct;
-  int unsigned release_pct;
-  int unsigned rsp_ready_pct;
-  int unsigned evict_ready_pct;
-  int unsigned load_pct;
-  int unsigned evict_pct;
-  int unsigned amo_pct;
-  int unsigned traffic_cycles;
-  int unsigned reset_at;
-  int unsigned no_retry;
-  int unsigned need_buffer;
-  int unsigned check_latency;
+  string                   name;
+  int unsigned             seed;
+  int unsigned             trackers;
+  int unsigned             accept_pct;
+  int unsigned             release_pct;
+  int unsigned             rsp_ready_pct;
+  int unsigned             evict_ready_pct;
+  int unsigned             claim_pct;
+  int unsigned             race_pct;
+  int unsigned             oldest_pct;
+  int unsigned             load_pct;
+  int unsigned             evict_pct;
+  int unsigned             amo_pct;
+  int unsigned             traffic_cycles;
+  int unsigned             reset_at;
+  int unsigned             no_retry;
+  int unsigned             need_buffer;
+  int unsigned             need_open;
+  int unsigned             need_mix;
+  int unsigned             check_latency;
 
   // core models
-  txn_state_e  txn_state       [NumCores] [NumTxn];
-  req_flit_t   txn_req         [NumCores] [NumTxn];
-  longint      txn_sent        [NumCores] [NumTxn];
-  int          retried         [NumCores] [     $];
-  int          resend_queue    [       $];
-  int          outstanding;
-  int          core_credits;
-  int          evict_credits;
-  req_flit_t   notice_queue    [       $];
-  bit          init_seen;
-  bit          init_prev;
-  longint      init_cycle;
-  int          initial_credits;
+  txn_state_e              txn_state             [NumCores] [NumTxn];
+  req_flit_t               txn_req               [NumCores] [NumTxn];
+  longint                  txn_sent              [NumCores] [NumTxn];
+  int                      retried               [NumCores] [     $];
+  int                      resend_queue          [       $];
+  int                      outstanding;
+  int                      core_credits;
+  int                      evict_credits;
+  bit                      init_seen;
+  bit                      init_prev;
+  longint                  init_cycle;
+  int                      initial_credits;
+  int                      initial_evict_credits;
+
+  // notice model, one notice per core
+  notice_state_e           notice_state          [NumCores];
+  logic          [LaW-1:0] notice_line           [NumCores];
+  bit                      notice_wb             [NumCores];
+  longint                  notice_seq            [NumCores];
+  longint                  notice_free_at        [NumCores];
+  notice_claim_t           notice_claim          [NumCores];
+  int                      notice_passed         [NumCores];
+  longint                  seq_next;
+
+  // expected offer, round robin over cores
+  bit                      offer_valid_model;
+  int                      offer_core_model;
+  int                      offer_last;
 
   // grant order reference
-  int          model_pending   [NumCores];
-  int          model_list      [       $];
+  int                      model_pending         [NumCores];
+  int                      model_list            [       $];
 
   // tracker model
-  int          busy;
-  int          free_now;
+  int                      busy;
+  int                      free_now;
+  bit                      claim_drive;
+  notice_claim_t           claim_drive_value;
 
   // resends granted and not yet issued, as seen at the ports
-  int          promised;
-  int          buffer_peak;
-  int          buffer_cycles;
+  int                      promised;
+  int                      buffer_peak;
+  int                      buffer_cycles;
 
   // first access after a reset
-  bit          probe_armed;
-  bit          probe_wait;
-  longint      probe_cycle;
-  req_flit_t   probe_req;
+  bit                      probe_armed;
+  bit                      probe_wait;
+  longint                  probe_cycle;
+  req_flit_t               probe_req;
 
-  longint      cycle;
-  longint      watchdog;
-  int          new_count;
-  int          issued_count;
-  int          resend_count;
-  int          retry_count;
-  int          grant_count;
-  int          error_count;
-  int          notice_count;
-  int          reset_count;
+  longint                  cycle;
+  longint                  watchdog;
+  int                      new_count;
+  int                      issued_count;
+  int                      resend_count;
+  int                      retry_count;
+  int                      grant_count;
+  int                      error_count;
+  int                      notice_count;
+  int                      claim_count;
+  int                      race_count;
+  int                      take_count;
+  int                      answer_count;
+  int                      reset_count;
+  int                      open_peak;
+  int                      mixed_cycles;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom % 100) < percent;
@@ -131,16 +183,25 @@ module tb_ing;
     return fallback;
   endfunction
 
+  function automatic rspo_op_e answer_op(ans_e answer);
+    case (answer)
+      ANS_WB_PULL: return RSPO_WB_PULL;
+      ANS_WB_DONE: return RSPO_WB_DONE;
+      default:     return RSPO_EVICT_ACK;
+    endcase
+  endfunction
+
   task automatic clear_model();
     for (int c = 0; c < NumCores; c++) begin
       for (int t = 0; t < NumTxn; t++) begin
         txn_state[c][t] = TXN_IDLE;
       end
       retried[c].delete();
-      model_pending[c] = 0;
+      model_pending[c]  = 0;
+      notice_state[c]   = NOTICE_IDLE;
+      notice_free_at[c] = 0;
     end
     resend_queue.delete();
-    notice_queue.delete();
     model_list.delete();
     outstanding = 0;
     core_credits = 0;
@@ -149,11 +210,30 @@ module tb_ing;
     init_seen = 1'b0;
     init_prev = 1'b0;
     initial_credits = 0;
+    initial_evict_credits = 0;
     retry_count = 0;
     grant_count = 0;
     resend_count = 0;
     promised = 0;
+    offer_valid_model = 1'b0;
+    offer_last = -1;
   endtask
+
+  function automatic int notices_busy();
+    int count = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (notice_state[c] != NOTICE_IDLE) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int notices_open();
+    int count = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (notice_state[c] == NOTICE_OPEN) count++;
+    end
+    return count;
+  endfunction
 
   // resends that reached the slice in an earlier cycle and are not yet issued
   function automatic int resends_waiting();
@@ -165,6 +245,26 @@ module tb_ing;
     end
     return waiting;
   endfunction
+
+  // a notice from a core that has none outstanding
+  task automatic send_notice();
+    req_flit_t flit;
+    int c = $urandom % NumCores;
+    for (int i = 0; i < NumCores; i++) begin
+      int k = (c + i) % NumCores;
+      if (notice_state[k] == NOTICE_IDLE && notice_free_at[k] <= cycle) begin
+        flit = '0;
+        flit.op = chance(50) ? REQ_EVICT : REQ_WRITEBACK;
+        flit.src = CoreW'(k);
+        flit.addr = {PaW'({$urandom, $urandom}) >> LineOffW, LineOffW'(0)};
+        evict_credits--;
+        notice_count++;
+        mesh_hn_req_valid = 1'b1;
+        mesh_hn_req_flit  = flit;
+        return;
+      end
+    end
+  endtask
 
   // new flits and resends
   task automatic drive_mesh(bit generate_new);
@@ -193,15 +293,7 @@ module tb_ing;
 
     if (!probe_armed && chance(evict_pct)) begin
       if (evict_credits > 0) begin
-        flit = '0;
-        flit.op = chance(50) ? REQ_EVICT : REQ_WRITEBACK;
-        flit.src = CoreW'($urandom % NumCores);
-        flit.addr = {PaW'({$urandom, $urandom}) >> LineOffW, LineOffW'(0)};
-        evict_credits--;
-        notice_queue.push_back(flit);
-        notice_count++;
-        mesh_hn_req_valid = 1'b1;
-        mesh_hn_req_flit  = flit;
+        send_notice();
       end
       return;
     end
@@ -244,8 +336,157 @@ module tb_ing;
     end
   endtask
 
+  // tracker side of the eviction queue: claims in and out of order, some on the offer
+  task automatic drive_notice_side();
+    int pick = -1;
+    trk_ing_claim_valid = 1'b0;
+    trk_ing_claim = '0;
+    trk_ing_evict_ready = ing_trk_evict_valid && chance(evict_ready_pct);
+    if (!chance(claim_pct) || notices_open() == 0) begin
+      return;
+    end
+    if (offer_valid_model && chance(race_pct)) begin
+      pick = offer_core_model;
+    end else if (chance(oldest_pct)) begin
+      longint oldest = -1;
+      for (int c = 0; c < NumCores; c++) begin
+        if (notice_state[c] == NOTICE_OPEN && (oldest < 0 || notice_seq[c] < oldest)) begin
+          oldest = notice_seq[c];
+          pick   = c;
+        end
+      end
+    end else begin
+      int start = $urandom % NumCores;
+      for (int i = 0; i < NumCores; i++) begin
+        int k = (start + i) % NumCores;
+        if (notice_state[k] == NOTICE_OPEN) begin
+          pick = k;
+          break;
+        end
+      end
+    end
+    trk_ing_claim_valid = 1'b1;
+    trk_ing_claim.core  = CoreW'(pick);
+    if (notice_wb[pick]) begin
+      trk_ing_claim.answer = chance(50) ? ANS_WB_PULL : ANS_WB_DONE;
+    end else begin
+      trk_ing_claim.answer = ANS_EVICT_ACK;
+    end
+    trk_ing_claim.htag = HtagW'($urandom);
+    trk_ing_claim.slot = WdbW'($urandom);
+    // a claimed offer is not also taken
+    if (offer_valid_model && pick == offer_core_model) begin
+      trk_ing_evict_ready = 1'b0;
+    end
+  endtask
+
+  // eviction queue contents and offer against the model, before this cycle's events
+  task automatic check_notice_ports();
+    for (int c = 0; c < NumCores; c++) begin
+      bit open = (notice_state[c] == NOTICE_OPEN);
+      if (ing_trk_evq_valid[c] != open) begin
+        fail($sformatf("eviction entry %0d valid %0d, model says %0d", c, ing_trk_evq_valid[c], open
+             ));
+      end
+      if (open && (ing_trk_evq_line[c] != notice_line[c] || ing_trk_evq_wb[c] != notice_wb[c])) begin
+        fail($sformatf("eviction entry %0d contents differ", c));
+      end
+    end
+    if (ing_trk_evict_valid != offer_valid_model) begin
+      fail($sformatf(
+           "notice offer valid %0d, model says %0d", ing_trk_evict_valid, offer_valid_model));
+    end
+    if (offer_valid_model) begin
+      req_flit_t want = '0;
+      want.op   = notice_wb[offer_core_model] ? REQ_WRITEBACK : REQ_EVICT;
+      want.src  = CoreW'(offer_core_model);
+      want.addr = {notice_line[offer_core_model], LineOffW'(0)};
+      if (ing_trk_evict_req != want) begin
+        fail($sformatf(
+             "notice offer names core %0d, model says core %0d",
+             ing_trk_evict_req.src,
+             offer_core_model
+             ));
+      end
+    end
+    if (ing_trk_claim_ready !== 1'b1 && ing_trk_claim_ready !== 1'b0) begin
+      fail("claim ready unknown");
+    end
+  endtask
+
+  // notice events of this cycle, then the next offer
+  task automatic observe_notices();
+    bit reload;
+    bit claim_fire = trk_ing_claim_valid && ing_trk_claim_ready;
+    bit take_fire = ing_trk_evict_valid && trk_ing_evict_ready;
+    int claimed_core = int'(trk_ing_claim.core);
+
+    if (claim_fire && take_fire && claimed_core == offer_core_model) begin
+      fail("testbench claimed and took one notice");
+    end
+    reload = !offer_valid_model || take_fire || (claim_fire && claimed_core == offer_core_model);
+
+    if (take_fire) begin
+      int c = offer_core_model;
+      notice_state[c]   = NOTICE_TAKEN;
+      notice_free_at[c] = cycle + 1 + longint'($urandom % 40);
+      take_count++;
+    end
+    if (claim_fire) begin
+      if (notice_state[claimed_core] != NOTICE_OPEN) begin
+        fail("testbench claimed a notice that is not open");
+      end
+      notice_state[claimed_core]  = NOTICE_CLAIMED;
+      notice_claim[claimed_core]  = trk_ing_claim;
+      notice_passed[claimed_core] = 0;
+      claim_count++;
+      if (offer_valid_model && claimed_core == offer_core_model) begin
+        race_count++;
+      end
+    end
+
+    // the tracker answers a taken notice on its own path
+    for (int c = 0; c < NumCores; c++) begin
+      if (notice_state[c] == NOTICE_TAKEN && notice_free_at[c] <= cycle) begin
+        notice_state[c] = NOTICE_IDLE;
+      end
+    end
+
+    if (mesh_hn_req_valid &&
+        (mesh_hn_req_flit.op == REQ_EVICT || mesh_hn_req_flit.op == REQ_WRITEBACK)) begin
+      int c = int'(mesh_hn_req_flit.src);
+      notice_state[c] = NOTICE_OPEN;
+      notice_line[c] = mesh_hn_req_flit.addr[PaW-1:LineOffW];
+      notice_wb[c] = (mesh_hn_req_flit.op == REQ_WRITEBACK);
+      notice_seq[c] = seq_next++;
+    end
+
+    if (reload) begin
+      int pick = -1;
+      for (int i = 1; i <= NumCores; i++) begin
+        int k = (offer_last + i + NumCores) % NumCores;
+        if (offer_last < 0) k = i - 1;
+        if (notice_state[k] == NOTICE_OPEN) begin
+          pick = k;
+          break;
+        end
+      end
+      offer_valid_model = (pick >= 0);
+      if (pick >= 0) begin
+        offer_core_model = pick;
+        offer_last = pick;
+      end
+    end
+
+    if (notices_open() > open_peak) begin
+      open_peak = notices_open();
+    end
+  endtask
+
   // observe the handshakes of one cycle
   task automatic observe();
+    bit notice_answer;
+
     // link credits
     if (hn_mesh_req_credit != '0 && !init_prev) begin
       fail("credit returned before directory init");
@@ -258,13 +499,24 @@ module tb_ing;
     end
     if (hn_mesh_req_credit[1]) begin
       evict_credits++;
+      if (initial_evict_credits < int'(EvictQueueDepth)) begin
+        initial_evict_credits++;
+      end
     end
     if (core_credits > int'(CoreQueueDepth) || evict_credits > int'(EvictQueueDepth)) begin
       fail("more credits than queue entries");
     end
+    // an open notice holds its credit, and other notices return theirs at freedom
+    if (evict_credits + notices_open() > int'(EvictQueueDepth)) begin
+      fail($sformatf("%0d eviction credits with %0d notices open", evict_credits, notices_open()));
+    end
     if (init_seen && initial_credits < int'(CoreQueueDepth) &&
         cycle > init_cycle + CoreQueueDepth + 2) begin
       fail("initial core credits late");
+    end
+    if (init_seen && initial_evict_credits < int'(EvictQueueDepth) &&
+        cycle > init_cycle + EvictQueueDepth + 2) begin
+      fail("initial eviction credits late");
     end
 
     // first access after reset is presented in the next cycle
@@ -276,17 +528,7 @@ module tb_ing;
       end
     end
 
-    // notices in order
-    if (ing_trk_evict_valid && trk_ing_evict_ready) begin
-      req_flit_t expected;
-      if (notice_queue.size() == 0) begin
-        fail("notice issued that was never sent");
-      end
-      expected = notice_queue.pop_front();
-      if (ing_trk_evict_req != expected) begin
-        fail("notice out of order or corrupted");
-      end
-    end
+    check_notice_ports();
 
     // core request issued to a tracker
     if (ing_trk_core_valid && trk_ing_core_ready) begin
@@ -320,6 +562,7 @@ module tb_ing;
     end
 
     // responses
+    notice_answer = 1'b0;
     if (ing_out_rsp_valid && out_ing_rsp_ready) begin
       rspo_flit_t rsp = ing_out_rsp_flit;
       int c = int'(rsp.dst);
@@ -377,16 +620,49 @@ module tb_ing;
           outstanding--;
           error_count++;
         end
+        RSPO_EVICT_ACK, RSPO_WB_PULL, RSPO_WB_DONE: begin
+          notice_claim_t claim = notice_claim[c];
+          if (notice_state[c] != NOTICE_CLAIMED) begin
+            fail($sformatf("%s to core %0d, whose notice is not claimed", rsp.op.name(), c));
+          end
+          if (rsp.op != answer_op(
+                  claim.answer
+              ) || rsp.htag != claim.htag || rsp.slot != claim.slot || rsp.line != notice_line[c] ||
+                  rsp.txn != '0 || rsp.state != GRANT_S) begin
+            fail($sformatf("answer to core %0d differs from its claim", c));
+          end
+          notice_state[c] = NOTICE_IDLE;
+          answer_count++;
+          notice_answer = 1'b1;
+        end
         default: fail($sformatf("unexpected response %s", rsp.op.name()));
       endcase
+
+      // a claimed answer is passed by a bounded number of core responses
+      if (!notice_answer) begin
+        for (int k = 0; k < NumCores; k++) begin
+          if (notice_state[k] == NOTICE_CLAIMED) begin
+            notice_passed[k]++;
+            if (notice_passed[k] > int'(AnswerPassLimit)) begin
+              fail($sformatf("answer to core %0d passed by %0d core responses", k, notice_passed[k]
+                   ));
+            end
+          end
+        end
+      end
     end
 
-    // granted buffer use, for coverage only
+    observe_notices();
+
+    // granted buffer use and answer mixing, for coverage only
     if (u_dut.grant_buf_count != '0) begin
       buffer_cycles++;
     end
     if (int'(u_dut.grant_buf_count) > buffer_peak) begin
       buffer_peak = int'(u_dut.grant_buf_count);
+    end
+    if (u_dut.answer_valid && (u_dut.grant_go || u_dut.head_answer_go)) begin
+      mixed_cycles++;
     end
 
     // tracker model frees at random
@@ -410,11 +686,11 @@ module tb_ing;
     #1;
     free_now = int'(trackers) - busy;
     trk_ing_core_free = QuotaW'(free_now);
-    trk_ing_evict_ready = chance(evict_ready_pct);
     drive_mesh(generate_new && init_seen);
     #2;
     trk_ing_core_ready = ing_trk_core_valid && (trackers > busy) && chance(accept_pct);
     out_ing_rsp_ready  = ing_out_rsp_valid && chance(rsp_ready_pct);
+    drive_notice_side();
     #1;
     observe();
   endtask
@@ -427,11 +703,13 @@ module tb_ing;
     dir_ing_init_done = 1'b0;
     mesh_hn_req_valid = 1'b0;
     trk_ing_core_ready = 1'b0;
+    trk_ing_evict_ready = 1'b0;
+    trk_ing_claim_valid = 1'b0;
     out_ing_rsp_ready = 1'b0;
     clear_model();
     #1;
-    if (ing_trk_core_valid || ing_trk_evict_valid || ing_out_rsp_valid || hn_mesh_req_credit != '0)
-    begin
+    if (ing_trk_core_valid || ing_trk_evict_valid || ing_out_rsp_valid ||
+        hn_mesh_req_credit != '0 || ing_trk_evq_valid != '0) begin
       fail("output valid during reset");
     end
     repeat (ResetHold) @(posedge clk);
@@ -441,7 +719,8 @@ module tb_ing;
     init_delay = 16 + ($urandom % 200);
     for (int i = 0; i < init_delay; i++) begin
       step(1'b0);
-      if (ing_trk_core_valid || ing_trk_evict_valid || ing_out_rsp_valid) begin
+      if (ing_trk_core_valid || ing_trk_evict_valid || ing_out_rsp_valid ||
+          ing_trk_evq_valid != '0) begin
         fail("output valid before directory init");
       end
     end
@@ -462,7 +741,10 @@ module tb_ing;
     accept_pct = arg_or("accept=%d", 70);
     release_pct = arg_or("release=%d", 20);
     rsp_ready_pct = arg_or("rsp_ready=%d", 70);
-    evict_ready_pct = arg_or("evict_ready=%d", 60);
+    evict_ready_pct = arg_or("evict_ready=%d", 40);
+    claim_pct = arg_or("claim=%d", 30);
+    race_pct = arg_or("race=%d", 20);
+    oldest_pct = arg_or("oldest=%d", 30);
     load_pct = arg_or("load=%d", 90);
     evict_pct = arg_or("evict=%d", 30);
     amo_pct = arg_or("amo=%d", 5);
@@ -471,18 +753,25 @@ module tb_ing;
     no_retry = arg_or("no_retry=%d", 0);
     check_latency = arg_or("latency=%d", 0);
     need_buffer = arg_or("need_buffer=%d", 0);
+    need_open = arg_or("need_open=%d", 0);
+    need_mix = arg_or("need_mix=%d", 0);
     buffer_peak = 0;
     buffer_cycles = 0;
+    open_peak = 0;
+    mixed_cycles = 0;
+    seq_next = 0;
     watchdog = longint'(traffic_cycles) + DrainLimit + 2000;
     void'($urandom(seed));
-    $display("%s: seed %0d trackers %0d accept %0d release %0d load %0d", name, seed, trackers,
-             accept_pct, release_pct, load_pct);
+    $display("%s: seed %0d trackers %0d accept %0d release %0d load %0d claim %0d race %0d", name,
+             seed, trackers, accept_pct, release_pct, load_pct, claim_pct, race_pct);
 
     cycle = 0;
     probe_armed = 1'b0;
     probe_wait = 1'b0;
     trk_ing_core_free = '0;
     trk_ing_evict_ready = 1'b0;
+    trk_ing_claim_valid = 1'b0;
+    trk_ing_claim = '0;
     rst_n = 1'b1;
     reset_phase(1'b0);
 
@@ -496,23 +785,24 @@ module tb_ing;
 
     // drain
     for (int i = 0; i <= int'(DrainLimit); i++) begin
-      if (outstanding == 0 && notice_queue.size() == 0 && resend_queue.size() == 0 &&
+      if (outstanding == 0 && notices_busy() == 0 && resend_queue.size() == 0 &&
           core_credits == int'(CoreQueueDepth) && evict_credits == int'(EvictQueueDepth)) begin
         break;
       end
       if (i == int'(DrainLimit)) begin
         fail($sformatf(
-             "watchdog: %0d requests and %0d notices never finished",
+             "watchdog: %0d requests and %0d notices never finished, %0d eviction credits",
              outstanding,
-             notice_queue.size()
+             notices_busy(),
+             evict_credits
              ));
       end
       step(1'b0);
     end
     repeat (20) begin
       step(1'b0);
-      if (ing_trk_core_valid || ing_trk_evict_valid || ing_out_rsp_valid || hn_mesh_req_credit != 0)
-      begin
+      if (ing_trk_core_valid || ing_trk_evict_valid || ing_out_rsp_valid ||
+          hn_mesh_req_credit != 0 || ing_trk_evq_valid != '0) begin
         fail("activity after drain");
       end
     end
@@ -523,15 +813,29 @@ module tb_ing;
       fail($sformatf(
            "retries %0d, grants %0d, resends issued %0d", retry_count, grant_count, resend_count));
     end
+    if (claim_count != answer_count) begin
+      fail($sformatf("%0d claims, %0d answers", claim_count, answer_count));
+    end
     if (new_count == 0 || issued_count == 0) begin
       fail("no traffic");
     end
-    $display("%s: %0d requests, %0d issued, %0d retried, %0d granted, %0d errors, %0d notices",
-             name, new_count, issued_count, retry_count, grant_count, error_count, notice_count);
+    $display("%s: %0d requests, %0d issued, %0d retried, %0d granted, %0d errors", name, new_count,
+             issued_count, retry_count, grant_count, error_count);
+    $display("%s: %0d notices, %0d taken, %0d claimed (%0d on the offer), %0d answered", name,
+             notice_count, take_count, claim_count, race_count, answer_count);
     $display("%s: granted buffer held resends in %0d cycles, peak %0d", name, buffer_cycles,
              buffer_peak);
+    $display("%s: open notices peak %0d, answers waiting beside core responses in %0d cycles",
+             name, open_peak, mixed_cycles);
     if (buffer_peak < int'(need_buffer)) begin
       fail($sformatf("granted buffer peak %0d, test needs %0d", buffer_peak, need_buffer));
+    end
+    if (open_peak < int'(need_open)) begin
+      fail($sformatf("open notices peak %0d, test needs %0d", open_peak, need_open));
+    end
+    if (mixed_cycles < int'(need_mix)) begin
+      fail($sformatf(
+           "answers met core responses in %0d cycles, test needs %0d", mixed_cycles, need_mix));
     end
     $display("RESULT %s PASS", name);
     $finish;

@@ -1,4 +1,4 @@
-ING_FILES := rtl/lhn_pkg.sv rtl/lhn_fifo.sv rtl/lhn_ingress.sv rtl/lhn_ingress_chk.sv \
+ING_FILES := rtl/lhn_pkg.sv rtl/lhn_fifo.sv rtl/lhn_rr_arb.sv rtl/lhn_ingress.sv rtl/lhn_ingress_chk.sv \
 	dv/unit/ing/tb_ing.sv
 OUT_ARB_FILES := rtl/lhn_pkg.sv rtl/lhn_rr_arb.sv rtl/lhn_out_arb.sv rtl/lhn_out_arb_chk.sv \
 	dv/unit/ing/tb_out_arb.sv
@@ -17,13 +17,14 @@ ing_scarce_BUILD := ing_tb
 ing_scarce_FILES := $(ING_FILES)
 ing_scarce_ARGS := +name=ing_scarce +seed=2 +trackers=3 +accept=50 +release=8 +cycles=20000
 
-# ample trackers and no backpressure: no retry, every request issued one cycle after arrival
+# ample trackers, no backpressure and no claims: no retry, every request issued one cycle
+# after arrival (a claimed answer could delay the refusal of an amo at the queue head)
 TESTS += ing_ample
 ing_ample_TOP := tb_ing
 ing_ample_BUILD := ing_tb
 ing_ample_FILES := $(ING_FILES)
 ing_ample_ARGS := +name=ing_ample +seed=3 +trackers=127 +accept=100 +release=100 \
-	+rsp_ready=100 +evict_ready=100 +load=100 +no_retry=1 +latency=1 +cycles=10000
+	+rsp_ready=100 +evict_ready=100 +claim=0 +load=100 +no_retry=1 +latency=1 +cycles=10000
 
 # reset in mid-traffic, then a request in the first cycle a credit allows
 TESTS += ing_reset
@@ -32,6 +33,22 @@ ing_reset_BUILD := ing_tb
 ing_reset_FILES := $(ING_FILES)
 ing_reset_ARGS := +name=ing_reset +seed=4 +trackers=6 +accept=60 +release=10 +cycles=12000 \
 	+reset_at=5000
+
+# notices from most cores wait at once, claimed in and out of order and rarely taken
+TESTS += ing_notice_pileup
+ing_notice_pileup_TOP := tb_ing
+ing_notice_pileup_BUILD := ing_tb
+ing_notice_pileup_FILES := $(ING_FILES)
+ing_notice_pileup_ARGS := +name=ing_notice_pileup +seed=5 +trackers=24 +accept=70 +release=20 \
+	+evict=80 +evict_ready=3 +claim=8 +race=10 +oldest=30 +cycles=20000 +need_open=48
+
+# answers on a congested response path beside retries and credit grants
+TESTS += ing_answer_mix
+ing_answer_mix_TOP := tb_ing
+ing_answer_mix_BUILD := ing_tb
+ing_answer_mix_FILES := $(ING_FILES)
+ing_answer_mix_ARGS := +name=ing_answer_mix +seed=6 +trackers=4 +accept=60 +release=10 \
+	+rsp_ready=25 +evict=50 +evict_ready=10 +claim=60 +race=30 +cycles=20000 +need_mix=500
 
 TESTS += out_arb_random
 out_arb_random_TOP := tb_out_arb
