@@ -98,20 +98,48 @@ ahead of each answer ahead of it and of itself.
 Core requests
 -------------
 
-``ing_trk_core_valid`` presents one core request, the head of the granted
-request buffer ahead of the head of the core queue. ``trk_ing_core_ready`` is
-asserted in the cycle the tracker unit allocates a tracker for it and issues
-it. A granted resend (``granted`` set) goes straight into the granted-request
-buffer when it arrives, and its link credit is returned at once. A new request
-at the core queue head is presented when the buffer is empty and
-``trk_ing_core_free`` is not zero. It is answered with ``RSPO_RETRY``, and its
-requester is placed on the retry list, when the free trackers do not exceed
-the buffered resends. ``RSPO_CREDIT_GRANT`` goes to the next core on the retry
-list while the grants not yet issued to a tracker are fewer than
-``GrantBufDepth``, so every resend finds a buffer entry. The retry list holds
-each waiting core once, with a count of its retried requests, and a core that
-still has retried requests after a grant goes back to the tail. An AMO request
-is answered with ``RSPO_ERROR`` until the atomic unit is built.
+``ing_trk_core_valid`` presents one core request, a granted resend from the
+granted-request buffer ahead of the head of the core queue.
+``trk_ing_core_ready`` is asserted in the cycle the tracker unit allocates a
+tracker for it and issues it. A granted resend (``granted`` set) goes straight
+into the granted-request buffer when it arrives, and its link credit is
+returned at once. A new request at the core queue head is presented when no
+buffered resend can be presented and ``trk_ing_core_free`` exceeds the number
+of buffered resends. It is answered with ``RSPO_RETRY``, and its requester is
+placed on the retry list, when the free trackers do not exceed the buffered
+resends. ``RSPO_CREDIT_GRANT`` goes to the next core on the retry list while
+the grants not yet issued to a tracker are fewer than ``GrantBufDepth``, so
+every resend finds a buffer entry. The retry list holds each waiting core
+once, with a count of its retried requests, and a core that still has retried
+requests after a grant goes back to the tail. An AMO request is answered with
+``RSPO_ERROR`` until the atomic unit is built.
+
+Blocked sets
+------------
+
+While a staged re-issue of the tracker unit waits for operations of its set
+to leave the pipeline, the tracker unit holds back new requests of that set
+and names it on ``trk_ing_blocked_set_valid`` and ``trk_ing_blocked_set``. The
+granted-request buffer keeps its resends oldest first and presents the oldest
+one whose set was not blocked in the previous cycle, so a resend of the
+blocked set does not hold up resends of other sets. An entry that issues is
+removed and the younger entries close up behind it.
+
+Each buffered resend carries a flag registered from the blocked set, which
+keeps the set compare out of the tracker unit's issue cycle. In the first
+cycle of a block the ingress can therefore still present a resend of the
+newly blocked set. The tracker unit must refuse it, as it refuses a core queue
+head of that set, which the ingress does not check. When every buffered
+resend is blocked, the core queue head is presented as described above, so
+new requests of other sets issue while resends of the blocked set wait. The
+trackers that those new requests take leave the buffered resends their own,
+because a new request needs more free trackers than there are buffered
+resends.
+
+A resend waits for its set only while the tracker unit blocks that set, which
+it does only while a re-issue of that set is staged. A staged re-issue goes
+as soon as no operation of its set is between D1 and D4, and no new operation
+of its set can enter meanwhile.
 
 Ports
 -----
@@ -159,3 +187,11 @@ Ports
      - in
      - 1
      - The offered notice is taken with a tracker of its own
+   * - ``trk_ing_blocked_set_valid``
+     - in
+     - 1
+     - The tracker unit holds back new requests of ``trk_ing_blocked_set``
+   * - ``trk_ing_blocked_set``
+     - in
+     - ``SetW``
+     - Directory set of the staged re-issue, from a flop

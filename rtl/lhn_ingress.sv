@@ -17,6 +17,10 @@ module lhn_ingress
     input  logic                   trk_ing_core_ready,
     input  logic      [QuotaW-1:0] trk_ing_core_free,
 
+    // set whose new requests the trackers hold back
+    input logic            trk_ing_blocked_set_valid,
+    input logic [SetW-1:0] trk_ing_blocked_set,
+
     // eviction notices to the trackers
     output logic      ing_trk_evict_valid,
     output req_flit_t ing_trk_evict_req,
@@ -59,118 +63,133 @@ module lhn_ingress
   localparam int unsigned CreditEvict = 1;
 
   // request class split
-  logic                                        req_is_evict;
-  logic                                        core_queue_push;
-  logic                                        core_queue_pop;
-  logic                                        core_head_valid;
-  req_flit_t                                   core_head;
+  logic                                         req_is_evict;
+  logic                                         core_queue_push;
+  logic                                         core_queue_pop;
+  logic                                         core_head_valid;
+  req_flit_t                                    core_head;
 
   // head decode and tracker headroom
-  logic                                        head_is_read;
-  logic                                        head_is_refused;
-  logic          [        SumW-1:0]            free_wide;
-  logic          [        SumW-1:0]            buffered_wide;
-  logic          [        SumW-1:0]            promised_wide;
-  logic                                        new_has_tracker;
+  logic                                         head_is_read;
+  logic                                         head_is_refused;
+  logic          [         SumW-1:0]            free_wide;
+  logic          [         SumW-1:0]            buffered_wide;
+  logic          [         SumW-1:0]            promised_wide;
+  logic                                         new_has_tracker;
 
   // presentation to the trackers
-  logic                                        present_buffer;
-  logic                                        present_head;
-  logic                                        core_taken;
-  logic                                        head_issued;
+  logic                                         present_buffer;
+  logic                                         present_head;
+  logic                                         core_taken;
+  logic                                         head_issued;
 
-  // granted-request buffer
-  logic                                        grant_buf_push;
-  logic                                        grant_buf_push_ready;
-  logic                                        grant_buf_valid;
-  req_flit_t                                   grant_buf_head;
-  logic                                        grant_buf_pop;
-  logic          [ GrantCountW-1:0]            grant_buf_count;
+  // granted-request buffer, oldest first
+  logic                                         grant_buf_push;
+  logic                                         grant_buf_push_ready;
+  logic                                         grant_buf_valid;
+  req_flit_t                                    grant_buf_head;
+  logic                                         grant_buf_pop;
+  logic          [  GrantCountW-1:0]            grant_buf_count;
+  logic          [  GrantCountW-1:0]            grant_buf_count_q;
+  logic          [  GrantCountW-1:0]            grant_buf_append;
+  logic          [GrantBufDepth-1:0]            grant_buf_used;
+  logic          [GrantBufDepth-1:0]            grant_buf_stall_q;
+  logic          [GrantBufDepth-1:0]            grant_buf_open;
+  logic          [GrantBufDepth-1:0]            grant_buf_pick;
+  logic          [GrantBufDepth-1:0]            grant_buf_below;
+  logic          [GrantBufDepth-1:0]            grant_buf_shift;
+  logic          [GrantBufDepth-1:0]            grant_buf_fill;
+  logic          [GrantBufDepth-1:0]            grant_buf_match;
+  logic                                         arrival_match;
+  logic          [GrantBufDepth-1:0]            grant_buf_unique_q;
+  logic          [GrantBufDepth-1:0][CoreW-1:0] grant_buf_src_q;
+  logic          [GrantBufDepth-1:0][ TxnW-1:0] grant_buf_txn_q;
+  logic          [GrantBufDepth-1:0][  LaW-1:0] grant_buf_line_q;
 
   // refusals and grants
-  logic                                        head_retry;
-  logic                                        head_answer;
-  logic                                        head_answer_go;
-  logic                                        retry_fire;
-  logic                                        refused_granted;
-  logic                                        grant_room;
-  logic                                        req_is_resend;
-  logic                                        grant_go;
+  logic                                         head_retry;
+  logic                                         head_answer;
+  logic                                         head_answer_go;
+  logic                                         retry_fire;
+  logic                                         refused_granted;
+  logic                                         grant_room;
+  logic                                         req_is_resend;
+  logic                                         grant_go;
 
   // grants outstanding plus buffer entries
-  logic          [    PromiseW-1:0]            promised_q;
-  logic          [    PromiseW-1:0]            promised_next;
-  logic                                        promised_change;
+  logic          [     PromiseW-1:0]            promised_q;
+  logic          [     PromiseW-1:0]            promised_next;
+  logic                                         promised_change;
 
   // retry list
-  logic          [    NumCores-1:0][PendW-1:0] pending_q;
-  logic                                        retry_list_push;
-  logic          [       CoreW-1:0]            retry_list_push_core;
-  logic                                        retry_list_valid;
-  logic          [       CoreW-1:0]            retry_list_head;
-  logic                                        retry_src_idle;
-  logic                                        grant_core_requeue;
+  logic          [     NumCores-1:0][PendW-1:0] pending_q;
+  logic                                         retry_list_push;
+  logic          [        CoreW-1:0]            retry_list_push_core;
+  logic                                         retry_list_valid;
+  logic          [        CoreW-1:0]            retry_list_head;
+  logic                                         retry_src_idle;
+  logic                                         grant_core_requeue;
 
   // eviction queue, one entry per core
-  logic          [    NumCores-1:0]            evq_used_q;
-  logic          [    NumCores-1:0]            evq_open_q;
-  logic          [    NumCores-1:0][  LaW-1:0] evq_line_q;
-  logic          [    NumCores-1:0]            evq_wb_q;
-  logic                                        notice_arrive;
-  logic          [    NumCores-1:0]            arrive_onehot;
-  logic          [    NumCores-1:0]            claim_onehot;
-  logic          [    NumCores-1:0]            take_onehot;
-  logic          [    NumCores-1:0]            answer_onehot;
-  logic                                        claim_fire;
-  logic                                        take_fire;
+  logic          [     NumCores-1:0]            evq_used_q;
+  logic          [     NumCores-1:0]            evq_open_q;
+  logic          [     NumCores-1:0][  LaW-1:0] evq_line_q;
+  logic          [     NumCores-1:0]            evq_wb_q;
+  logic                                         notice_arrive;
+  logic          [     NumCores-1:0]            arrive_onehot;
+  logic          [     NumCores-1:0]            claim_onehot;
+  logic          [     NumCores-1:0]            take_onehot;
+  logic          [     NumCores-1:0]            answer_onehot;
+  logic                                         claim_fire;
+  logic                                         take_fire;
 
   // notice offer for issue
-  logic                                        offer_valid_q;
-  logic          [       CoreW-1:0]            offer_core_q;
-  logic          [         LaW-1:0]            offer_line_q;
-  logic                                        offer_wb_q;
-  logic                                        offer_done;
-  logic                                        offer_load;
-  logic          [    NumCores-1:0]            offer_cand;
-  logic          [    NumCores-1:0]            offer_grant;
-  logic                                        offer_grant_any;
-  logic                                        offer_from_flit;
-  logic          [       CoreW-1:0]            offer_core_next;
-  logic          [         LaW-1:0]            offer_line_next;
-  logic                                        offer_wb_next;
+  logic                                         offer_valid_q;
+  logic          [        CoreW-1:0]            offer_core_q;
+  logic          [          LaW-1:0]            offer_line_q;
+  logic                                         offer_wb_q;
+  logic                                         offer_done;
+  logic                                         offer_load;
+  logic          [     NumCores-1:0]            offer_cand;
+  logic          [     NumCores-1:0]            offer_grant;
+  logic                                         offer_grant_any;
+  logic                                         offer_from_flit;
+  logic          [        CoreW-1:0]            offer_core_next;
+  logic          [          LaW-1:0]            offer_line_next;
+  logic                                         offer_wb_next;
 
   // claimed notices waiting for the response path
-  logic                                        answer_valid;
-  notice_claim_t                               answer_head;
-  logic                                        answer_go;
-  rspo_op_e                                    answer_op;
-  logic          [         LaW-1:0]            answer_line;
+  logic                                         answer_valid;
+  notice_claim_t                                answer_head;
+  logic                                         answer_go;
+  rspo_op_e                                     answer_op;
+  logic          [          LaW-1:0]            answer_line;
 
   // response queue and its two requesters
-  logic                                        rsp_push;
-  logic                                        rsp_push_ready;
-  rspo_flit_t                                  rsp_flit;
-  logic                                        core_rsp_want;
-  logic                                        core_rsp_allow;
-  logic                                        answer_turn_q;
+  logic                                         rsp_push;
+  logic                                         rsp_push_ready;
+  rspo_flit_t                                   rsp_flit;
+  logic                                         core_rsp_want;
+  logic                                         core_rsp_allow;
+  logic                                         answer_turn_q;
 
   // link credits
-  logic          [  CoreCountW-1:0]            core_owed_q;
-  logic          [ EvictCountW-1:0]            evict_owed_q;
-  logic                                        core_credit_send;
-  logic                                        evict_credit_send;
-  logic          [             1:0]            credit_q;
+  logic          [   CoreCountW-1:0]            core_owed_q;
+  logic          [  EvictCountW-1:0]            evict_owed_q;
+  logic                                         core_credit_send;
+  logic                                         evict_credit_send;
+  logic          [              1:0]            credit_q;
 
   // checker observation points, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                        core_queue_push_ready;
-  logic          [  CoreCountW-1:0]            core_queue_count;
-  logic                                        grant_buf_blocked;
-  logic                                        retry_list_push_ready;
-  logic          [ RetryCountW-1:0]            retry_list_count;
-  logic          [   RspCountW-1:0]            rsp_count;
-  logic                                        answer_push_ready;
-  logic          [AnswerCountW-1:0]            answer_count;
+  logic                                         core_queue_push_ready;
+  logic          [   CoreCountW-1:0]            core_queue_count;
+  logic                                         grant_buf_blocked;
+  logic                                         retry_list_push_ready;
+  logic          [  RetryCountW-1:0]            retry_list_count;
+  logic          [    RspCountW-1:0]            rsp_count;
+  logic                                         answer_push_ready;
+  logic          [ AnswerCountW-1:0]            answer_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [NumCores-1:0] core_onehot(input logic [CoreW-1:0] core);
@@ -338,7 +357,7 @@ module lhn_ingress
   assign promised_wide = SumW'(promised_q);
   assign new_has_tracker = free_wide > buffered_wide;
 
-  // presentation, buffer head first
+  // presentation, granted resends first
   assign present_buffer = grant_buf_valid;
   assign present_head = !grant_buf_valid && head_is_read && new_has_tracker;
   assign ing_trk_core_valid = present_buffer || present_head;
@@ -347,24 +366,94 @@ module lhn_ingress
   assign grant_buf_pop = core_taken && present_buffer;
   assign head_issued = core_taken && present_head;
 
-  // resend arrival
+  // granted-request buffer
+  // Entries stay oldest first and close up over an entry that issues. The oldest entry
+  // whose set was not blocked in the previous cycle is presented. The blocked flags are
+  // registered to keep the set compare out of the tracker's issue cycle, so the tracker
+  // unit must still refuse a request of its blocked set in the first cycle of a block.
   assign grant_buf_push = req_is_resend;
+  assign grant_buf_push_ready = (grant_buf_count_q != GrantCountW'(GrantBufDepth));
   assign grant_buf_blocked = req_is_resend && !grant_buf_push_ready;
+  assign grant_buf_count = grant_buf_count_q;
 
-  lhn_fifo #(
-      .Width(ReqW),
-      .Depth(GrantBufDepth)
-  ) u_grant_buf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(grant_buf_push),
-      .push_data (mesh_hn_req_flit),
-      .push_ready(grant_buf_push_ready),
-      .pop_valid (grant_buf_valid),
-      .pop_data  (grant_buf_head),
-      .pop_ready (grant_buf_pop),
-      .count     (grant_buf_count)
-  );
+  always_comb begin
+    for (int index = 0; index < GrantBufDepth; index++) begin
+      grant_buf_used[index] = (GrantCountW'(index) < grant_buf_count_q);
+    end
+  end
+
+  assign grant_buf_open  = grant_buf_used & ~grant_buf_stall_q;
+  assign grant_buf_pick  = grant_buf_open & ~(grant_buf_open - 1'b1);
+  assign grant_buf_valid = |grant_buf_open;
+  // entries at or above the pick
+  assign grant_buf_below = grant_buf_pick - 1'b1;
+
+  always_comb begin
+    grant_buf_head = '0;
+    grant_buf_head.op = REQ_READ_SHARED;
+    for (int index = 0; index < GrantBufDepth; index++) begin
+      if (grant_buf_pick[index]) begin
+        grant_buf_head.src = grant_buf_head.src | grant_buf_src_q[index];
+        grant_buf_head.txn = grant_buf_head.txn | grant_buf_txn_q[index];
+        grant_buf_head.addr[PaW-1:LineOffW] = grant_buf_head.addr[PaW-1:LineOffW] |
+            grant_buf_line_q[index];
+        if (grant_buf_unique_q[index]) begin
+          grant_buf_head.op = REQ_READ_UNIQUE;
+        end
+      end
+    end
+    grant_buf_head.granted = 1'b1;
+  end
+
+  // close up over the issued entry, then append
+  assign grant_buf_shift  = grant_buf_pop ? ~grant_buf_below : '0;
+  assign grant_buf_append = grant_buf_count_q - GrantCountW'(grant_buf_pop);
+
+  always_comb begin
+    for (int index = 0; index < GrantBufDepth; index++) begin
+      grant_buf_fill[index] = grant_buf_push && (grant_buf_append == GrantCountW'(index));
+      grant_buf_match[index] = trk_ing_blocked_set_valid &&
+          (la_set(grant_buf_line_q[index]) == trk_ing_blocked_set);
+    end
+  end
+
+  assign arrival_match = trk_ing_blocked_set_valid && (la_set(
+      mesh_hn_req_flit.addr[PaW-1:LineOffW]
+  ) == trk_ing_blocked_set);
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < GrantBufDepth; index++) begin
+      if (grant_buf_fill[index]) begin
+        grant_buf_unique_q[index] <= (mesh_hn_req_flit.op == REQ_READ_UNIQUE);
+        grant_buf_src_q[index]    <= mesh_hn_req_flit.src;
+        grant_buf_txn_q[index]    <= mesh_hn_req_flit.txn;
+        grant_buf_line_q[index]   <= mesh_hn_req_flit.addr[PaW-1:LineOffW];
+      end else if (grant_buf_shift[index] && (index < GrantBufDepth - 1)) begin
+        grant_buf_unique_q[index] <= grant_buf_unique_q[index+1];
+        grant_buf_src_q[index]    <= grant_buf_src_q[index+1];
+        grant_buf_txn_q[index]    <= grant_buf_txn_q[index+1];
+        grant_buf_line_q[index]   <= grant_buf_line_q[index+1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_buf_count_q <= '0;
+      grant_buf_stall_q <= '0;
+    end else begin
+      grant_buf_count_q <= grant_buf_append + GrantCountW'(grant_buf_push);
+      for (int index = 0; index < GrantBufDepth; index++) begin
+        if (grant_buf_fill[index]) begin
+          grant_buf_stall_q[index] <= arrival_match;
+        end else if (grant_buf_shift[index] && (index < GrantBufDepth - 1)) begin
+          grant_buf_stall_q[index] <= grant_buf_match[index+1];
+        end else begin
+          grant_buf_stall_q[index] <= grant_buf_match[index];
+        end
+      end
+    end
+  end
 
   // response path turns
   // Notice answers and core responses alternate while both wait, so neither starves.

@@ -35,6 +35,8 @@ module tb_ing;
   req_flit_t                             ing_trk_core_req;
   logic                                  trk_ing_core_ready;
   logic          [  QuotaW-1:0]          trk_ing_core_free;
+  logic                                  trk_ing_blocked_set_valid;
+  logic          [    SetW-1:0]          trk_ing_blocked_set;
   logic                                  ing_trk_evict_valid;
   req_flit_t                             ing_trk_evict_req;
   logic                                  trk_ing_evict_ready;
@@ -49,122 +51,138 @@ module tb_ing;
   logic                                  out_ing_rsp_ready;
 
   lhn_ingress u_dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .mesh_hn_req_valid  (mesh_hn_req_valid),
-      .mesh_hn_req_flit   (mesh_hn_req_flit),
-      .hn_mesh_req_credit (hn_mesh_req_credit),
-      .dir_ing_init_done  (dir_ing_init_done),
-      .ing_trk_core_valid (ing_trk_core_valid),
-      .ing_trk_core_req   (ing_trk_core_req),
-      .trk_ing_core_ready (trk_ing_core_ready),
-      .trk_ing_core_free  (trk_ing_core_free),
-      .ing_trk_evict_valid(ing_trk_evict_valid),
-      .ing_trk_evict_req  (ing_trk_evict_req),
-      .trk_ing_evict_ready(trk_ing_evict_ready),
-      .ing_trk_evq_valid  (ing_trk_evq_valid),
-      .ing_trk_evq_line   (ing_trk_evq_line),
-      .ing_trk_evq_wb     (ing_trk_evq_wb),
-      .trk_ing_claim_valid(trk_ing_claim_valid),
-      .trk_ing_claim      (trk_ing_claim),
-      .ing_trk_claim_ready(ing_trk_claim_ready),
-      .ing_out_rsp_valid  (ing_out_rsp_valid),
-      .ing_out_rsp_flit   (ing_out_rsp_flit),
-      .out_ing_rsp_ready  (out_ing_rsp_ready)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .mesh_hn_req_valid        (mesh_hn_req_valid),
+      .mesh_hn_req_flit         (mesh_hn_req_flit),
+      .hn_mesh_req_credit       (hn_mesh_req_credit),
+      .dir_ing_init_done        (dir_ing_init_done),
+      .ing_trk_core_valid       (ing_trk_core_valid),
+      .ing_trk_core_req         (ing_trk_core_req),
+      .trk_ing_core_ready       (trk_ing_core_ready),
+      .trk_ing_core_free        (trk_ing_core_free),
+      .trk_ing_blocked_set_valid(trk_ing_blocked_set_valid),
+      .trk_ing_blocked_set      (trk_ing_blocked_set),
+      .ing_trk_evict_valid      (ing_trk_evict_valid),
+      .ing_trk_evict_req        (ing_trk_evict_req),
+      .trk_ing_evict_ready      (trk_ing_evict_ready),
+      .ing_trk_evq_valid        (ing_trk_evq_valid),
+      .ing_trk_evq_line         (ing_trk_evq_line),
+      .ing_trk_evq_wb           (ing_trk_evq_wb),
+      .trk_ing_claim_valid      (trk_ing_claim_valid),
+      .trk_ing_claim            (trk_ing_claim),
+      .ing_trk_claim_ready      (ing_trk_claim_ready),
+      .ing_out_rsp_valid        (ing_out_rsp_valid),
+      .ing_out_rsp_flit         (ing_out_rsp_flit),
+      .out_ing_rsp_ready        (out_ing_rsp_ready)
   );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
   // settings
-  string                   name;
-  int unsigned             seed;
-  int unsigned             trackers;
-  int unsigned             accept_pct;
-  int unsigned             release_pct;
-  int unsigned             rsp_ready_pct;
-  int unsigned             evict_ready_pct;
-  int unsigned             claim_pct;
-  int unsigned             race_pct;
-  int unsigned             oldest_pct;
-  int unsigned             load_pct;
-  int unsigned             evict_pct;
-  int unsigned             amo_pct;
-  int unsigned             traffic_cycles;
-  int unsigned             reset_at;
-  int unsigned             no_retry;
-  int unsigned             need_buffer;
-  int unsigned             need_open;
-  int unsigned             need_mix;
-  int unsigned             check_latency;
+  string                    name;
+  int unsigned              seed;
+  int unsigned              trackers;
+  int unsigned              accept_pct;
+  int unsigned              release_pct;
+  int unsigned              rsp_ready_pct;
+  int unsigned              evict_ready_pct;
+  int unsigned              claim_pct;
+  int unsigned              race_pct;
+  int unsigned              oldest_pct;
+  int unsigned              load_pct;
+  int unsigned              evict_pct;
+  int unsigned              amo_pct;
+  int unsigned              traffic_cycles;
+  int unsigned              reset_at;
+  int unsigned              no_retry;
+  int unsigned              need_buffer;
+  int unsigned              need_open;
+  int unsigned              need_mix;
+  int unsigned              check_latency;
+  int unsigned              hot_sets;
+  int unsigned              block_pct;
+  int unsigned              block_len;
+  int unsigned              need_skip;
+
+  // set blocked by the tracker model, this cycle and the one before
+  bit                       block_valid;
+  logic          [SetW-1:0] block_set;
+  int                       block_left;
+  bit                       block_prev_valid;
+  logic          [SetW-1:0] block_prev_set;
+  longint                   resend_wait_max;
+  int                       skip_cycles;
 
   // core models
-  txn_state_e              txn_state             [NumCores] [NumTxn];
-  req_flit_t               txn_req               [NumCores] [NumTxn];
-  longint                  txn_sent              [NumCores] [NumTxn];
-  int                      retried               [NumCores] [     $];
-  int                      resend_queue          [       $];
-  int                      outstanding;
-  int                      core_credits;
-  int                      evict_credits;
-  bit                      init_seen;
-  bit                      init_prev;
-  longint                  init_cycle;
-  int                      initial_credits;
-  int                      initial_evict_credits;
+  txn_state_e               txn_state             [NumCores] [NumTxn];
+  req_flit_t                txn_req               [NumCores] [NumTxn];
+  longint                   txn_sent              [NumCores] [NumTxn];
+  int                       retried               [NumCores] [     $];
+  int                       resend_queue          [       $];
+  int                       outstanding;
+  int                       core_credits;
+  int                       evict_credits;
+  bit                       init_seen;
+  bit                       init_prev;
+  longint                   init_cycle;
+  int                       initial_credits;
+  int                       initial_evict_credits;
 
   // notice model, one notice per core
-  notice_state_e           notice_state          [NumCores];
-  logic          [LaW-1:0] notice_line           [NumCores];
-  bit                      notice_wb             [NumCores];
-  longint                  notice_seq            [NumCores];
-  longint                  notice_free_at        [NumCores];
-  notice_claim_t           notice_claim          [NumCores];
-  int                      notice_passed         [NumCores];
-  longint                  seq_next;
+  notice_state_e            notice_state          [NumCores];
+  logic          [ LaW-1:0] notice_line           [NumCores];
+  bit                       notice_wb             [NumCores];
+  longint                   notice_seq            [NumCores];
+  longint                   notice_free_at        [NumCores];
+  notice_claim_t            notice_claim          [NumCores];
+  int                       notice_passed         [NumCores];
+  longint                   seq_next;
 
   // expected offer, round robin over cores
-  bit                      offer_valid_model;
-  int                      offer_core_model;
-  int                      offer_last;
+  bit                       offer_valid_model;
+  int                       offer_core_model;
+  int                       offer_last;
 
   // grant order reference
-  int                      model_pending         [NumCores];
-  int                      model_list            [       $];
+  int                       model_pending         [NumCores];
+  int                       model_list            [       $];
 
   // tracker model
-  int                      busy;
-  int                      free_now;
-  bit                      claim_drive;
-  notice_claim_t           claim_drive_value;
+  int                       busy;
+  int                       free_now;
+  bit                       claim_drive;
+  notice_claim_t            claim_drive_value;
 
   // resends granted and not yet issued, as seen at the ports
-  int                      promised;
-  int                      buffer_peak;
-  int                      buffer_cycles;
+  int                       promised;
+  int                       buffer_peak;
+  int                       buffer_cycles;
 
   // first access after a reset
-  bit                      probe_armed;
-  bit                      probe_wait;
-  longint                  probe_cycle;
-  req_flit_t               probe_req;
+  bit                       probe_armed;
+  bit                       probe_wait;
+  longint                   probe_cycle;
+  req_flit_t                probe_req;
 
-  longint                  cycle;
-  longint                  watchdog;
-  int                      new_count;
-  int                      issued_count;
-  int                      resend_count;
-  int                      retry_count;
-  int                      grant_count;
-  int                      error_count;
-  int                      notice_count;
-  int                      claim_count;
-  int                      race_count;
-  int                      take_count;
-  int                      answer_count;
-  int                      reset_count;
-  int                      open_peak;
-  int                      mixed_cycles;
+  longint                   cycle;
+  longint                   watchdog;
+  int                       new_count;
+  int                       issued_count;
+  int                       resend_count;
+  int                       retry_count;
+  int                       grant_count;
+  int                       error_count;
+  int                       notice_count;
+  int                       claim_count;
+  int                       claims_lost;
+  int                       race_count;
+  int                       take_count;
+  int                       answer_count;
+  int                       reset_count;
+  int                       open_peak;
+  int                       mixed_cycles;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom % 100) < percent;
@@ -191,13 +209,55 @@ module tb_ing;
     endcase
   endfunction
 
+  // a line address, drawn from a few sets when the test asks for hot sets
+  function automatic logic [PaW-1:0] random_addr();
+    logic [LaW-1:0] line = LaW'({$urandom, $urandom});
+    if (hot_sets != 0) begin
+      line[SetW+3:4] = SetW'(($urandom % hot_sets) * 37);
+    end
+    return {line, LineOffW'(0)};
+  endfunction
+
+  function automatic bit set_blocked(logic [PaW-1:0] addr, bit valid, logic [SetW-1:0] set);
+    return valid && (la_set(addr[PaW-1:LineOffW]) == set);
+  endfunction
+
+  // the resend the buffer must present: the oldest in the buffer whose set was not
+  // blocked in the previous cycle, as key core * NumTxn + txn, or -1
+  function automatic int expected_resend(output int oldest_any);
+    int key = -1;
+    longint best = -1;
+    longint best_any = -1;
+    oldest_any = -1;
+    for (int c = 0; c < NumCores; c++) begin
+      for (int t = 0; t < NumTxn; t++) begin
+        if (txn_state[c][t] == TXN_RESENT && txn_sent[c][t] < cycle) begin
+          if (best_any < 0 || txn_sent[c][t] < best_any) begin
+            best_any   = txn_sent[c][t];
+            oldest_any = c * NumTxn + t;
+          end
+          if (!set_blocked(
+                  txn_req[c][t].addr, block_prev_valid, block_prev_set
+              ) && (best < 0 || txn_sent[c][t] < best)) begin
+            best = txn_sent[c][t];
+            key  = c * NumTxn + t;
+          end
+        end
+      end
+    end
+    return key;
+  endfunction
+
   task automatic clear_model();
     for (int c = 0; c < NumCores; c++) begin
       for (int t = 0; t < NumTxn; t++) begin
         txn_state[c][t] = TXN_IDLE;
       end
       retried[c].delete();
-      model_pending[c]  = 0;
+      model_pending[c] = 0;
+      if (notice_state[c] == NOTICE_CLAIMED) begin
+        claims_lost++;
+      end
       notice_state[c]   = NOTICE_IDLE;
       notice_free_at[c] = 0;
     end
@@ -217,6 +277,11 @@ module tb_ing;
     promised = 0;
     offer_valid_model = 1'b0;
     offer_last = -1;
+    block_valid = 1'b0;
+    block_set = '0;
+    block_left = 0;
+    block_prev_valid = 1'b0;
+    block_prev_set = '0;
   endtask
 
   function automatic int notices_busy();
@@ -256,7 +321,7 @@ module tb_ing;
         flit = '0;
         flit.op = chance(50) ? REQ_EVICT : REQ_WRITEBACK;
         flit.src = CoreW'(k);
-        flit.addr = {PaW'({$urandom, $urandom}) >> LineOffW, LineOffW'(0)};
+        flit.addr = random_addr();
         evict_credits--;
         notice_count++;
         mesh_hn_req_valid = 1'b1;
@@ -308,7 +373,7 @@ module tb_ing;
       flit.src = CoreW'(c);
       flit.txn = TxnW'(t);
       flit.granted = 1'b0;
-      flit.addr = {PaW'({$urandom, $urandom}) >> LineOffW, LineOffW'(0)};
+      flit.addr = random_addr();
       if (!probe_armed && chance(amo_pct)) begin
         flit.op = REQ_AMO;
         flit.addr[5:0] = 6'($urandom & 32'h38);
@@ -530,6 +595,26 @@ module tb_ing;
 
     check_notice_ports();
 
+    // granted resends: oldest unblocked first, new requests only behind blocked ones
+    begin
+      int oldest_any;
+      int want = expected_resend(oldest_any);
+      if (want >= 0) begin
+        int c = want / NumTxn;
+        int t = want % NumTxn;
+        if (!ing_trk_core_valid || !ing_trk_core_req.granted ||
+            int'(ing_trk_core_req.src) != c || int'(ing_trk_core_req.txn) != t) begin
+          fail($sformatf("core %0d txn %0d is the oldest unblocked resend and not presented", c, t
+               ));
+        end
+        if (want != oldest_any) begin
+          skip_cycles++;
+        end
+      end else if (ing_trk_core_valid && ing_trk_core_req.granted) begin
+        fail("resend presented while every buffered resend is blocked");
+      end
+    end
+
     // core request issued to a tracker
     if (ing_trk_core_valid && trk_ing_core_ready) begin
       req_flit_t got = ing_trk_core_req;
@@ -545,8 +630,14 @@ module tb_ing;
       if (got.op != REQ_READ_SHARED && got.op != REQ_READ_UNIQUE) begin
         fail("non-read request issued");
       end
-      if (!got.granted && resends_waiting() != 0) begin
+      if (!got.granted && resends_waiting() != 0 && !block_prev_valid) begin
         fail($sformatf("new request issued ahead of %0d buffered resends", resends_waiting()));
+      end
+      if (set_blocked(got.addr, block_valid, block_set)) begin
+        fail("testbench took a request of its blocked set");
+      end
+      if (got.granted && cycle - txn_sent[c][t] > resend_wait_max) begin
+        resend_wait_max = cycle - txn_sent[c][t];
       end
       if (check_latency != 0 && !got.granted && cycle != txn_sent[c][t] + 1) begin
         fail($sformatf("idle request issued %0d cycles after arrival", cycle - txn_sent[c][t]));
@@ -674,6 +765,24 @@ module tb_ing;
     end
 
     init_prev = dir_ing_init_done;
+    block_prev_valid = block_valid;
+    block_prev_set = block_set;
+  endtask
+
+  // the tracker model blocks a hot set for a while, as a staged re-issue does
+  task automatic drive_block();
+    if (block_left > 0) begin
+      block_left--;
+    end else begin
+      block_valid = 1'b0;
+      if (chance(block_pct)) begin
+        block_valid = 1'b1;
+        block_set   = (hot_sets != 0) ? SetW'(($urandom % hot_sets) * 37) : SetW'($urandom);
+        block_left  = 1 + ($urandom % block_len);
+      end
+    end
+    trk_ing_blocked_set_valid = block_valid;
+    trk_ing_blocked_set = block_set;
   endtask
 
   // one clock cycle
@@ -687,9 +796,11 @@ module tb_ing;
     free_now = int'(trackers) - busy;
     trk_ing_core_free = QuotaW'(free_now);
     drive_mesh(generate_new && init_seen);
+    drive_block();
     #2;
-    trk_ing_core_ready = ing_trk_core_valid && (trackers > busy) && chance(accept_pct);
-    out_ing_rsp_ready  = ing_out_rsp_valid && chance(rsp_ready_pct);
+    trk_ing_core_ready = ing_trk_core_valid && (trackers > busy) && chance(accept_pct) &&
+        !set_blocked(ing_trk_core_req.addr, block_valid, block_set);
+    out_ing_rsp_ready = ing_out_rsp_valid && chance(rsp_ready_pct);
     drive_notice_side();
     #1;
     observe();
@@ -707,6 +818,8 @@ module tb_ing;
     trk_ing_claim_valid = 1'b0;
     out_ing_rsp_ready = 1'b0;
     clear_model();
+    trk_ing_blocked_set_valid = 1'b0;
+    trk_ing_blocked_set = '0;
     #1;
     if (ing_trk_core_valid || ing_trk_evict_valid || ing_out_rsp_valid ||
         hn_mesh_req_credit != '0 || ing_trk_evq_valid != '0) begin
@@ -755,11 +868,18 @@ module tb_ing;
     need_buffer = arg_or("need_buffer=%d", 0);
     need_open = arg_or("need_open=%d", 0);
     need_mix = arg_or("need_mix=%d", 0);
+    hot_sets = arg_or("hot_sets=%d", 0);
+    block_pct = arg_or("block=%d", 0);
+    block_len = arg_or("block_len=%d", 8);
+    need_skip = arg_or("need_skip=%d", 0);
+    resend_wait_max = 0;
+    skip_cycles = 0;
     buffer_peak = 0;
     buffer_cycles = 0;
     open_peak = 0;
     mixed_cycles = 0;
     seq_next = 0;
+    claims_lost = 0;
     watchdog = longint'(traffic_cycles) + DrainLimit + 2000;
     void'($urandom(seed));
     $display("%s: seed %0d trackers %0d accept %0d release %0d load %0d claim %0d race %0d", name,
@@ -772,6 +892,8 @@ module tb_ing;
     trk_ing_evict_ready = 1'b0;
     trk_ing_claim_valid = 1'b0;
     trk_ing_claim = '0;
+    trk_ing_blocked_set_valid = 1'b0;
+    trk_ing_blocked_set = '0;
     rst_n = 1'b1;
     reset_phase(1'b0);
 
@@ -813,8 +935,9 @@ module tb_ing;
       fail($sformatf(
            "retries %0d, grants %0d, resends issued %0d", retry_count, grant_count, resend_count));
     end
-    if (claim_count != answer_count) begin
-      fail($sformatf("%0d claims, %0d answers", claim_count, answer_count));
+    if (claim_count != answer_count + claims_lost) begin
+      fail($sformatf(
+           "%0d claims, %0d answers, %0d lost in a reset", claim_count, answer_count, claims_lost));
     end
     if (new_count == 0 || issued_count == 0) begin
       fail("no traffic");
@@ -827,6 +950,15 @@ module tb_ing;
              buffer_peak);
     $display("%s: open notices peak %0d, answers waiting beside core responses in %0d cycles",
              name, open_peak, mixed_cycles);
+    $display("%s: resend wait peak %0d cycles, oldest resend passed over in %0d cycles", name,
+             resend_wait_max, skip_cycles);
+    if (resend_wait_max > 2000) begin
+      fail($sformatf("a resend waited %0d cycles", resend_wait_max));
+    end
+    if (skip_cycles < int'(need_skip)) begin
+      fail($sformatf(
+           "oldest resend passed over in %0d cycles, test needs %0d", skip_cycles, need_skip));
+    end
     if (buffer_peak < int'(need_buffer)) begin
       fail($sformatf("granted buffer peak %0d, test needs %0d", buffer_peak, need_buffer));
     end

@@ -50,6 +50,23 @@ ing_answer_mix_FILES := $(ING_FILES)
 ing_answer_mix_ARGS := +name=ing_answer_mix +seed=6 +trackers=4 +accept=60 +release=10 \
 	+rsp_ready=25 +evict=50 +evict_ready=10 +claim=60 +race=30 +cycles=20000 +need_mix=500
 
+# granted resends on four hot sets while the trackers block one of them at a time, so
+# the oldest resend is often passed over
+TESTS += ing_hot_sets
+ing_hot_sets_TOP := tb_ing
+ing_hot_sets_BUILD := ing_tb
+ing_hot_sets_FILES := $(ING_FILES)
+ing_hot_sets_ARGS := +name=ing_hot_sets +seed=7 +trackers=6 +accept=70 +release=15 \
+	+hot_sets=4 +block=30 +block_len=12 +cycles=20000 +need_buffer=16 +need_skip=2000
+
+# random lines with short blocks beside every other stimulus, reset in mid-traffic
+TESTS += ing_blocked_reset
+ing_blocked_reset_TOP := tb_ing
+ing_blocked_reset_BUILD := ing_tb
+ing_blocked_reset_FILES := $(ING_FILES)
+ing_blocked_reset_ARGS := +name=ing_blocked_reset +seed=8 +trackers=5 +accept=60 +release=10 \
+	+hot_sets=2 +block=20 +block_len=4 +cycles=12000 +reset_at=6000 +need_skip=200
+
 TESTS += out_arb_random
 out_arb_random_TOP := tb_out_arb
 out_arb_random_FILES := $(OUT_ARB_FILES)
