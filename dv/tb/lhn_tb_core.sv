@@ -55,6 +55,12 @@ module lhn_tb_core
     line_data_t  data;
   } cline_t;
 
+  class core_model;
+
+  // the member takes the name of the module's own id, so that the functions read the same
+  /* verilator lint_off VARHIDDEN */
+  int                         Id;
+  /* verilator lint_on VARHIDDEN */
   cline_t                     cache         [line_t];
   line_t                      held_lines    [     $];
   pend_t                      pend          [line_t];
@@ -631,9 +637,10 @@ module lhn_tb_core
     grant_credits = 0;
   endfunction
 
-  always @(posedge clk) begin
+  function automatic void clock(logic reset_n, int core);
     msg_t m;
-    if (!rst_n) begin
+    Id = core;
+    if (!reset_n) begin
       if (cache.num() + pend.num() + evb.num() != 0) reset_state();
     end else begin
       while (inbox[Id].size() > 0 && take(Id, m)) handle(m);
@@ -641,7 +648,15 @@ module lhn_tb_core
       if ((cyc & 63) == 0) check_latency();
     end
     core_busy[Id] = pend.num() + evb.num();
-  end
+  endfunction
+
+  endclass
+
+  // one copy of the model code serves all instances, because Verilator repeats the code of
+  // module functions in every instance
+  core_model model = new;
+
+  always @(posedge clk) model.clock(rst_n, Id);
 
   // test tasks
   task automatic wait_cycles(int n);
@@ -649,39 +664,39 @@ module lhn_tb_core
   endtask
 
   task automatic wait_line(logic [63:0] addr);
-    while (pend.exists(
+    while (model.pend.exists(
         line_of(addr[PaW-1:0])
-    ) || evb.exists(
+    ) || model.evb.exists(
         line_of(addr[PaW-1:0])
     ))
       @(posedge clk);
   endtask
 
   task automatic wait_idle();
-    while (pend.num() + evb.num() != 0) @(posedge clk);
+    while (model.pend.num() + model.evb.num() != 0) @(posedge clk);
   endtask
 
   task automatic rd_shared_nb(logic [63:0] addr);
-    while (!issue(line_of(addr[PaW-1:0]), PEND_READ_SHARED, 1'b0)) @(posedge clk);
+    while (!model.issue(line_of(addr[PaW-1:0]), PEND_READ_SHARED, 1'b0)) @(posedge clk);
   endtask
 
   task automatic rd_unique_nb(logic [63:0] addr);
-    while (!issue(line_of(addr[PaW-1:0]), PEND_READ_UNIQUE, 1'b0)) @(posedge clk);
+    while (!model.issue(line_of(addr[PaW-1:0]), PEND_READ_UNIQUE, 1'b0)) @(posedge clk);
   endtask
 
   task automatic rd_shared(logic [63:0] addr);
     rd_shared_nb(addr);
-    while (pend.exists(line_of(addr[PaW-1:0]))) @(posedge clk);
+    while (model.pend.exists(line_of(addr[PaW-1:0]))) @(posedge clk);
   endtask
 
   task automatic rd_unique(logic [63:0] addr);
     rd_unique_nb(addr);
-    while (pend.exists(line_of(addr[PaW-1:0]))) @(posedge clk);
+    while (model.pend.exists(line_of(addr[PaW-1:0]))) @(posedge clk);
   endtask
 
   task automatic evict_nb(logic [63:0] addr);
-    if (!evict_line(line_of(addr[PaW-1:0])))
-      error($sformatf("evict of line %h not held", line_of(addr[PaW-1:0])));
+    if (!model.evict_line(line_of(addr[PaW-1:0])))
+      model.error($sformatf("evict of line %h not held", line_of(addr[PaW-1:0])));
   endtask
 
   task automatic evict(logic [63:0] addr);
@@ -694,31 +709,31 @@ module lhn_tb_core
     line_t line;
     line = line_of(addr[PaW-1:0]);
     wait_line(addr);
-    if (state_now(line) != ST_E && state_now(line) != ST_M) rd_unique(addr);
-    if (state_now(line) == ST_E || state_now(line) == ST_M) do_store(line);
-    else error($sformatf("store to line %h without ownership", line));
+    if (model.state_now(line) != ST_E && model.state_now(line) != ST_M) rd_unique(addr);
+    if (model.state_now(line) == ST_E || model.state_now(line) == ST_M) model.do_store(line);
+    else model.error($sformatf("store to line %h without ownership", line));
   endtask
 
   task automatic load(logic [63:0] addr, output line_data_t data);
     line_t line;
     line = line_of(addr[PaW-1:0]);
     wait_line(addr);
-    if (state_now(line) == ST_I) rd_shared(addr);
-    else lhn_tb_chk_pkg::gchk_load(Id, line, cache[line].data);
-    data = cache.exists(line) ? cache[line].data : 'x;
+    if (model.state_now(line) == ST_I) rd_shared(addr);
+    else lhn_tb_chk_pkg::gchk_load(Id, line, model.cache[line].data);
+    data = model.cache.exists(line) ? model.cache[line].data : 'x;
   endtask
 
   task automatic amo(amo_op_e op, logic [63:0] addr, logic [AmoDataW-1:0] operand);
-    while (!issue_amo(line_of(addr[PaW-1:0]), op, addr, operand)) @(posedge clk);
-    while (pend.exists(line_of(addr[PaW-1:0]))) @(posedge clk);
+    while (!model.issue_amo(line_of(addr[PaW-1:0]), op, addr, operand)) @(posedge clk);
+    while (model.pend.exists(line_of(addr[PaW-1:0]))) @(posedge clk);
   endtask
 
   function automatic int state_of(logic [63:0] addr);
-    return int'(state_now(line_of(addr[PaW-1:0])));
+    return int'(model.state_now(line_of(addr[PaW-1:0])));
   endfunction
 
   function automatic line_data_t data_of(logic [63:0] addr);
-    return cache.exists(line_of(addr[PaW-1:0])) ? cache[line_of(addr[PaW-1:0])].data : '0;
+    return model.cache.exists(line_of(addr[PaW-1:0])) ? model.cache[line_of(addr[PaW-1:0])].data : '0;
   endfunction
 
 endmodule
