@@ -151,6 +151,8 @@ module lhn_ref_model
   localparam longint unsigned RecentClose = 16;
   localparam longint unsigned SlowLimit = 5000;
 
+  class ref_state;
+
   // predicted directory and allocation
   ref_entry        dir               [chk_line_t];
   int              set_count         [int];
@@ -1249,62 +1251,71 @@ module lhn_ref_model
     foreach (mem_img[line]) latest[line] = mem_img[line];
   endfunction
 
-  initial ref_present = 1'b1;
+  endclass
+
+  // functions are methods of a class, so that Verilator compiles each once instead of
+  // expanding all of them into the one process below
+  ref_state model;
+
+  initial begin
+    model = new;
+    ref_present = 1'b1;
+  end
 
   // sampled on the falling edge, where inputs and outputs of one transfer are both stable
   always @(negedge clk) begin
     if (!rst_n) begin
-      if (been_out_of_reset) begin
-        reset_latest();
-        been_out_of_reset = 1'b0;
+      if (model.been_out_of_reset) begin
+        model.reset_latest();
+        model.been_out_of_reset = 1'b0;
       end
-      model_reset();
+      model.model_reset();
       if (hn_mesh_snp_valid || hn_mesh_rsp_valid || hn_mesh_dat_valid || hn_mem_awvalid ||
           hn_mem_wvalid || hn_mem_arvalid || hn_io_bvalid || hn_io_rvalid)
-        fail("output valid during reset");
+        model.fail("output valid during reset");
       if (hn_mesh_req_credit != 0 || hn_mesh_rsp_credit || hn_mesh_dat_credit)
-        fail("credit returned during reset");
+        model.fail("credit returned during reset");
       if (hn_mem_bready || hn_mem_rready || hn_io_awready || hn_io_wready || hn_io_arready)
-        fail("AXI ready during reset");
+        model.fail("AXI ready during reset");
     end else begin
-      been_out_of_reset = 1'b1;
-      cycle++;
-      reset_cycles++;
-      if (reset_cycles <= longint'(InitCycles) &&
+      model.been_out_of_reset = 1'b1;
+      model.cycle++;
+      model.reset_cycles++;
+      if (model.reset_cycles <= longint'(InitCycles) &&
           (hn_mesh_req_credit != 0 || hn_mesh_rsp_credit || hn_mesh_dat_credit))
-        fail($sformatf(
-             "credit returned %0d cycles after reset, before directory clear", reset_cycles));
+        model.fail($sformatf(
+             "credit returned %0d cycles after reset, before directory clear", model.reset_cycles));
 
       // credits from the mesh
-      if (mesh_hn_snp_credit) snp_credits++;
-      if (mesh_hn_rsp_credit) rsp_credits++;
-      if (mesh_hn_dat_credit) dat_credits++;
+      if (mesh_hn_snp_credit) model.snp_credits++;
+      if (mesh_hn_rsp_credit) model.rsp_credits++;
+      if (mesh_hn_dat_credit) model.dat_credits++;
 
       // outputs, then inputs of the same cycle
-      if (hn_mesh_snp_valid) on_snoop(hn_mesh_snp_flit);
-      if (hn_mesh_rsp_valid) on_rspo(hn_mesh_rsp_flit, 1'b0);
-      while (ref_inject_rspo.size() > 0) on_rspo(ref_inject_rspo.pop_front(), 1'b1);
-      if (hn_mesh_dat_valid) on_dato(hn_mesh_dat_flit);
+      if (hn_mesh_snp_valid) model.on_snoop(hn_mesh_snp_flit);
+      if (hn_mesh_rsp_valid) model.on_rspo(hn_mesh_rsp_flit, 1'b0);
+      while (ref_inject_rspo.size() > 0) model.on_rspo(ref_inject_rspo.pop_front(), 1'b1);
+      if (hn_mesh_dat_valid) model.on_dato(hn_mesh_dat_flit);
       if (hn_mem_arvalid && mem_hn_arready)
-        on_ar(int'(hn_mem_arid), hn_mem_araddr, hn_mem_arlen, hn_mem_arsize, hn_mem_arburst);
+        model.on_ar(int'(hn_mem_arid), hn_mem_araddr, hn_mem_arlen, hn_mem_arsize, hn_mem_arburst);
       if (hn_mem_awvalid && mem_hn_awready)
-        on_aw(int'(hn_mem_awid), hn_mem_awaddr, hn_mem_awlen, hn_mem_awsize, hn_mem_awburst);
-      if (hn_mem_wvalid && mem_hn_wready) on_w(hn_mem_wdata, hn_mem_wstrb, hn_mem_wlast);
-      if (mem_hn_bvalid && hn_mem_bready) on_b(int'(mem_hn_bid));
-      if (mem_hn_rvalid && hn_mem_rready) on_r(int'(mem_hn_rid), mem_hn_rdata, mem_hn_rlast);
-      if (mesh_hn_req_valid) on_req(mesh_hn_req_flit);
-      if (mesh_hn_rsp_valid) on_rspi(mesh_hn_rsp_flit);
-      if (mesh_hn_dat_valid) on_dati(mesh_hn_dat_flit);
+        model.on_aw(int'(hn_mem_awid), hn_mem_awaddr, hn_mem_awlen, hn_mem_awsize, hn_mem_awburst);
+      if (hn_mem_wvalid && mem_hn_wready) model.on_w(hn_mem_wdata, hn_mem_wstrb, hn_mem_wlast);
+      if (mem_hn_bvalid && hn_mem_bready) model.on_b(int'(mem_hn_bid));
+      if (mem_hn_rvalid && hn_mem_rready) model.on_r(int'(mem_hn_rid), mem_hn_rdata, mem_hn_rlast);
+      if (mesh_hn_req_valid) model.on_req(mesh_hn_req_flit);
+      if (mesh_hn_rsp_valid) model.on_rspi(mesh_hn_rsp_flit);
+      if (mesh_hn_dat_valid) model.on_dati(mesh_hn_dat_flit);
 
       // blocks not built in this release
       if (hn_io_awready || hn_io_wready || hn_io_arready || hn_io_bvalid || hn_io_rvalid)
-        fail("I/O slave port active");
-      if (hn_irq) fail("interrupt raised");
+        model.fail("I/O slave port active");
+      if (hn_irq) model.fail("interrupt raised");
       if (apb_hn_psel && apb_hn_penable && hn_apb_pready && (!hn_apb_pslverr || hn_apb_prdata != 0))
-        fail("APB access completed without PSLVERR");
+        model.fail("APB access completed without PSLVERR");
 
-      if ((cycle & 255) == 0) check_slow();
-      publish();
+      if ((model.cycle & 255) == 0) model.check_slow();
+      model.publish();
     end
   end
 
