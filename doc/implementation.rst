@@ -110,3 +110,145 @@ one unbuffered net of 14,626 loads before placement and also reaches
 again once the reset net is buffered.
 
 Layout (``make pnr``) has not been run.
+
+Simulation builds
+-----------------
+
+Every test is built by Verilator from its own file list, declared in
+``dv/unit/*/unit.mk``, ``dv/tests/tests.mk`` and ``dv/ref/ref_tests.mk``.
+``make sim T=<test>`` compiles into ``build/sim/<build>`` and runs the test
+there. The top-level tests share one build of ``tb_top`` (build directory
+``top``), and a few unit tests share a build in the same way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verilator option
+     - Reason
+   * - ``--binary --timing``
+     - The testbenches use delays, events and clocked tasks.
+   * - ``--assert``
+     - Concurrent assertions of the bound checkers are evaluated in every test.
+   * - ``-Wall -Wno-fatal``
+     - Warnings go to the build log. ``make lint`` is the check that fails
+       on them.
+   * - ``--x-assign unique --x-initial unique``
+     - X and uninitialized values are random, seeded from ``SEEDS`` with
+       ``+verilator+rand+reset+2``, so nothing relies on initial values.
+   * - ``-O2 -CFLAGS -O1``
+     - Full Verilator optimization, and C++ optimization that keeps the
+       compile short.
+   * - ``-fno-inline-funcs-eager``
+     - Functions are inlined after the design is flattened, which makes the
+       process that runs the top-level tests about half as large.
+   * - ``-j $(JOBS)``
+     - Threads for Verilation and jobs for the C++ compile.
+
+Verilator generates the code of a module's functions once for every instance.
+The core model therefore keeps its state and its functions in a class
+(``core_model`` in ``dv/tb/lhn_tb_core.sv``), and the 64 instances share one
+copy of that code.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs rumur with ``apt-get`` when it is missing, stops with an
+error when any other tool it needs is not on the path, and runs
+``make ci JOBS=$(nproc)``. It needs no home directory.
+
+``make ci`` runs ``make lint`` and ``make elab`` and then three parts at the
+same time:
+
+* ``make protocol``, the rumur models, each run under its own time limit;
+* ``make mutants``, when ``MUTANTS=1`` is set (see below);
+* ``make test``.
+
+``make test`` (``dv/run_tests.sh``) first compiles every build that its tests
+need, ``JOBS`` builds at a time, with the top-level build started first
+because most tests share it. A test never waits for a build in a run slot.
+The tests then run ``JOBS`` at a time. A test whose build failed is reported
+as failed without a run. Tests named in ``dv/tests/known_failures.txt`` run
+and are reported with their reason, but do not fail the run.
+
+The logs are printed in the order protocol, mutants, tests, so the last line
+of the output reads ``N passed, N failed``. The run fails if any of the three
+parts fails.
+
+Mutants
+-------
+
+A mutant is a deliberate one-line fault, planted in a copy of the source to
+show that a test catches it. Mutants are never built into the product and
+never switched on by a parameter or define. The mutants are kept in one table,
+``dv/mutants/mutants.tsv``, with one tab-separated row each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Contents
+   * - id
+     - ``m01``, ``m02`` and so on, never reused
+   * - file
+     - RTL file, for example ``rtl/lhn_tracker.sv``
+   * - line
+     - Line number in that file
+   * - old text
+     - The whole line as it stands, without its indentation
+   * - new text
+     - The line with the fault
+   * - test
+     - The test that must catch the fault, for example ``trk_rand``
+   * - waiver reason
+     - Empty, or why a surviving mutant is accepted
+
+``dv/mutants/draw.sh <table> <count> <seed> <files>`` draws rows with
+``shuf``, using a random source made from the seed, so the same inputs give
+the same draw. Candidates are statements in ``always_ff`` and ``always_comb``
+blocks and continuous assignments. Half of the rows come from control lines
+(conditions, and lines that name valids, readies, states, counters, credits,
+enables, locks and similar signals) and half from datapath lines. The fault is
+picked from a fixed list of operators that the line allows:
+
+* ``==`` and ``!=`` exchanged, ``&&`` and ``||`` exchanged;
+* ``+`` and ``-`` exchanged, ``<`` to ``<=``, ``>`` to ``>=``, ``>=`` to ``>``;
+* a ``1'b0`` or ``1'b1`` constant flipped;
+* an ``if`` condition's first operand negated, a ``!`` or ``~`` dropped;
+* ``&`` and ``|`` exchanged.
+
+The test is the first unit test whose file list holds the file, or
+``top_random_1`` for a file that only the top-level build contains. The table
+is committed before any run. A row is removed only if it does not build or
+its line no longer exists. When an edit moves a drawn line, the row's line
+number is corrected with the edit. Later draws only add rows.
+
+``make mutants`` (``dv/mutants/run.sh``) runs every row ``JOBS`` at a time.
+For each row it copies ``Makefile``, ``rtl/`` and ``dv/`` to
+``build/mutants/<id>/src``, checks that the row's line holds exactly the old
+text, replaces it with the new text, builds the row's test and runs it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+   * - killed
+     - The test failed: a check, the reference model, an assertion or the
+       testbench's cycle watchdog reported an error.
+   * - survived
+     - The test passed with the fault in place.
+   * - build error
+     - The copy did not compile. This is no kill.
+   * - not applied
+     - The line does not hold the old text. This is no kill.
+   * - time-out
+     - The run passed the wall-clock limit ``MUTANT_TIMEOUT`` (1200 s by
+       default). This is no kill.
+   * - no verdict
+     - The run ended without a result line, an error message or a failed
+       assertion, for example in a crash. This is no kill.
+
+``make mutants`` prints one line per row and a count, and fails unless every
+row is killed or is a waived survivor. At most two rows may be waived. A
+survivor otherwise gets a new test, or is shown equivalent to the original
+with eqy or mcy and then waived with that reason.
