@@ -19,8 +19,12 @@ printf '%s\n' "$@" | awk 'NR == FNR { dir[$1] = $2; next }
   END { for (d in n) print n[d], first[d], d }' "$build/builds.txt" - |
   sort -rn | awk '{ print $2, $3 }' > "$build/build_order.txt"
 
+# the shared build takes every job, the small unit builds two each
+shared=$(awk 'NR == 1 { print $2 }' "$build/build_order.txt")
+export shared
 xargs -P "$jobs" -L 1 sh -c '
-  make --no-print-directory simbuild T=$0 BUILD="$build" JOBS="$jobs" > "$build/status/build_$1.log" 2>&1
+  [ "$1" = "$shared" ] && build_jobs=$jobs || build_jobs=2
+  make --no-print-directory simbuild T=$0 BUILD="$build" JOBS=$build_jobs > "$build/status/build_$1.log" 2>&1
   echo $? > "$build/status/build_$1.status"' < "$build/build_order.txt"
 
 # then every test, skipping those whose build failed
