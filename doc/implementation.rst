@@ -154,7 +154,7 @@ Continuous integration
 
 ``.ci/run`` installs rumur with ``apt-get`` when it is missing, stops with an
 error when any other tool it needs is not on the path, and runs
-``make ci JOBS=$(nproc)``. It needs no home directory.
+``make ci JOBS=$(nproc)``.
 
 ``make ci`` runs ``make lint`` and ``make elab`` and then three parts at the
 same time:
@@ -165,7 +165,8 @@ same time:
 
 ``make test`` (``dv/run_tests.sh``) first compiles every build that its tests
 need, ``JOBS`` builds at a time, with the top-level build started first
-because most tests share it. A test never waits for a build in a run slot.
+because most tests share it. The shared build takes ``JOBS`` compile jobs and
+each unit build two. A test never waits for a build in a run slot.
 The tests then run ``JOBS`` at a time. A test whose build failed is reported
 as failed without a run. Tests named in ``dv/tests/known_failures.txt`` run
 and are reported with their reason, but do not fail the run.
