@@ -18,6 +18,14 @@ module lhn_tracker
     input  req_flit_t              ing_trk_evict_req,
     output logic                   trk_ing_evict_ready,
 
+    // eviction queue entries and claims
+    input  logic          [NumCores-1:0]          ing_trk_evq_valid,
+    input  logic          [NumCores-1:0][LaW-1:0] ing_trk_evq_line,
+    input  logic          [NumCores-1:0]          ing_trk_evq_wb,
+    output logic                                  trk_ing_claim_valid,
+    output notice_claim_t                         trk_ing_claim,
+    input  logic                                  ing_trk_claim_ready,
+
     // directory pipeline
     input  logic                        snp_trk_ready,
     output logic                        trk_dir_issue_valid_d1,
@@ -43,12 +51,22 @@ module lhn_tracker
     input logic     [HtagW-1:0] rsp_trk_data_htag,
     input logic                 rsp_trk_data_beat,
 
+    // snoop issue broadcasts
+    input logic             snp_trk_bcast_valid,
+    input logic [HtagW-1:0] snp_trk_bcast_htag,
+    input logic [ AckW-1:0] snp_trk_bcast_acks,
+    input logic             snp_trk_bdone_valid,
+    input logic [HtagW-1:0] snp_trk_bdone_htag,
+
     // memory interface
     input  logic                   mem_trk_sent_valid,
     input  logic        [TrkW-1:0] mem_trk_sent_trk,
     output logic                   trk_mem_wr_valid,
     output mem_wr_req_t            trk_mem_wr_req,
     input  logic                   mem_trk_wr_ready,
+    output logic                   trk_mem_rd_valid,
+    output mem_rd_disp_t           trk_mem_rd,
+    input  logic                   mem_trk_rd_ready,
 
     // response out
     output logic       trk_out_rsp_valid,
@@ -70,6 +88,7 @@ module lhn_tracker
   logic       [NumTrk-1:0]            trk_reissue_q;
   logic       [NumTrk-1:0]            trk_reissue_owned_q;
   logic       [NumTrk-1:0]            trk_needs_compack;
+  logic       [NumTrk-1:0]            trk_req_valid;
   logic       [NumTrk-1:0]            trk_alloc;
 
   // class usage
@@ -145,6 +164,10 @@ module lhn_tracker
   logic                               op_notice_d2_q;
   logic                               op_notice_d3_q;
   logic                               op_notice_d4_q;
+  logic       [ CoreW-1:0]            op_core_d2_q;
+  logic       [ CoreW-1:0]            op_core_d3_q;
+  logic                               op_wb_d2_q;
+  logic                               op_wb_d3_q;
   logic                               op_hazard_d5_q;
   logic       [  SetW-1:0]            op_set_d2_q;
   logic       [  SetW-1:0]            op_set_d3_q;
@@ -165,7 +188,41 @@ module lhn_tracker
   logic                               lock_move_valid;
   logic       [  TrkW-1:0]            lock_move_trk;
   logic       [NumTrk-1:0]            state_finished;
+  logic       [NumTrk-1:0]            state_bdone_pend;
   logic                               replay_d5;
+
+  // notices taken by heads
+  logic                               notice_busy_valid;
+  logic       [ CoreW-1:0]            notice_busy_core;
+  logic                               evict_claimed;
+  logic       [NumTrk-1:0]            notice_able;
+  logic       [NumTrk-1:0]            notice_active;
+  bcast_e     [NumTrk-1:0]            notice_bcast;
+  logic       [NumTrk-1:0]            notice_owner_valid;
+  logic       [NumTrk-1:0][CoreW-1:0] notice_owner;
+  logic       [NumTrk-1:0][NumPtrs-1:0] notice_inv_valid;
+  logic       [NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] notice_inv_core;
+  logic       [NumTrk-1:0][NumPtrs-1:0] notice_await;
+  logic       [NumTrk-1:0][WdbW-1:0]  notice_slot;
+  logic       [NumTrk-1:0]            notice_head_d3;
+  logic       [NumTrk-1:0]            notice_leave;
+  logic                               notice_ok_d4;
+  logic                               notice_resolve_d4;
+  logic                               lock_notice_d4;
+  logic                               lock_resolve_d4;
+  logic                               claim_fire;
+  logic       [  TrkW-1:0]            claim_trk;
+  logic       [NumPtrs-1:0]           claim_arrive;
+  logic                               claim_dec;
+  logic                               claim_pull;
+  logic       [  TrkW-1:0]            res_trk_d4;
+  logic       [NumPtrs-1:0]           res_arrive_d4;
+  logic                               res_dec_d4;
+  logic                               res_pull_d4;
+  ans_e                               res_answer_d4;
+  logic       [ HtagW-1:0]            res_htag_d4;
+  logic       [  WdbW-1:0]            res_slot_d4;
+  logic       [NumTrk-1:0]            notice_hold;
 
   function automatic logic [TrkW-1:0] trk_index(input logic [NumTrk-1:0] onehot);
     logic [TrkW-1:0] index;
@@ -220,7 +277,10 @@ module lhn_tracker
   // issue arbitration
   assign issue_en = dir_trk_init_done && snp_trk_ready;
   assign core_cand = ing_trk_core_valid && core_ok && alloc_any && !core_stage_set;
-  assign evict_cand = ing_trk_evict_valid && evict_ok && alloc_any && !evict_stage_set;
+  // a notice held in the claim register is never also issued
+  assign evict_claimed = notice_busy_valid && (ing_trk_evict_req.src == notice_busy_core);
+  assign evict_cand = ing_trk_evict_valid && evict_ok && alloc_any && !evict_stage_set &&
+      !evict_claimed;
 
   // a re-issue waits until no operation of its set is ahead of it, because back-to-back
   // re-issues of one set would replay each other on the set hazard forever
@@ -365,6 +425,10 @@ module lhn_tracker
       op_notice_d2_q <= 1'b0;
       op_notice_d3_q <= 1'b0;
       op_notice_d4_q <= 1'b0;
+      op_core_d2_q <= '0;
+      op_core_d3_q <= '0;
+      op_wb_d2_q <= 1'b0;
+      op_wb_d3_q <= 1'b0;
       op_hazard_d5_q <= 1'b0;
       op_set_d2_q <= '0;
       op_set_d3_q <= '0;
@@ -387,6 +451,10 @@ module lhn_tracker
       op_notice_d2_q <= op_notice_d1;
       op_notice_d3_q <= op_notice_d2_q;
       op_notice_d4_q <= op_notice_d3_q;
+      op_core_d2_q <= trk_dir_issue_d1.req_core;
+      op_core_d3_q <= op_core_d2_q;
+      op_wb_d2_q <= (trk_dir_issue_d1.op == OP_WRITEBACK);
+      op_wb_d3_q <= op_wb_d2_q;
       op_hazard_d5_q <= op_valid_d4_q && dir_trk_hazard_d4;
     end
   end
@@ -456,6 +524,7 @@ module lhn_tracker
     for (int t = 0; t < NumTrk; t++) begin
       trk_needs_compack[t] = (trk_cls_q[t] == CLS_CORE) &&
           ((trk_op_q[t] == OP_READ_SHARED) || (trk_op_q[t] == OP_READ_UNIQUE));
+      trk_req_valid[t] = (trk_cls_q[t] == CLS_CORE);
     end
   end
 
@@ -506,6 +575,7 @@ module lhn_tracker
       .pool_lock_alloc         (trk_alloc),
       .state_lock_finished     (state_finished),
       .pool_lock_needs_compack (trk_needs_compack),
+      .state_lock_bdone_pend   (state_bdone_pend),
       .pool_lock_issue_valid_d1(trk_dir_issue_valid_d1),
       .pool_lock_issue_trk_d1  (trk_dir_issue_d1.trk),
       .pool_lock_issue_line_d1 (trk_dir_issue_d1.line),
@@ -519,11 +589,19 @@ module lhn_tracker
       .trk_dir_lock_held_d4    (trk_dir_lock_held_d4),
       .dir_trk_bi_claim_d4     (dir_trk_bi_claim_d4),
       .pool_lock_bi_trk_d4     (spare_trk_q),
+      .lock_notice_head_d3     (notice_head_d3),
+      .lock_notice_leave       (notice_leave),
+      .notice_lock_ok_d4       (notice_ok_d4),
+      .notice_lock_resolve_d4  (notice_resolve_d4),
+      .lock_state_notice_d4    (lock_notice_d4),
+      .lock_state_resolve_d4   (lock_resolve_d4),
       .dir_trk_disp_valid_d5   (dir_trk_disp_valid_d5),
       .dir_trk_disp_d5         (dir_trk_disp_d5),
       .pool_lock_op_hazard_d5  (op_hazard_d5_q),
       .rsp_trk_compack_valid   (rsp_trk_compack_valid),
       .rsp_trk_compack_htag    (rsp_trk_compack_htag),
+      .snp_trk_bdone_valid     (snp_trk_bdone_valid),
+      .snp_trk_bdone_htag      (snp_trk_bdone_htag),
       .lock_pool_head          (lock_head),
       .lock_pool_wake          (lock_wake),
       .lock_pool_block         (lock_block),
@@ -544,6 +622,7 @@ module lhn_tracker
       .pool_state_core      (trk_core_q),
       .pool_state_txn       (trk_txn_q),
       .state_lock_finished  (state_finished),
+      .state_lock_bdone_pend(state_bdone_pend),
       .dir_trk_disp_valid_d5(dir_trk_disp_valid_d5),
       .dir_trk_disp_d5      (dir_trk_disp_d5),
       .dir_trk_bi_valid_d5  (dir_trk_bi_valid_d5),
@@ -555,12 +634,93 @@ module lhn_tracker
       .rsp_trk_data_beat    (rsp_trk_data_beat),
       .mem_trk_sent_valid   (mem_trk_sent_valid),
       .mem_trk_sent_trk     (mem_trk_sent_trk),
+      .snp_trk_bcast_valid  (snp_trk_bcast_valid),
+      .snp_trk_bcast_htag   (snp_trk_bcast_htag),
+      .snp_trk_bcast_acks   (snp_trk_bcast_acks),
+      .snp_trk_bdone_valid  (snp_trk_bdone_valid),
+      .snp_trk_bdone_htag   (snp_trk_bdone_htag),
+      .lock_state_notice_d4 (lock_notice_d4),
+      .lock_state_resolve_d4(lock_resolve_d4),
+      .pool_state_op_trk_d4 (op_trk_d4_q),
+      .notice_state_claim_fire(claim_fire),
+      .notice_state_claim_trk(claim_trk),
+      .notice_state_claim_arrive(claim_arrive),
+      .notice_state_claim_dec(claim_dec),
+      .notice_state_claim_pull(claim_pull),
+      .notice_state_res_trk_d4(res_trk_d4),
+      .notice_state_res_arrive_d4(res_arrive_d4),
+      .notice_state_res_dec_d4(res_dec_d4),
+      .notice_state_res_pull_d4(res_pull_d4),
+      .notice_state_res_answer_d4(res_answer_d4),
+      .notice_state_res_htag_d4(res_htag_d4),
+      .notice_state_res_slot_d4(res_slot_d4),
+      .notice_state_hold    (notice_hold),
+      .state_notice_able    (notice_able),
+      .state_notice_active  (notice_active),
+      .state_notice_bcast   (notice_bcast),
+      .state_notice_owner_valid(notice_owner_valid),
+      .state_notice_owner   (notice_owner),
+      .state_notice_inv_valid(notice_inv_valid),
+      .state_notice_inv_core(notice_inv_core),
+      .state_notice_await   (notice_await),
+      .state_notice_slot    (notice_slot),
+      .trk_mem_rd_valid     (trk_mem_rd_valid),
+      .trk_mem_rd           (trk_mem_rd),
+      .mem_trk_rd_ready     (mem_trk_rd_ready),
       .trk_mem_wr_valid     (trk_mem_wr_valid),
       .trk_mem_wr_req       (trk_mem_wr_req),
       .mem_trk_wr_ready     (mem_trk_wr_ready),
       .trk_out_rsp_valid    (trk_out_rsp_valid),
       .trk_out_rsp_flit     (trk_out_rsp_flit),
       .out_trk_rsp_ready    (out_trk_rsp_ready)
+  );
+
+  lhn_trk_notice u_notice (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .state_notice_able         (notice_able),
+      .state_notice_active       (notice_active),
+      .pool_notice_line          (trk_line_q),
+      .pool_notice_gen           (trk_gen_q),
+      .pool_notice_req_valid     (trk_req_valid),
+      .pool_notice_req           (trk_core_q),
+      .state_notice_bcast        (notice_bcast),
+      .state_notice_owner_valid  (notice_owner_valid),
+      .state_notice_owner        (notice_owner),
+      .state_notice_inv_valid    (notice_inv_valid),
+      .state_notice_inv_core     (notice_inv_core),
+      .state_notice_await        (notice_await),
+      .state_notice_slot         (notice_slot),
+      .ing_trk_evq_valid         (ing_trk_evq_valid),
+      .ing_trk_evq_line          (ing_trk_evq_line),
+      .ing_trk_evq_wb            (ing_trk_evq_wb),
+      .trk_ing_claim_valid       (trk_ing_claim_valid),
+      .trk_ing_claim             (trk_ing_claim),
+      .ing_trk_claim_ready       (ing_trk_claim_ready),
+      .pool_notice_take_valid    (pick_evict),
+      .pool_notice_take_core     (ing_trk_evict_req.src),
+      .notice_pool_busy_valid    (notice_busy_valid),
+      .notice_pool_busy_core     (notice_busy_core),
+      .lock_notice_head_d3       (notice_head_d3),
+      .pool_notice_op_d3         (op_notice_d3_q && !op_owned_d3_q),
+      .pool_notice_core_d3       (op_core_d3_q),
+      .pool_notice_wb_d3         (op_wb_d3_q),
+      .lock_notice_leave         (notice_leave),
+      .notice_lock_ok_d4         (notice_ok_d4),
+      .notice_lock_resolve_d4    (notice_resolve_d4),
+      .notice_state_claim_fire   (claim_fire),
+      .notice_state_claim_trk    (claim_trk),
+      .notice_state_claim_arrive (claim_arrive),
+      .notice_state_claim_dec    (claim_dec),
+      .notice_state_claim_pull   (claim_pull),
+      .notice_state_res_trk_d4   (res_trk_d4),
+      .notice_state_res_arrive_d4(res_arrive_d4),
+      .notice_state_res_dec_d4   (res_dec_d4),
+      .notice_state_res_pull_d4  (res_pull_d4),
+      .notice_state_res_answer_d4(res_answer_d4),
+      .notice_state_res_htag_d4  (res_htag_d4),
+      .notice_state_res_slot_d4  (res_slot_d4),
+      .notice_state_hold         (notice_hold)
   );
 
 endmodule

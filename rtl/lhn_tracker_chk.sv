@@ -35,6 +35,18 @@ module lhn_tracker_chk
     // transaction state
     input logic [NumTrk-1:0]           active,
     input logic [NumTrk-1:0][AckW-1:0] acks_left,
+    input logic [NumTrk-1:0][     1:0] acks_taken,
+    input logic [NumTrk-1:0][AckW-1:0] acks_added,
+    input logic [NumTrk-1:0]           bcast_wait,
+    input logic [NumTrk-1:0]           bdone_pend,
+    input logic [NumTrk-1:0]           notices_done,
+    input logic [NumTrk-1:0]           lk_solo,
+    input logic [NumCmp-1:0]           cmp_bdone,
+    input logic [NumTrk-1:0]           rel_trk_oh,
+    input logic [NumTrk-1:0]           mv_trk_oh,
+    input logic [NumTrk-1:0]           alloc,
+    input logic                        claim_trk_valid,
+    input logic [  TrkW-1:0]           claim_trk,
 
     // shadow pipeline
     input logic            op_valid_d5,
@@ -55,7 +67,19 @@ module lhn_tracker_chk
     input logic                      out_trk_rsp_ready,
     input logic                      trk_mem_wr_valid,
     input mem_wr_req_t               trk_mem_wr_req,
-    input logic                      mem_trk_wr_ready
+    input logic                      mem_trk_wr_ready,
+    input logic                      trk_mem_rd_valid,
+    input mem_rd_disp_t              trk_mem_rd,
+    input logic                      mem_trk_rd_ready,
+    input logic                      snp_trk_bcast_valid,
+    input logic          [HtagW-1:0] snp_trk_bcast_htag,
+    input logic                      snp_trk_bdone_valid,
+    input logic          [HtagW-1:0] snp_trk_bdone_htag,
+    input logic [NumCores-1:0]          ing_trk_evq_valid,
+    input logic [NumCores-1:0][LaW-1:0] ing_trk_evq_line,
+    input logic                      trk_ing_claim_valid,
+    input notice_claim_t             trk_ing_claim,
+    input logic                      ing_trk_claim_ready
 );
 
   logic              dup_head;
@@ -66,6 +90,47 @@ module lhn_tracker_chk
   logic [QuotaW-1:0] count_valid;
   logic [  TrkW-1:0] ack_trk;
   logic [  TrkW-1:0] data_trk;
+  logic [NumTrk-1:0] read_issued_q;
+  logic              underflow;
+  logic              bdone_known;
+  logic [  TrkW-1:0] bcast_trk;
+
+  // expected acks never fall below zero
+  always_comb begin
+    underflow = 1'b0;
+    for (int t = 0; t < NumTrk; t++) begin
+      if ((AckW + 1)'(acks_left[t]) + (AckW + 1)'(acks_added[t]) < (AckW + 1)'(acks_taken[t])) begin
+        underflow = 1'b1;
+      end
+    end
+  end
+
+  // a delivery report names a tracker or completion entry that waits for it
+  always_comb begin
+    bdone_known = trk_valid[snp_trk_bdone_htag[TrkW-1:0]] &&
+        (trk_gen[snp_trk_bdone_htag[TrkW-1:0]] == snp_trk_bdone_htag[TrkW]) &&
+        bdone_pend[snp_trk_bdone_htag[TrkW-1:0]];
+    for (int c = 0; c < NumCmp; c++) begin
+      if (cmp_valid[c] && cmp_bdone[c] && (cmp_htag[c] == snp_trk_bdone_htag)) bdone_known = 1'b1;
+    end
+  end
+
+  assign bcast_trk = snp_trk_bcast_htag[TrkW-1:0];
+
+  // each deferred read is issued once per allocation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_issued_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTrk; t++) begin
+        if (alloc[t]) begin
+          read_issued_q[t] <= 1'b0;
+        end else if (trk_mem_rd_valid && mem_trk_rd_ready && (trk_mem_rd.trk == TrkW'(t))) begin
+          read_issued_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // one head per line over trackers and completion entries
   always_comb begin
@@ -210,10 +275,59 @@ module lhn_tracker_chk
   chained_is_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
     (dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_CHAINED)) |->
-        (lk_valid[dir_trk_disp_d5.trk] && !lk_head[dir_trk_disp_d5.trk]));
+        ((lk_valid[dir_trk_disp_d5.trk] && !lk_head[dir_trk_disp_d5.trk]) || lk_solo[dir_trk_disp_d5.trk]));
 
   finished_holds_lock :
-  assert property (@(posedge clk) disable iff (!rst_n) (finished & ~(lk_valid & lk_head)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (finished & ~(lk_valid & lk_head) & ~lk_solo) == '0);
+
+  acks_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !underflow);
+
+  // a tracker leaves with every awaited notice in, and releases only after its delivery report
+  free_notices_done :
+  assert property (@(posedge clk) disable iff (!rst_n) ((rel_trk_oh | mv_trk_oh) & ~notices_done) == '0);
+
+  release_after_bdone :
+  assert property (@(posedge clk) disable iff (!rst_n) (rel_trk_oh & bdone_pend) == '0);
+
+  solo_not_in_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) (lk_solo & (lk_valid | lk_head)) == '0);
+
+  bcast_report_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_trk_bcast_valid |-> (trk_valid[bcast_trk] && (trk_gen[bcast_trk] == snp_trk_bcast_htag[TrkW]) &&
+        active[bcast_trk] && bcast_wait[bcast_trk]));
+
+  bdone_report_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_trk_bdone_valid |-> bdone_known);
+
+  // claims name a queued notice of the head's line and stay until taken
+  claim_names_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_ing_claim_valid |-> (claim_trk_valid && ing_trk_evq_valid[trk_ing_claim.core] &&
+        (ing_trk_evq_line[trk_ing_claim.core] == trk_line[claim_trk]) && active[claim_trk]));
+
+  claim_held_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_ing_claim_valid && !ing_trk_claim_ready) |=> trk_ing_claim_valid);
+
+  claim_held_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_ing_claim_valid && !ing_trk_claim_ready) |=> $stable(
+      trk_ing_claim
+  ));
+
+  read_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_mem_rd_valid && mem_trk_rd_ready) |-> !read_issued_q[trk_mem_rd.trk]);
+
+  rd_held_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_mem_rd_valid && !mem_trk_rd_ready) |=> trk_mem_rd_valid);
+
+  rd_held_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_mem_rd_valid && !mem_trk_rd_ready) |=> $stable(
+      trk_mem_rd
+  ));
 
   // response and write offers held until taken
   rsp_held_valid :
@@ -264,6 +378,18 @@ bind lhn_tracker lhn_tracker_chk u_tracker_chk (
     .cmp_htag             (u_lock.cmp_htag_q),
     .active               (u_state.active_q),
     .acks_left            (u_state.acks_left_q),
+    .acks_taken           (u_state.acks_taken),
+    .acks_added           (u_state.acks_added),
+    .bcast_wait           (u_state.bcast_wait_q),
+    .bdone_pend           (u_state.bdone_pend_q),
+    .notices_done         (u_state.notices_done),
+    .lk_solo              (u_lock.lk_solo_q),
+    .cmp_bdone            (u_lock.cmp_bdone_q),
+    .rel_trk_oh           (u_lock.rel_trk_oh_q),
+    .mv_trk_oh            (u_lock.mv_trk_oh_q),
+    .alloc                (trk_alloc),
+    .claim_trk_valid      (u_notice.claim_valid_q),
+    .claim_trk            (u_notice.claim_trk_q),
     .op_valid_d5          (op_valid_d5_q),
     .op_trk_d5            (op_trk_d5_q),
     .dir_trk_disp_valid_d5(dir_trk_disp_valid_d5),
@@ -280,5 +406,17 @@ bind lhn_tracker lhn_tracker_chk u_tracker_chk (
     .out_trk_rsp_ready    (out_trk_rsp_ready),
     .trk_mem_wr_valid     (trk_mem_wr_valid),
     .trk_mem_wr_req       (trk_mem_wr_req),
-    .mem_trk_wr_ready     (mem_trk_wr_ready)
+    .mem_trk_wr_ready     (mem_trk_wr_ready),
+    .trk_mem_rd_valid     (trk_mem_rd_valid),
+    .trk_mem_rd           (trk_mem_rd),
+    .mem_trk_rd_ready     (mem_trk_rd_ready),
+    .snp_trk_bcast_valid  (snp_trk_bcast_valid),
+    .snp_trk_bcast_htag   (snp_trk_bcast_htag),
+    .snp_trk_bdone_valid  (snp_trk_bdone_valid),
+    .snp_trk_bdone_htag   (snp_trk_bdone_htag),
+    .ing_trk_evq_valid    (ing_trk_evq_valid),
+    .ing_trk_evq_line     (ing_trk_evq_line),
+    .trk_ing_claim_valid  (trk_ing_claim_valid),
+    .trk_ing_claim        (trk_ing_claim),
+    .ing_trk_claim_ready  (ing_trk_claim_ready)
 );

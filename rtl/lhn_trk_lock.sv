@@ -11,6 +11,7 @@ module lhn_trk_lock
     input logic [NumTrk-1:0]          pool_lock_alloc,
     input logic [NumTrk-1:0]          state_lock_finished,
     input logic [NumTrk-1:0]          pool_lock_needs_compack,
+    input logic [NumTrk-1:0]          state_lock_bdone_pend,
 
     // search in d1
     input  logic               pool_lock_issue_valid_d1,
@@ -29,6 +30,14 @@ module lhn_trk_lock
     input  logic            dir_trk_bi_claim_d4,
     input  logic [TrkW-1:0] pool_lock_bi_trk_d4,
 
+    // notices taken by the head of their line
+    output logic [NumTrk-1:0] lock_notice_head_d3,
+    output logic [NumTrk-1:0] lock_notice_leave,
+    input  logic              notice_lock_ok_d4,
+    input  logic              notice_lock_resolve_d4,
+    output logic              lock_state_notice_d4,
+    output logic              lock_state_resolve_d4,
+
     // way recorded from d5
     input logic          dir_trk_disp_valid_d5,
     // only the tracker, disposition and way are read here
@@ -40,6 +49,8 @@ module lhn_trk_lock
     // completion acknowledgements
     input logic             rsp_trk_compack_valid,
     input logic [HtagW-1:0] rsp_trk_compack_htag,
+    input logic             snp_trk_bdone_valid,
+    input logic [HtagW-1:0] snp_trk_bdone_htag,
 
     // back to the pool
     output logic [NumTrk-1:0] lock_pool_head,
@@ -60,6 +71,7 @@ module lhn_trk_lock
   logic [ NumTrk-1:0]            lk_way_known_q;
   logic [ NumTrk-1:0][ WayW-1:0] lk_way_q;
   logic [ NumTrk-1:0]            lk_compack_q;
+  logic [ NumTrk-1:0]            lk_solo_q;
   logic [ NumTrk-1:0][      1:0] lk_cmp_holds_q;
 
   // completion entries, always heads
@@ -71,6 +83,7 @@ module lhn_trk_lock
   logic [ NumCmp-1:0]            cmp_way_known_q;
   logic [ NumCmp-1:0][ WayW-1:0] cmp_way_q;
   logic [ NumCmp-1:0]            cmp_compack_q;
+  logic [ NumCmp-1:0]            cmp_bdone_q;
 
   // picks registered one cycle ahead of their fire
   logic [ NumTrk-1:0]            rel_trk_oh_q;
@@ -114,6 +127,7 @@ module lhn_trk_lock
   logic [ NumTrk-1:0][ WayW-1:0] wake_way;
 
   logic                          commit;
+  logic                          resolve;
   logic                          held;
   logic [NumLock-1:0]            link_sel;
   logic [   TrkW-1:0]            link_next;
@@ -124,6 +138,9 @@ module lhn_trk_lock
   logic                          compack_live;
   logic                          compack_moving;
   logic [ NumCmp-1:0]            compack_cmp_hit;
+  logic                          bdone_moving;
+  logic [ NumCmp-1:0]            bdone_cmp_hit;
+  logic [ NumTrk-1:0]            needs_cmp;
 
   logic [ NumTrk-1:0]            rel_trk_req;
   logic [ NumTrk-1:0]            rel_trk_grant;
@@ -284,6 +301,15 @@ module lhn_trk_lock
   assign trk_dir_lock_held_d4 = held && !pool_lock_op_owned_d4;
   assign commit = pool_lock_op_valid_d4 && !dir_trk_hazard_d4 && !pool_lock_op_owned_d4;
 
+  // a notice that its head answers neither links nor holds a lock entry
+  assign lock_state_notice_d4 = commit && held && pool_lock_op_notice_d4 && notice_lock_ok_d4;
+  assign resolve = lock_state_notice_d4 && notice_lock_resolve_d4;
+  assign lock_state_resolve_d4 = resolve;
+
+  // heads that stay heads across this edge, for the notice in d3
+  assign lock_notice_head_d3 = match_d3_q[NumTrk-1:0] & lk_head_q & ~rel_trk_oh_q & ~mv_trk_oh_q;
+  assign lock_notice_leave = rel_trk_oh_q | mv_trk_oh_q;
+
   // requests join at the tail, notices directly behind the head
   assign link_sel = pool_lock_op_notice_d4 ? (others_d4 & view_head) : (others_d4 & view_tail);
 
@@ -314,18 +340,25 @@ module lhn_trk_lock
     for (int c = 0; c < NumCmp; c++) begin
       compack_cmp_hit[c] = rsp_trk_compack_valid && cmp_valid_q[c] &&
           (cmp_htag_q[c] == rsp_trk_compack_htag);
+      bdone_cmp_hit[c] = snp_trk_bdone_valid && cmp_valid_q[c] &&
+          (cmp_htag_q[c] == snp_trk_bdone_htag);
     end
   end
 
+  // delivery reports
+  assign bdone_moving = snp_trk_bdone_valid && mv_fire_q &&
+      (snp_trk_bdone_htag == {pool_lock_gen[mv_trk_idx_q], mv_trk_idx_q});
+
   // release and move pickers
-  assign rel_trk_req = pool_lock_valid & lk_head_q & state_lock_finished &
-      (~pool_lock_needs_compack | lk_compack_q) & ~rel_trk_oh_q & ~mv_trk_oh_q;
-  assign mv_req = pool_lock_valid & lk_head_q & state_lock_finished & pool_lock_needs_compack &
-      ~lk_compack_q & ~rel_trk_oh_q & ~mv_trk_oh_q;
+  assign needs_cmp = (pool_lock_needs_compack & ~lk_compack_q) | state_lock_bdone_pend;
+  assign rel_trk_req = pool_lock_valid & (lk_head_q | lk_solo_q) & state_lock_finished & ~needs_cmp &
+      ~rel_trk_oh_q & ~mv_trk_oh_q;
+  assign mv_req = pool_lock_valid & lk_head_q & state_lock_finished & needs_cmp & ~rel_trk_oh_q &
+      ~mv_trk_oh_q;
   assign cmp_free = ~cmp_valid_q & ~mv_cmp_oh_q;
   assign cmp_free_low = cmp_free & (~cmp_free + 1'b1);
   assign mv_pick = |(mv_grant) && |(cmp_free);
-  assign rel_cmp_req = cmp_valid_q & cmp_compack_q & ~rel_cmp_oh_q;
+  assign rel_cmp_req = cmp_valid_q & cmp_compack_q & ~cmp_bdone_q & ~rel_cmp_oh_q;
 
   lhn_rr_arb #(
       .Width(NumTrk)
@@ -406,6 +439,7 @@ module lhn_trk_lock
       lk_way_known_q <= '0;
       lk_way_q <= '0;
       lk_compack_q <= '0;
+      lk_solo_q <= '0;
     end else begin
       for (int t = 0; t < NumTrk; t++) begin
         if (pool_lock_alloc[t]) begin
@@ -418,6 +452,7 @@ module lhn_trk_lock
           lk_head_q[t] <= 1'b0;
           lk_tail_q[t] <= 1'b0;
           lk_way_known_q[t] <= 1'b0;
+          lk_solo_q[t] <= 1'b0;
         end
 
         if (wake[t]) begin
@@ -426,15 +461,17 @@ module lhn_trk_lock
           lk_way_q[t] <= wake_way[t];
         end
 
+        // a solo tracker is a tail, so its release wakes nobody
         if (commit && (pool_lock_op_trk_d4 == TrkW'(t))) begin
-          lk_valid_q[t] <= 1'b1;
+          lk_valid_q[t] <= !resolve;
           lk_head_q[t] <= !held;
-          lk_tail_q[t] <= held ? (!pool_lock_op_notice_d4 || link_tail) : 1'b1;
+          lk_tail_q[t] <= (held && !resolve) ? (!pool_lock_op_notice_d4 || link_tail) : 1'b1;
           lk_next_q[t] <= (held && pool_lock_op_notice_d4) ? link_next : '0;
           lk_way_known_q[t] <= 1'b0;
+          lk_solo_q[t] <= resolve;
         end
 
-        if (commit && held && link_sel[t]) begin
+        if (commit && held && !resolve && link_sel[t]) begin
           lk_next_q[t] <= pool_lock_op_trk_d4;
           lk_tail_q[t] <= 1'b0;
         end
@@ -470,6 +507,7 @@ module lhn_trk_lock
       cmp_way_known_q <= '0;
       cmp_way_q <= '0;
       cmp_compack_q <= '0;
+      cmp_bdone_q <= '0;
     end else begin
       for (int c = 0; c < NumCmp; c++) begin
         if (rel_cmp_oh_q[c]) begin
@@ -485,16 +523,22 @@ module lhn_trk_lock
           cmp_htag_q[c] <= {pool_lock_gen[mv_trk_idx_q], mv_trk_idx_q};
           cmp_way_known_q[c] <= lk_way_known_q[mv_trk_idx_q];
           cmp_way_q[c] <= lk_way_q[mv_trk_idx_q];
-          cmp_compack_q[c] <= lk_compack_q[mv_trk_idx_q] || compack_moving;
+          cmp_compack_q[c] <= lk_compack_q[mv_trk_idx_q] || compack_moving ||
+              !pool_lock_needs_compack[mv_trk_idx_q];
+          cmp_bdone_q[c] <= state_lock_bdone_pend[mv_trk_idx_q] && !bdone_moving;
         end
 
-        if (commit && held && link_sel[NumTrk+c]) begin
+        if (commit && held && !resolve && link_sel[NumTrk+c]) begin
           cmp_next_q[c] <= pool_lock_op_trk_d4;
           cmp_tail_q[c] <= 1'b0;
         end
 
         if (compack_cmp_hit[c]) begin
           cmp_compack_q[c] <= 1'b1;
+        end
+
+        if (bdone_cmp_hit[c]) begin
+          cmp_bdone_q[c] <= 1'b0;
         end
       end
     end

@@ -12,6 +12,7 @@ module lhn_trk_state
     input  logic [NumTrk-1:0][CoreW-1:0] pool_state_core,
     input  logic [NumTrk-1:0][ TxnW-1:0] pool_state_txn,
     output logic [NumTrk-1:0]            state_lock_finished,
+    output logic [NumTrk-1:0]            state_lock_bdone_pend,
 
     // dispositions from d5
     input logic          dir_trk_disp_valid_d5,
@@ -21,7 +22,7 @@ module lhn_trk_state
 
     // events
     input logic                 rsp_trk_ack_valid,
-    // an eviction-pending ack counts as an ordinary ack, and generations are checked by the bound checker
+    // generations of acks and data are checked by the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
     input snp_ack_t             rsp_trk_ack,
     input logic                 rsp_trk_data_valid,
@@ -30,6 +31,45 @@ module lhn_trk_state
     input logic                 rsp_trk_data_beat,
     input logic                 mem_trk_sent_valid,
     input logic     [ TrkW-1:0] mem_trk_sent_trk,
+    input logic                 snp_trk_bcast_valid,
+    input logic     [HtagW-1:0] snp_trk_bcast_htag,
+    input logic     [ AckW-1:0] snp_trk_bcast_acks,
+    input logic                 snp_trk_bdone_valid,
+    input logic     [HtagW-1:0] snp_trk_bdone_htag,
+
+    // notices taken by a head
+    input logic                  lock_state_notice_d4,
+    input logic                  lock_state_resolve_d4,
+    input logic [      TrkW-1:0] pool_state_op_trk_d4,
+    input logic                  notice_state_claim_fire,
+    input logic [      TrkW-1:0] notice_state_claim_trk,
+    input logic [   NumPtrs-1:0] notice_state_claim_arrive,
+    input logic                  notice_state_claim_dec,
+    input logic                  notice_state_claim_pull,
+    input logic [      TrkW-1:0] notice_state_res_trk_d4,
+    input logic [   NumPtrs-1:0] notice_state_res_arrive_d4,
+    input logic                  notice_state_res_dec_d4,
+    input logic                  notice_state_res_pull_d4,
+    input ans_e                  notice_state_res_answer_d4,
+    input logic [     HtagW-1:0] notice_state_res_htag_d4,
+    input logic [      WdbW-1:0] notice_state_res_slot_d4,
+    input logic [    NumTrk-1:0] notice_state_hold,
+
+    // absorb state for the notice scanner
+    output logic   [NumTrk-1:0]                         state_notice_able,
+    output logic   [NumTrk-1:0]                         state_notice_active,
+    output bcast_e [NumTrk-1:0]                         state_notice_bcast,
+    output logic   [NumTrk-1:0]                         state_notice_owner_valid,
+    output logic   [NumTrk-1:0][             CoreW-1:0] state_notice_owner,
+    output logic   [NumTrk-1:0][           NumPtrs-1:0] state_notice_inv_valid,
+    output logic   [NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] state_notice_inv_core,
+    output logic   [NumTrk-1:0][           NumPtrs-1:0] state_notice_await,
+    output logic   [NumTrk-1:0][              WdbW-1:0] state_notice_slot,
+
+    // deferred memory reads
+    output logic         trk_mem_rd_valid,
+    output mem_rd_disp_t trk_mem_rd,
+    input  logic         mem_trk_rd_ready,
 
     // memory writes
     output logic        trk_mem_wr_valid,
@@ -44,40 +84,76 @@ module lhn_trk_state
 
   localparam logic [1:0] BeatsAll = 2'b11;
 
-  logic          [NumTrk-1:0]           active_q;
-  logic          [NumTrk-1:0][AckW-1:0] acks_left_q;
-  logic          [NumTrk-1:0]           mem_wait_q;
-  logic          [NumTrk-1:0]           capture_q;
-  logic          [NumTrk-1:0]           capture_sure_q;
-  logic          [NumTrk-1:0][     1:0] beats_q;
-  logic          [NumTrk-1:0][WdbW-1:0] slot_q;
-  ans_e          [NumTrk-1:0]           answer_q;
-  logic          [NumTrk-1:0]           answer_pend_q;
-  grant_e        [NumTrk-1:0]           grant_q;
+  // per-tracker state
+  logic          [NumTrk-1:0]                         active_q;
+  logic          [NumTrk-1:0][              AckW-1:0] acks_left_q;
+  logic          [NumTrk-1:0]                         mem_wait_q;
+  logic          [NumTrk-1:0]                         defer_q;
+  logic          [NumTrk-1:0]                         capture_q;
+  logic          [NumTrk-1:0]                         capture_sure_q;
+  logic          [NumTrk-1:0][                   1:0] beats_q;
+  logic          [NumTrk-1:0][              WdbW-1:0] slot_q;
+  ans_e          [NumTrk-1:0]                         answer_q;
+  logic          [NumTrk-1:0]                         answer_pend_q;
+  logic          [NumTrk-1:0][             HtagW-1:0] answer_htag_q;
+  grant_e        [NumTrk-1:0]                         grant_q;
+  bcast_e        [NumTrk-1:0]                         bcast_q;
+  logic          [NumTrk-1:0]                         bcast_wait_q;
+  logic          [NumTrk-1:0]                         bdone_pend_q;
+  logic          [NumTrk-1:0]                         owner_valid_q;
+  logic          [NumTrk-1:0][             CoreW-1:0] owner_q;
+  logic          [NumTrk-1:0][           NumPtrs-1:0] inv_valid_q;
+  logic          [NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] inv_core_q;
+  logic          [NumTrk-1:0][           NumPtrs-1:0] evict_seen_q;
+  logic          [NumTrk-1:0][           NumPtrs-1:0] arrived_q;
 
-  logic          [NumTrk-1:0]           acks_done;
-  logic          [NumTrk-1:0]           answer_ok;
-  logic          [NumTrk-1:0]           write_ok;
-  logic          [NumTrk-1:0]           record;
-  logic          [NumTrk-1:0]           ack_hit;
-  logic          [NumTrk-1:0]           data_hit;
-  logic          [NumTrk-1:0]           sent_hit;
-  logic          [NumTrk-1:0]           record_bi;
-  dir_trk_disp_t [NumTrk-1:0]           rec_disp;
+  // conditions
+  logic          [NumTrk-1:0]                         acks_done;
+  logic          [NumTrk-1:0]                         notices_done;
+  logic          [NumTrk-1:0]                         finished_raw;
+  logic          [NumTrk-1:0]                         answer_ok;
+  logic          [NumTrk-1:0]                         write_ok;
+  logic          [NumTrk-1:0]                         read_ok;
 
-  logic                                 rsp_valid_q;
-  logic          [NumTrk-1:0]           rsp_owner_q;
-  rspo_flit_t                           rsp_flit_q;
-  logic                                 rsp_load;
-  logic          [NumTrk-1:0]           rsp_grant;
-  rspo_flit_t                           rsp_flit_next;
+  // events per tracker
+  logic          [NumTrk-1:0]                         record;
+  logic          [NumTrk-1:0]                         record_bi;
+  logic          [NumTrk-1:0]                         record_notice;
+  dir_trk_disp_t [NumTrk-1:0]                         rec_disp;
+  logic          [NumTrk-1:0]                         ack_hit;
+  logic          [NumTrk-1:0][           NumPtrs-1:0] ack_evict_hit;
+  logic          [NumTrk-1:0]                         data_hit;
+  logic          [NumTrk-1:0]                         sent_hit;
+  logic          [NumTrk-1:0]                         bcast_hit;
+  logic          [NumTrk-1:0]                         bdone_hit;
+  logic          [NumTrk-1:0]                         claim_hit;
+  logic          [NumTrk-1:0]                         head_hit;
+  logic          [NumTrk-1:0][                   1:0] acks_taken;
+  logic          [NumTrk-1:0][              AckW-1:0] acks_added;
 
-  logic                                 wr_valid_q;
-  logic          [NumTrk-1:0]           wr_owner_q;
-  mem_wr_req_t                          wr_req_q;
-  logic                                 wr_load;
-  logic          [NumTrk-1:0]           wr_grant;
-  mem_wr_req_t                          wr_req_next;
+  // answer register
+  logic                                               rsp_valid_q;
+  logic          [NumTrk-1:0]                         rsp_owner_q;
+  rspo_flit_t                                         rsp_flit_q;
+  logic                                               rsp_load;
+  logic          [NumTrk-1:0]                         rsp_grant;
+  rspo_flit_t                                         rsp_flit_next;
+
+  // write register
+  logic                                               wr_valid_q;
+  logic          [NumTrk-1:0]                         wr_owner_q;
+  mem_wr_req_t                                        wr_req_q;
+  logic                                               wr_load;
+  logic          [NumTrk-1:0]                         wr_grant;
+  mem_wr_req_t                                        wr_req_next;
+
+  // deferred read register
+  logic                                               rd_valid_q;
+  logic          [NumTrk-1:0]                         rd_owner_q;
+  mem_rd_disp_t                                       rd_q;
+  logic                                               rd_load;
+  logic          [NumTrk-1:0]                         rd_grant;
+  mem_rd_disp_t                                       rd_next;
 
   function automatic rspo_op_e answer_op(input ans_e answer);
     case (answer)
@@ -94,9 +170,21 @@ module lhn_trk_state
       record_bi[t] = dir_trk_bi_valid_d5 && (dir_trk_bi_d5.trk == TrkW'(t));
       record[t] = record_bi[t] || (dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_ACTIVE) &&
                                    (dir_trk_disp_d5.trk == TrkW'(t)));
+      record_notice[t] = lock_state_resolve_d4 && (pool_state_op_trk_d4 == TrkW'(t));
       ack_hit[t] = rsp_trk_ack_valid && (rsp_trk_ack.htag[TrkW-1:0] == TrkW'(t));
+      for (int i = 0; i < NumPtrs; i++) begin
+        ack_evict_hit[t][i] = ack_hit[t] && rsp_trk_ack.evict_pending && inv_valid_q[t][i] &&
+            (inv_core_q[t][i] == rsp_trk_ack.src);
+      end
       data_hit[t] = rsp_trk_data_valid && (rsp_trk_data_htag[TrkW-1:0] == TrkW'(t));
       sent_hit[t] = mem_trk_sent_valid && (mem_trk_sent_trk == TrkW'(t));
+      bcast_hit[t] = snp_trk_bcast_valid && (snp_trk_bcast_htag == {pool_state_gen[t], TrkW'(t)});
+      bdone_hit[t] = snp_trk_bdone_valid && (snp_trk_bdone_htag == {pool_state_gen[t], TrkW'(t)});
+      claim_hit[t] = notice_state_claim_fire && (notice_state_claim_trk == TrkW'(t));
+      head_hit[t] = lock_state_notice_d4 && (notice_state_res_trk_d4 == TrkW'(t));
+      acks_taken[t] = 2'(ack_hit[t]) + 2'(claim_hit[t] && notice_state_claim_dec) +
+          2'(head_hit[t] && notice_state_res_dec_d4);
+      acks_added[t] = bcast_hit[t] ? snp_trk_bcast_acks : '0;
     end
   end
 
@@ -110,16 +198,40 @@ module lhn_trk_state
   // completion conditions
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
-      acks_done[t] = (acks_left_q[t] == '0);
+      acks_done[t] = (acks_left_q[t] == '0) && !bcast_wait_q[t];
+      notices_done[t] = ((evict_seen_q[t] & ~arrived_q[t]) == '0);
       answer_ok[t] = active_q[t] && answer_pend_q[t] &&
           ((answer_q[t] == ANS_EVICT_ACK) || (answer_q[t] == ANS_WB_DONE) ||
            (answer_q[t] == ANS_WB_PULL) || acks_done[t]);
       write_ok[t] = active_q[t] && capture_q[t] && !wr_owner_q[t] &&
           ((beats_q[t] == BeatsAll) || (acks_done[t] && !capture_sure_q[t] && (beats_q[t] == '0)));
-      state_lock_finished[t] = active_q[t] && !answer_pend_q[t] && !rsp_owner_q[t] &&
-          acks_done[t] && !mem_wait_q[t] && !capture_q[t] && !wr_owner_q[t];
+      read_ok[t] = active_q[t] && defer_q[t] && !rd_owner_q[t] && acks_done[t] && notices_done[t] &&
+          !capture_q[t] && !wr_owner_q[t];
+      finished_raw[t] = active_q[t] && !answer_pend_q[t] && !rsp_owner_q[t] && acks_done[t] &&
+          notices_done[t] && !mem_wait_q[t] && !defer_q[t] && !rd_owner_q[t] && !capture_q[t] &&
+          !wr_owner_q[t];
     end
   end
+
+  assign state_lock_finished = finished_raw & ~notice_state_hold;
+  assign state_lock_bdone_pend = bdone_pend_q;
+
+  // absorb state
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      state_notice_await[t] = evict_seen_q[t] & ~arrived_q[t] & inv_valid_q[t];
+      state_notice_able[t] = active_q[t] && !finished_raw[t] &&
+          ((bcast_q[t] != BC_NONE) || (state_notice_await[t] != '0));
+    end
+  end
+
+  assign state_notice_active = active_q;
+  assign state_notice_bcast = bcast_q;
+  assign state_notice_owner_valid = owner_valid_q;
+  assign state_notice_owner = owner_q;
+  assign state_notice_inv_valid = inv_valid_q;
+  assign state_notice_inv_core = inv_core_q;
+  assign state_notice_slot = slot_q;
 
   // per-tracker state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,41 +239,109 @@ module lhn_trk_state
       active_q <= '0;
       acks_left_q <= '0;
       mem_wait_q <= '0;
+      defer_q <= '0;
       capture_q <= '0;
       capture_sure_q <= '0;
       beats_q <= '0;
       slot_q <= '0;
       answer_q <= {NumTrk{ANS_NONE}};
       answer_pend_q <= '0;
+      answer_htag_q <= '0;
       grant_q <= {NumTrk{GRANT_S}};
+      bcast_q <= {NumTrk{BC_NONE}};
+      bcast_wait_q <= '0;
+      bdone_pend_q <= '0;
+      owner_valid_q <= '0;
+      owner_q <= '0;
+      inv_valid_q <= '0;
+      inv_core_q <= '0;
+      evict_seen_q <= '0;
+      arrived_q <= '0;
     end else begin
       for (int t = 0; t < NumTrk; t++) begin
         if (pool_state_alloc[t] || lock_state_free[t]) begin
           active_q[t] <= 1'b0;
           acks_left_q[t] <= '0;
           mem_wait_q[t] <= 1'b0;
+          defer_q[t] <= 1'b0;
           capture_q[t] <= 1'b0;
           answer_pend_q[t] <= 1'b0;
+          bcast_q[t] <= BC_NONE;
+          bcast_wait_q[t] <= 1'b0;
+          bdone_pend_q[t] <= 1'b0;
+          inv_valid_q[t] <= '0;
+          evict_seen_q[t] <= '0;
+          arrived_q[t] <= '0;
         end
 
         if (record[t]) begin
           active_q[t] <= 1'b1;
           acks_left_q[t] <= rec_disp[t].acks;
-          mem_wait_q[t] <= rec_disp[t].mem_read;
+          mem_wait_q[t] <= rec_disp[t].mem_read || rec_disp[t].mem_defer;
+          defer_q[t] <= rec_disp[t].mem_defer;
           capture_q[t] <= rec_disp[t].data_capture;
           capture_sure_q[t] <= (rec_disp[t].answer == ANS_WB_PULL);
           beats_q[t] <= '0;
           slot_q[t] <= rec_disp[t].slot;
           answer_q[t] <= rec_disp[t].answer;
           answer_pend_q[t] <= (rec_disp[t].answer != ANS_NONE);
+          answer_htag_q[t] <= {pool_state_gen[t], TrkW'(t)};
           grant_q[t] <= rec_disp[t].state;
+          bcast_q[t] <= rec_disp[t].bcast;
+          bcast_wait_q[t] <= (rec_disp[t].bcast != BC_NONE);
+          bdone_pend_q[t] <= (rec_disp[t].bcast != BC_NONE);
+          owner_valid_q[t] <= rec_disp[t].owner_valid;
+          owner_q[t] <= rec_disp[t].owner;
+          inv_valid_q[t] <= rec_disp[t].inv_valid;
+          inv_core_q[t] <= rec_disp[t].inv_core;
+          evict_seen_q[t] <= '0;
+          arrived_q[t] <= '0;
         end
 
-        if (ack_hit[t]) begin
-          acks_left_q[t] <= acks_left_q[t] - 1'b1;
-          if (rsp_trk_ack.data_follows) begin
-            capture_sure_q[t] <= 1'b1;
-          end
+        // a notice answered for the head of its line
+        if (record_notice[t]) begin
+          active_q[t] <= 1'b1;
+          acks_left_q[t] <= '0;
+          mem_wait_q[t] <= 1'b0;
+          defer_q[t] <= 1'b0;
+          capture_q[t] <= 1'b0;
+          slot_q[t] <= notice_state_res_slot_d4;
+          answer_q[t] <= notice_state_res_answer_d4;
+          answer_pend_q[t] <= 1'b1;
+          answer_htag_q[t] <= notice_state_res_htag_d4;
+        end
+
+        if (|acks_taken[t] || bcast_hit[t]) begin
+          acks_left_q[t] <= acks_left_q[t] + acks_added[t] - AckW'(acks_taken[t]);
+        end
+
+        if (bcast_hit[t]) begin
+          bcast_wait_q[t] <= 1'b0;
+        end
+
+        if (bdone_hit[t]) begin
+          bdone_pend_q[t] <= 1'b0;
+        end
+
+        if (ack_hit[t] && rsp_trk_ack.data_follows) begin
+          capture_sure_q[t] <= 1'b1;
+        end
+
+        if (ack_evict_hit[t] != '0) begin
+          evict_seen_q[t] <= evict_seen_q[t] | ack_evict_hit[t];
+        end
+
+        if (claim_hit[t] || head_hit[t]) begin
+          arrived_q[t] <= arrived_q[t] | (claim_hit[t] ? notice_state_claim_arrive : '0) |
+              (head_hit[t] ? notice_state_res_arrive_d4 : '0);
+        end
+
+        if (claim_hit[t] && notice_state_claim_pull) begin
+          capture_sure_q[t] <= 1'b1;
+        end
+
+        if (head_hit[t] && notice_state_res_pull_d4) begin
+          capture_sure_q[t] <= 1'b1;
         end
 
         if (data_hit[t]) begin
@@ -178,6 +358,10 @@ module lhn_trk_state
 
         if (wr_load && wr_grant[t]) begin
           capture_q[t] <= 1'b0;
+        end
+
+        if (rd_load && rd_grant[t]) begin
+          defer_q[t] <= 1'b0;
         end
       end
     end
@@ -203,7 +387,7 @@ module lhn_trk_state
         rsp_flit_next.op = rspo_op_e'(rsp_flit_next.op | answer_op(answer_q[t]));
         rsp_flit_next.dst = rsp_flit_next.dst | pool_state_core[t];
         rsp_flit_next.txn = rsp_flit_next.txn | pool_state_txn[t];
-        rsp_flit_next.htag = rsp_flit_next.htag | {pool_state_gen[t], TrkW'(t)};
+        rsp_flit_next.htag = rsp_flit_next.htag | answer_htag_q[t];
         rsp_flit_next.state = grant_e'(rsp_flit_next.state | grant_q[t]);
         rsp_flit_next.slot = rsp_flit_next.slot | slot_q[t];
         rsp_flit_next.line = rsp_flit_next.line | pool_state_line[t];
@@ -274,5 +458,52 @@ module lhn_trk_state
 
   assign trk_mem_wr_valid = wr_valid_q;
   assign trk_mem_wr_req   = wr_req_q;
+
+  // deferred reads, one per cycle, round robin
+  lhn_rr_arb #(
+      .Width(NumTrk)
+  ) u_rd_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (read_ok),
+      .advance(rd_load),
+      .grant  (rd_grant)
+  );
+
+  assign rd_load = (|read_ok) && (!rd_valid_q || mem_trk_rd_ready);
+
+  always_comb begin
+    rd_next = '0;
+    for (int t = 0; t < NumTrk; t++) begin
+      if (rd_grant[t]) begin
+        rd_next.trk = rd_next.trk | TrkW'(t);
+        rd_next.htag = rd_next.htag | {pool_state_gen[t], TrkW'(t)};
+        rd_next.line = rd_next.line | pool_state_line[t];
+        rd_next.req_core = rd_next.req_core | pool_state_core[t];
+        rd_next.req_txn = rd_next.req_txn | pool_state_txn[t];
+        rd_next.state = grant_e'(rd_next.state | grant_q[t]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+      rd_owner_q <= '0;
+      rd_q       <= '0;
+    end else begin
+      if (rd_load) begin
+        rd_valid_q <= 1'b1;
+        rd_owner_q <= rd_grant;
+        rd_q       <= rd_next;
+      end else if (mem_trk_rd_ready) begin
+        rd_valid_q <= 1'b0;
+        rd_owner_q <= '0;
+      end
+    end
+  end
+
+  assign trk_mem_rd_valid = rd_valid_q;
+  assign trk_mem_rd = rd_q;
 
 endmodule

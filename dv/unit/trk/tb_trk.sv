@@ -21,8 +21,35 @@ module tb_trk;
     S_ISSUED,
     S_CHAINED,
     S_HEAD,
-    S_ACTIVE
+    S_ACTIVE,
+    S_RESOLVED
   } mstate_e;
+
+  // part a core plays in the transaction of its line
+  typedef enum int {
+    P_NONE,
+    P_NAMED,
+    P_INV,
+    P_COUNTED,
+    P_FULL
+  } part_e;
+
+  // broadcast outcome chosen for the next transaction
+  typedef struct {
+    bit     on;
+    bcast_e bc;
+    int     named;
+    int     inv_n;
+    int     inv_core[NumPtrs];
+    bit     own_v;
+    int     own_c;
+    int     counted;
+    int     full_n;
+    ans_e   ans;
+    grant_e grant;
+    bit     defer;
+    bit     cap;
+  } plan_t;
 
   typedef struct {
     int               line_idx;
@@ -51,13 +78,34 @@ module tb_trk;
     bit               hold;
     longint           born;
     longint           done_at;
+    bcast_e           bc;
+    bit               bc_rep;
+    bit               bdone;
+    int               full_n;
+    bit               own_v;
+    int               own_c;
+    bit               req_v;
+    int               inv_n;
+    int               inv_c      [NumPtrs];
+    bit               ep         [NumPtrs];
+    longint           ep_cyc     [NumPtrs];
+    bit               arr        [NumPtrs];
+    bit               defer;
+    bit               rd_seen;
+    ans_e             exp_ans;
+    logic [HtagW-1:0] exp_htag;
+    int               exp_slot;
+    bit               manual_bcast;
   } op_t;
 
   typedef enum int {
     E_ACK,
     E_COMPACK,
     E_DATA,
-    E_SENT
+    E_SENT,
+    E_BCAST,
+    E_BDONE,
+    E_NOTICE
   } ev_kind_e;
 
   typedef struct {
@@ -65,6 +113,10 @@ module tb_trk;
     ev_kind_e kind;
     int       id;
     bit       flag;
+    int       core;
+    bit       ep;
+    bit       offer;
+    int       li;
   } ev_t;
 
   // dut ports
@@ -108,6 +160,20 @@ module tb_trk;
   logic                        trk_out_rsp_valid;
   rspo_flit_t                  trk_out_rsp_flit;
   logic                        out_trk_rsp_ready;
+  logic          [NumCores-1:0]          ing_trk_evq_valid;
+  logic          [NumCores-1:0][LaW-1:0] ing_trk_evq_line;
+  logic          [NumCores-1:0]          ing_trk_evq_wb;
+  logic                        trk_ing_claim_valid;
+  notice_claim_t               trk_ing_claim;
+  logic                        ing_trk_claim_ready;
+  logic                        snp_trk_bcast_valid;
+  logic          [  HtagW-1:0] snp_trk_bcast_htag;
+  logic          [   AckW-1:0] snp_trk_bcast_acks;
+  logic                        snp_trk_bdone_valid;
+  logic          [  HtagW-1:0] snp_trk_bdone_htag;
+  logic                        trk_mem_rd_valid;
+  mem_rd_disp_t                trk_mem_rd;
+  logic                        mem_trk_rd_ready;
 
   lhn_tracker u_dut (
       .clk                   (clk),
@@ -121,6 +187,20 @@ module tb_trk;
       .ing_trk_evict_valid   (ing_trk_evict_valid),
       .ing_trk_evict_req     (ing_trk_evict_req),
       .trk_ing_evict_ready   (trk_ing_evict_ready),
+      .ing_trk_evq_valid     (ing_trk_evq_valid),
+      .ing_trk_evq_line      (ing_trk_evq_line),
+      .ing_trk_evq_wb        (ing_trk_evq_wb),
+      .trk_ing_claim_valid   (trk_ing_claim_valid),
+      .trk_ing_claim         (trk_ing_claim),
+      .ing_trk_claim_ready   (ing_trk_claim_ready),
+      .snp_trk_bcast_valid   (snp_trk_bcast_valid),
+      .snp_trk_bcast_htag    (snp_trk_bcast_htag),
+      .snp_trk_bcast_acks    (snp_trk_bcast_acks),
+      .snp_trk_bdone_valid   (snp_trk_bdone_valid),
+      .snp_trk_bdone_htag    (snp_trk_bdone_htag),
+      .trk_mem_rd_valid      (trk_mem_rd_valid),
+      .trk_mem_rd            (trk_mem_rd),
+      .mem_trk_rd_ready      (mem_trk_rd_ready),
       .snp_trk_ready         (snp_trk_ready),
       .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
       .trk_dir_issue_d1      (trk_dir_issue_d1),
@@ -197,6 +277,32 @@ module tb_trk;
   int                      trigger_line;
   int                      trigger_count;
 
+  // per-core eviction queue, broadcasts and notices
+  bit                      nmode;
+  bit                      evq_v            [NumCores];
+  int                      evq_li           [NumCores];
+  bit                      evq_wb           [NumCores];
+  longint                  evq_off_at       [NumCores];
+  int                      offer_core;
+  int                      offer_rr;
+  bit                      nt_busy          [NumCores];
+  bit                      req_busy         [NumCores];
+  int                      part_op          [NumCores];
+  part_e                   part_kind        [NumCores];
+  bit                      part_note        [NumCores];
+  bit                      part_wb          [NumCores];
+  bit                      part_data        [NumCores];
+  bit                      part_answered    [NumCores];
+  plan_t                   next_plan;
+  plan_t                   next_bi_plan;
+  int                      claim_pct;
+  int                      rd_ready_pct;
+  int                      note_pct;
+  int                      claims;
+  int                      resolves;
+  int                      deferred_reads;
+  int                      own_notices;
+
   // pipeline model
   logic                    p_valid          [     2:5];
   dir_issue_t              p_issue          [     2:5];
@@ -252,6 +358,26 @@ module tb_trk;
     o.hold = 0;
     o.born = 0;
     o.done_at = -1;
+    o.bc = BC_NONE;
+    o.bc_rep = 0;
+    o.bdone = 0;
+    o.full_n = 0;
+    o.own_v = 0;
+    o.own_c = 0;
+    o.req_v = 0;
+    o.inv_n = 0;
+    for (int i = 0; i < NumPtrs; i++) begin
+      o.inv_c[i] = 0;
+      o.ep[i] = 0;
+      o.ep_cyc[i] = 0;
+      o.arr[i] = 0;
+    end
+    o.defer = 0;
+    o.rd_seen = 0;
+    o.exp_ans = ANS_NONE;
+    o.exp_htag = '0;
+    o.exp_slot = 0;
+    o.manual_bcast = 0;
     return o;
   endfunction
 
@@ -265,23 +391,49 @@ module tb_trk;
     $fatal(1, why);
   endtask
 
+  // every notice acked with evict_pending has arrived
+  function automatic bit notices_in(int id);
+    for (int i = 0; i < ops[id].inv_n; i++) begin
+      if (ops[id].ep[i] && !ops[id].arr[i]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit acks_in(int id);
+    return (ops[id].acks_sent == ops[id].acks_exp) && (ops[id].bc == BC_NONE || ops[id].bc_rep);
+  endfunction
+
   function automatic bit trk_done(int id);
     op_t o;
     o = ops[id];
+    if (o.st == S_RESOLVED) return o.ans_seen;
     if (o.st != S_ACTIVE) return 0;
-    if (o.acks_sent != o.acks_exp) return 0;
+    if (!acks_in(id)) return 0;
+    if (!notices_in(id)) return 0;
     if (o.ans != ANS_NONE && !o.ans_seen) return 0;
+    if (o.defer && !o.rd_seen) return 0;
     if (o.mem_read && !o.mem_sent) return 0;
     if (o.cap && !o.wr_seen) return 0;
     return 1;
   endfunction
 
   function automatic bit op_done(int id);
-    return trk_done(id) && (!ops[id].needs_compack || ops[id].compack_sent);
+    return trk_done(id) && (!ops[id].needs_compack || ops[id].compack_sent) &&
+        (ops[id].bc == BC_NONE || ops[id].bdone);
+  endfunction
+
+  function automatic bit core_busy(int c);
+    return nt_busy[c] || req_busy[c] || (part_op[c] >= 0);
   endfunction
 
   function automatic void mark_done(int id);
-    if (ops[id].done_at < 0 && op_done(id)) ops[id].done_at = cycle;
+    if (ops[id].done_at < 0 && op_done(id)) begin
+      ops[id].done_at = cycle;
+      for (int c = 0; c < NumCores; c++) begin
+        if (part_op[c] == id) part_op[c] = -1;
+      end
+      if (nmode && (ops[id].kind == K_RS || ops[id].kind == K_RU)) req_busy[ops[id].core] = 0;
+    end
   endfunction
 
   function automatic int live_class(bit evict_class);
@@ -326,10 +478,28 @@ module tb_trk;
 
   function automatic void add_event(longint due, ev_kind_e kind, int id, bit flag);
     ev_t e;
-    e.due  = due;
-    e.kind = kind;
-    e.id   = id;
-    e.flag = flag;
+    e.due   = due;
+    e.kind  = kind;
+    e.id    = id;
+    e.flag  = flag;
+    e.core  = 0;
+    e.ep    = 0;
+    e.offer = 1;
+    e.li    = 0;
+    events.push_back(e);
+  endfunction
+
+  function automatic void add_core_event(longint due, ev_kind_e kind, int id, bit flag, int core,
+                                         bit ep, bit offer);
+    ev_t e;
+    e.due   = due;
+    e.kind  = kind;
+    e.id    = id;
+    e.flag  = flag;
+    e.core  = core;
+    e.ep    = ep;
+    e.offer = offer;
+    e.li    = (id >= 0 && ops.exists(id)) ? ops[id].line_idx : 0;
     events.push_back(e);
   endfunction
 
@@ -339,6 +509,10 @@ module tb_trk;
     longint base;
     o = ops[id];
     if (o.st == S_ACTIVE) fail($sformatf("op %0d htag %0h became active twice", id, o.htag));
+    if (nmode && (o.kind == K_RS || o.kind == K_RU || o.kind == K_BI)) begin
+      make_plan_active(id, d);
+      return;
+    end
     d = '0;
     d.trk = o.htag[TrkW-1:0];
     d.disp = DISP_ACTIVE;
@@ -410,6 +584,256 @@ module tb_trk;
     mark_done(id);
   endtask
 
+  function automatic int pick_free(int not_core);
+    int start = urand(0, NumCores - 1);
+    for (int k = 0; k < NumCores; k++) begin
+      int c = (start + k) % NumCores;
+      if (c != not_core && !core_busy(c)) return c;
+    end
+    return -1;
+  endfunction
+
+  // random broadcast outcome, from the home action tables
+  function automatic plan_t empty_plan();
+    plan_t pl;
+    pl.on = 0;
+    pl.bc = BC_NONE;
+    pl.named = 0;
+    pl.inv_n = 0;
+    for (int i = 0; i < NumPtrs; i++) pl.inv_core[i] = 0;
+    pl.own_v = 0;
+    pl.own_c = 0;
+    pl.counted = 0;
+    pl.full_n = 0;
+    pl.ans = ANS_NONE;
+    pl.grant = GRANT_S;
+    pl.defer = 0;
+    pl.cap = 0;
+    return pl;
+  endfunction
+
+  // a notice from a core outside the next transaction's plan is still on its way for
+  // this line, so that transaction must not broadcast
+  function automatic bit line_notice_pending(int li);
+    for (int c = 0; c < NumCores; c++) if (evq_v[c] && evq_li[c] == li) return 1;
+    foreach (ops[k]) begin
+      if ((ops[k].kind == K_EVICT || ops[k].kind == K_WB) && ops[k].line_idx == li && !op_done(k)) return 1;
+    end
+    foreach (events[i]) if (events[i].kind == E_NOTICE && events[i].li == li) return 1;
+    return 0;
+  endfunction
+
+  function automatic plan_t random_plan(kind_e kind, int req, int li);
+    plan_t pl;
+    int form = urand(0, 2);
+    pl = empty_plan();
+    if (line_notice_pending(li)) form = 0;
+    pl.on = 1;
+    pl.bc = BC_NONE;
+    pl.ans = ANS_NONE;
+    pl.grant = GRANT_S;
+    if (kind == K_RS && form == 1) form = 0;
+    if (directed) form = 0;
+    case (form)
+      0: begin
+        if (kind == K_RS) begin
+          pl.named = directed ? 0 : urand(0, 1);
+          pl.grant = (pl.named != 0) ? GRANT_S : GRANT_E;
+          pl.ans = ANS_NONE;
+        end else begin
+          pl.inv_n = directed ? 0 : urand(0, 3);
+          pl.ans = (kind == K_BI) ? ANS_NONE : ((urand(0, 1) == 0) ? ANS_GRANT : ANS_NONE);
+          pl.grant = GRANT_E;
+          pl.cap = (kind == K_BI) && (pl.inv_n != 0);
+        end
+      end
+      1: begin
+        int sub = urand(0, 2);
+        pl.bc = BC_COUNTED;
+        pl.counted = urand(1, 5);
+        pl.grant = GRANT_M;
+        if (kind == K_BI) begin
+          if (sub != 0) begin
+            pl.own_v = 1;
+            pl.inv_n = 1;
+            pl.cap = 1;
+          end
+        end else if (sub == 0) begin
+          pl.defer = 1;
+        end else if (sub == 1) begin
+          pl.own_v = 1;
+          pl.own_c = req;
+          pl.ans = ANS_GRANT;
+        end else begin
+          pl.own_v = 1;
+          pl.inv_n = 1;
+          pl.ans = ANS_COMP;
+        end
+      end
+      default: begin
+        pl.bc = BC_FULL;
+        pl.full_n = urand(1, 5);
+        pl.cap = 1;
+        pl.defer = (kind != K_BI);
+        pl.grant = (kind == K_RS) ? GRANT_E : GRANT_M;
+      end
+    endcase
+    return pl;
+  endfunction
+
+  // a transaction with named snoops and broadcasts; every participant is a core that
+  // has no other notice outstanding
+  task automatic make_plan_active(int id, output dir_trk_disp_t d);
+    op_t    o;
+    plan_t  pl;
+    longint base;
+    int     req;
+    bit     dirty_taken;
+    bit     given;
+    o = ops[id];
+    given = (o.kind == K_BI) ? next_bi_plan.on : next_plan.on;
+    req = (o.kind == K_BI) ? -1 : int'(o.core);
+    if (o.kind == K_BI && next_bi_plan.on) begin
+      pl = next_bi_plan;
+    end else if (o.kind != K_BI && next_plan.on) begin
+      pl = next_plan;
+      next_plan.on = 0;
+    end else begin
+      pl = random_plan(o.kind, req, o.line_idx);
+    end
+    o.st = S_ACTIVE;
+    o.req_v = (o.kind != K_BI);
+    o.bc = pl.bc;
+    o.needs_compack = (o.kind == K_RS) || (o.kind == K_RU);
+    o.manual_bcast = given;
+    base = (o.hold || given) ? Never : cycle;
+
+    // inv cores and the owner
+    o.inv_n = 0;
+    for (int i = 0; i < pl.inv_n; i++) begin
+      int c = given ? pl.inv_core[i] : pick_free(req);
+      if (c < 0) break;
+      part_op[c] = id;
+      o.inv_c[o.inv_n] = c;
+      o.inv_n++;
+    end
+    o.own_v = pl.own_v;
+    o.own_c = pl.own_c;
+    if (!given && pl.own_v && pl.own_c != req && o.inv_n != 0) o.own_c = o.inv_c[0];
+    if (!given && pl.own_v && pl.own_c != req && o.inv_n == 0) o.own_v = 0;
+
+    d = '0;
+    d.trk = o.htag[TrkW-1:0];
+    d.disp = DISP_ACTIVE;
+    d.set = la_set(line_of(o.line_idx));
+    d.way = WayW'(o.line_idx % LineTags);
+    d.slot = WdbW'($urandom);
+    d.state = pl.grant;
+    d.answer = pl.ans;
+    d.bcast = pl.bc;
+    d.mem_defer = pl.defer;
+    d.mem_read = !pl.defer && (pl.ans == ANS_NONE) && (o.kind != K_BI) && (pl.named == 0);
+    d.data_capture = pl.cap;
+    d.owner_valid = o.own_v;
+    d.owner = CoreW'(o.own_c);
+    for (int i = 0; i < o.inv_n; i++) begin
+      d.inv_valid[i] = 1'b1;
+      d.inv_core[i]  = CoreW'(o.inv_c[i]);
+    end
+    o.acks_exp = pl.named + o.inv_n;
+    o.full_n = 0;
+    o.ans = pl.ans;
+    o.grant = pl.grant;
+    o.slot = int'(d.slot);
+    o.mem_read = d.mem_read || pl.defer;
+    o.defer = pl.defer;
+    o.cap = pl.cap;
+
+    // named snoops that do not invalidate
+    for (int k = 0; k < pl.named; k++) begin
+      int c = pick_free(req);
+      bit ep = (c >= 0) && (urand(1, 100) <= note_pct);
+      if (c < 0) c = urand(0, NumCores - 1);
+      add_core_event(base + urand(2, delay_max), E_ACK, id, 0, c, ep, 1);
+    end
+
+    // invalidating named snoops, with or without a crossing notice
+    dirty_taken = 0;
+    for (int i = 0; i < o.inv_n; i++) begin
+      int c = o.inv_c[i];
+      bit owner = o.own_v && (o.own_c == c);
+      bit data = !given && o.cap && owner && !dirty_taken && (urand(0, 1) == 0);
+      part_op[c] = id;
+      part_kind[c] = P_INV;
+      part_data[c] = 0;
+      part_note[c] = !given && (urand(1, 100) <= note_pct);
+      part_wb[c] = part_note[c] && owner && (urand(0, 1) == 0);
+      if (data) begin
+        dirty_taken = 1;
+        o.cap_data = 1;
+        add_event(base + urand(2, delay_max), E_DATA, id, 0);
+        add_event(base + urand(2, delay_max), E_DATA, id, 1);
+      end
+      if (!given) begin
+        add_core_event(base + urand(2, delay_max), E_ACK, id, data, c, part_note[c], 1);
+        if (part_note[c]) begin
+          add_core_event(base + urand(0, delay_max), E_NOTICE, id, part_wb[c], c, 0, urand(0, 1));
+        end
+      end
+    end
+    if (o.inv_n < pl.inv_n) o.acks_exp = pl.named + o.inv_n;
+
+    // counted sharers and full-ack cores
+    if (pl.bc == BC_COUNTED) begin
+      int n = 0;
+      for (int k = 0; k < pl.counted; k++) begin
+        int c = given ? -1 : pick_free(req);
+        if (c < 0) break;
+        part_op[c] = id;
+        part_kind[c] = P_COUNTED;
+        part_note[c] = (urand(1, 100) <= note_pct);
+        part_wb[c] = 0;
+        part_data[c] = 0;
+        n++;
+        if (part_note[c]) add_core_event(base + urand(0, delay_max), E_NOTICE, id, 0, c, 0, urand(0, 1));
+      end
+      if (!given) o.acks_exp += n;
+      else o.acks_exp += pl.counted;
+    end
+    if (pl.bc == BC_FULL) begin
+      for (int k = 0; k < pl.full_n; k++) begin
+        int c = given ? -1 : pick_free(req);
+        if (c < 0) break;
+        part_op[c] = id;
+        part_kind[c] = P_FULL;
+        part_note[c] = (urand(1, 100) <= note_pct);
+        part_wb[c] = part_note[c] && !dirty_taken && (urand(0, 1) == 0);
+        part_data[c] = !part_note[c] && !dirty_taken && (urand(0, 3) == 0);
+        part_answered[c] = 0;
+        if (part_wb[c] || part_data[c]) begin
+          dirty_taken = 1;
+          o.cap_data = 1;
+        end
+        o.full_n++;
+        if (part_note[c]) begin
+          add_core_event(base + urand(0, delay_max), E_NOTICE, id, part_wb[c], c, 0, urand(0, 1));
+        end
+      end
+      if (given) o.full_n = pl.full_n;
+    end
+    d.acks = AckW'(o.acks_exp);
+
+    if (pl.bc != BC_NONE && !given) add_event(base + urand(1, delay_max), E_BCAST, id, 0);
+    if (d.mem_read) add_event(base + urand(3, delay_max), E_SENT, id, 0);
+    if (o.needs_compack && !o.manual_compack && o.ans == ANS_NONE && !o.mem_read) begin
+      add_event(base + urand(1, delay_max), E_COMPACK, id, 0);
+    end
+    ops[id] = o;
+    actives++;
+    activated.push_back(id);
+    mark_done(id);
+  endtask
+
   task automatic release_hold(int id);
     ops[id].hold = 0;
     foreach (events[i]) begin
@@ -448,8 +872,142 @@ module tb_trk;
   // ingress and pipeline inputs
   assign ing_trk_core_valid = !in_reset && (core_q.size() != 0);
   assign ing_trk_core_req = (core_q.size() != 0) ? core_q[0] : '0;
-  assign ing_trk_evict_valid = !in_reset && (evict_q.size() != 0);
-  assign ing_trk_evict_req = (evict_q.size() != 0) ? evict_q[0] : '0;
+  assign ing_trk_evict_valid = !in_reset && (nmode ? (offer_core >= 0) : (evict_q.size() != 0));
+  assign ing_trk_evict_req = nmode ? ((offer_core >= 0) ? notice_flit(offer_core) : '0) :
+      ((evict_q.size() != 0) ? evict_q[0] : '0);
+
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      ing_trk_evq_valid[c] = !in_reset && nmode && evq_v[c];
+      ing_trk_evq_line[c]  = line_of(evq_li[c]);
+      ing_trk_evq_wb[c]    = evq_wb[c];
+    end
+  end
+
+  function automatic req_flit_t notice_flit(int c);
+    req_flit_t r;
+    r = '0;
+    r.op = evq_wb[c] ? REQ_WRITEBACK : REQ_EVICT;
+    r.src = CoreW'(c);
+    r.addr = {line_of(evq_li[c]), 6'd0};
+    return r;
+  endfunction
+
+  // how the head of a line takes a notice, from the notice resolution rules
+  typedef struct {
+    bit   take;
+    ans_e ans;
+    int   arrive;
+    bit   dec;
+    bit   pull;
+  } verdict_t;
+
+  function automatic verdict_t judge_model(int h, int c, bit wb, longint snap);
+    verdict_t v;
+    bit awaited = 0;
+    bit own;
+    bit owner;
+    op_t o;
+    o = ops[h];
+    v.take = 0;
+    v.ans = ANS_NONE;
+    v.arrive = -1;
+    v.dec = 0;
+    v.pull = 0;
+    for (int i = 0; i < o.inv_n; i++) begin
+      if (o.inv_c[i] == c) begin
+        v.arrive = i;
+        awaited = o.ep[i] && (o.ep_cyc[i] <= snap) && !o.arr[i];
+      end
+    end
+    own = o.req_v && (int'(o.core) == c);
+    owner = o.own_v && (o.own_c == c);
+    if (awaited) begin
+      v.take = 1;
+      v.ans  = wb ? ANS_WB_DONE : ANS_EVICT_ACK;
+    end else if (v.arrive < 0 && !own && o.bc == BC_FULL) begin
+      v.take = 1;
+      v.ans  = wb ? ANS_WB_PULL : ANS_EVICT_ACK;
+      v.pull = wb;
+    end else if (v.arrive < 0 && !own && !owner && !wb && o.bc == BC_COUNTED) begin
+      v.take = 1;
+      v.ans  = ANS_EVICT_ACK;
+      v.dec  = 1;
+    end
+    return v;
+  endfunction
+
+  // the head's part of taking a notice
+  task automatic take_effect(int h, verdict_t v);
+    if (v.dec) begin
+      if (ops[h].acks_exp <= ops[h].acks_sent) fail("counted notice absorbed below zero");
+      ops[h].acks_exp--;
+    end
+    if (v.pull && !ops[h].cap) fail("write-back pulled by a head without a capture slot");
+  endtask
+
+  // a core gets the answer to its notice
+  task automatic notice_answered(int c, rspo_op_e op, logic [HtagW-1:0] htag, int slot);
+    int h;
+    nt_busy[c] = 0;
+    if (op == RSPO_WB_PULL) begin
+      h = htag_id[htag];
+      if (h < 0) fail("write-back pulled to an unknown tag");
+      if (WdbW'(ops[h].slot) != WdbW'(slot)) fail("write-back pulled to another slot");
+      add_event(cycle + urand(2, delay_max), E_DATA, h, 0);
+      add_event(cycle + urand(2, delay_max), E_DATA, h, 1);
+    end
+    h = part_op[c];
+    if (h >= 0 && ops.exists(h) && part_kind[c] == P_FULL && part_note[c] && !part_answered[c]) begin
+      part_answered[c] = 1;
+      if (ops[h].bc_rep && !ops[h].manual_bcast) begin
+        add_core_event(cycle + urand(2, delay_max), E_ACK, h, 0, c, 0, 1);
+      end
+    end
+  endtask
+
+  function automatic rspo_op_e rsp_of(ans_e a);
+    case (a)
+      ANS_COMP:      return RSPO_COMP;
+      ANS_GRANT:     return RSPO_GRANT;
+      ANS_EVICT_ACK: return RSPO_EVICT_ACK;
+      ANS_WB_PULL:   return RSPO_WB_PULL;
+      default:       return RSPO_WB_DONE;
+    endcase
+  endfunction
+
+  function automatic int find_notice_op(rspo_flit_t f);
+    foreach (ops[k]) begin
+      if ((ops[k].kind == K_EVICT || ops[k].kind == K_WB) && ops[k].core == f.dst &&
+          line_of(ops[k].line_idx) == f.line && !ops[k].ans_seen &&
+          (ops[k].st == S_ACTIVE || ops[k].st == S_RESOLVED)) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  // the requester evicts the line it was just granted, before its delivery report
+  task automatic own_notice(int id);
+    int r = int'(ops[id].core);
+    if (!nmode || ops[id].manual_bcast || nt_busy[r] || urand(1, 100) > note_pct) return;
+    nt_busy[r] = 1;
+    own_notices++;
+    add_core_event(cycle + urand(1, delay_max), E_NOTICE, id, urand(0, 1), r, 0, urand(0, 1));
+  endtask
+
+  // offer the next unclaimed notice for issue, round robin
+  task automatic pick_offer();
+    offer_core = -1;
+    for (int k = 1; k <= NumCores; k++) begin
+      int c = (offer_rr + k) % NumCores;
+      if (evq_v[c] && evq_off_at[c] <= cycle) begin
+        offer_core = c;
+        offer_rr = c;
+        break;
+      end
+    end
+  endtask
   assign dir_trk_hazard_d4 = p_valid[4] && p_haz[4];
   assign dir_trk_bi_claim_d4 = p_valid[4] && !p_haz[4] && p_vic[4] && !p_rep[4] && trk_dir_bi_avail &&
       (p_issue[4].lock_owned || !trk_dir_lock_held_d4);
@@ -477,10 +1035,23 @@ module tb_trk;
     // answers
     if (trk_out_rsp_valid && out_trk_rsp_ready) begin
       rspo_flit_t f = trk_out_rsp_flit;
-      id = htag_id[f.htag];
+      bit notice = (f.op == RSPO_EVICT_ACK) || (f.op == RSPO_WB_PULL) || (f.op == RSPO_WB_DONE);
+      id = notice ? find_notice_op(f) : htag_id[f.htag];
       if (id < 0) fail($sformatf("answer for unknown htag %0h", f.htag));
+      if (ops[id].st == S_RESOLVED) begin
+        if (f.op != rsp_of(ops[id].exp_ans) || f.htag != ops[id].exp_htag ||
+            (f.op == RSPO_WB_PULL && f.slot != WdbW'(ops[id].exp_slot)) || ops[id].ans_seen) begin
+          fail($sformatf("notice answered for its head: op %0d htag %0h, expected %0d htag %0h",
+                         f.op, f.htag, ops[id].exp_ans, ops[id].exp_htag));
+        end
+        if (f.dst != ops[id].core || f.line != line_of(ops[id].line_idx)) fail("answer fields");
+        ops[id].ans_seen = 1;
+        notice_answered(int'(f.dst), f.op, f.htag, int'(f.slot));
+        mark_done(id);
+      end else begin
       if (ops[id].st != S_ACTIVE || ops[id].ans == ANS_NONE || ops[id].ans_seen)
         fail("unexpected answer");
+      if (f.htag != ops[id].htag) fail("answer tag");
       if (f.dst != ops[id].core || f.txn != ops[id].txn || f.line != line_of(ops[id].line_idx))
         fail("answer fields");
       case (ops[id].ans)
@@ -501,7 +1072,52 @@ module tb_trk;
       end
       if (ops[id].needs_compack && !ops[id].manual_compack)
         add_event(cycle + urand(1, 20), E_COMPACK, id, 0);
+      if (nmode && notice) nt_busy[ops[id].core] = 0;
+      if (nmode && !notice && ops[id].bc != BC_NONE && ops[id].req_v) own_notice(id);
       mark_done(id);
+      end
+    end
+
+    // claims of queued notices
+    if (trk_ing_claim_valid && ing_trk_claim_ready) begin
+      int c = int'(trk_ing_claim.core);
+      int h;
+      verdict_t v;
+      if (!nmode || !evq_v[c]) fail("claim of an empty queue entry");
+      if (trk_ing_evict_ready && offer_core == c) fail("entry claimed and issued together");
+      h = (chain[evq_li[c]].size() != 0) ? chain[evq_li[c]][0] : -1;
+      if (h < 0 || ops[h].st != S_ACTIVE) fail("claim for a line without an active head");
+      v = judge_model(h, c, evq_wb[c], cycle);
+      if (!v.take || trk_ing_claim.answer != v.ans || trk_ing_claim.htag != ops[h].htag ||
+          trk_ing_claim.slot != WdbW'(ops[h].slot)) begin
+        fail($sformatf("claim of core %0d: answer %0d htag %0h, expected take %0d answer %0d htag %0h",
+                       c, trk_ing_claim.answer, trk_ing_claim.htag, v.take, v.ans, ops[h].htag));
+      end
+      if (v.arrive >= 0) ops[h].arr[v.arrive] = 1;
+      take_effect(h, v);
+      evq_v[c] = 0;
+      claims++;
+      notice_answered(c, rsp_of(v.ans), ops[h].htag, ops[h].slot);
+      mark_done(h);
+    end
+
+    // deferred memory reads
+    if (trk_mem_rd_valid && mem_trk_rd_ready) begin
+      mem_rd_disp_t r = trk_mem_rd;
+      id = htag_id[r.htag];
+      if (id < 0) fail("deferred read for an unknown tag");
+      if (!ops[id].defer || ops[id].rd_seen) fail("deferred read not expected");
+      if (!acks_in(id) || !notices_in(id) || (ops[id].cap && !ops[id].wr_seen)) begin
+        fail("deferred read before every ack, notice and write");
+      end
+      if (r.trk != ops[id].htag[TrkW-1:0] || r.line != line_of(ops[id].line_idx) ||
+          r.req_core != ops[id].core || r.req_txn != ops[id].txn || r.state != ops[id].grant ||
+          r.comp_follows) begin
+        fail("deferred read fields");
+      end
+      ops[id].rd_seen = 1;
+      deferred_reads++;
+      add_event(cycle + urand(3, delay_max), E_SENT, id, 0);
     end
 
     // memory writes
@@ -516,8 +1132,11 @@ module tb_trk;
         end
       end
       if (hit < 0) fail("memory write with no capture");
-      if (trk_mem_wr_req.write != (ops[hit].beats_sent == 2)) fail("memory write flag");
-      if (!trk_mem_wr_req.write && (ops[hit].cap_data || ops[hit].acks_sent != ops[hit].acks_exp)) begin
+      if (trk_mem_wr_req.write != (ops[hit].beats_sent == 2)) begin
+        fail($sformatf("memory write flag %0d for op %0d kind %0d bc %0d beats %0d", trk_mem_wr_req.write, hit,
+                       ops[hit].kind, ops[hit].bc, ops[hit].beats_sent));
+      end
+      if (!trk_mem_wr_req.write && (ops[hit].cap_data || !acks_in(hit))) begin
         fail("slot released while data may come");
       end
       ops[hit].wr_seen = 1;
@@ -563,6 +1182,22 @@ module tb_trk;
       end else if (trk_dir_lock_held_d4) begin
         if (chain[li].size() == 0) fail("held reported for a free line");
         d.disp = DISP_CHAINED;
+        // a notice whose head takes it is answered for that head instead of waiting
+        if (nmode && (ops[id].kind == K_EVICT || ops[id].kind == K_WB) && ops[chain[li][0]].st == S_ACTIVE) begin
+          int h = chain[li][0];
+          verdict_t v = judge_model(h, int'(ops[id].core), ops[id].kind == K_WB, cycle - 3);
+          if (v.arrive >= 0) ops[h].arr[v.arrive] = 1;
+          if (v.take) begin
+            take_effect(h, v);
+            ops[id].st = S_RESOLVED;
+            ops[id].exp_ans = v.ans;
+            ops[id].exp_htag = ops[h].htag;
+            ops[id].exp_slot = ops[h].slot;
+            resolves++;
+          end
+          mark_done(h);
+        end
+        if (ops[id].st != S_RESOLVED) begin
         ops[id].st = S_CHAINED;
         ops[id].chained_once = 1;
         if (ops[id].kind == K_EVICT || ops[id].kind == K_WB) begin
@@ -570,6 +1205,7 @@ module tb_trk;
           chain[li].insert(1, id);
         end else begin
           chain[li].push_back(id);
+        end
         end
       end else begin
         drop_done(li, -1);
@@ -646,10 +1282,15 @@ module tb_trk;
       if (trk_ing_core_ready) fail("two allocations in one cycle");
       alloc_pend <= 1'b1;
       alloc_pend_cls <= CLS_EVICT;
-      alloc_pend_req <= evict_q[0];
+      alloc_pend_req <= ing_trk_evict_req;
       if (live_class(1) + (trk_dir_bi_avail ? 1 : 0) >= int'(ctrl_trk_quota.evict))
         fail("evict quota exceeded");
-      void'(evict_q.pop_front());
+      if (nmode) begin
+        if (!evq_v[offer_core]) fail("issue of an empty queue entry");
+        evq_v[offer_core] = 0;
+      end else begin
+        void'(evict_q.pop_front());
+      end
     end
 
     if (trigger_count > 0) begin
@@ -667,6 +1308,11 @@ module tb_trk;
     end
     deliver();
     traffic();
+    if (nmode) begin
+      pick_offer();
+      ing_trk_claim_ready <= (urand(1, 100) <= claim_pct);
+      mem_trk_rd_ready <= (urand(1, 100) <= rd_ready_pct);
+    end
 
     out_trk_rsp_ready <= (urand(1, 100) <= ready_pct);
     mem_trk_wr_ready  <= (urand(1, 100) <= ready_pct);
@@ -797,26 +1443,94 @@ module tb_trk;
     bit ck_done = 0;
     bit dat_done = 0;
     bit sent_done = 0;
+    bit bc_done = 0;
+    bit bd_done = 0;
     rsp_trk_ack_valid <= 1'b0;
     rsp_trk_compack_valid <= 1'b0;
     rsp_trk_data_valid <= 1'b0;
     mem_trk_sent_valid <= 1'b0;
+    snp_trk_bcast_valid <= 1'b0;
+    snp_trk_bdone_valid <= 1'b0;
     for (int i = 0; i < events.size(); i++) begin
       ev_t e = events[i];
       bit  take = 0;
-      if (e.due > cycle || !ops.exists(e.id)) continue;
+      if (e.due > cycle) continue;
+      if (e.kind == E_NOTICE && (e.id < 0 || !ops.exists(e.id) || op_done(e.id))) begin
+        // the requester's own notice comes only while its transaction holds the line
+        nt_busy[e.core] = 0;
+        events.delete(i);
+        i--;
+        continue;
+      end
+      if (e.kind == E_NOTICE) begin
+        if (evq_v[e.core]) fail("second notice queued for one core");
+        evq_v[e.core] = 1;
+        evq_li[e.core] = e.li;
+        evq_wb[e.core] = e.flag;
+        evq_off_at[e.core] = e.offer ? cycle : (directed ? Never : cycle + 400);
+        nt_busy[e.core] = 1;
+        events.delete(i);
+        i--;
+        continue;
+      end
+      if (!ops.exists(e.id)) continue;
       case (e.kind)
         E_ACK:
         if (!ack_done) begin
           snp_ack_t a;
           a = '0;
           a.htag = ops[e.id].htag;
+          a.src = CoreW'(e.core);
           a.held = 1'b1;
+          a.evict_pending = e.ep;
           a.data_follows = e.flag;
           rsp_trk_ack_valid <= 1'b1;
           rsp_trk_ack <= a;
           ops[e.id].acks_sent++;
+          if (ops[e.id].acks_sent > ops[e.id].acks_exp && !(ops[e.id].bc == BC_FULL && !ops[e.id].bc_rep)) begin
+            fail("testbench sent an ack beyond the expected count");
+          end
+          if (e.ep) begin
+            for (int k = 0; k < ops[e.id].inv_n; k++) begin
+              if (ops[e.id].inv_c[k] == e.core) begin
+                ops[e.id].ep[k] = 1;
+                ops[e.id].ep_cyc[k] = cycle;
+              end
+            end
+          end
           ack_done = 1;
+          take = 1;
+        end
+        E_BCAST:
+        if (!bc_done) begin
+          int h = e.id;
+          snp_trk_bcast_valid <= 1'b1;
+          snp_trk_bcast_htag <= ops[h].htag;
+          snp_trk_bcast_acks <= (ops[h].bc == BC_FULL) ? AckW'(ops[h].full_n) : '0;
+          if (ops[h].bc == BC_FULL) ops[h].acks_exp += ops[h].full_n;
+          ops[h].bc_rep = 1;
+          if (!ops[h].manual_bcast) begin
+            for (int c = 0; c < NumCores; c++) begin
+              if (part_op[c] == h && (part_kind[c] == P_COUNTED || part_kind[c] == P_FULL) &&
+                  (!part_note[c] || (part_kind[c] == P_FULL && part_answered[c]))) begin
+                if (part_data[c]) begin
+                  add_event(cycle + urand(2, delay_max), E_DATA, h, 0);
+                  add_event(cycle + urand(2, delay_max), E_DATA, h, 1);
+                end
+                add_core_event(cycle + urand(2, delay_max), E_ACK, h, part_data[c], c, 0, 1);
+              end
+            end
+            add_event(cycle + urand(1, 2 * delay_max), E_BDONE, h, 0);
+          end
+          bc_done = 1;
+          take = 1;
+        end
+        E_BDONE:
+        if (!bd_done) begin
+          snp_trk_bdone_valid <= 1'b1;
+          snp_trk_bdone_htag <= ops[e.id].htag;
+          ops[e.id].bdone = 1;
+          bd_done = 1;
           take = 1;
         end
         E_COMPACK:
@@ -841,6 +1555,7 @@ module tb_trk;
           mem_trk_sent_valid <= 1'b1;
           mem_trk_sent_trk   <= ops[e.id].htag[TrkW-1:0];
           ops[e.id].mem_sent = 1;
+          if (ops[e.id].defer && ops[e.id].req_v) own_notice(e.id);
           if (ops[e.id].needs_compack && !ops[e.id].manual_compack && ops[e.id].ans == ANS_NONE) begin
             add_event(cycle + urand(2, 20), E_COMPACK, e.id, 0);
           end
@@ -863,6 +1578,29 @@ module tb_trk;
   // random traffic
   task automatic traffic();
     if (directed || reqs_made >= num_reqs) return;
+    if (nmode) begin
+      if (core_q.size() < 4 && urand(1, 100) <= 40) begin
+        int r = pick_free(-1);
+        if (r >= 0) begin
+          int li = (urand(0, NumSets - 1) * LineTags) + urand(0, ReqTags - 2);
+          req_busy[r] = 1;
+          push_core(li, (urand(0, 1) == 0) ? K_RS : K_RU, r);
+          reqs_made++;
+        end
+      end
+      if (urand(1, 100) <= 8) begin
+        int c = pick_free(-1);
+        if (c >= 0 && !evq_v[c]) begin
+          evq_v[c] = 1;
+          evq_li[c] = (urand(0, NumSets - 1) * LineTags) + ReqTags - 1;
+          evq_wb[c] = urand(0, 1);
+          evq_off_at[c] = cycle;
+          nt_busy[c] = 1;
+          reqs_made++;
+        end
+      end
+      return;
+    end
     if (core_q.size() < 4 && urand(1, 100) <= 60) begin
       int li = (urand(0, NumSets - 1) * LineTags) + urand(0, ReqTags - 1);
       push_core(li, (urand(0, 1) == 0) ? K_RS : K_RU, urand(0, NumCores - 1));
@@ -883,6 +1621,7 @@ module tb_trk;
 
   function automatic bit model_empty();
     foreach (ops[k]) if (!op_done(k)) return 0;
+    for (int c = 0; c < NumCores; c++) if (evq_v[c] || nt_busy[c]) return 0;
     return (core_q.size() == 0) && (evict_q.size() == 0);
   endfunction
 
@@ -1101,6 +1840,407 @@ module tb_trk;
     if (!trk_dir_bi_avail) fail("spare not refilled");
   endtask
 
+  // directed steps drive every event of a scripted transaction by hand
+  task automatic n_ack(int id, int c, bit ep, bit data);
+    add_core_event(cycle, E_ACK, id, data, c, ep, 1);
+    wait_cycles(2);
+  endtask
+
+  task automatic n_report(int id);
+    add_event(cycle, E_BCAST, id, 0);
+    wait_cycles(2);
+  endtask
+
+  task automatic n_bdone(int id);
+    add_event(cycle, E_BDONE, id, 0);
+    wait_cycles(2);
+  endtask
+
+  task automatic n_compack(int id);
+    add_event(cycle, E_COMPACK, id, 0);
+    wait_cycles(2);
+  endtask
+
+  task automatic n_notice(int id, int c, bit wb, bit offer);
+    add_core_event(cycle, E_NOTICE, id, wb, c, 0, offer);
+    wait_cycles(2);
+  endtask
+
+  task automatic n_offer(int c);
+    evq_off_at[c] = cycle;
+  endtask
+
+  task automatic n_part(int id, int c, part_e kind, bit note, bit wb);
+    part_op[c] = id;
+    part_kind[c] = kind;
+    part_note[c] = note;
+    part_wb[c] = wb;
+    part_data[c] = 0;
+    part_answered[c] = 0;
+  endtask
+
+  task automatic wait_answered(int c, string what);
+    for (int w = 0; w < 300 && nt_busy[c]; w++) @(posedge clk);
+    if (nt_busy[c]) fail($sformatf("%s: notice of core %0d not answered", what, c));
+    wait_cycles(2);
+  endtask
+
+  task automatic expect_waiting(int c, int n, string what);
+    wait_cycles(n);
+    if (!nt_busy[c]) fail($sformatf("%s: notice of core %0d answered too early", what, c));
+  endtask
+
+  task automatic expect_no_read(int id, string what);
+    if (ops[id].rd_seen) fail($sformatf("%s: deferred read issued too early", what));
+  endtask
+
+  task automatic wait_read(int id, string what);
+    for (int w = 0; w < 300 && !ops[id].mem_sent; w++) @(posedge clk);
+    if (!ops[id].mem_sent) fail($sformatf("%s: deferred read not issued", what));
+    wait_cycles(2);
+  endtask
+
+  task automatic wait_answer(int id, string what);
+    for (int w = 0; w < 300 && !ops[id].ans_seen; w++) @(posedge clk);
+    if (!ops[id].ans_seen) fail($sformatf("%s: no answer", what));
+    wait_cycles(2);
+  endtask
+
+  // a request queued behind the scripted transaction, which must stay chained
+  task automatic follower(int li, int core, output int f);
+    push_core(li, K_RS, core);
+    f = -1;
+    for (int w = 0; w < 100 && f < 0; w++) begin
+      @(posedge clk);
+      #1;
+      foreach (ops[k]) begin
+        if (ops[k].line_idx == li && ops[k].kind == K_RS && int'(ops[k].core) == core &&
+            ops[k].st == S_CHAINED) begin
+          f = k;
+        end
+      end
+    end
+    if (f < 0) fail("follower not chained");
+  endtask
+
+  task automatic expect_chained(int f, int n, string what);
+    wait_cycles(n);
+    if (ops[f].st != S_CHAINED) fail($sformatf("%s: line released too early", what));
+  endtask
+
+  task automatic start_scripted(int li, kind_e kind, int core, plan_t pl, output int id);
+    pl.on = 1;
+    next_plan = pl;
+    manual_next = 1;
+    req_busy[core] = 1;
+    push_core(li, kind, core);
+    wait_state(li, S_ACTIVE, id);
+    manual_next = 0;
+    if (next_plan.on) fail("plan not used");
+  endtask
+
+  // counted broadcast: sharer notices before the broadcast is sent, between acks and
+  // after the last other ack; the read waits for all of them
+  task automatic dir_counted_notices();
+    plan_t pl;
+    int id, f;
+    int li = 1 * LineTags;
+    pl = empty_plan();
+    pl.bc = BC_COUNTED;
+    pl.counted = 5;
+    pl.defer = 1;
+    pl.grant = GRANT_M;
+    start_scripted(li, K_RU, 1, pl, id);
+    for (int c = 10; c <= 14; c++) n_part(id, c, P_COUNTED, (c % 2) == 0, 0);
+    n_notice(id, 10, 0, 0);
+    wait_answered(10, "counted notice before the broadcast is sent");
+    n_report(id);
+    n_ack(id, 11, 0, 0);
+    n_notice(id, 12, 0, 1);
+    wait_answered(12, "counted notice issued between acks");
+    n_ack(id, 13, 0, 0);
+    wait_cycles(30);
+    expect_no_read(id, "one counted notice missing");
+    n_notice(id, 14, 0, 0);
+    wait_answered(14, "counted notice after the last other ack");
+    wait_read(id, "counted ReadUnique");
+    follower(li, 2, f);
+    n_bdone(id);
+    expect_chained(f, 30, "delivery report in, CompAck missing");
+    n_compack(id);
+    settle();
+  endtask
+
+  // full-ack broadcast with an Evict and a WriteBack held back
+  task automatic dir_full_held();
+    plan_t pl;
+    int id, f;
+    int li = 2 * LineTags;
+    pl = empty_plan();
+    pl.bc = BC_FULL;
+    pl.full_n = 4;
+    pl.cap = 1;
+    pl.defer = 1;
+    pl.grant = GRANT_E;
+    start_scripted(li, K_RS, 3, pl, id);
+    n_part(id, 20, P_FULL, 1, 0);
+    n_part(id, 21, P_FULL, 1, 1);
+    n_part(id, 22, P_FULL, 0, 0);
+    n_part(id, 23, P_FULL, 0, 0);
+    ops[id].cap_data = 1;
+    n_notice(id, 20, 0, 0);
+    n_notice(id, 21, 1, 1);
+    wait_cycles(10);
+    n_report(id);
+    n_ack(id, 22, 0, 0);
+    n_ack(id, 23, 0, 0);
+    wait_answered(20, "full-ack Evict held back");
+    wait_answered(21, "full-ack WriteBack held back");
+    wait_cycles(30);
+    expect_no_read(id, "held acks missing");
+    n_ack(id, 20, 0, 0);
+    n_ack(id, 21, 0, 0);
+    wait_read(id, "full-ack ReadShared");
+    if (!ops[id].wr_seen) fail("pulled data not written before the read");
+    follower(li, 24, f);
+    n_compack(id);
+    expect_chained(f, 30, "CompAck in, delivery report missing");
+    n_bdone(id);
+    settle();
+  endtask
+
+  // named invalidations answered with evict_pending, before and after the notice
+  task automatic dir_named_inv();
+    plan_t pl;
+    int id;
+    int li = 3 * LineTags;
+    pl = empty_plan();
+    pl.inv_n = 3;
+    pl.inv_core[0] = 30;
+    pl.inv_core[1] = 31;
+    pl.inv_core[2] = 32;
+    pl.ans = ANS_GRANT;
+    pl.grant = GRANT_E;
+    start_scripted(li, K_RU, 4, pl, id);
+    n_ack(id, 30, 1, 0);
+    wait_cycles(4);
+    n_notice(id, 30, 0, 0);
+    wait_answered(30, "notice after its evict_pending ack");
+    n_notice(id, 31, 0, 0);
+    expect_waiting(31, 40, "queued notice before its evict_pending ack");
+    n_ack(id, 31, 1, 0);
+    wait_answered(31, "queued notice awaited");
+    n_notice(id, 32, 0, 1);
+    wait_cycles(30);
+    if (ops[id].ans_seen) fail("grant before the last ack");
+    n_ack(id, 32, 1, 0);
+    wait_answer(id, "named invalidation grant");
+    n_compack(id);
+    wait_answered(32, "chained awaited notice");
+    settle();
+
+    // the owner's WriteBack crossing its forward, answered WB_DONE once awaited
+    pl = empty_plan();
+    pl.inv_n = 1;
+    pl.inv_core[0] = 33;
+    pl.own_v = 1;
+    pl.own_c = 33;
+    pl.ans = ANS_COMP;
+    pl.grant = GRANT_M;
+    start_scripted(li + 1, K_RU, 5, pl, id);
+    n_notice(id, 33, 1, 0);
+    expect_waiting(33, 30, "owner WriteBack before its evict_pending ack");
+    n_ack(id, 33, 1, 0);
+    wait_answered(33, "owner WriteBack awaited");
+    wait_answer(id, "forward comp");
+    n_compack(id);
+    settle();
+  endtask
+
+  // the requester's and the owner's own notices are never absorbed
+  task automatic dir_own_notices();
+    plan_t pl;
+    int id;
+    int li = 4 * LineTags;
+    pl = empty_plan();
+    pl.bc = BC_COUNTED;
+    pl.counted = 2;
+    pl.own_v = 1;
+    pl.own_c = 6;
+    pl.ans = ANS_GRANT;
+    pl.grant = GRANT_M;
+    start_scripted(li, K_RU, 6, pl, id);
+    n_part(id, 40, P_COUNTED, 0, 0);
+    n_part(id, 41, P_COUNTED, 0, 0);
+    n_report(id);
+    n_ack(id, 40, 0, 0);
+    n_ack(id, 41, 0, 0);
+    wait_answer(id, "counted grant");
+    n_notice(id, 6, 1, 1);
+    expect_waiting(6, 40, "requester WriteBack during its counted broadcast");
+    n_compack(id);
+    expect_waiting(6, 30, "requester WriteBack before the delivery report");
+    n_bdone(id);
+    wait_answered(6, "requester WriteBack after release");
+    settle();
+
+    pl = empty_plan();
+    pl.bc = BC_FULL;
+    pl.full_n = 2;
+    pl.cap = 1;
+    pl.defer = 1;
+    pl.grant = GRANT_M;
+    start_scripted(li + 1, K_RU, 7, pl, id);
+    n_part(id, 42, P_FULL, 0, 0);
+    n_part(id, 43, P_FULL, 0, 0);
+    n_report(id);
+    n_ack(id, 42, 0, 0);
+    n_ack(id, 43, 0, 0);
+    wait_read(id, "full-ack ReadUnique");
+    n_notice(id, 7, 0, 0);
+    expect_waiting(7, 40, "requester Evict during its full-ack broadcast");
+    n_compack(id);
+    n_bdone(id);
+    n_offer(7);
+    wait_answered(7, "requester Evict after release");
+    settle();
+
+    // an owner that no named snoop removed keeps its notice out of the count
+    pl = empty_plan();
+    pl.bc = BC_COUNTED;
+    pl.counted = 1;
+    pl.own_v = 1;
+    pl.own_c = 44;
+    pl.ans = ANS_COMP;
+    pl.grant = GRANT_M;
+    start_scripted(li + 2, K_RU, 8, pl, id);
+    ops[id].own_c = 44;
+    ops[id].own_v = 1;
+    n_part(id, 45, P_COUNTED, 0, 0);
+    n_notice(id, 44, 0, 0);
+    n_report(id);
+    expect_waiting(44, 40, "owner Evict during a counted broadcast");
+    n_ack(id, 45, 0, 0);
+    wait_answer(id, "counted comp");
+    n_compack(id);
+    n_bdone(id);
+    n_offer(44);
+    wait_answered(44, "owner Evict after release");
+    settle();
+  endtask
+
+  // CompAck and delivery report in either order, before and after the tracker finishes
+  task automatic dir_report_order();
+    plan_t pl;
+    int id, f;
+    for (int v = 0; v < 3; v++) begin
+      int li = 5 * LineTags + v;
+      pl = empty_plan();
+      pl.bc = BC_COUNTED;
+      pl.counted = 1;
+      pl.own_v = 1;
+      pl.own_c = 9 + v;
+      pl.ans = ANS_GRANT;
+      pl.grant = GRANT_M;
+      start_scripted(li, K_RU, 9 + v, pl, id);
+      n_part(id, 46 + v, P_COUNTED, 0, 0);
+      n_report(id);
+      if (v == 2) n_bdone(id);
+      follower(li, 49 + v, f);
+      n_ack(id, 46 + v, 0, 0);
+      wait_answer(id, "grant");
+      if (v == 0) begin
+        n_compack(id);
+        expect_chained(f, 30, "CompAck in, tracker finished, report missing");
+        if (u_dut.u_lock.cmp_valid_q == '0) fail("finished tracker without its report kept no completion entry");
+        n_bdone(id);
+      end else if (v == 1) begin
+        n_bdone(id);
+        expect_chained(f, 30, "report in, CompAck missing");
+        n_compack(id);
+      end else begin
+        expect_chained(f, 30, "early report in, CompAck missing");
+        n_compack(id);
+      end
+      settle();
+    end
+  endtask
+
+  // counted back-invalidations fill the eviction class while their notices are claimed
+  task automatic dir_bi_headroom();
+    int bis[$];
+    int held[$];
+    int waiting[$];
+    plan_t pl;
+    pl = empty_plan();
+    pl.on = 1;
+    pl.bc = BC_COUNTED;
+    pl.counted = 1;
+    next_bi_plan = pl;
+    for (int k = 0; k < 12; k++) begin
+      int a;
+      force_victim = 1;
+      push_core(k * LineTags + 1, K_RS, 2);
+      wait_state(k * LineTags + 1, S_ACTIVE, a);
+      for (int w = 0; w < 100 && force_victim; w++) @(posedge clk);
+      if (force_victim) fail("no victim taken");
+      wait_cycles(20);
+    end
+    next_bi_plan.on = 0;
+    foreach (ops[k]) if (ops[k].kind == K_BI && !op_done(k)) bis.push_back(k);
+    if (bis.size() != 12) fail($sformatf("%0d back-invalidations hold trackers", bis.size()));
+    if (trk_dir_bi_avail) fail("back-invalidation took a kept tracker");
+    hold_next = 1;
+    for (int k = 0; k < 4; k++) begin
+      evq_v[k] = 1;
+      evq_li[k] = k * LineTags + ReqTags - 1;
+      evq_wb[k] = 1;
+      evq_off_at[k] = cycle;
+      nt_busy[k] = 1;
+      wait_cycles(10);
+    end
+    wait_cycles(30);
+    foreach (ops[k]) if (ops[k].kind == K_WB && ops[k].hold) held.push_back(k);
+    if (held.size() != 4) fail($sformatf("%0d notices hold the last trackers", held.size()));
+    hold_next = 0;
+    for (int k = 4; k < 8; k++) begin
+      evq_v[k] = 1;
+      evq_li[k] = k * LineTags + ReqTags - 1;
+      evq_wb[k] = 0;
+      evq_off_at[k] = cycle;
+      nt_busy[k] = 1;
+    end
+    foreach (bis[i]) begin
+      n_part(bis[i], 20 + i, P_COUNTED, 1, 0);
+      n_notice(bis[i], 20 + i, 0, i % 2);
+    end
+    foreach (bis[i]) wait_answered(20 + i, "notice of a counted back-invalidation");
+    for (int k = 4; k < 8; k++) begin
+      if (!evq_v[k]) fail("idle notice issued while the class was full");
+    end
+    foreach (bis[i]) begin
+      n_report(bis[i]);
+      n_bdone(bis[i]);
+    end
+    wait_cycles(40);
+    if (!trk_dir_bi_avail) fail("back-invalidations did not free their trackers");
+    foreach (held[k]) release_hold(held[k]);
+    settle();
+  endtask
+
+  task automatic run_notice_directed();
+    delay_max = 10;
+    note_pct = 0;
+    claim_pct = 100;
+    dir_counted_notices();
+    dir_full_held();
+    dir_named_inv();
+    dir_own_notices();
+    dir_report_order();
+    dir_bi_headroom();
+    drain();
+  endtask
+
   task automatic run_directed();
     trigger_stage = -1;
     trigger_id = -1;
@@ -1130,7 +2270,30 @@ module tb_trk;
     void'($value$plusargs("delay=%d", delay_max));
     $display("%s seed %0d mode %s", test_name, seed, mode);
     void'($urandom(seed));
-    directed = (mode == "lock");
+    directed = (mode == "lock") || (mode == "notice");
+    nmode = (mode == "bcast") || (mode == "notice");
+    claim_pct = 70;
+    rd_ready_pct = 70;
+    note_pct = 35;
+    void'($value$plusargs("notes=%d", note_pct));
+    offer_core = -1;
+    offer_rr = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      evq_v[c] = 0;
+      evq_li[c] = 0;
+      evq_wb[c] = 0;
+      evq_off_at[c] = 0;
+      nt_busy[c] = 0;
+      req_busy[c] = 0;
+      part_op[c] = -1;
+      part_kind[c] = P_NONE;
+      part_note[c] = 0;
+      part_wb[c] = 0;
+      part_data[c] = 0;
+      part_answered[c] = 0;
+    end
+    next_plan = empty_plan();
+    next_bi_plan = empty_plan();
     trigger_stage = -1;
     trigger_id = -1;
     trigger_line = -1;
@@ -1155,6 +2318,13 @@ module tb_trk;
     rsp_trk_data_beat = 0;
     mem_trk_sent_valid = 0;
     mem_trk_sent_trk = '0;
+    snp_trk_bcast_valid = 0;
+    snp_trk_bcast_htag = '0;
+    snp_trk_bcast_acks = '0;
+    snp_trk_bdone_valid = 0;
+    snp_trk_bdone_htag = '0;
+    ing_trk_claim_ready = 0;
+    mem_trk_rd_ready = 0;
     dir_trk_disp_valid_d5 = 0;
     dir_trk_disp_d5 = '0;
     dir_trk_bi_valid_d5 = 0;
@@ -1175,7 +2345,9 @@ module tb_trk;
     in_reset = 0;
     wait_cycles(5);
     dir_trk_init_done <= 1;
-    if (directed) begin
+    if (mode == "notice") begin
+      run_notice_directed();
+    end else if (directed) begin
       run_directed();
     end else begin
       for (int w = 0; w < max_cycles && reqs_made < num_reqs; w++) begin
@@ -1190,6 +2362,13 @@ module tb_trk;
       if (!trk_dir_bi_avail) fail("no spare after drain");
     end
     $display("%s allocations %0d activations %0d cycles %0d", test_name, allocs, actives, cycle);
+    if (nmode) begin
+      $display("%s claims %0d resolved at d4 %0d deferred reads %0d own notices %0d", test_name, claims,
+               resolves, deferred_reads, own_notices);
+      if (mode == "bcast" && (claims == 0 || resolves == 0 || deferred_reads == 0 || own_notices == 0)) begin
+        fail("random run did not reach every notice path");
+      end
+    end
     $display("RESULT %s PASS", test_name);
     $finish;
   end

@@ -1,22 +1,44 @@
-TRK_FILES := rtl/lhn_pkg.sv rtl/lhn_rr_arb.sv rtl/lhn_trk_lock.sv rtl/lhn_trk_state.sv rtl/lhn_tracker.sv \
+TRK_FILES := rtl/lhn_pkg.sv rtl/lhn_rr_arb.sv rtl/lhn_trk_notice.sv rtl/lhn_trk_lock.sv rtl/lhn_trk_state.sv rtl/lhn_tracker.sv \
 	rtl/lhn_tracker_chk.sv dv/unit/trk/tb_trk.sv
 
 TESTS += trk_rand
 trk_rand_TOP   := tb_trk
+trk_rand_BUILD := trk
 trk_rand_FILES := $(TRK_FILES)
 trk_rand_ARGS  := +test=trk_rand +mode=rand +seed=1 +reqs=3000
 
 TESTS += trk_rand_s2
 trk_rand_s2_TOP   := tb_trk
+trk_rand_s2_BUILD := trk
 trk_rand_s2_FILES := $(TRK_FILES)
 trk_rand_s2_ARGS  := +test=trk_rand_s2 +mode=rand +seed=2 +reqs=3000 +delay=120
 
 TESTS += trk_lock
 trk_lock_TOP   := tb_trk
+trk_lock_BUILD := trk
 trk_lock_FILES := $(TRK_FILES)
 trk_lock_ARGS  := +test=trk_lock +mode=lock +seed=1
 
 TESTS += trk_quota
 trk_quota_TOP   := tb_trk
+trk_quota_BUILD := trk
 trk_quota_FILES := $(TRK_FILES)
 trk_quota_ARGS  := +test=trk_quota +mode=quota +seed=3 +reqs=4000 +delay=300
+
+TESTS += trk_bcast
+trk_bcast_TOP   := tb_trk
+trk_bcast_BUILD := trk
+trk_bcast_FILES := $(TRK_FILES)
+trk_bcast_ARGS  := +test=trk_bcast +mode=bcast +seed=1 +reqs=3000
+
+TESTS += trk_bcast_s2
+trk_bcast_s2_TOP   := tb_trk
+trk_bcast_s2_BUILD := trk
+trk_bcast_s2_FILES := $(TRK_FILES)
+trk_bcast_s2_ARGS  := +test=trk_bcast_s2 +mode=bcast +seed=2 +reqs=3000 +delay=120 +notes=60
+
+TESTS += trk_notice
+trk_notice_TOP   := tb_trk
+trk_notice_BUILD := trk
+trk_notice_FILES := $(TRK_FILES)
+trk_notice_ARGS  := +test=trk_notice +mode=notice +seed=1
