@@ -59,14 +59,14 @@ module lhn_tracker
     input logic [HtagW-1:0] snp_trk_bdone_htag,
 
     // memory interface
-    input  logic                   mem_trk_sent_valid,
-    input  logic        [TrkW-1:0] mem_trk_sent_trk,
-    output logic                   trk_mem_wr_valid,
-    output mem_wr_req_t            trk_mem_wr_req,
-    input  logic                   mem_trk_wr_ready,
-    output logic                   trk_mem_rd_valid,
-    output mem_rd_disp_t           trk_mem_rd,
-    input  logic                   mem_trk_rd_ready,
+    input  logic                    mem_trk_sent_valid,
+    input  logic         [TrkW-1:0] mem_trk_sent_trk,
+    output logic                    trk_mem_wr_valid,
+    output mem_wr_req_t             trk_mem_wr_req,
+    input  logic                    mem_trk_wr_ready,
+    output logic                    trk_mem_rd_valid,
+    output mem_rd_disp_t            trk_mem_rd,
+    input  logic                    mem_trk_rd_ready,
 
     // response out
     output logic       trk_out_rsp_valid,
@@ -78,151 +78,151 @@ module lhn_tracker
   localparam logic [1:0] NoticeTurn = 2'd3;
 
   // tracker pool
-  logic       [NumTrk-1:0]            trk_valid_q;
-  logic       [NumTrk-1:0]            trk_gen_q;
-  cls_e       [NumTrk-1:0]            trk_cls_q;
-  dir_op_e    [NumTrk-1:0]            trk_op_q;
-  logic       [NumTrk-1:0][  LaW-1:0] trk_line_q;
-  logic       [NumTrk-1:0][CoreW-1:0] trk_core_q;
-  logic       [NumTrk-1:0][ TxnW-1:0] trk_txn_q;
-  logic       [NumTrk-1:0]            trk_reissue_q;
-  logic       [NumTrk-1:0]            trk_reissue_owned_q;
-  logic       [NumTrk-1:0]            trk_needs_compack;
-  logic       [NumTrk-1:0]            trk_req_valid;
-  logic       [NumTrk-1:0]            trk_alloc;
+  logic       [ NumTrk-1:0]                         trk_valid_q;
+  logic       [ NumTrk-1:0]                         trk_gen_q;
+  cls_e       [ NumTrk-1:0]                         trk_cls_q;
+  dir_op_e    [ NumTrk-1:0]                         trk_op_q;
+  logic       [ NumTrk-1:0][    LaW-1:0]            trk_line_q;
+  logic       [ NumTrk-1:0][  CoreW-1:0]            trk_core_q;
+  logic       [ NumTrk-1:0][   TxnW-1:0]            trk_txn_q;
+  logic       [ NumTrk-1:0]                         trk_reissue_q;
+  logic       [ NumTrk-1:0]                         trk_reissue_owned_q;
+  logic       [ NumTrk-1:0]                         trk_needs_compack;
+  logic       [ NumTrk-1:0]                         trk_req_valid;
+  logic       [ NumTrk-1:0]                         trk_alloc;
 
   // class usage
-  logic       [QuotaW-1:0]            used_core_q;
-  logic       [QuotaW-1:0]            used_io_q;
-  logic       [QuotaW-1:0]            used_evict_q;
-  logic       [QuotaW-1:0]            free_count_q;
-  logic       [QuotaW-1:0]            owed_core;
-  logic       [QuotaW-1:0]            owed_io;
-  logic       [QuotaW-1:0]            owed_evict;
-  logic       [  SumW-1:0]            owed_not_core;
-  logic       [  SumW-1:0]            owed_not_evict;
-  logic       [QuotaW-1:0]            core_quota_room;
-  logic       [QuotaW-1:0]            core_pool_room;
-  logic                               core_ok;
-  logic                               evict_ok;
-  logic                               spare_ok;
+  logic       [ QuotaW-1:0]                         used_core_q;
+  logic       [ QuotaW-1:0]                         used_io_q;
+  logic       [ QuotaW-1:0]                         used_evict_q;
+  logic       [ QuotaW-1:0]                         free_count_q;
+  logic       [ QuotaW-1:0]                         owed_core;
+  logic       [ QuotaW-1:0]                         owed_io;
+  logic       [ QuotaW-1:0]                         owed_evict;
+  logic       [   SumW-1:0]                         owed_not_core;
+  logic       [   SumW-1:0]                         owed_not_evict;
+  logic       [ QuotaW-1:0]                         core_quota_room;
+  logic       [ QuotaW-1:0]                         core_pool_room;
+  logic                                             core_ok;
+  logic                                             evict_ok;
+  logic                                             spare_ok;
 
   // allocation
-  logic       [NumTrk-1:0]            alloc_able;
-  logic       [NumTrk-1:0]            alloc_low;
-  logic       [NumTrk-1:0]            alloc_able_rev;
-  logic       [NumTrk-1:0]            alloc_high_rev;
-  logic       [NumTrk-1:0]            alloc_high;
-  logic                               alloc_any;
-  logic       [  TrkW-1:0]            alloc_low_idx;
-  logic       [  TrkW-1:0]            alloc_high_idx;
-  logic                               alloc_low_gen;
+  logic       [ NumTrk-1:0]                         alloc_able;
+  logic       [ NumTrk-1:0]                         alloc_low;
+  logic       [ NumTrk-1:0]                         alloc_able_rev;
+  logic       [ NumTrk-1:0]                         alloc_high_rev;
+  logic       [ NumTrk-1:0]                         alloc_high;
+  logic                                             alloc_any;
+  logic       [   TrkW-1:0]                         alloc_low_idx;
+  logic       [   TrkW-1:0]                         alloc_high_idx;
+  logic                                             alloc_low_gen;
 
   // back-invalidation spare
-  logic                               spare_valid_q;
-  logic       [  TrkW-1:0]            spare_trk_q;
-  logic                               spare_fill;
+  logic                                             spare_valid_q;
+  logic       [   TrkW-1:0]                         spare_trk_q;
+  logic                                             spare_fill;
 
   // issue arbitration, d0
-  logic                               issue_en;
-  logic                               core_cand;
-  logic                               evict_cand;
-  logic       [       1:0]            notice_wait_q;
-  logic                               pick_evict;
-  logic                               pick_stage;
-  logic                               pick_core;
-  logic                               alloc_now;
-  cls_e                               alloc_cls;
-  dir_op_e                            alloc_op;
+  logic                                             issue_en;
+  logic                                             core_cand;
+  logic                                             evict_cand;
+  logic       [        1:0]                         notice_wait_q;
+  logic                                             pick_evict;
+  logic                                             pick_stage;
+  logic                                             pick_core;
+  logic                                             alloc_now;
+  cls_e                                             alloc_cls;
+  dir_op_e                                          alloc_op;
   // the line offset and amo operands are not kept by the trackers
   /* verilator lint_off UNUSEDSIGNAL */
-  req_flit_t                          alloc_req;
+  req_flit_t                                        alloc_req;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // staged re-issue
-  logic                               stage_valid_q;
-  dir_issue_t                         stage_issue_q;
-  logic                               stage_load;
-  logic       [NumTrk-1:0]            reissue_grant;
-  dir_issue_t                         reissue_pick;
+  logic                                             stage_valid_q;
+  dir_issue_t                                       stage_issue_q;
+  logic                                             stage_load;
+  logic       [ NumTrk-1:0]                         reissue_grant;
+  dir_issue_t                                       reissue_pick;
 
   // operation shadow, d2 to d5
-  logic                               op_valid_d2_q;
-  logic                               op_valid_d3_q;
-  logic                               op_valid_d4_q;
+  logic                                             op_valid_d2_q;
+  logic                                             op_valid_d3_q;
+  logic                                             op_valid_d4_q;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                               op_valid_d5_q;
+  logic                                             op_valid_d5_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [  TrkW-1:0]            op_trk_d2_q;
-  logic       [  TrkW-1:0]            op_trk_d3_q;
-  logic       [  TrkW-1:0]            op_trk_d4_q;
-  logic       [  TrkW-1:0]            op_trk_d5_q;
-  logic                               op_owned_d2_q;
-  logic                               op_owned_d3_q;
-  logic                               op_owned_d4_q;
-  logic                               op_notice_d2_q;
-  logic                               op_notice_d3_q;
-  logic                               op_notice_d4_q;
-  logic       [ CoreW-1:0]            op_core_d2_q;
-  logic       [ CoreW-1:0]            op_core_d3_q;
-  logic                               op_wb_d2_q;
-  logic                               op_wb_d3_q;
-  logic                               op_hazard_d5_q;
-  logic       [  SetW-1:0]            op_set_d2_q;
-  logic       [  SetW-1:0]            op_set_d3_q;
-  logic       [  SetW-1:0]            op_set_d4_q;
-  logic       [  SetW-1:0]            stage_set;
-  logic                               stage_conflict;
-  logic                               core_stage_set;
-  logic                               evict_stage_set;
-  logic                               op_notice_d1;
+  logic       [   TrkW-1:0]                         op_trk_d2_q;
+  logic       [   TrkW-1:0]                         op_trk_d3_q;
+  logic       [   TrkW-1:0]                         op_trk_d4_q;
+  logic       [   TrkW-1:0]                         op_trk_d5_q;
+  logic                                             op_owned_d2_q;
+  logic                                             op_owned_d3_q;
+  logic                                             op_owned_d4_q;
+  logic                                             op_notice_d2_q;
+  logic                                             op_notice_d3_q;
+  logic                                             op_notice_d4_q;
+  logic       [  CoreW-1:0]                         op_core_d2_q;
+  logic       [  CoreW-1:0]                         op_core_d3_q;
+  logic                                             op_wb_d2_q;
+  logic                                             op_wb_d3_q;
+  logic                                             op_hazard_d5_q;
+  logic       [   SetW-1:0]                         op_set_d2_q;
+  logic       [   SetW-1:0]                         op_set_d3_q;
+  logic       [   SetW-1:0]                         op_set_d4_q;
+  logic       [   SetW-1:0]                         stage_set;
+  logic                                             stage_conflict;
+  logic                                             core_stage_set;
+  logic                                             evict_stage_set;
+  logic                                             op_notice_d1;
 
   // lock and state
-  logic       [NumTrk-1:0]            lock_head;
-  logic       [NumTrk-1:0]            lock_wake;
-  logic       [NumTrk-1:0]            lock_block;
-  logic       [NumTrk-1:0]            lock_free;
-  logic                               lock_rel_valid;
-  logic       [  TrkW-1:0]            lock_rel_trk;
-  logic                               lock_move_valid;
-  logic       [  TrkW-1:0]            lock_move_trk;
-  logic       [NumTrk-1:0]            state_finished;
-  logic       [NumTrk-1:0]            state_bdone_pend;
-  logic                               replay_d5;
+  logic       [ NumTrk-1:0]                         lock_head;
+  logic       [ NumTrk-1:0]                         lock_wake;
+  logic       [ NumTrk-1:0]                         lock_block;
+  logic       [ NumTrk-1:0]                         lock_free;
+  logic                                             lock_rel_valid;
+  logic       [   TrkW-1:0]                         lock_rel_trk;
+  logic                                             lock_move_valid;
+  logic       [   TrkW-1:0]                         lock_move_trk;
+  logic       [ NumTrk-1:0]                         state_finished;
+  logic       [ NumTrk-1:0]                         state_bdone_pend;
+  logic                                             replay_d5;
 
   // notices taken by heads
-  logic                               notice_busy_valid;
-  logic       [ CoreW-1:0]            notice_busy_core;
-  logic                               evict_claimed;
-  logic       [NumTrk-1:0]            notice_able;
-  logic       [NumTrk-1:0]            notice_active;
-  bcast_e     [NumTrk-1:0]            notice_bcast;
-  logic       [NumTrk-1:0]            notice_owner_valid;
-  logic       [NumTrk-1:0][CoreW-1:0] notice_owner;
-  logic       [NumTrk-1:0][NumPtrs-1:0] notice_inv_valid;
-  logic       [NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] notice_inv_core;
-  logic       [NumTrk-1:0][NumPtrs-1:0] notice_await;
-  logic       [NumTrk-1:0][WdbW-1:0]  notice_slot;
-  logic       [NumTrk-1:0]            notice_head_d3;
-  logic       [NumTrk-1:0]            notice_leave;
-  logic                               notice_ok_d4;
-  logic                               notice_resolve_d4;
-  logic                               lock_notice_d4;
-  logic                               lock_resolve_d4;
-  logic                               claim_fire;
-  logic       [  TrkW-1:0]            claim_trk;
-  logic       [NumPtrs-1:0]           claim_arrive;
-  logic                               claim_dec;
-  logic                               claim_pull;
-  logic       [  TrkW-1:0]            res_trk_d4;
-  logic       [NumPtrs-1:0]           res_arrive_d4;
-  logic                               res_dec_d4;
-  logic                               res_pull_d4;
-  ans_e                               res_answer_d4;
-  logic       [ HtagW-1:0]            res_htag_d4;
-  logic       [  WdbW-1:0]            res_slot_d4;
-  logic       [NumTrk-1:0]            notice_hold;
+  logic                                             notice_busy_valid;
+  logic       [  CoreW-1:0]                         notice_busy_core;
+  logic                                             evict_claimed;
+  logic       [ NumTrk-1:0]                         notice_able;
+  logic       [ NumTrk-1:0]                         notice_active;
+  bcast_e     [ NumTrk-1:0]                         notice_bcast;
+  logic       [ NumTrk-1:0]                         notice_owner_valid;
+  logic       [ NumTrk-1:0][  CoreW-1:0]            notice_owner;
+  logic       [ NumTrk-1:0][NumPtrs-1:0]            notice_inv_valid;
+  logic       [ NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] notice_inv_core;
+  logic       [ NumTrk-1:0][NumPtrs-1:0]            notice_await;
+  logic       [ NumTrk-1:0][   WdbW-1:0]            notice_slot;
+  logic       [ NumTrk-1:0]                         notice_head_d3;
+  logic       [ NumTrk-1:0]                         notice_leave;
+  logic                                             notice_ok_d4;
+  logic                                             notice_resolve_d4;
+  logic                                             lock_notice_d4;
+  logic                                             lock_resolve_d4;
+  logic                                             claim_fire;
+  logic       [   TrkW-1:0]                         claim_trk;
+  logic       [NumPtrs-1:0]                         claim_arrive;
+  logic                                             claim_dec;
+  logic                                             claim_pull;
+  logic       [   TrkW-1:0]                         res_trk_d4;
+  logic       [NumPtrs-1:0]                         res_arrive_d4;
+  logic                                             res_dec_d4;
+  logic                                             res_pull_d4;
+  ans_e                                             res_answer_d4;
+  logic       [  HtagW-1:0]                         res_htag_d4;
+  logic       [   WdbW-1:0]                         res_slot_d4;
+  logic       [ NumTrk-1:0]                         notice_hold;
 
   function automatic logic [TrkW-1:0] trk_index(input logic [NumTrk-1:0] onehot);
     logic [TrkW-1:0] index;
@@ -613,66 +613,66 @@ module lhn_tracker
   );
 
   lhn_trk_state u_state (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .pool_state_alloc     (trk_alloc),
-      .lock_state_free      (lock_free),
-      .pool_state_gen       (trk_gen_q),
-      .pool_state_line      (trk_line_q),
-      .pool_state_core      (trk_core_q),
-      .pool_state_txn       (trk_txn_q),
-      .state_lock_finished  (state_finished),
-      .state_lock_bdone_pend(state_bdone_pend),
-      .dir_trk_disp_valid_d5(dir_trk_disp_valid_d5),
-      .dir_trk_disp_d5      (dir_trk_disp_d5),
-      .dir_trk_bi_valid_d5  (dir_trk_bi_valid_d5),
-      .dir_trk_bi_d5        (dir_trk_bi_d5),
-      .rsp_trk_ack_valid    (rsp_trk_ack_valid),
-      .rsp_trk_ack          (rsp_trk_ack),
-      .rsp_trk_data_valid   (rsp_trk_data_valid),
-      .rsp_trk_data_htag    (rsp_trk_data_htag),
-      .rsp_trk_data_beat    (rsp_trk_data_beat),
-      .mem_trk_sent_valid   (mem_trk_sent_valid),
-      .mem_trk_sent_trk     (mem_trk_sent_trk),
-      .snp_trk_bcast_valid  (snp_trk_bcast_valid),
-      .snp_trk_bcast_htag   (snp_trk_bcast_htag),
-      .snp_trk_bcast_acks   (snp_trk_bcast_acks),
-      .snp_trk_bdone_valid  (snp_trk_bdone_valid),
-      .snp_trk_bdone_htag   (snp_trk_bdone_htag),
-      .lock_state_notice_d4 (lock_notice_d4),
-      .lock_state_resolve_d4(lock_resolve_d4),
-      .pool_state_op_trk_d4 (op_trk_d4_q),
-      .notice_state_claim_fire(claim_fire),
-      .notice_state_claim_trk(claim_trk),
-      .notice_state_claim_arrive(claim_arrive),
-      .notice_state_claim_dec(claim_dec),
-      .notice_state_claim_pull(claim_pull),
-      .notice_state_res_trk_d4(res_trk_d4),
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .pool_state_alloc          (trk_alloc),
+      .lock_state_free           (lock_free),
+      .pool_state_gen            (trk_gen_q),
+      .pool_state_line           (trk_line_q),
+      .pool_state_core           (trk_core_q),
+      .pool_state_txn            (trk_txn_q),
+      .state_lock_finished       (state_finished),
+      .state_lock_bdone_pend     (state_bdone_pend),
+      .dir_trk_disp_valid_d5     (dir_trk_disp_valid_d5),
+      .dir_trk_disp_d5           (dir_trk_disp_d5),
+      .dir_trk_bi_valid_d5       (dir_trk_bi_valid_d5),
+      .dir_trk_bi_d5             (dir_trk_bi_d5),
+      .rsp_trk_ack_valid         (rsp_trk_ack_valid),
+      .rsp_trk_ack               (rsp_trk_ack),
+      .rsp_trk_data_valid        (rsp_trk_data_valid),
+      .rsp_trk_data_htag         (rsp_trk_data_htag),
+      .rsp_trk_data_beat         (rsp_trk_data_beat),
+      .mem_trk_sent_valid        (mem_trk_sent_valid),
+      .mem_trk_sent_trk          (mem_trk_sent_trk),
+      .snp_trk_bcast_valid       (snp_trk_bcast_valid),
+      .snp_trk_bcast_htag        (snp_trk_bcast_htag),
+      .snp_trk_bcast_acks        (snp_trk_bcast_acks),
+      .snp_trk_bdone_valid       (snp_trk_bdone_valid),
+      .snp_trk_bdone_htag        (snp_trk_bdone_htag),
+      .lock_state_notice_d4      (lock_notice_d4),
+      .lock_state_resolve_d4     (lock_resolve_d4),
+      .pool_state_op_trk_d4      (op_trk_d4_q),
+      .notice_state_claim_fire   (claim_fire),
+      .notice_state_claim_trk    (claim_trk),
+      .notice_state_claim_arrive (claim_arrive),
+      .notice_state_claim_dec    (claim_dec),
+      .notice_state_claim_pull   (claim_pull),
+      .notice_state_res_trk_d4   (res_trk_d4),
       .notice_state_res_arrive_d4(res_arrive_d4),
-      .notice_state_res_dec_d4(res_dec_d4),
-      .notice_state_res_pull_d4(res_pull_d4),
+      .notice_state_res_dec_d4   (res_dec_d4),
+      .notice_state_res_pull_d4  (res_pull_d4),
       .notice_state_res_answer_d4(res_answer_d4),
-      .notice_state_res_htag_d4(res_htag_d4),
-      .notice_state_res_slot_d4(res_slot_d4),
-      .notice_state_hold    (notice_hold),
-      .state_notice_able    (notice_able),
-      .state_notice_active  (notice_active),
-      .state_notice_bcast   (notice_bcast),
-      .state_notice_owner_valid(notice_owner_valid),
-      .state_notice_owner   (notice_owner),
-      .state_notice_inv_valid(notice_inv_valid),
-      .state_notice_inv_core(notice_inv_core),
-      .state_notice_await   (notice_await),
-      .state_notice_slot    (notice_slot),
-      .trk_mem_rd_valid     (trk_mem_rd_valid),
-      .trk_mem_rd           (trk_mem_rd),
-      .mem_trk_rd_ready     (mem_trk_rd_ready),
-      .trk_mem_wr_valid     (trk_mem_wr_valid),
-      .trk_mem_wr_req       (trk_mem_wr_req),
-      .mem_trk_wr_ready     (mem_trk_wr_ready),
-      .trk_out_rsp_valid    (trk_out_rsp_valid),
-      .trk_out_rsp_flit     (trk_out_rsp_flit),
-      .out_trk_rsp_ready    (out_trk_rsp_ready)
+      .notice_state_res_htag_d4  (res_htag_d4),
+      .notice_state_res_slot_d4  (res_slot_d4),
+      .notice_state_hold         (notice_hold),
+      .state_notice_able         (notice_able),
+      .state_notice_active       (notice_active),
+      .state_notice_bcast        (notice_bcast),
+      .state_notice_owner_valid  (notice_owner_valid),
+      .state_notice_owner        (notice_owner),
+      .state_notice_inv_valid    (notice_inv_valid),
+      .state_notice_inv_core     (notice_inv_core),
+      .state_notice_await        (notice_await),
+      .state_notice_slot         (notice_slot),
+      .trk_mem_rd_valid          (trk_mem_rd_valid),
+      .trk_mem_rd                (trk_mem_rd),
+      .mem_trk_rd_ready          (mem_trk_rd_ready),
+      .trk_mem_wr_valid          (trk_mem_wr_valid),
+      .trk_mem_wr_req            (trk_mem_wr_req),
+      .mem_trk_wr_ready          (mem_trk_wr_ready),
+      .trk_out_rsp_valid         (trk_out_rsp_valid),
+      .trk_out_rsp_flit          (trk_out_rsp_flit),
+      .out_trk_rsp_ready         (out_trk_rsp_ready)
   );
 
   lhn_trk_notice u_notice (

@@ -53,33 +53,33 @@ module lhn_tracker_chk
     input logic [TrkW-1:0] op_trk_d5,
 
     // ports
-    input logic                      dir_trk_disp_valid_d5,
-    input dir_trk_disp_t             dir_trk_disp_d5,
-    input logic                      dir_trk_bi_claim_d4,
-    input logic                      rsp_trk_ack_valid,
-    input snp_ack_t                  rsp_trk_ack,
-    input logic                      rsp_trk_data_valid,
-    input logic          [HtagW-1:0] rsp_trk_data_htag,
-    input logic                      rsp_trk_compack_valid,
-    input logic          [HtagW-1:0] rsp_trk_compack_htag,
-    input logic                      trk_out_rsp_valid,
-    input rspo_flit_t                trk_out_rsp_flit,
-    input logic                      out_trk_rsp_ready,
-    input logic                      trk_mem_wr_valid,
-    input mem_wr_req_t               trk_mem_wr_req,
-    input logic                      mem_trk_wr_ready,
-    input logic                      trk_mem_rd_valid,
-    input mem_rd_disp_t              trk_mem_rd,
-    input logic                      mem_trk_rd_ready,
-    input logic                      snp_trk_bcast_valid,
-    input logic          [HtagW-1:0] snp_trk_bcast_htag,
-    input logic                      snp_trk_bdone_valid,
-    input logic          [HtagW-1:0] snp_trk_bdone_htag,
-    input logic [NumCores-1:0]          ing_trk_evq_valid,
-    input logic [NumCores-1:0][LaW-1:0] ing_trk_evq_line,
-    input logic                      trk_ing_claim_valid,
-    input notice_claim_t             trk_ing_claim,
-    input logic                      ing_trk_claim_ready
+    input logic                                  dir_trk_disp_valid_d5,
+    input dir_trk_disp_t                         dir_trk_disp_d5,
+    input logic                                  dir_trk_bi_claim_d4,
+    input logic                                  rsp_trk_ack_valid,
+    input snp_ack_t                              rsp_trk_ack,
+    input logic                                  rsp_trk_data_valid,
+    input logic          [   HtagW-1:0]          rsp_trk_data_htag,
+    input logic                                  rsp_trk_compack_valid,
+    input logic          [   HtagW-1:0]          rsp_trk_compack_htag,
+    input logic                                  trk_out_rsp_valid,
+    input rspo_flit_t                            trk_out_rsp_flit,
+    input logic                                  out_trk_rsp_ready,
+    input logic                                  trk_mem_wr_valid,
+    input mem_wr_req_t                           trk_mem_wr_req,
+    input logic                                  mem_trk_wr_ready,
+    input logic                                  trk_mem_rd_valid,
+    input mem_rd_disp_t                          trk_mem_rd,
+    input logic                                  mem_trk_rd_ready,
+    input logic                                  snp_trk_bcast_valid,
+    input logic          [   HtagW-1:0]          snp_trk_bcast_htag,
+    input logic                                  snp_trk_bdone_valid,
+    input logic          [   HtagW-1:0]          snp_trk_bdone_htag,
+    input logic          [NumCores-1:0]          ing_trk_evq_valid,
+    input logic          [NumCores-1:0][LaW-1:0] ing_trk_evq_line,
+    input logic                                  trk_ing_claim_valid,
+    input notice_claim_t                         trk_ing_claim,
+    input logic                                  ing_trk_claim_ready
 );
 
   logic              dup_head;
@@ -308,7 +308,8 @@ module lhn_tracker_chk
         (ing_trk_evq_line[trk_ing_claim.core] == trk_line[claim_trk]) && active[claim_trk]));
 
   claim_held_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (trk_ing_claim_valid && !ing_trk_claim_ready) |=> trk_ing_claim_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_ing_claim_valid && !ing_trk_claim_ready) |=> trk_ing_claim_valid);
 
   claim_held_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -7,29 +7,29 @@ module lhn_trk_notice
     // absorb state of every tracker
     input logic   [NumTrk-1:0]                         state_notice_able,
     input logic   [NumTrk-1:0]                         state_notice_active,
-    input logic   [NumTrk-1:0][               LaW-1:0] pool_notice_line,
+    input logic   [NumTrk-1:0][    LaW-1:0]            pool_notice_line,
     input logic   [NumTrk-1:0]                         pool_notice_gen,
     input logic   [NumTrk-1:0]                         pool_notice_req_valid,
-    input logic   [NumTrk-1:0][             CoreW-1:0] pool_notice_req,
+    input logic   [NumTrk-1:0][  CoreW-1:0]            pool_notice_req,
     input bcast_e [NumTrk-1:0]                         state_notice_bcast,
     input logic   [NumTrk-1:0]                         state_notice_owner_valid,
-    input logic   [NumTrk-1:0][             CoreW-1:0] state_notice_owner,
-    input logic   [NumTrk-1:0][           NumPtrs-1:0] state_notice_inv_valid,
+    input logic   [NumTrk-1:0][  CoreW-1:0]            state_notice_owner,
+    input logic   [NumTrk-1:0][NumPtrs-1:0]            state_notice_inv_valid,
     input logic   [NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] state_notice_inv_core,
-    input logic   [NumTrk-1:0][           NumPtrs-1:0] state_notice_await,
-    input logic   [NumTrk-1:0][              WdbW-1:0] state_notice_slot,
+    input logic   [NumTrk-1:0][NumPtrs-1:0]            state_notice_await,
+    input logic   [NumTrk-1:0][   WdbW-1:0]            state_notice_slot,
 
     // eviction queue
-    input  logic                         [NumCores-1:0]          ing_trk_evq_valid,
-    input  logic                         [NumCores-1:0][LaW-1:0] ing_trk_evq_line,
-    input  logic                         [NumCores-1:0]          ing_trk_evq_wb,
-    output logic                                                 trk_ing_claim_valid,
-    output notice_claim_t                                        trk_ing_claim,
-    input  logic                                                 ing_trk_claim_ready,
-    input  logic                                                 pool_notice_take_valid,
-    input  logic                         [         CoreW-1:0]    pool_notice_take_core,
-    output logic                                                 notice_pool_busy_valid,
-    output logic                         [         CoreW-1:0]    notice_pool_busy_core,
+    input  logic          [NumCores-1:0]          ing_trk_evq_valid,
+    input  logic          [NumCores-1:0][LaW-1:0] ing_trk_evq_line,
+    input  logic          [NumCores-1:0]          ing_trk_evq_wb,
+    output logic                                  trk_ing_claim_valid,
+    output notice_claim_t                         trk_ing_claim,
+    input  logic                                  ing_trk_claim_ready,
+    input  logic                                  pool_notice_take_valid,
+    input  logic          [   CoreW-1:0]          pool_notice_take_core,
+    output logic                                  notice_pool_busy_valid,
+    output logic          [   CoreW-1:0]          notice_pool_busy_core,
 
     // tracked notice, head sampled in d3
     input  logic [NumTrk-1:0] lock_notice_head_d3,
@@ -41,19 +41,19 @@ module lhn_trk_notice
     output logic              notice_lock_resolve_d4,
 
     // effects on the head
-    output logic                           notice_state_claim_fire,
-    output logic         [       TrkW-1:0] notice_state_claim_trk,
-    output logic         [    NumPtrs-1:0] notice_state_claim_arrive,
-    output logic                           notice_state_claim_dec,
-    output logic                           notice_state_claim_pull,
-    output logic         [       TrkW-1:0] notice_state_res_trk_d4,
-    output logic         [    NumPtrs-1:0] notice_state_res_arrive_d4,
-    output logic                           notice_state_res_dec_d4,
-    output logic                           notice_state_res_pull_d4,
-    output ans_e                           notice_state_res_answer_d4,
-    output logic         [      HtagW-1:0] notice_state_res_htag_d4,
-    output logic         [       WdbW-1:0] notice_state_res_slot_d4,
-    output logic         [     NumTrk-1:0] notice_state_hold
+    output logic               notice_state_claim_fire,
+    output logic [   TrkW-1:0] notice_state_claim_trk,
+    output logic [NumPtrs-1:0] notice_state_claim_arrive,
+    output logic               notice_state_claim_dec,
+    output logic               notice_state_claim_pull,
+    output logic [   TrkW-1:0] notice_state_res_trk_d4,
+    output logic [NumPtrs-1:0] notice_state_res_arrive_d4,
+    output logic               notice_state_res_dec_d4,
+    output logic               notice_state_res_pull_d4,
+    output ans_e               notice_state_res_answer_d4,
+    output logic [  HtagW-1:0] notice_state_res_htag_d4,
+    output logic [   WdbW-1:0] notice_state_res_slot_d4,
+    output logic [ NumTrk-1:0] notice_state_hold
 );
 
   typedef struct packed {
@@ -79,39 +79,39 @@ module lhn_trk_notice
   } verdict_t;
 
   // scanner
-  logic          [  NumTrk-1:0]              scan_grant;
-  head_t                                     scan_pick;
-  logic                                      scan_valid_q;
-  logic          [    TrkW-1:0]              scan_trk_q;
-  head_t                                     scan_head_q;
-  logic          [NumCores-1:0]              scan_line_hit;
-  logic          [NumCores-1:0]              scan_match;
-  logic          [NumCores-1:0]              scan_first;
-  verdict_t      [NumCores-1:0]              scan_verdict;
-  verdict_t                                  scan_take;
-  logic          [   CoreW-1:0]              scan_core;
-  logic                                      scan_load;
+  logic          [  NumTrk-1:0] scan_grant;
+  head_t                        scan_pick;
+  logic                         scan_valid_q;
+  logic          [    TrkW-1:0] scan_trk_q;
+  head_t                        scan_head_q;
+  logic          [NumCores-1:0] scan_line_hit;
+  logic          [NumCores-1:0] scan_match;
+  logic          [NumCores-1:0] scan_first;
+  verdict_t      [NumCores-1:0] scan_verdict;
+  verdict_t                     scan_take;
+  logic          [   CoreW-1:0] scan_core;
+  logic                         scan_load;
 
   // claim register
-  logic                                      claim_valid_q;
-  logic          [    TrkW-1:0]              claim_trk_q;
-  notice_claim_t                             claim_q;
+  logic                         claim_valid_q;
+  logic          [    TrkW-1:0] claim_trk_q;
+  notice_claim_t                claim_q;
   // the answer is kept in the claim itself
   /* verilator lint_off UNUSEDSIGNAL */
-  verdict_t                                  claim_verdict_q;
+  verdict_t                     claim_verdict_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      claim_fire;
+  logic                         claim_fire;
 
   // tracked notice
-  logic                                      res_any_d3;
-  logic          [    TrkW-1:0]              res_trk_d3;
-  head_t                                     res_pick_d3;
-  verdict_t                                  res_verdict_d3;
-  logic                                      res_valid_q;
-  logic          [    TrkW-1:0]              res_trk_q;
-  verdict_t                                  res_verdict_q;
-  logic          [   HtagW-1:0]              res_htag_q;
-  logic          [    WdbW-1:0]              res_slot_q;
+  logic                         res_any_d3;
+  logic          [    TrkW-1:0] res_trk_d3;
+  head_t                        res_pick_d3;
+  verdict_t                     res_verdict_d3;
+  logic                         res_valid_q;
+  logic          [    TrkW-1:0] res_trk_q;
+  verdict_t                     res_verdict_q;
+  logic          [   HtagW-1:0] res_htag_q;
+  logic          [    WdbW-1:0] res_slot_q;
 
   function automatic logic [TrkW-1:0] trk_index(input logic [NumTrk-1:0] onehot);
     logic [TrkW-1:0] index;
@@ -124,18 +124,14 @@ module lhn_trk_notice
     return index;
   endfunction
 
-  function automatic head_t head_of(input logic [NumTrk-1:0] onehot,
-                                    input logic [NumTrk-1:0][LaW-1:0] line,
-                                    input logic [NumTrk-1:0] gen,
-                                    input bcast_e [NumTrk-1:0] bcast,
-                                    input logic [NumTrk-1:0] req_valid,
-                                    input logic [NumTrk-1:0][CoreW-1:0] req,
-                                    input logic [NumTrk-1:0] owner_valid,
-                                    input logic [NumTrk-1:0][CoreW-1:0] owner,
-                                    input logic [NumTrk-1:0][NumPtrs-1:0] inv_valid,
-                                    input logic [NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] inv_core,
-                                    input logic [NumTrk-1:0][NumPtrs-1:0] await,
-                                    input logic [NumTrk-1:0][WdbW-1:0] slot);
+  function automatic head_t head_of(
+      input logic [NumTrk-1:0] onehot, input logic [NumTrk-1:0][LaW-1:0] line,
+      input logic [NumTrk-1:0] gen, input bcast_e [NumTrk-1:0] bcast,
+      input logic [NumTrk-1:0] req_valid, input logic [NumTrk-1:0][CoreW-1:0] req,
+      input logic [NumTrk-1:0] owner_valid, input logic [NumTrk-1:0][CoreW-1:0] owner,
+      input logic [NumTrk-1:0][NumPtrs-1:0] inv_valid,
+      input logic [NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] inv_core,
+      input logic [NumTrk-1:0][NumPtrs-1:0] await, input logic [NumTrk-1:0][WdbW-1:0] slot);
     head_t head;
     head = '0;
     for (int t = 0; t < NumTrk; t++) begin
@@ -160,11 +156,11 @@ module lhn_trk_notice
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic verdict_t judge(input head_t head, input logic [CoreW-1:0] core,
                                      input logic wb);
-    verdict_t           verdict;
-    logic [NumPtrs-1:0] inv_hit;
-    logic               awaited;
-    logic               own;
-    logic               owner;
+    verdict_t               verdict;
+    logic     [NumPtrs-1:0] inv_hit;
+    logic                   awaited;
+    logic                   own;
+    logic                   owner;
     verdict = '0;
     for (int i = 0; i < NumPtrs; i++) begin
       inv_hit[i] = head.inv_valid[i] && (head.inv_core[i] == core);
@@ -256,7 +252,7 @@ module lhn_trk_notice
 
   // claim register, held until the ingress takes it
   assign claim_fire = claim_valid_q && ing_trk_claim_ready;
-  assign scan_load = (|scan_match) && (!claim_valid_q || claim_fire);
+  assign scan_load  = (|scan_match) && (!claim_valid_q || claim_fire);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -38,33 +38,33 @@ module lhn_trk_state
     input logic     [HtagW-1:0] snp_trk_bdone_htag,
 
     // notices taken by a head
-    input logic                  lock_state_notice_d4,
-    input logic                  lock_state_resolve_d4,
-    input logic [      TrkW-1:0] pool_state_op_trk_d4,
-    input logic                  notice_state_claim_fire,
-    input logic [      TrkW-1:0] notice_state_claim_trk,
-    input logic [   NumPtrs-1:0] notice_state_claim_arrive,
-    input logic                  notice_state_claim_dec,
-    input logic                  notice_state_claim_pull,
-    input logic [      TrkW-1:0] notice_state_res_trk_d4,
-    input logic [   NumPtrs-1:0] notice_state_res_arrive_d4,
-    input logic                  notice_state_res_dec_d4,
-    input logic                  notice_state_res_pull_d4,
-    input ans_e                  notice_state_res_answer_d4,
-    input logic [     HtagW-1:0] notice_state_res_htag_d4,
-    input logic [      WdbW-1:0] notice_state_res_slot_d4,
-    input logic [    NumTrk-1:0] notice_state_hold,
+    input logic               lock_state_notice_d4,
+    input logic               lock_state_resolve_d4,
+    input logic [   TrkW-1:0] pool_state_op_trk_d4,
+    input logic               notice_state_claim_fire,
+    input logic [   TrkW-1:0] notice_state_claim_trk,
+    input logic [NumPtrs-1:0] notice_state_claim_arrive,
+    input logic               notice_state_claim_dec,
+    input logic               notice_state_claim_pull,
+    input logic [   TrkW-1:0] notice_state_res_trk_d4,
+    input logic [NumPtrs-1:0] notice_state_res_arrive_d4,
+    input logic               notice_state_res_dec_d4,
+    input logic               notice_state_res_pull_d4,
+    input ans_e               notice_state_res_answer_d4,
+    input logic [  HtagW-1:0] notice_state_res_htag_d4,
+    input logic [   WdbW-1:0] notice_state_res_slot_d4,
+    input logic [ NumTrk-1:0] notice_state_hold,
 
     // absorb state for the notice scanner
     output logic   [NumTrk-1:0]                         state_notice_able,
     output logic   [NumTrk-1:0]                         state_notice_active,
     output bcast_e [NumTrk-1:0]                         state_notice_bcast,
     output logic   [NumTrk-1:0]                         state_notice_owner_valid,
-    output logic   [NumTrk-1:0][             CoreW-1:0] state_notice_owner,
-    output logic   [NumTrk-1:0][           NumPtrs-1:0] state_notice_inv_valid,
+    output logic   [NumTrk-1:0][  CoreW-1:0]            state_notice_owner,
+    output logic   [NumTrk-1:0][NumPtrs-1:0]            state_notice_inv_valid,
     output logic   [NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] state_notice_inv_core,
-    output logic   [NumTrk-1:0][           NumPtrs-1:0] state_notice_await,
-    output logic   [NumTrk-1:0][              WdbW-1:0] state_notice_slot,
+    output logic   [NumTrk-1:0][NumPtrs-1:0]            state_notice_await,
+    output logic   [NumTrk-1:0][   WdbW-1:0]            state_notice_slot,
 
     // deferred memory reads
     output logic         trk_mem_rd_valid,
@@ -86,26 +86,26 @@ module lhn_trk_state
 
   // per-tracker state
   logic          [NumTrk-1:0]                         active_q;
-  logic          [NumTrk-1:0][              AckW-1:0] acks_left_q;
+  logic          [NumTrk-1:0][   AckW-1:0]            acks_left_q;
   logic          [NumTrk-1:0]                         mem_wait_q;
   logic          [NumTrk-1:0]                         defer_q;
   logic          [NumTrk-1:0]                         capture_q;
   logic          [NumTrk-1:0]                         capture_sure_q;
-  logic          [NumTrk-1:0][                   1:0] beats_q;
-  logic          [NumTrk-1:0][              WdbW-1:0] slot_q;
+  logic          [NumTrk-1:0][        1:0]            beats_q;
+  logic          [NumTrk-1:0][   WdbW-1:0]            slot_q;
   ans_e          [NumTrk-1:0]                         answer_q;
   logic          [NumTrk-1:0]                         answer_pend_q;
-  logic          [NumTrk-1:0][             HtagW-1:0] answer_htag_q;
+  logic          [NumTrk-1:0][  HtagW-1:0]            answer_htag_q;
   grant_e        [NumTrk-1:0]                         grant_q;
   bcast_e        [NumTrk-1:0]                         bcast_q;
   logic          [NumTrk-1:0]                         bcast_wait_q;
   logic          [NumTrk-1:0]                         bdone_pend_q;
   logic          [NumTrk-1:0]                         owner_valid_q;
-  logic          [NumTrk-1:0][             CoreW-1:0] owner_q;
-  logic          [NumTrk-1:0][           NumPtrs-1:0] inv_valid_q;
+  logic          [NumTrk-1:0][  CoreW-1:0]            owner_q;
+  logic          [NumTrk-1:0][NumPtrs-1:0]            inv_valid_q;
   logic          [NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] inv_core_q;
-  logic          [NumTrk-1:0][           NumPtrs-1:0] evict_seen_q;
-  logic          [NumTrk-1:0][           NumPtrs-1:0] arrived_q;
+  logic          [NumTrk-1:0][NumPtrs-1:0]            evict_seen_q;
+  logic          [NumTrk-1:0][NumPtrs-1:0]            arrived_q;
 
   // conditions
   logic          [NumTrk-1:0]                         acks_done;
@@ -121,15 +121,15 @@ module lhn_trk_state
   logic          [NumTrk-1:0]                         record_notice;
   dir_trk_disp_t [NumTrk-1:0]                         rec_disp;
   logic          [NumTrk-1:0]                         ack_hit;
-  logic          [NumTrk-1:0][           NumPtrs-1:0] ack_evict_hit;
+  logic          [NumTrk-1:0][NumPtrs-1:0]            ack_evict_hit;
   logic          [NumTrk-1:0]                         data_hit;
   logic          [NumTrk-1:0]                         sent_hit;
   logic          [NumTrk-1:0]                         bcast_hit;
   logic          [NumTrk-1:0]                         bdone_hit;
   logic          [NumTrk-1:0]                         claim_hit;
   logic          [NumTrk-1:0]                         head_hit;
-  logic          [NumTrk-1:0][                   1:0] acks_taken;
-  logic          [NumTrk-1:0][              AckW-1:0] acks_added;
+  logic          [NumTrk-1:0][        1:0]            acks_taken;
+  logic          [NumTrk-1:0][   AckW-1:0]            acks_added;
 
   // answer register
   logic                                               rsp_valid_q;
@@ -213,7 +213,7 @@ module lhn_trk_state
     end
   end
 
-  assign state_lock_finished = finished_raw & ~notice_state_hold;
+  assign state_lock_finished   = finished_raw & ~notice_state_hold;
   assign state_lock_bdone_pend = bdone_pend_q;
 
   // absorb state

@@ -86,10 +86,10 @@ module tb_trk;
     int               own_c;
     bit               req_v;
     int               inv_n;
-    int               inv_c      [NumPtrs];
-    bit               ep         [NumPtrs];
-    longint           ep_cyc     [NumPtrs];
-    bit               arr        [NumPtrs];
+    int               inv_c[NumPtrs];
+    bit               ep[NumPtrs];
+    longint           ep_cyc[NumPtrs];
+    bit               arr[NumPtrs];
     bit               defer;
     bit               rd_seen;
     ans_e             exp_ans;
@@ -120,60 +120,60 @@ module tb_trk;
   } ev_t;
 
   // dut ports
-  logic                        clk;
-  logic                        rst_n;
-  logic                        dir_trk_init_done;
-  quota_t                      ctrl_trk_quota;
-  logic                        ing_trk_core_valid;
-  req_flit_t                   ing_trk_core_req;
-  logic                        trk_ing_core_ready;
-  logic          [ QuotaW-1:0] trk_ing_core_free;
-  logic                        ing_trk_evict_valid;
-  req_flit_t                   ing_trk_evict_req;
-  logic                        trk_ing_evict_ready;
-  logic                        snp_trk_ready;
-  logic                        trk_dir_issue_valid_d1;
-  dir_issue_t                  trk_dir_issue_d1;
-  logic          [DirWays-1:0] trk_dir_locked_ways_d2;
-  logic                        trk_dir_lock_held_d4;
-  logic                        trk_dir_bi_avail;
-  logic          [  HtagW-1:0] trk_dir_bi_htag;
-  logic                        dir_trk_hazard_d4;
-  logic                        dir_trk_bi_claim_d4;
-  logic          [    LaW-1:0] dir_trk_bi_line_d4;
-  logic                        dir_trk_disp_valid_d5;
-  dir_trk_disp_t               dir_trk_disp_d5;
-  logic                        dir_trk_bi_valid_d5;
-  dir_trk_disp_t               dir_trk_bi_d5;
-  logic                        rsp_trk_ack_valid;
-  snp_ack_t                    rsp_trk_ack;
-  logic                        rsp_trk_compack_valid;
-  logic          [  HtagW-1:0] rsp_trk_compack_htag;
-  logic                        rsp_trk_data_valid;
-  logic          [  HtagW-1:0] rsp_trk_data_htag;
-  logic                        rsp_trk_data_beat;
-  logic                        mem_trk_sent_valid;
-  logic          [   TrkW-1:0] mem_trk_sent_trk;
-  logic                        trk_mem_wr_valid;
-  mem_wr_req_t                 trk_mem_wr_req;
-  logic                        mem_trk_wr_ready;
-  logic                        trk_out_rsp_valid;
-  rspo_flit_t                  trk_out_rsp_flit;
-  logic                        out_trk_rsp_ready;
+  logic                                  clk;
+  logic                                  rst_n;
+  logic                                  dir_trk_init_done;
+  quota_t                                ctrl_trk_quota;
+  logic                                  ing_trk_core_valid;
+  req_flit_t                             ing_trk_core_req;
+  logic                                  trk_ing_core_ready;
+  logic          [  QuotaW-1:0]          trk_ing_core_free;
+  logic                                  ing_trk_evict_valid;
+  req_flit_t                             ing_trk_evict_req;
+  logic                                  trk_ing_evict_ready;
+  logic                                  snp_trk_ready;
+  logic                                  trk_dir_issue_valid_d1;
+  dir_issue_t                            trk_dir_issue_d1;
+  logic          [ DirWays-1:0]          trk_dir_locked_ways_d2;
+  logic                                  trk_dir_lock_held_d4;
+  logic                                  trk_dir_bi_avail;
+  logic          [   HtagW-1:0]          trk_dir_bi_htag;
+  logic                                  dir_trk_hazard_d4;
+  logic                                  dir_trk_bi_claim_d4;
+  logic          [     LaW-1:0]          dir_trk_bi_line_d4;
+  logic                                  dir_trk_disp_valid_d5;
+  dir_trk_disp_t                         dir_trk_disp_d5;
+  logic                                  dir_trk_bi_valid_d5;
+  dir_trk_disp_t                         dir_trk_bi_d5;
+  logic                                  rsp_trk_ack_valid;
+  snp_ack_t                              rsp_trk_ack;
+  logic                                  rsp_trk_compack_valid;
+  logic          [   HtagW-1:0]          rsp_trk_compack_htag;
+  logic                                  rsp_trk_data_valid;
+  logic          [   HtagW-1:0]          rsp_trk_data_htag;
+  logic                                  rsp_trk_data_beat;
+  logic                                  mem_trk_sent_valid;
+  logic          [    TrkW-1:0]          mem_trk_sent_trk;
+  logic                                  trk_mem_wr_valid;
+  mem_wr_req_t                           trk_mem_wr_req;
+  logic                                  mem_trk_wr_ready;
+  logic                                  trk_out_rsp_valid;
+  rspo_flit_t                            trk_out_rsp_flit;
+  logic                                  out_trk_rsp_ready;
   logic          [NumCores-1:0]          ing_trk_evq_valid;
   logic          [NumCores-1:0][LaW-1:0] ing_trk_evq_line;
   logic          [NumCores-1:0]          ing_trk_evq_wb;
-  logic                        trk_ing_claim_valid;
-  notice_claim_t               trk_ing_claim;
-  logic                        ing_trk_claim_ready;
-  logic                        snp_trk_bcast_valid;
-  logic          [  HtagW-1:0] snp_trk_bcast_htag;
-  logic          [   AckW-1:0] snp_trk_bcast_acks;
-  logic                        snp_trk_bdone_valid;
-  logic          [  HtagW-1:0] snp_trk_bdone_htag;
-  logic                        trk_mem_rd_valid;
-  mem_rd_disp_t                trk_mem_rd;
-  logic                        mem_trk_rd_ready;
+  logic                                  trk_ing_claim_valid;
+  notice_claim_t                         trk_ing_claim;
+  logic                                  ing_trk_claim_ready;
+  logic                                  snp_trk_bcast_valid;
+  logic          [   HtagW-1:0]          snp_trk_bcast_htag;
+  logic          [    AckW-1:0]          snp_trk_bcast_acks;
+  logic                                  snp_trk_bdone_valid;
+  logic          [   HtagW-1:0]          snp_trk_bdone_htag;
+  logic                                  trk_mem_rd_valid;
+  mem_rd_disp_t                          trk_mem_rd;
+  logic                                  mem_trk_rd_ready;
 
   lhn_tracker u_dut (
       .clk                   (clk),
@@ -617,7 +617,8 @@ module tb_trk;
   function automatic bit line_notice_pending(int li);
     for (int c = 0; c < NumCores; c++) if (evq_v[c] && evq_li[c] == li) return 1;
     foreach (ops[k]) begin
-      if ((ops[k].kind == K_EVICT || ops[k].kind == K_WB) && ops[k].line_idx == li && !op_done(k)) return 1;
+      if ((ops[k].kind == K_EVICT || ops[k].kind == K_WB) && ops[k].line_idx == li && !op_done(k))
+        return 1;
     end
     foreach (events[i]) if (events[i].kind == E_NOTICE && events[i].li == li) return 1;
     return 0;
@@ -639,12 +640,12 @@ module tb_trk;
         if (kind == K_RS) begin
           pl.named = directed ? 0 : urand(0, 1);
           pl.grant = (pl.named != 0) ? GRANT_S : GRANT_E;
-          pl.ans = ANS_NONE;
+          pl.ans   = ANS_NONE;
         end else begin
           pl.inv_n = directed ? 0 : urand(0, 3);
-          pl.ans = (kind == K_BI) ? ANS_NONE : ((urand(0, 1) == 0) ? ANS_GRANT : ANS_NONE);
+          pl.ans   = (kind == K_BI) ? ANS_NONE : ((urand(0, 1) == 0) ? ANS_GRANT : ANS_NONE);
           pl.grant = GRANT_E;
-          pl.cap = (kind == K_BI) && (pl.inv_n != 0);
+          pl.cap   = (kind == K_BI) && (pl.inv_n != 0);
         end
       end
       1: begin
@@ -656,18 +657,18 @@ module tb_trk;
           if (sub != 0) begin
             pl.own_v = 1;
             pl.inv_n = 1;
-            pl.cap = 1;
+            pl.cap   = 1;
           end
         end else if (sub == 0) begin
           pl.defer = 1;
         end else if (sub == 1) begin
           pl.own_v = 1;
           pl.own_c = req;
-          pl.ans = ANS_GRANT;
+          pl.ans   = ANS_GRANT;
         end else begin
           pl.own_v = 1;
           pl.inv_n = 1;
-          pl.ans = ANS_COMP;
+          pl.ans   = ANS_COMP;
         end
       end
       default: begin
@@ -763,14 +764,14 @@ module tb_trk;
       int c = o.inv_c[i];
       bit owner = o.own_v && (o.own_c == c);
       bit data = !given && o.cap && owner && !dirty_taken && (urand(0, 1) == 0);
-      part_op[c] = id;
+      part_op[c]   = id;
       part_kind[c] = P_INV;
       part_data[c] = 0;
       part_note[c] = !given && (urand(1, 100) <= note_pct);
-      part_wb[c] = part_note[c] && owner && (urand(0, 1) == 0);
+      part_wb[c]   = part_note[c] && owner && (urand(0, 1) == 0);
       if (data) begin
         dirty_taken = 1;
-        o.cap_data = 1;
+        o.cap_data  = 1;
         add_event(base + urand(2, delay_max), E_DATA, id, 0);
         add_event(base + urand(2, delay_max), E_DATA, id, 1);
       end
@@ -789,13 +790,14 @@ module tb_trk;
       for (int k = 0; k < pl.counted; k++) begin
         int c = given ? -1 : pick_free(req);
         if (c < 0) break;
-        part_op[c] = id;
+        part_op[c]   = id;
         part_kind[c] = P_COUNTED;
         part_note[c] = (urand(1, 100) <= note_pct);
-        part_wb[c] = 0;
+        part_wb[c]   = 0;
         part_data[c] = 0;
         n++;
-        if (part_note[c]) add_core_event(base + urand(0, delay_max), E_NOTICE, id, 0, c, 0, urand(0, 1));
+        if (part_note[c])
+          add_core_event(base + urand(0, delay_max), E_NOTICE, id, 0, c, 0, urand(0, 1));
       end
       if (!given) o.acks_exp += n;
       else o.acks_exp += pl.counted;
@@ -812,7 +814,7 @@ module tb_trk;
         part_answered[c] = 0;
         if (part_wb[c] || part_data[c]) begin
           dirty_taken = 1;
-          o.cap_data = 1;
+          o.cap_data  = 1;
         end
         o.full_n++;
         if (part_note[c]) begin
@@ -873,8 +875,9 @@ module tb_trk;
   assign ing_trk_core_valid = !in_reset && (core_q.size() != 0);
   assign ing_trk_core_req = (core_q.size() != 0) ? core_q[0] : '0;
   assign ing_trk_evict_valid = !in_reset && (nmode ? (offer_core >= 0) : (evict_q.size() != 0));
-  assign ing_trk_evict_req = nmode ? ((offer_core >= 0) ? notice_flit(offer_core) : '0) :
-      ((evict_q.size() != 0) ? evict_q[0] : '0);
+  assign ing_trk_evict_req = nmode ? ((offer_core >= 0) ? notice_flit(
+      offer_core
+  ) : '0) : ((evict_q.size() != 0) ? evict_q[0] : '0);
 
   always_comb begin
     for (int c = 0; c < NumCores; c++) begin
@@ -917,10 +920,10 @@ module tb_trk;
     for (int i = 0; i < o.inv_n; i++) begin
       if (o.inv_c[i] == c) begin
         v.arrive = i;
-        awaited = o.ep[i] && (o.ep_cyc[i] <= snap) && !o.arr[i];
+        awaited  = o.ep[i] && (o.ep_cyc[i] <= snap) && !o.arr[i];
       end
     end
-    own = o.req_v && (int'(o.core) == c);
+    own   = o.req_v && (int'(o.core) == c);
     owner = o.own_v && (o.own_c == c);
     if (awaited) begin
       v.take = 1;
@@ -958,7 +961,9 @@ module tb_trk;
       add_event(cycle + urand(2, delay_max), E_DATA, h, 1);
     end
     h = part_op[c];
-    if (h >= 0 && ops.exists(h) && part_kind[c] == P_FULL && part_note[c] && !part_answered[c]) begin
+    if (h >= 0 && ops.exists(
+            h
+        ) && part_kind[c] == P_FULL && part_note[c] && !part_answered[c]) begin
       part_answered[c] = 1;
       if (ops[h].bc_rep && !ops[h].manual_bcast) begin
         add_core_event(cycle + urand(2, delay_max), E_ACK, h, 0, c, 0, 1);
@@ -978,9 +983,10 @@ module tb_trk;
 
   function automatic int find_notice_op(rspo_flit_t f);
     foreach (ops[k]) begin
-      if ((ops[k].kind == K_EVICT || ops[k].kind == K_WB) && ops[k].core == f.dst &&
-          line_of(ops[k].line_idx) == f.line && !ops[k].ans_seen &&
-          (ops[k].st == S_ACTIVE || ops[k].st == S_RESOLVED)) begin
+      if ((ops[k].kind == K_EVICT || ops[k].kind == K_WB) && ops[k].core == f.dst && line_of(
+              ops[k].line_idx
+          ) == f.line && !ops[k].ans_seen &&
+              (ops[k].st == S_ACTIVE || ops[k].st == S_RESOLVED)) begin
         return k;
       end
     end
@@ -1003,7 +1009,7 @@ module tb_trk;
       int c = (offer_rr + k) % NumCores;
       if (evq_v[c] && evq_off_at[c] <= cycle) begin
         offer_core = c;
-        offer_rr = c;
+        offer_rr   = c;
         break;
       end
     end
@@ -1039,42 +1045,50 @@ module tb_trk;
       id = notice ? find_notice_op(f) : htag_id[f.htag];
       if (id < 0) fail($sformatf("answer for unknown htag %0h", f.htag));
       if (ops[id].st == S_RESOLVED) begin
-        if (f.op != rsp_of(ops[id].exp_ans) || f.htag != ops[id].exp_htag ||
-            (f.op == RSPO_WB_PULL && f.slot != WdbW'(ops[id].exp_slot)) || ops[id].ans_seen) begin
-          fail($sformatf("notice answered for its head: op %0d htag %0h, expected %0d htag %0h",
-                         f.op, f.htag, ops[id].exp_ans, ops[id].exp_htag));
+        if (f.op != rsp_of(
+                ops[id].exp_ans
+            ) || f.htag != ops[id].exp_htag || (f.op == RSPO_WB_PULL && f.slot !=
+                                                WdbW'(ops[id].exp_slot)) || ops[id].ans_seen) begin
+          fail($sformatf(
+               "notice answered for its head: op %0d htag %0h, expected %0d htag %0h",
+               f.op,
+               f.htag,
+               ops[id].exp_ans,
+               ops[id].exp_htag
+               ));
         end
         if (f.dst != ops[id].core || f.line != line_of(ops[id].line_idx)) fail("answer fields");
         ops[id].ans_seen = 1;
         notice_answered(int'(f.dst), f.op, f.htag, int'(f.slot));
         mark_done(id);
       end else begin
-      if (ops[id].st != S_ACTIVE || ops[id].ans == ANS_NONE || ops[id].ans_seen)
-        fail("unexpected answer");
-      if (f.htag != ops[id].htag) fail("answer tag");
-      if (f.dst != ops[id].core || f.txn != ops[id].txn || f.line != line_of(ops[id].line_idx))
-        fail("answer fields");
-      case (ops[id].ans)
-        ANS_GRANT: if (f.op != RSPO_GRANT || f.state != ops[id].grant) fail("grant answer");
-        ANS_COMP: if (f.op != RSPO_COMP) fail("comp answer");
-        ANS_EVICT_ACK: if (f.op != RSPO_EVICT_ACK) fail("evict ack answer");
-        ANS_WB_DONE: if (f.op != RSPO_WB_DONE) fail("wb done answer");
-        default: if (f.op != RSPO_WB_PULL || f.slot != WdbW'(ops[id].slot)) fail("wb pull answer");
-      endcase
-      if ((ops[id].ans == ANS_GRANT || ops[id].ans == ANS_COMP) && ops[id].acks_sent != ops[id].acks_exp) begin
-        fail("grant or comp before the last ack");
-      end
-      ops[id].ans_seen = 1;
-      if (ops[id].ans == ANS_WB_PULL) begin
-        longint base = ops[id].hold ? Never : cycle;
-        add_event(base + urand(2, delay_max), E_DATA, id, 0);
-        add_event(base + urand(2, delay_max), E_DATA, id, 1);
-      end
-      if (ops[id].needs_compack && !ops[id].manual_compack)
-        add_event(cycle + urand(1, 20), E_COMPACK, id, 0);
-      if (nmode && notice) nt_busy[ops[id].core] = 0;
-      if (nmode && !notice && ops[id].bc != BC_NONE && ops[id].req_v) own_notice(id);
-      mark_done(id);
+        if (ops[id].st != S_ACTIVE || ops[id].ans == ANS_NONE || ops[id].ans_seen)
+          fail("unexpected answer");
+        if (f.htag != ops[id].htag) fail("answer tag");
+        if (f.dst != ops[id].core || f.txn != ops[id].txn || f.line != line_of(ops[id].line_idx))
+          fail("answer fields");
+        case (ops[id].ans)
+          ANS_GRANT: if (f.op != RSPO_GRANT || f.state != ops[id].grant) fail("grant answer");
+          ANS_COMP: if (f.op != RSPO_COMP) fail("comp answer");
+          ANS_EVICT_ACK: if (f.op != RSPO_EVICT_ACK) fail("evict ack answer");
+          ANS_WB_DONE: if (f.op != RSPO_WB_DONE) fail("wb done answer");
+          default:
+          if (f.op != RSPO_WB_PULL || f.slot != WdbW'(ops[id].slot)) fail("wb pull answer");
+        endcase
+        if ((ops[id].ans == ANS_GRANT || ops[id].ans == ANS_COMP) && ops[id].acks_sent != ops[id].acks_exp) begin
+          fail("grant or comp before the last ack");
+        end
+        ops[id].ans_seen = 1;
+        if (ops[id].ans == ANS_WB_PULL) begin
+          longint base = ops[id].hold ? Never : cycle;
+          add_event(base + urand(2, delay_max), E_DATA, id, 0);
+          add_event(base + urand(2, delay_max), E_DATA, id, 1);
+        end
+        if (ops[id].needs_compack && !ops[id].manual_compack)
+          add_event(cycle + urand(1, 20), E_COMPACK, id, 0);
+        if (nmode && notice) nt_busy[ops[id].core] = 0;
+        if (nmode && !notice && ops[id].bc != BC_NONE && ops[id].req_v) own_notice(id);
+        mark_done(id);
       end
     end
 
@@ -1090,8 +1104,15 @@ module tb_trk;
       v = judge_model(h, c, evq_wb[c], cycle);
       if (!v.take || trk_ing_claim.answer != v.ans || trk_ing_claim.htag != ops[h].htag ||
           trk_ing_claim.slot != WdbW'(ops[h].slot)) begin
-        fail($sformatf("claim of core %0d: answer %0d htag %0h, expected take %0d answer %0d htag %0h",
-                       c, trk_ing_claim.answer, trk_ing_claim.htag, v.take, v.ans, ops[h].htag));
+        fail($sformatf(
+             "claim of core %0d: answer %0d htag %0h, expected take %0d answer %0d htag %0h",
+             c,
+             trk_ing_claim.answer,
+             trk_ing_claim.htag,
+             v.take,
+             v.ans,
+             ops[h].htag
+             ));
       end
       if (v.arrive >= 0) ops[h].arr[v.arrive] = 1;
       take_effect(h, v);
@@ -1110,9 +1131,10 @@ module tb_trk;
       if (!acks_in(id) || !notices_in(id) || (ops[id].cap && !ops[id].wr_seen)) begin
         fail("deferred read before every ack, notice and write");
       end
-      if (r.trk != ops[id].htag[TrkW-1:0] || r.line != line_of(ops[id].line_idx) ||
-          r.req_core != ops[id].core || r.req_txn != ops[id].txn || r.state != ops[id].grant ||
-          r.comp_follows) begin
+      if (r.trk != ops[id].htag[TrkW-1:0] || r.line != line_of(
+              ops[id].line_idx
+          ) || r.req_core != ops[id].core || r.req_txn != ops[id].txn || r.state != ops[id].grant ||
+              r.comp_follows) begin
         fail("deferred read fields");
       end
       ops[id].rd_seen = 1;
@@ -1133,8 +1155,14 @@ module tb_trk;
       end
       if (hit < 0) fail("memory write with no capture");
       if (trk_mem_wr_req.write != (ops[hit].beats_sent == 2)) begin
-        fail($sformatf("memory write flag %0d for op %0d kind %0d bc %0d beats %0d", trk_mem_wr_req.write, hit,
-                       ops[hit].kind, ops[hit].bc, ops[hit].beats_sent));
+        fail($sformatf(
+             "memory write flag %0d for op %0d kind %0d bc %0d beats %0d",
+             trk_mem_wr_req.write,
+             hit,
+             ops[hit].kind,
+             ops[hit].bc,
+             ops[hit].beats_sent
+             ));
       end
       if (!trk_mem_wr_req.write && (ops[hit].cap_data || !acks_in(hit))) begin
         fail("slot released while data may come");
@@ -1198,14 +1226,14 @@ module tb_trk;
           mark_done(h);
         end
         if (ops[id].st != S_RESOLVED) begin
-        ops[id].st = S_CHAINED;
-        ops[id].chained_once = 1;
-        if (ops[id].kind == K_EVICT || ops[id].kind == K_WB) begin
-          ops[id].flex = op_done(chain[li][0]) && (chain[li].size() > 1);
-          chain[li].insert(1, id);
-        end else begin
-          chain[li].push_back(id);
-        end
+          ops[id].st = S_CHAINED;
+          ops[id].chained_once = 1;
+          if (ops[id].kind == K_EVICT || ops[id].kind == K_WB) begin
+            ops[id].flex = op_done(chain[li][0]) && (chain[li].size() > 1);
+            chain[li].insert(1, id);
+          end else begin
+            chain[li].push_back(id);
+          end
         end
       end else begin
         drop_done(li, -1);
@@ -1505,8 +1533,8 @@ module tb_trk;
         if (!bc_done) begin
           int h = e.id;
           snp_trk_bcast_valid <= 1'b1;
-          snp_trk_bcast_htag <= ops[h].htag;
-          snp_trk_bcast_acks <= (ops[h].bc == BC_FULL) ? AckW'(ops[h].full_n) : '0;
+          snp_trk_bcast_htag  <= ops[h].htag;
+          snp_trk_bcast_acks  <= (ops[h].bc == BC_FULL) ? AckW'(ops[h].full_n) : '0;
           if (ops[h].bc == BC_FULL) ops[h].acks_exp += ops[h].full_n;
           ops[h].bc_rep = 1;
           if (!ops[h].manual_bcast) begin
@@ -1528,7 +1556,7 @@ module tb_trk;
         E_BDONE:
         if (!bd_done) begin
           snp_trk_bdone_valid <= 1'b1;
-          snp_trk_bdone_htag <= ops[e.id].htag;
+          snp_trk_bdone_htag  <= ops[e.id].htag;
           ops[e.id].bdone = 1;
           bd_done = 1;
           take = 1;
@@ -2152,7 +2180,8 @@ module tb_trk;
       if (v == 0) begin
         n_compack(id);
         expect_chained(f, 30, "CompAck in, tracker finished, report missing");
-        if (u_dut.u_lock.cmp_valid_q == '0) fail("finished tracker without its report kept no completion entry");
+        if (u_dut.u_lock.cmp_valid_q == '0)
+          fail("finished tracker without its report kept no completion entry");
         n_bdone(id);
       end else if (v == 1) begin
         n_bdone(id);
@@ -2230,7 +2259,7 @@ module tb_trk;
 
   task automatic run_notice_directed();
     delay_max = 10;
-    note_pct = 0;
+    note_pct  = 0;
     claim_pct = 100;
     dir_counted_notices();
     dir_full_held();
@@ -2277,7 +2306,7 @@ module tb_trk;
     note_pct = 35;
     void'($value$plusargs("notes=%d", note_pct));
     offer_core = -1;
-    offer_rr = 0;
+    offer_rr   = 0;
     for (int c = 0; c < NumCores; c++) begin
       evq_v[c] = 0;
       evq_li[c] = 0;
@@ -2363,8 +2392,8 @@ module tb_trk;
     end
     $display("%s allocations %0d activations %0d cycles %0d", test_name, allocs, actives, cycle);
     if (nmode) begin
-      $display("%s claims %0d resolved at d4 %0d deferred reads %0d own notices %0d", test_name, claims,
-               resolves, deferred_reads, own_notices);
+      $display("%s claims %0d resolved at d4 %0d deferred reads %0d own notices %0d", test_name,
+               claims, resolves, deferred_reads, own_notices);
       if (mode == "bcast" && (claims == 0 || resolves == 0 || deferred_reads == 0 || own_notices == 0)) begin
         fail("random run did not reach every notice path");
       end
