@@ -196,7 +196,7 @@ module lhn_tracker
   logic       [  CoreW-1:0]                         notice_busy_core;
   logic                                             evict_claimed;
   logic       [ NumTrk-1:0]                         notice_able;
-  logic       [ NumTrk-1:0]                         notice_active;
+  logic       [ NumTrk-1:0]                         notice_open;
   bcast_e     [ NumTrk-1:0]                         notice_bcast;
   logic       [ NumTrk-1:0]                         notice_owner_valid;
   logic       [ NumTrk-1:0][  CoreW-1:0]            notice_owner;
@@ -656,7 +656,7 @@ module lhn_tracker
       .notice_state_res_slot_d4  (res_slot_d4),
       .notice_state_hold         (notice_hold),
       .state_notice_able         (notice_able),
-      .state_notice_active       (notice_active),
+      .state_notice_open         (notice_open),
       .state_notice_bcast        (notice_bcast),
       .state_notice_owner_valid  (notice_owner_valid),
       .state_notice_owner        (notice_owner),
@@ -679,7 +679,7 @@ module lhn_tracker
       .clk                       (clk),
       .rst_n                     (rst_n),
       .state_notice_able         (notice_able),
-      .state_notice_active       (notice_active),
+      .state_notice_open         (notice_open),
       .pool_notice_line          (trk_line_q),
       .pool_notice_gen           (trk_gen_q),
       .pool_notice_req_valid     (trk_req_valid),

@@ -6,7 +6,7 @@ module lhn_trk_notice
 
     // absorb state of every tracker
     input logic   [NumTrk-1:0]                         state_notice_able,
-    input logic   [NumTrk-1:0]                         state_notice_active,
+    input logic   [NumTrk-1:0]                         state_notice_open,
     input logic   [NumTrk-1:0][    LaW-1:0]            pool_notice_line,
     input logic   [NumTrk-1:0]                         pool_notice_gen,
     input logic   [NumTrk-1:0]                         pool_notice_req_valid,
@@ -288,7 +288,7 @@ module lhn_trk_notice
   assign notice_state_claim_pull = claim_verdict_q.pull;
 
   // tracked notice: head state read in d3, applied at the d4 edge
-  assign res_any_d3 = pool_notice_op_d3 && |(lock_notice_head_d3 & state_notice_active);
+  assign res_any_d3 = pool_notice_op_d3 && |(lock_notice_head_d3 & state_notice_open);
   assign res_trk_d3 = trk_index(lock_notice_head_d3);
   assign res_pick_d3 = head_of(
       lock_notice_head_d3,

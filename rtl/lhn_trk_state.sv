@@ -57,7 +57,7 @@ module lhn_trk_state
 
     // absorb state for the notice scanner
     output logic   [NumTrk-1:0]                         state_notice_able,
-    output logic   [NumTrk-1:0]                         state_notice_active,
+    output logic   [NumTrk-1:0]                         state_notice_open,
     output bcast_e [NumTrk-1:0]                         state_notice_bcast,
     output logic   [NumTrk-1:0]                         state_notice_owner_valid,
     output logic   [NumTrk-1:0][  CoreW-1:0]            state_notice_owner,
@@ -225,7 +225,7 @@ module lhn_trk_state
     end
   end
 
-  assign state_notice_active = active_q;
+  assign state_notice_open = active_q & ~finished_raw;
   assign state_notice_bcast = bcast_q;
   assign state_notice_owner_valid = owner_valid_q;
   assign state_notice_owner = owner_q;

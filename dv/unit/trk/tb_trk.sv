@@ -2133,6 +2133,27 @@ module tb_trk;
     wait_answered(7, "requester Evict after release");
     settle();
 
+    // a requester's Evict during its own counted broadcast is never counted
+    pl = empty_plan();
+    pl.bc = BC_COUNTED;
+    pl.counted = 2;
+    pl.defer = 1;
+    pl.grant = GRANT_M;
+    start_scripted(li + 3, K_RU, 12, pl, id);
+    n_part(id, 46, P_COUNTED, 0, 0);
+    n_part(id, 47, P_COUNTED, 0, 0);
+    n_notice(id, 12, 0, 0);
+    n_report(id);
+    expect_waiting(12, 40, "requester Evict during its counted broadcast");
+    n_ack(id, 46, 0, 0);
+    n_ack(id, 47, 0, 0);
+    wait_read(id, "counted ReadUnique of a shared line");
+    n_compack(id);
+    n_bdone(id);
+    n_offer(12);
+    wait_answered(12, "requester Evict after release");
+    settle();
+
     // an owner that no named snoop removed keeps its notice out of the count
     pl = empty_plan();
     pl.bc = BC_COUNTED;
