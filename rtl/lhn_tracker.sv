@@ -25,6 +25,8 @@ module lhn_tracker
     output logic                                  trk_ing_claim_valid,
     output notice_claim_t                         trk_ing_claim,
     input  logic                                  ing_trk_claim_ready,
+    output logic                                  trk_ing_blocked_set_valid,
+    output logic          [    SetW-1:0]          trk_ing_blocked_set,
 
     // directory pipeline
     input  logic                        snp_trk_ready,
@@ -295,6 +297,10 @@ module lhn_tracker
   assign core_stage_set = stage_valid_q && (la_set(
       ing_trk_core_req.addr[PaW-1:LineOffW]
   ) == stage_set);
+  // the ingress passes over resends of the staged set, so one hot set holds up no other
+  assign trk_ing_blocked_set_valid = stage_valid_q;
+  assign trk_ing_blocked_set = stage_set;
+
   assign evict_stage_set = stage_valid_q && (la_set(
       ing_trk_evict_req.addr[PaW-1:LineOffW]
   ) == stage_set);
