@@ -43,11 +43,12 @@ module lhn_dir_pipe
   localparam int unsigned HoldersW = CountW + 1;
   localparam logic [HoldersW-1:0] HoldersUnknown = HoldersW'(NumCores);
 
-  function automatic logic [HoldersW-1:0] holders_of(input dir_mode_e mode,
+  // victim weight: pointers, or counted sharers plus the owner, or every core
+  function automatic logic [HoldersW-1:0] holders_of(input dir_mode_e mode, input dir_state_e state,
                                                      input logic [CountW-1:0] count);
     case (mode)
       MODE_POINTER: return HoldersW'(count);
-      MODE_COUNTED: return HoldersW'(count) + HoldersW'(2);
+      MODE_COUNTED: return HoldersW'(count) + HoldersW'(state != DST_S) + 1'b1;
       default:      return HoldersUnknown;
     endcase
   endfunction
@@ -98,6 +99,7 @@ module lhn_dir_pipe
   logic         [ DirWays-1:0]               occupied_d3;
   logic         [ DirWays-1:0]               owner_d3;
   logic         [ DirWays-1:0][HoldersW-1:0] holders_d3;
+  logic                                      unknown_tag_d3;
 
   // d4
   logic                                      valid_d4;
@@ -117,6 +119,7 @@ module lhn_dir_pipe
   logic         [ DirWays-1:0]               tag_bad_d4;
   logic         [ DirWays-1:0]               shr_bad_d4;
   logic         [ DirWays-1:0][HoldersW-1:0] holders_d4;
+  logic                                      unknown_tag_d4;
   logic                                      hit_any_d4;
   logic         [    WayW-1:0]               hit_way_d4;
   dir_shr_t                                  hit_shr_d4;
@@ -131,12 +134,18 @@ module lhn_dir_pipe
   logic                                      op_snp_valid_d4;
   snp_disp_t                                 op_snp_d4;
   logic                                      op_mem_read_d4;
+  logic                                      op_mem_defer_d4;
   mem_rd_disp_t                              op_mem_rd_d4;
   logic         [    AckW-1:0]               op_acks_d4;
   logic                                      op_need_slot_d4;
   ans_e                                      op_answer_d4;
   grant_e                                    op_state_d4;
   logic                                      op_comp_follows_d4;
+  bcast_e                                    op_bcast_d4;
+  logic                                      op_owner_valid_d4;
+  logic         [   CoreW-1:0]               op_owner_d4;
+  logic         [ NumPtrs-1:0]               op_inv_valid_d4;
+  logic         [ NumPtrs-1:0][   CoreW-1:0] op_inv_core_d4;
   logic                                      slot_free_d4;
   logic                                      needs_bi_d4;
   logic                                      victim_slot_d4;
@@ -167,19 +176,25 @@ module lhn_dir_pipe
   logic                                      snp_valid_d5;
   snp_disp_t                                 snp_d5;
   logic                                      mem_read_d5;
+  logic                                      mem_defer_d5;
   mem_rd_disp_t                              mem_rd_d5;
   logic         [    AckW-1:0]               acks_d5;
   logic                                      need_slot_d5;
   ans_e                                      answer_d5;
   grant_e                                    state_d5;
   logic                                      comp_follows_d5;
+  bcast_e                                    bcast_d5;
+  logic                                      owner_valid_d5;
+  logic         [   CoreW-1:0]               owner_d5;
+  logic         [ NumPtrs-1:0]               inv_valid_d5;
+  logic         [ NumPtrs-1:0][   CoreW-1:0] inv_core_d5;
   logic                                      take_d5;
   logic                                      bi_d5;
   logic         [    WayW-1:0]               victim_way_d5;
   logic         [     LaW-1:0]               victim_line_d5;
   dir_shr_t                                  victim_shr_d5;
   logic                                      victim_slot_d5;
-  logic                   [      WdbW-1:0]   slot_d5;
+  logic         [    WdbW-1:0]               slot_d5;
   logic         [   HtagW-1:0]               bi_htag_d5;
   dir_code_t                                 post_code_d5;
   dir_row_t                                  post_data_d5;
@@ -194,12 +209,18 @@ module lhn_dir_pipe
   logic                                      victim_snp_valid_d5;
   snp_disp_t                                 victim_snp_d5;
   logic                                      victim_mem_read_d5;
+  logic                                      victim_mem_defer_d5;
   mem_rd_disp_t                              victim_mem_rd_d5;
   logic         [    AckW-1:0]               victim_acks_d5;
   logic                                      victim_need_slot_d5;
   ans_e                                      victim_answer_d5;
   grant_e                                    victim_state_d5;
   logic                                      victim_comp_follows_d5;
+  bcast_e                                    victim_bcast_d5;
+  logic                                      victim_owner_valid_d5;
+  logic         [   CoreW-1:0]               victim_owner_d5;
+  logic         [ NumPtrs-1:0]               victim_inv_valid_d5;
+  logic         [ NumPtrs-1:0][   CoreW-1:0] victim_inv_core_d5;
 
   // directory clear, all banks in parallel
   always_ff @(posedge clk or negedge rst_n) begin
@@ -320,9 +341,12 @@ module lhn_dir_pipe
           (tag_d3[way].tag == la_tag(issue_d3.line));
       occupied_d3[way] = tag_d3[way].valid || tag_bad_d3[way];
       owner_d3[way] = (shr_d3[way].state != DST_S) || (shr_d3[way].mode == MODE_UNKNOWN);
-      holders_d3[way] = holders_of(shr_d3[way].mode, shr_d3[way].count);
+      holders_d3[way] = holders_of(shr_d3[way].mode, shr_d3[way].state, shr_d3[way].count);
     end
   end
+
+  // a way whose tag cannot be read may hold any line of the set
+  assign unknown_tag_d3 = |tag_bad_d3;
 
   // corrections are written back only by an operation that writes its row
   /* verilator lint_off UNUSEDSIGNAL */
@@ -356,6 +380,7 @@ module lhn_dir_pipe
       tag_bad_d4 <= tag_bad_d3;
       shr_bad_d4 <= shr_bad_d3;
       holders_d4 <= holders_d3;
+      unknown_tag_d4 <= unknown_tag_d3;
     end
   end
 
@@ -397,6 +422,7 @@ module lhn_dir_pipe
       .issue       (issue_d4),
       .hit         (hit_any_d4),
       .shr         (hit_shr_d4),
+      .unknown_tag (unknown_tag_d4),
       .slot        (mem_dir_wdb_slot),
       .entry_write (op_entry_write_d4),
       .entry_keep  (op_entry_keep_d4),
@@ -405,12 +431,18 @@ module lhn_dir_pipe
       .snp_valid   (op_snp_valid_d4),
       .snp         (op_snp_d4),
       .mem_read    (op_mem_read_d4),
+      .mem_defer   (op_mem_defer_d4),
       .mem_rd      (op_mem_rd_d4),
       .acks        (op_acks_d4),
       .need_slot   (op_need_slot_d4),
       .answer      (op_answer_d4),
       .state       (op_state_d4),
-      .comp_follows(op_comp_follows_d4)
+      .comp_follows(op_comp_follows_d4),
+      .bcast       (op_bcast_d4),
+      .owner_valid (op_owner_valid_d4),
+      .owner       (op_owner_d4),
+      .inv_valid   (op_inv_valid_d4),
+      .inv_core    (op_inv_core_d4)
   );
 
   // The slot offered in d4 is the one taken in d5, so a slot that the d5
@@ -455,9 +487,9 @@ module lhn_dir_pipe
   assign dir_trk_bi_claim_d4 = active_d4 && needs_bi_d4;
   assign dir_trk_bi_line_d4 = la_from(victim_code_d4.tag_word.data.tag, set_d4);
 
-  // Unknown mode is not built: an uncorrectable codeword is only flagged
-  // here, its tag way is kept out of hit and victim choice, and the
-  // codeword is written back unchanged.
+  // Recovery from an uncorrectable codeword is not built. The codeword is
+  // only flagged here, its tag way is kept out of hit and victim choice and
+  // written back unchanged, and a WriteBack that misses in its set is pulled.
   assign ecc_uncorrectable_d4 = valid_d4 && !hazard_d4 && (|{tag_bad_d4, shr_bad_d4});
 
   // d4 to d5
@@ -501,6 +533,12 @@ module lhn_dir_pipe
       answer_d5 <= op_answer_d4;
       state_d5 <= op_state_d4;
       comp_follows_d5 <= op_comp_follows_d4;
+      mem_defer_d5 <= op_mem_defer_d4;
+      bcast_d5 <= op_bcast_d4;
+      owner_valid_d5 <= op_owner_valid_d4;
+      owner_d5 <= op_owner_d4;
+      inv_valid_d5 <= op_inv_valid_d4;
+      inv_core_d5 <= op_inv_core_d4;
     end
     if (active_d4 && needs_bi_d4) begin
       victim_way_d5 <= victim_way_d4;
@@ -558,6 +596,7 @@ module lhn_dir_pipe
       .issue       (victim_issue_d5),
       .hit         (1'b1),
       .shr         (victim_shr_d5),
+      .unknown_tag (1'b0),
       .slot        (slot_d5),
       .entry_write (victim_entry_write_d5),
       .entry_keep  (victim_entry_keep_d5),
@@ -566,12 +605,18 @@ module lhn_dir_pipe
       .snp_valid   (victim_snp_valid_d5),
       .snp         (victim_snp_d5),
       .mem_read    (victim_mem_read_d5),
+      .mem_defer   (victim_mem_defer_d5),
       .mem_rd      (victim_mem_rd_d5),
       .acks        (victim_acks_d5),
       .need_slot   (victim_need_slot_d5),
       .answer      (victim_answer_d5),
       .state       (victim_state_d5),
-      .comp_follows(victim_comp_follows_d5)
+      .comp_follows(victim_comp_follows_d5),
+      .bcast       (victim_bcast_d5),
+      .owner_valid (victim_owner_valid_d5),
+      .owner       (victim_owner_d5),
+      .inv_valid   (victim_inv_valid_d5),
+      .inv_core    (victim_inv_core_d5)
   );
 
   // The victim's entry is overwritten by the allocation, and the checker
@@ -598,6 +643,12 @@ module lhn_dir_pipe
       dir_trk_disp_d5.answer = answer_d5;
       dir_trk_disp_d5.state = state_d5;
       dir_trk_disp_d5.comp_follows = comp_follows_d5;
+      dir_trk_disp_d5.bcast = bcast_d5;
+      dir_trk_disp_d5.mem_defer = mem_defer_d5;
+      dir_trk_disp_d5.owner_valid = owner_valid_d5;
+      dir_trk_disp_d5.owner = owner_d5;
+      dir_trk_disp_d5.inv_valid = inv_valid_d5;
+      dir_trk_disp_d5.inv_core = inv_core_d5;
     end
   end
 
@@ -615,6 +666,12 @@ module lhn_dir_pipe
     dir_trk_bi_d5.answer = victim_answer_d5;
     dir_trk_bi_d5.state = victim_state_d5;
     dir_trk_bi_d5.comp_follows = victim_comp_follows_d5;
+    dir_trk_bi_d5.bcast = victim_bcast_d5;
+    dir_trk_bi_d5.mem_defer = victim_mem_defer_d5;
+    dir_trk_bi_d5.owner_valid = victim_owner_valid_d5;
+    dir_trk_bi_d5.owner = victim_owner_d5;
+    dir_trk_bi_d5.inv_valid = victim_inv_valid_d5;
+    dir_trk_bi_d5.inv_core = victim_inv_core_d5;
   end
 
   assign dir_trk_bi_valid_d5 = bi_d5;

@@ -21,6 +21,7 @@ module lhn_dir_pipe_chk
     input logic                                   hazard_d4,
     input logic          [    SetW-1:0]           set_d4,
     input logic          [ DirWays-1:0]           hit_d4,
+    input dir_shr_t                               hit_shr_d4,
     input logic                                   valid_d5,
     input logic                                   active_d5,
     input logic          [    SetW-1:0]           set_d5,
@@ -29,6 +30,8 @@ module lhn_dir_pipe_chk
     input logic                                   victim_slot_d5,
     input logic                                   victim_need_slot_d5,
     input logic                                   victim_mem_read_d5,
+    input dir_shr_t                               victim_shr_d5,
+    input dir_entry_t                             entry_d5,
     input logic          [DirBanks-1:0]           bank_post_valid,
     input logic          [DirBanks-1:0]           bank_slot_valid,
     input logic          [DirBanks-1:0][RowW-1:0] bank_slot_row,
@@ -37,8 +40,11 @@ module lhn_dir_pipe_chk
     input logic                                   dir_trk_disp_valid_d5,
     input dir_trk_disp_t                          dir_trk_disp_d5,
     input logic                                   dir_trk_bi_valid_d5,
+    input dir_trk_disp_t                          dir_trk_bi_d5,
     input logic                                   dir_snp_valid_d5,
+    input snp_disp_t                              dir_snp_disp_d5,
     input logic                                   dir_bi_valid_d5,
+    input snp_disp_t                              dir_bi_snp_d5,
     input logic                                   dir_mem_rd_valid_d5,
     input logic                                   dir_mem_wdb_take_d5
 );
@@ -117,6 +123,118 @@ module lhn_dir_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     bi_d5 |-> ((victim_need_slot_d5 == victim_slot_d5) && !victim_mem_read_d5));
 
+  // broadcast dispositions
+  logic          op_active_d5;
+  dir_shr_t      op_shr_d5;
+  dir_trk_disp_t op_disp_d5;
+
+  assign op_active_d5 = dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_ACTIVE);
+  assign op_disp_d5   = dir_trk_disp_d5;
+
+  always_ff @(posedge clk) begin
+    op_shr_d5 <= hit_shr_d4;
+  end
+
+  for (genvar kind = 0; kind < 2; kind++) begin : g_kind
+    logic          active;
+    dir_trk_disp_t disp;
+    dir_shr_t      shr;
+
+    assign active = (kind == 0) ? op_active_d5 : dir_trk_bi_valid_d5;
+    assign disp   = (kind == 0) ? op_disp_d5 : dir_trk_bi_d5;
+    assign shr    = (kind == 0) ? op_shr_d5 : victim_shr_d5;
+
+    a_counted_acks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (active && (disp.bcast == BC_COUNTED)) |->
+        (disp.acks == AckW'(shr.count) + AckW'(1) + AckW'($countones(
+        disp.inv_valid
+    ))));
+
+    a_counted_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (active && (disp.bcast == BC_COUNTED)) |->
+        ((shr.mode == MODE_COUNTED) && (disp.owner_valid == (shr.state != DST_S)) &&
+         (!disp.owner_valid || (disp.owner == shr.ptr[0]))));
+
+    a_counted_named_owner_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (active && (disp.bcast == BC_COUNTED)) |->
+        ((disp.inv_valid[NumPtrs-1:1] == '0) &&
+         (!disp.inv_valid[0] || (disp.owner_valid && (disp.inv_core[0] == disp.owner)))));
+
+    a_full_no_named :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (active && (disp.bcast == BC_FULL)) |->
+        ((disp.acks == '0) && (disp.inv_valid == '0) && !disp.owner_valid &&
+         disp.data_capture));
+
+    a_owner_only_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (active && disp.owner_valid) |-> (disp.bcast == BC_COUNTED));
+
+    a_defer_no_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (active && disp.mem_defer) |-> !disp.mem_read);
+
+    for (genvar ptr = 0; ptr < NumPtrs; ptr++) begin : g_ptr
+      a_inv_core_named :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (active && disp.inv_valid[ptr]) |->
+          ((disp.inv_core[ptr] == shr.ptr[ptr]) && (shr.mode == MODE_POINTER ||
+                                                     shr.mode == MODE_COUNTED)));
+    end
+  end
+
+  a_bi_no_defer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dir_trk_bi_valid_d5 |-> !dir_trk_bi_d5.mem_defer);
+
+  // snoop dispatches agree with their dispositions
+  a_snp_bcast_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_active_d5 |-> ((op_disp_d5.bcast != BC_NONE) ? (dir_snp_valid_d5 &&
+      (dir_snp_disp_d5.bcast == op_disp_d5.bcast)) : (!dir_snp_valid_d5 ||
+      (dir_snp_disp_d5.bcast == BC_NONE))));
+
+  a_bi_snp_bcast_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dir_trk_bi_valid_d5 |-> ((dir_trk_bi_d5.bcast != BC_NONE) ? (dir_bi_valid_d5 &&
+      (dir_bi_snp_d5.bcast == dir_trk_bi_d5.bcast)) : (!dir_bi_valid_d5 ||
+      (dir_bi_snp_d5.bcast == BC_NONE))));
+
+  for (genvar kind = 0; kind < 2; kind++) begin : g_snp
+    logic          valid;
+    snp_disp_t     snp;
+    dir_trk_disp_t disp;
+
+    assign valid = (kind == 0) ? dir_snp_valid_d5 : dir_bi_valid_d5;
+    assign snp   = (kind == 0) ? dir_snp_disp_d5 : dir_bi_snp_d5;
+    assign disp  = (kind == 0) ? op_disp_d5 : dir_trk_bi_d5;
+
+    a_counted_excludes_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (valid && (snp.bcast == BC_COUNTED)) |->
+        ((snp.bcast_excl_valid == disp.owner_valid) &&
+         (!snp.bcast_excl_valid || (snp.bcast_excl == disp.owner)) &&
+         (!snp.fwd_valid || (snp.bcast_excl_valid && (snp.fwd_core == snp.bcast_excl)))));
+
+    a_full_whole_domain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (valid && (snp.bcast == BC_FULL)) |-> (!snp.bcast_excl_valid && !snp.fwd_valid));
+
+    a_bcast_no_multicast :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (valid && (snp.bcast != BC_NONE)) |-> (snp.inv_mask == '0));
+  end
+
+  // counted entries keep only the owner pointer
+  a_counted_entry_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (post_valid_d5 && entry_d5.tag.valid && (entry_d5.shr.mode == MODE_COUNTED)) |->
+      ((entry_d5.shr.ptr[NumPtrs-1:1] == '0) &&
+       ((entry_d5.shr.state != DST_S) || (entry_d5.shr.ptr[0] == '0))));
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
@@ -138,6 +256,7 @@ bind lhn_dir_pipe lhn_dir_pipe_chk u_lhn_dir_pipe_chk (
     .hazard_d4             (hazard_d4),
     .set_d4                (set_d4),
     .hit_d4                (hit_d4),
+    .hit_shr_d4            (hit_shr_d4),
     .valid_d5              (valid_d5),
     .active_d5             (active_d5),
     .set_d5                (set_d5),
@@ -146,6 +265,8 @@ bind lhn_dir_pipe lhn_dir_pipe_chk u_lhn_dir_pipe_chk (
     .victim_slot_d5        (victim_slot_d5),
     .victim_need_slot_d5   (victim_need_slot_d5),
     .victim_mem_read_d5    (victim_mem_read_d5),
+    .victim_shr_d5         (victim_shr_d5),
+    .entry_d5              (entry_d5),
     .bank_post_valid       (bank_post_valid),
     .bank_slot_valid       (bank_slot_valid),
     .bank_slot_row         (bank_slot_row),
@@ -154,8 +275,11 @@ bind lhn_dir_pipe lhn_dir_pipe_chk u_lhn_dir_pipe_chk (
     .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
     .dir_trk_disp_d5       (dir_trk_disp_d5),
     .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
+    .dir_trk_bi_d5         (dir_trk_bi_d5),
     .dir_snp_valid_d5      (dir_snp_valid_d5),
+    .dir_snp_disp_d5       (dir_snp_disp_d5),
     .dir_bi_valid_d5       (dir_bi_valid_d5),
+    .dir_bi_snp_d5         (dir_bi_snp_d5),
     .dir_mem_rd_valid_d5   (dir_mem_rd_valid_d5),
     .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5)
 );

@@ -3,24 +3,31 @@ module lhn_sharer_enc
 (
     // class and lock_owned do not change the encoding
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dir_issue_t              issue,
+    input  dir_issue_t                            issue,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    hit,
-    input  dir_shr_t                shr,
-    input  logic         [WdbW-1:0] slot,
-    output logic                    entry_write,
-    output logic                    entry_keep,
-    output logic                    alloc,
-    output dir_shr_t                shr_next,
-    output logic                    snp_valid,
-    output snp_disp_t               snp,
-    output logic                    mem_read,
-    output mem_rd_disp_t            mem_rd,
-    output logic         [AckW-1:0] acks,
-    output logic                    need_slot,
-    output ans_e                    answer,
-    output grant_e                  state,
-    output logic                    comp_follows
+    input  logic                                  hit,
+    input  dir_shr_t                              shr,
+    input  logic                                  unknown_tag,
+    input  logic         [   WdbW-1:0]            slot,
+    output logic                                  entry_write,
+    output logic                                  entry_keep,
+    output logic                                  alloc,
+    output dir_shr_t                              shr_next,
+    output logic                                  snp_valid,
+    output snp_disp_t                             snp,
+    output logic                                  mem_read,
+    output logic                                  mem_defer,
+    output mem_rd_disp_t                          mem_rd,
+    output logic         [   AckW-1:0]            acks,
+    output logic                                  need_slot,
+    output ans_e                                  answer,
+    output grant_e                                state,
+    output logic                                  comp_follows,
+    output bcast_e                                bcast,
+    output logic                                  owner_valid,
+    output logic         [  CoreW-1:0]            owner,
+    output logic         [NumPtrs-1:0]            inv_valid,
+    output logic         [NumPtrs-1:0][CoreW-1:0] inv_core
 );
 
   localparam int unsigned HolderW = $clog2(NumPtrs + 1);
@@ -40,9 +47,16 @@ module lhn_sharer_enc
   assign op_writeback = (issue.op == OP_WRITEBACK);
   assign op_back_inv = (issue.op == OP_BACK_INV);
 
-  // entry decode
-  logic               pointer_hit;
-  logic               other_hit;
+  // entry mode, an unused mode code reads as unknown
+  logic pointer_hit;
+  logic counted_hit;
+  logic unknown_hit;
+
+  assign pointer_hit = hit && (shr.mode == MODE_POINTER);
+  assign counted_hit = hit && (shr.mode == MODE_COUNTED);
+  assign unknown_hit = hit && !pointer_hit && !counted_hit;
+
+  // pointer decode
   logic [HolderW-1:0] holders;
   logic [NumPtrs-1:0] ptr_valid;
   logic [NumPtrs-1:0] ptr_match;
@@ -51,9 +65,6 @@ module lhn_sharer_enc
   logic               req_listed;
   logic               req_owner;
   logic               upgrade;
-
-  assign pointer_hit = hit && (shr.mode == MODE_POINTER);
-  assign other_hit = hit && (shr.mode != MODE_POINTER);
 
   // a count above the pointer capacity reads as full
   assign holders = !pointer_hit ? '0 : (shr.count > CountW'(NumPtrs)) ? FullHolders :
@@ -71,6 +82,19 @@ module lhn_sharer_enc
   assign req_listed = |ptr_match;
   assign req_owner = owned && ptr_match[0];
   assign upgrade = req_listed && !state_em;
+
+  // counted decode, count holds the sharers other than the owner less one
+  logic              counted_owned;
+  logic              counted_req_owner;
+  logic              counted_last;
+  logic [CountW-1:0] count_up;
+  logic [CountW-1:0] count_down;
+
+  assign counted_owned = counted_hit && (shr.state != DST_S);
+  assign counted_req_owner = counted_owned && (shr.ptr[0] == issue.req_core);
+  assign counted_last = (shr.count == '0);
+  assign count_up = (shr.count == '1) ? shr.count : shr.count + 1'b1;
+  assign count_down = shr.count - 1'b1;
 
   // requester removed from the pointers
   logic     [HolderW-1:0] base_count;
@@ -99,24 +123,64 @@ module lhn_sharer_enc
     end
   end
 
-  // pointer added for a reader
+  // pointer added for a reader, the fifth holder turns the entry counted
   logic     [PtrIdxW-1:0] add_index;
-  logic     [HolderW-1:0] add_count;
+  logic                   add_full;
   dir_shr_t               added;
 
-  assign add_index = (base_count >= FullHolders) ? PtrIdxW'(NumPtrs - 1) : PtrIdxW'(base_count);
-  assign add_count = (base_count >= FullHolders) ? FullHolders : base_count + 1'b1;
+  assign add_index = PtrIdxW'(base_count);
+  assign add_full  = (base_count >= FullHolders);
 
   always_comb begin
     added = removed;
-    added.count = CountW'(add_count);
-    added.ptr[add_index] = issue.req_core;
     if (base_count == '0) begin
       added.state = DST_EM;
     end else if (base_owned) begin
       added.state = DST_O;
     end else begin
       added.state = DST_S;
+    end
+    if (add_full) begin
+      added.mode = MODE_COUNTED;
+      added.count = CountW'(NumPtrs) - CountW'(base_owned);
+      added.ptr = '0;
+      added.ptr[0] = base_owned ? shr.ptr[0] : '0;
+    end else begin
+      added.count = CountW'(base_count) + 1'b1;
+      added.ptr[add_index] = issue.req_core;
+    end
+  end
+
+  // counted entry after a reader joins or the owner leaves
+  logic     counted_keeps_owner;
+  dir_shr_t counted_joined;
+  dir_shr_t counted_owner_gone;
+  dir_shr_t counted_sharer_gone;
+
+  assign counted_keeps_owner = counted_owned && !counted_req_owner;
+
+  always_comb begin
+    counted_joined = '0;
+    counted_joined.mode = MODE_COUNTED;
+    counted_joined.state = counted_keeps_owner ? DST_O : DST_S;
+    counted_joined.count = count_up;
+    counted_joined.ptr[0] = counted_keeps_owner ? shr.ptr[0] : '0;
+
+    counted_owner_gone = '0;
+    counted_owner_gone.mode = MODE_COUNTED;
+    counted_owner_gone.state = DST_S;
+    counted_owner_gone.count = shr.count;
+
+    // the last counted sharer leaves the owner alone in pointer mode
+    counted_sharer_gone = '0;
+    counted_sharer_gone.state = shr.state;
+    counted_sharer_gone.ptr[0] = counted_owned ? shr.ptr[0] : '0;
+    if (counted_last) begin
+      counted_sharer_gone.mode  = MODE_POINTER;
+      counted_sharer_gone.count = CountW'(1);
+    end else begin
+      counted_sharer_gone.mode  = MODE_COUNTED;
+      counted_sharer_gone.count = count_down;
     end
   end
 
@@ -135,35 +199,60 @@ module lhn_sharer_enc
   logic                  fwd_valid;
   snp_op_e               fwd_op;
   logic    [NumPtrs-1:0] inv_sel;
-  logic                  inv_all;
   logic                  read_memory;
+  logic                  pull_notice;
 
   always_comb begin
     fwd_valid = 1'b0;
     fwd_op = SNP_FWD_SHARED;
     inv_sel = '0;
-    inv_all = 1'b0;
+    bcast = BC_NONE;
     read_memory = 1'b0;
+    mem_defer = 1'b0;
     if (op_read_shared) begin
-      fwd_valid = base_owned;
-      fwd_op = SNP_FWD_SHARED;
-      inv_sel[NumPtrs-1] = (base_count == FullHolders);
-      read_memory = !base_owned && !other_hit;
+      if (unknown_hit) begin
+        bcast = BC_FULL;
+        mem_defer = 1'b1;
+      end else if (counted_hit) begin
+        fwd_valid   = counted_keeps_owner;
+        read_memory = !counted_keeps_owner;
+      end else begin
+        fwd_valid   = base_owned;
+        read_memory = !base_owned;
+      end
     end else if (op_read_unique) begin
-      fwd_valid = base_owned && !upgrade;
       fwd_op = SNP_FWD_UNIQUE;
-      inv_sel = ptr_valid & ~ptr_match & ~{{(NumPtrs - 1) {1'b0}}, fwd_valid};
-      read_memory = !base_owned && !upgrade && !other_hit;
+      if (unknown_hit) begin
+        bcast = BC_FULL;
+        mem_defer = 1'b1;
+      end else if (counted_hit) begin
+        bcast = BC_COUNTED;
+        fwd_valid = counted_owned && !counted_req_owner;
+        mem_defer = !counted_owned;
+      end else begin
+        fwd_valid = base_owned && !upgrade;
+        inv_sel = ptr_valid & ~ptr_match & ~{{(NumPtrs - 1) {1'b0}}, fwd_valid};
+        read_memory = !base_owned && !upgrade;
+      end
     end else if (op_back_inv) begin
-      fwd_valid = other_hit ? (hit && (shr.state != DST_S)) : owned;
       fwd_op = SNP_TO_HOME;
-      inv_sel = ptr_valid & ~{{(NumPtrs - 1) {1'b0}}, owned};
-      inv_all = other_hit;
+      if (unknown_hit) begin
+        bcast = BC_FULL;
+      end else if (counted_hit) begin
+        bcast = BC_COUNTED;
+        fwd_valid = counted_owned;
+      end else begin
+        fwd_valid = owned;
+        inv_sel   = ptr_valid & ~{{(NumPtrs - 1) {1'b0}}, owned};
+      end
     end
   end
 
-  // expected acks
+  // expected acks: named snoops, plus the counted sharers of a counted broadcast
   logic [HolderW-1:0] inv_count;
+  logic               counted_bcast;
+  logic [ CountW-1:0] ack_base;
+  logic [        1:0] ack_extra;
 
   always_comb begin
     inv_count = '0;
@@ -172,25 +261,36 @@ module lhn_sharer_enc
     end
   end
 
-  assign acks = inv_all ? AckW'(NumCores) : AckW'(inv_count) + AckW'(fwd_valid);
+  assign counted_bcast = (bcast == BC_COUNTED);
+  assign ack_base = counted_bcast ? shr.count : CountW'(inv_count);
+  assign ack_extra = 2'(counted_bcast) + 2'(fwd_valid);
+  assign acks = AckW'(ack_base) + AckW'(ack_extra);
 
-  // destination mask
+  // cores removed by a named invalidating snoop, by pointer position
+  logic fwd_invalidates;
+
+  assign fwd_invalidates = fwd_valid && (fwd_op != SNP_FWD_SHARED);
+
+  always_comb begin
+    inv_valid = inv_sel;
+    inv_valid[0] = inv_sel[0] || fwd_invalidates;
+    for (int i = 0; i < NumPtrs; i++) begin
+      inv_core[i] = inv_valid[i] ? shr.ptr[i] : '0;
+    end
+  end
+
+  // the owner is left out of a counted broadcast
+  assign owner_valid = counted_bcast && counted_owned;
+  assign owner = owner_valid ? shr.ptr[0] : '0;
+
+  // destination mask of named invalidations
   logic [NumCores-1:0] inv_mask;
-  logic [CoreW-1:0]    owner_core;
-
-  assign owner_core = shr.ptr[0];
 
   always_comb begin
     inv_mask = '0;
     for (int i = 0; i < NumPtrs; i++) begin
       if (inv_sel[i]) begin
         inv_mask[shr.ptr[i]] = 1'b1;
-      end
-    end
-    if (inv_all) begin
-      inv_mask = '1;
-      if (fwd_valid) begin
-        inv_mask[owner_core] = 1'b0;
       end
     end
   end
@@ -200,10 +300,27 @@ module lhn_sharer_enc
     answer = ANS_NONE;
     state = GRANT_S;
     comp_follows = 1'b0;
+    pull_notice = 1'b0;
     if (op_read_shared) begin
-      state = (base_count == '0) ? GRANT_E : GRANT_S;
+      if (unknown_hit) begin
+        state = GRANT_E;
+      end else if (counted_hit) begin
+        state = GRANT_S;
+      end else begin
+        state = (base_count == '0) ? GRANT_E : GRANT_S;
+      end
     end else if (op_read_unique) begin
-      if (upgrade) begin
+      if (unknown_hit) begin
+        state = GRANT_M;
+      end else if (counted_hit) begin
+        state = (counted_owned && state_em) ? GRANT_E : GRANT_M;
+        if (counted_req_owner) begin
+          answer = ANS_GRANT;
+        end else if (counted_owned) begin
+          answer = ANS_COMP;
+          comp_follows = 1'b1;
+        end
+      end else if (upgrade) begin
         answer = ANS_GRANT;
         state  = (shr.state == DST_S) ? GRANT_E : GRANT_M;
       end else begin
@@ -214,28 +331,44 @@ module lhn_sharer_enc
     end else if (op_evict) begin
       answer = ANS_EVICT_ACK;
     end else if (op_writeback) begin
-      answer = (req_owner || other_hit) ? ANS_WB_PULL : ANS_WB_DONE;
-    end
-    if (other_hit && (op_read_shared || op_read_unique)) begin
-      answer = ANS_NONE;
-      comp_follows = 1'b0;
+      // the home cannot tell whether an untrusted entry's data is the only copy
+      pull_notice = req_owner || counted_hit || unknown_hit || (!hit && unknown_tag);
+      answer = pull_notice ? ANS_WB_PULL : ANS_WB_DONE;
     end
   end
 
   // directory update
+  logic counted_notice;
+
+  assign counted_notice = (op_evict || (op_writeback && counted_req_owner)) && counted_hit;
+
   always_comb begin
     entry_write = 1'b0;
     entry_keep = 1'b1;
     alloc = 1'b0;
     shr_next = shr;
-    if (op_read_shared && !other_hit) begin
+    if (op_read_shared) begin
       entry_write = 1'b1;
       alloc = !hit;
-      shr_next = added;
-    end else if (op_read_unique && !other_hit) begin
+      if (unknown_hit) begin
+        shr_next = owner_entry;
+      end else if (counted_hit) begin
+        shr_next = counted_joined;
+      end else begin
+        shr_next = added;
+      end
+    end else if (op_read_unique) begin
       entry_write = 1'b1;
       alloc = !hit;
       shr_next = owner_entry;
+    end else if (counted_notice) begin
+      entry_write = 1'b1;
+      if (counted_req_owner) begin
+        shr_next = counted_owner_gone;
+      end else begin
+        shr_next   = counted_sharer_gone;
+        entry_keep = !(counted_last && !counted_owned);
+      end
     end else if ((op_evict && req_listed) || (op_writeback && req_owner)) begin
       entry_write = 1'b1;
       entry_keep = (base_count != '0);
@@ -245,19 +378,23 @@ module lhn_sharer_enc
     end
   end
 
-  assign need_slot = (op_writeback && (req_owner || other_hit)) || (op_back_inv && fwd_valid);
+  assign need_slot = (op_writeback && pull_notice) || (op_back_inv && (fwd_valid || unknown_hit)) ||
+      ((op_read_shared || op_read_unique) && unknown_hit);
 
   // dispatch records
-  assign snp_valid = fwd_valid || (inv_sel != '0) || inv_all;
-  assign mem_read  = read_memory;
+  assign snp_valid = fwd_valid || (inv_sel != '0) || (bcast != BC_NONE);
+  assign mem_read = read_memory;
 
   always_comb begin
     snp = '0;
     snp.htag = {issue.gen, issue.trk};
     snp.line = issue.line;
+    snp.bcast = bcast;
+    snp.bcast_excl_valid = owner_valid;
+    snp.bcast_excl = owner;
     snp.fwd_valid = fwd_valid;
     snp.fwd_op = fwd_op;
-    snp.fwd_core = owner_core;
+    snp.fwd_core = shr.ptr[0];
     snp.inv_mask = inv_mask;
     snp.req_core = issue.req_core;
     snp.req_txn = issue.req_txn;

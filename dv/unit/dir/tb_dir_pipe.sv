@@ -92,56 +92,70 @@ module tb_dir_pipe;
     logic [HtagW-1:0]   bi_htag;
     logic               take;
     logic [WdbW-1:0]    slot;
+    logic               hit;
+    logic               marked;
   } model_op_t;
 
   // model state
-  ref_code_t                 tag_ref;
-  ref_code_t                 shr_ref;
-  logic        [DirRowW-1:0] ram_model          [DirBanks] [DirRows];
-  dir_entry_t                golden             [ DirSets] [DirWays];
-  logic                      slot_valid         [DirBanks];
-  logic        [   RowW-1:0] slot_row           [DirBanks];
-  dir_row_t                  slot_data          [DirBanks];
-  model_op_t                 stage              [     2:5];
-  int                        victim_start;
+  ref_code_t                   tag_ref;
+  ref_code_t                   shr_ref;
+  logic          [DirRowW-1:0] ram_model          [DirBanks] [DirRows];
+  dir_entry_t                  golden             [ DirSets] [DirWays];
+  logic                        bad_tag            [ DirSets] [DirWays];
+  dir_tag_word_t               bad_tag_word       [ DirSets] [DirWays];
+  logic                        slot_valid         [DirBanks];
+  logic          [   RowW-1:0] slot_row           [DirBanks];
+  dir_row_t                    slot_data          [DirBanks];
+  model_op_t                   stage              [     2:5];
+  int                          victim_start;
 
   // stimulus pools
-  logic        [   TagW-1:0] tag_pool           [ NumTags];
-  logic        [   SetW-1:0] set_pool           [ NumSets];
-  string                     mode;
-  string                     test_name;
-  int unsigned               seed;
-  int unsigned               errors;
-  logic        [ NumWdb-1:0] wdb_free;
-  logic        [   WdbW-1:0] previous_slot;
-  logic                      previous_avail;
-  bit                        trace;
+  logic          [   TagW-1:0] tag_pool           [ NumTags];
+  logic          [   SetW-1:0] set_pool           [ NumSets];
+  string                       mode;
+  string                       test_name;
+  int unsigned                 seed;
+  int unsigned                 errors;
+  logic          [ NumWdb-1:0] wdb_free;
+  logic          [   WdbW-1:0] previous_slot;
+  logic                        previous_avail;
+  bit                          trace;
 
   // coverage counters
-  int unsigned               n_issued;
-  int unsigned               n_active;
-  int unsigned               n_writes;
-  int unsigned               n_stage_hazard;
-  int unsigned               n_slot_hazard;
-  int unsigned               n_port_conflict;
-  int unsigned               n_chained;
-  int unsigned               n_no_victim;
-  int unsigned               n_no_bi;
-  int unsigned               n_slot_replay;
-  int unsigned               n_claims;
-  int unsigned               n_claim_slot;
-  int unsigned               n_corrected_writes;
-  int unsigned               n_injected;
-  int unsigned               n_invalidations;
-  int unsigned               n_mismatch_rows;
+  int unsigned                 n_issued;
+  int unsigned                 n_active;
+  int unsigned                 n_writes;
+  int unsigned                 n_stage_hazard;
+  int unsigned                 n_slot_hazard;
+  int unsigned                 n_port_conflict;
+  int unsigned                 n_chained;
+  int unsigned                 n_no_victim;
+  int unsigned                 n_no_bi;
+  int unsigned                 n_slot_replay;
+  int unsigned                 n_claims;
+  int unsigned                 n_claim_slot;
+  int unsigned                 n_corrected_writes;
+  int unsigned                 n_injected;
+  int unsigned                 n_invalidations;
+  int unsigned                 n_mismatch_rows;
+  int unsigned                 n_double_injected;
+  int unsigned                 n_marked_ops;
+  int unsigned                 n_marked_pulls;
+  int unsigned                 n_weighed;
+  int unsigned                 n_counted_written;
+  int unsigned                 n_unknown_written;
+  int unsigned                 n_bcast_disp       [       3];
+  int unsigned                 n_bcast_victims    [       3];
 
   // backdoor to the behavioural macros
-  event                      inject_event;
-  event                      compare_event;
-  event                      scramble_event;
-  logic        [  BankW-1:0] inject_bank;
-  logic        [   RowW-1:0] inject_row;
-  int unsigned               inject_pos;
+  event                        inject_event;
+  event                        compare_event;
+  event                        scramble_event;
+  logic          [  BankW-1:0] inject_bank;
+  logic          [   RowW-1:0] inject_row;
+  int unsigned                 inject_pos;
+  int unsigned                 inject_pos2;
+  logic                        inject_two;
 
   for (genvar bank = 0; bank < DirBanks; bank++) begin : g_hook_bank
     for (genvar macro = 0; macro < NumMacros; macro++) begin : g_hook_macro
@@ -149,6 +163,10 @@ module tb_dir_pipe;
         if (inject_bank == bank && inject_pos / MacroW == macro) begin
           u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[inject_row][inject_pos % MacroW] =
               ~u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[inject_row][inject_pos % MacroW];
+        end
+        if (inject_two && inject_bank == bank && inject_pos2 / MacroW == macro) begin
+          u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[inject_row][inject_pos2 % MacroW] =
+              ~u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[inject_row][inject_pos2 % MacroW];
         end
       end
       always @(scramble_event) begin
@@ -202,6 +220,8 @@ module tb_dir_pipe;
     op.victim_slot = 1'b0;
     op.bi_htag = '0;
     op.take = 1'b0;
+    op.hit = 1'b0;
+    op.marked = 1'b0;
     return op;
   endfunction
 
@@ -212,7 +232,11 @@ module tb_dir_pipe;
   function automatic dir_row_t encode_row(input logic [SetW-1:0] set);
     dir_row_t row;
     for (int w = 0; w < int'(DirWays); w++) begin
-      row[w] = ref_encode_entry(tag_ref, shr_ref, golden[set][w]);
+      dir_code_t code;
+      code = ref_encode_entry(tag_ref, shr_ref, golden[set][w]);
+      // an uncorrectable tag word is written back as it was read
+      if (bad_tag[set][w]) code.tag_word = bad_tag_word[set][w];
+      row[w] = code;
     end
     return row;
   endfunction
@@ -258,6 +282,7 @@ module tb_dir_pipe;
     ref_code_t code;
     set = set_pool[$urandom_range(NumSets-1)];
     way = $urandom_range(DirWays - 1);
+    if (bad_tag[set][way]) return;
     tag_word = 1'($urandom());
     code = tag_word ? tag_ref : shr_ref;
     width = tag_word ? TagWordW : ShrWordW;
@@ -269,9 +294,47 @@ module tb_dir_pipe;
     inject_bank = set_bank(set);
     inject_row = set_row(set);
     inject_pos = base + bit_index;
+    inject_two = 1'b0;
     ram_model[inject_bank][inject_row][inject_pos] = ~ram_model[inject_bank][inject_row][inject_pos];
     ->inject_event;
     n_injected++;
+  endtask
+
+  // Two bits of one tag word, in a set that no operation holds in flight
+  // and no posted write covers, so that every later read sees the error.
+  task automatic inject_double_error();
+    logic [SetW-1:0] set;
+    int way;
+    int first;
+    int second;
+    int base;
+    logic [RefMaxCodeW-1:0] word;
+    dir_code_t code;
+    set = set_pool[$urandom_range(NumSets-1)];
+    way = $urandom_range(DirWays - 1);
+    if (bad_tag[set][way]) return;
+    for (int st = 2; st <= 5; st++) if (stage[st].valid && op_set(stage[st]) == set) return;
+    if (slot_valid[set_bank(set)] && slot_row[set_bank(set)] == set_row(set)) return;
+    base = way * EntryW + ShrWordW;
+    word = '0;
+    for (int p = 0; p < int'(TagWordW); p++)
+      word[p] = ram_model[set_bank(set)][set_row(set)][base+p];
+    if (ref_syndrome(tag_ref, word) != 0) return;
+    first = $urandom_range(TagWordW - 1);
+    second = (first + 1 + $urandom_range(TagWordW - 2)) % TagWordW;
+    inject_bank = set_bank(set);
+    inject_row = set_row(set);
+    inject_pos = base + first;
+    inject_pos2 = base + second;
+    inject_two = 1'b1;
+    ram_model[inject_bank][inject_row][inject_pos] = ~ram_model[inject_bank][inject_row][inject_pos];
+    ram_model[inject_bank][inject_row][inject_pos2] =
+        ~ram_model[inject_bank][inject_row][inject_pos2];
+    ->inject_event;
+    code = ram_model[set_bank(set)][set_row(set)][way*EntryW+:EntryW];
+    bad_tag[set][way] = 1'b1;
+    bad_tag_word[set][way] = code.tag_word;
+    n_double_injected++;
   endtask
 
   // d5: compare every output with the operation recorded in d4
@@ -299,6 +362,17 @@ module tb_dir_pipe;
         expected.answer = op.enc.answer;
         expected.state = op.enc.state;
         expected.comp_follows = op.enc.comp_follows;
+        expected.bcast = op.enc.bcast;
+        expected.mem_defer = op.enc.mem_defer;
+        expected.owner_valid = op.enc.owner_valid;
+        expected.owner = op.enc.owner;
+        expected.inv_valid = op.enc.inv_valid;
+        expected.inv_core = op.enc.inv_core;
+        n_bcast_disp[op.enc.bcast]++;
+        if (!op.hit && op.marked) begin
+          n_marked_ops++;
+          if (op.enc.answer == ANS_WB_PULL) n_marked_pulls++;
+        end
       end else begin
         expected.way = dir_trk_disp_d5.way;
       end
@@ -327,7 +401,7 @@ module tb_dir_pipe;
     victim_issue.op = OP_BACK_INV;
     victim_issue.line = op.victim_line;
     victim_issue.lock_owned = 1'b1;
-    victim_enc = enc_double(victim_issue, 1'b1, op.victim_shr, op.slot);
+    victim_enc = enc_double(victim_issue, 1'b1, op.victim_shr, 1'b0, op.slot);
     if (dir_trk_bi_valid_d5 !== (op.valid && op.claim)) mismatch("back-invalidation valid");
     if (op.valid && op.claim) begin
       if (victim_enc.need_slot != op.victim_slot) mismatch("model victim slot prediction");
@@ -342,6 +416,13 @@ module tb_dir_pipe;
       expected.answer = victim_enc.answer;
       expected.state = victim_enc.state;
       expected.comp_follows = victim_enc.comp_follows;
+      expected.bcast = victim_enc.bcast;
+      expected.mem_defer = victim_enc.mem_defer;
+      expected.owner_valid = victim_enc.owner_valid;
+      expected.owner = victim_enc.owner;
+      expected.inv_valid = victim_enc.inv_valid;
+      expected.inv_core = victim_enc.inv_core;
+      n_bcast_victims[victim_enc.bcast]++;
       if (dir_trk_bi_d5 !== expected) begin
         mismatch($sformatf("victim disposition %p expected %p", dir_trk_bi_d5, expected));
       end
@@ -370,6 +451,8 @@ module tb_dir_pipe;
       n_writes++;
       if (op.snap_corrected) n_corrected_writes++;
       if (!op.entry.tag.valid) n_invalidations++;
+      else if (op.entry.shr.mode == MODE_COUNTED) n_counted_written++;
+      else if (op.entry.shr.mode == MODE_UNKNOWN) n_unknown_written++;
     end
   endtask
 
@@ -385,6 +468,8 @@ module tb_dir_pipe;
     logic needs_bi;
     logic slot_free;
     logic resource_replay;
+    logic [DirWays-1:0] bad_ways;
+    logic weighed;
     op = stage[4];
     if (dir_trk_hazard_d4 !== (op.valid && op.hazard)) mismatch("hazard");
     if (!op.valid) begin
@@ -402,16 +487,20 @@ module tb_dir_pipe;
       op.disp = DISP_REPLAY;
     end else begin
       // the row read must be the model directory, after correction
-      hit_way = -1;
+      hit_way  = -1;
+      bad_ways = '0;
       for (int w = 0; w < int'(DirWays); w++) begin
         logic [RefMaxCodeW-1:0] word;
         logic [RefMaxCodeW-1:0] fixed;
         dir_code_t code;
         int status;
-        code   = op.snap[w];
-        word   = RefMaxCodeW'({code.tag_word.check, code.tag_word.data});
+        code = op.snap[w];
+        word = RefMaxCodeW'({code.tag_word.check, code.tag_word.data});
         status = ref_decode(tag_ref, word, fixed);
-        if (status == 2 || fixed[TagDataW-1:0] !== golden[set][w].tag) begin
+        bad_ways[w] = (status == 2);
+        if (bad_tag[set][w]) begin
+          if (status != 2) mismatch($sformatf("uncorrectable tag lost, set %0h way %0d", set, w));
+        end else if (status == 2 || fixed[TagDataW-1:0] !== golden[set][w].tag) begin
           mismatch($sformatf("stale or bad tag read, set %0h way %0d", set, w));
         end
         if (status == 1) op.snap_corrected = 1'b1;
@@ -421,16 +510,27 @@ module tb_dir_pipe;
           mismatch($sformatf("stale or bad sharer read, set %0h way %0d", set, w));
         end
         if (status == 1) op.snap_corrected = 1'b1;
-        valid_ways[w] = golden[set][w].tag.valid;
+        valid_ways[w] = golden[set][w].tag.valid || bad_ways[w];
         holders[w] = ref_holders(golden[set][w].shr);
-        if (golden[set][w].tag.valid && golden[set][w].tag.tag == la_tag(op.issue.line)) begin
+        if (!bad_ways[w] && golden[set][w].tag.valid && golden[set][w].tag.tag == la_tag(
+                op.issue.line
+            )) begin
           hit_way = w;
         end
       end
       hit_shr = (hit_way >= 0) ? golden[set][hit_way].shr : '0;
+      op.hit = (hit_way >= 0);
+      op.marked = (bad_ways != '0);
       op.slot = mem_dir_wdb_slot;
-      op.enc = enc_double(op.issue, hit_way >= 0, hit_shr, mem_dir_wdb_slot);
-      victim = ref_victim(valid_ways, op.locked, ctrl_dir_retired_ways, holders, victim_start);
+      op.enc = enc_double(op.issue, hit_way >= 0, hit_shr, op.marked, mem_dir_wdb_slot);
+      victim = ref_victim(valid_ways, op.locked, ctrl_dir_retired_ways | bad_ways, holders,
+                          victim_start);
+      weighed = 1'b0;
+      for (int w = 0; w < int'(DirWays); w++) begin
+        if (valid_ways[w] && !bad_ways[w] && !op.locked[w] && !ctrl_dir_retired_ways[w] &&
+            golden[set][w].shr.mode != MODE_POINTER)
+          weighed = 1'b1;
+      end
       needs_bi = op.enc.alloc && victim >= 0 && valid_ways[victim];
       op.victim_slot = needs_bi && (golden[set][victim].shr.state != DST_S ||
                                     golden[set][victim].shr.mode == MODE_UNKNOWN);
@@ -473,6 +573,7 @@ module tb_dir_pipe;
           op.bi_htag = trk_dir_bi_htag;
           n_claims++;
           if (op.victim_slot) n_claim_slot++;
+          if (weighed) n_weighed++;
         end
         if (op.enc.alloc) victim_start = (victim + 1) % DirWays;
       end
@@ -560,8 +661,15 @@ module tb_dir_pipe;
       for (int r = 0; r < int'(DirRows); r++) ram_model[b][r] = '0;
     end
     for (int s = 0; s < int'(DirSets); s++) begin
-      for (int w = 0; w < int'(DirWays); w++) golden[s][w] = '0;
+      for (int w = 0; w < int'(DirWays); w++) begin
+        golden[s][w] = '0;
+        bad_tag[s][w] = 1'b0;
+        bad_tag_word[s][w] = '0;
+      end
     end
+    n_bcast_disp = '{0, 0, 0};
+    n_bcast_victims = '{0, 0, 0};
+    inject_two = 1'b0;
     for (int s = 2; s <= 5; s++) stage[s] = empty_op();
     victim_start = 0;
     for (int t = 0; t < int'(NumTags); t++) tag_pool[t] = TagW'($urandom());
@@ -606,12 +714,20 @@ module tb_dir_pipe;
       @(negedge clk);
       draining = (cycle >= Cycles);
       if (!draining && $urandom_range(39) == 0) inject_error();
+      if (!draining && $urandom_range(499) == 0) inject_double_error();
       if ($urandom_range(299) == 0) begin
         ctrl_dir_retired_ways = ($urandom_range(1) == 0) ? '0 : sparse_mask(6);
       end
       trk_dir_issue_valid_d1 = !draining && ($urandom_range(99) < 85);
       trk_dir_issue_d1 = random_issue();
       trk_dir_locked_ways_d2 = ($urandom_range(24) == 0) ? '1 : sparse_mask(5);
+      // now and then only counted and unknown ways are left for the victim
+      if (stage[2].valid && $urandom_range(5) == 0) begin
+        for (int w = 0; w < int'(DirWays); w++) begin
+          trk_dir_locked_ways_d2[w] = golden[op_set(stage[2])][w].tag.valid &&
+              golden[op_set(stage[2])][w].shr.mode == MODE_POINTER;
+        end
+      end
       stage[2].locked = trk_dir_locked_ways_d2;
       trk_dir_lock_held_d4 = ($urandom_range(9) == 0);
       trk_dir_bi_avail = ($urandom_range(99) < 85);
@@ -658,7 +774,17 @@ module tb_dir_pipe;
              n_stage_hazard, n_slot_hazard, n_port_conflict, n_no_victim, n_no_bi, n_slot_replay);
     $display("errors injected %0d, corrected rows written %0d, invalidations %0d", n_injected,
              n_corrected_writes, n_invalidations);
+    $display("uncorrectable tags %0d, operations in marked sets %0d, pulled misses %0d",
+             n_double_injected, n_marked_ops, n_marked_pulls);
+    $display("counted rows %0d, unknown rows %0d, victims weighed %0d, broadcasts %p, victims %p",
+             n_counted_written, n_unknown_written, n_weighed, n_bcast_disp, n_bcast_victims);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
+    if (n_double_injected == 0 || n_marked_pulls == 0 || n_counted_written == 0 ||
+        n_unknown_written == 0 || n_weighed == 0 || n_bcast_disp[BC_COUNTED] == 0 ||
+        n_bcast_disp[BC_FULL] == 0 || n_bcast_victims[BC_COUNTED] == 0 ||
+        n_bcast_victims[BC_FULL] == 0) begin
+      fail("a counted or unknown case was never exercised");
+    end
     if (n_writes == 0 || n_stage_hazard == 0 || n_slot_hazard == 0 || n_chained == 0 ||
         n_claims == 0 || n_claim_slot == 0 || n_no_bi == 0 || n_slot_replay == 0 ||
         n_corrected_writes == 0 || n_invalidations == 0) begin

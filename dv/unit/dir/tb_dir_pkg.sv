@@ -82,7 +82,7 @@ package tb_dir_pkg;
   function automatic int ref_holders(input dir_shr_t shr);
     case (shr.mode)
       MODE_POINTER: return int'(shr.count);
-      MODE_COUNTED: return int'(shr.count) + 2;
+      MODE_COUNTED: return int'(shr.count) + 1 + ((shr.state != DST_S) ? 1 : 0);
       default: return 64;
     endcase
   endfunction
@@ -114,32 +114,43 @@ package tb_dir_pkg;
 
   // sharer encoder outputs
   typedef struct packed {
-    logic            entry_write;
-    logic            entry_keep;
-    logic            alloc;
-    dir_shr_t        shr_next;
-    logic            snp_valid;
-    snp_disp_t       snp;
-    logic            mem_read;
-    mem_rd_disp_t    mem_rd;
-    logic [AckW-1:0] acks;
-    logic            need_slot;
-    ans_e            answer;
-    grant_e          state;
-    logic            comp_follows;
+    logic                          entry_write;
+    logic                          entry_keep;
+    logic                          alloc;
+    dir_shr_t                      shr_next;
+    logic                          snp_valid;
+    snp_disp_t                     snp;
+    logic                          mem_read;
+    logic                          mem_defer;
+    mem_rd_disp_t                  mem_rd;
+    logic [AckW-1:0]               acks;
+    logic                          need_slot;
+    ans_e                          answer;
+    grant_e                        state;
+    logic                          comp_follows;
+    bcast_e                        bcast;
+    logic                          owner_valid;
+    logic [CoreW-1:0]              owner;
+    logic [NumPtrs-1:0]            inv_valid;
+    logic [NumPtrs-1:0][CoreW-1:0] inv_core;
   } enc_out_t;
 
-  // Pointer-mode stand-in for the sharer encoder, used by the directory
-  // pipeline testbench only. It follows the home actions loosely and covers
-  // every output; it is not a model of the real encoder.
+  // Stand-in for the sharer encoder, used by the directory pipeline
+  // testbench only. It follows the home actions loosely and drives every
+  // output with values that the pipeline checker accepts, so that the
+  // pipeline's carrying of each field is checked; it is not a model of the
+  // real encoder. An I/O read that hits marks the entry unknown, so that
+  // unknown entries take part in victim choice.
   function automatic enc_out_t enc_double(input dir_issue_t issue, input logic hit,
-                                          input dir_shr_t shr, input logic [WdbW-1:0] slot);
+                                          input dir_shr_t shr, input logic unknown_tag,
+                                          input logic [WdbW-1:0] slot);
     enc_out_t out;
     logic [NumCores-1:0] holders;
     logic listed;
     logic owned;
     int count;
     out = '0;
+    if (hit && shr.mode != MODE_POINTER) return enc_double_untracked(issue, shr, slot);
     out.snp.htag = {issue.gen, issue.trk};
     out.snp.line = issue.line;
     out.snp.req_core = issue.req_core;
@@ -187,10 +198,10 @@ package tb_dir_pkg;
             out.shr_next.ptr[count] = issue.req_core;
             out.shr_next.count = CountW'(count + 1);
           end else begin
-            out.snp_valid = 1'b1;
-            out.snp.inv_mask[shr.ptr[3]] = 1'b1;
-            out.acks = out.acks + 1'b1;
-            out.shr_next.ptr[3] = issue.req_core;
+            out.shr_next.mode = MODE_COUNTED;
+            out.shr_next.count = owned ? 3 : 4;
+            out.shr_next.ptr = '0;
+            out.shr_next.ptr[0] = owned ? shr.ptr[0] : '0;
           end
         end else begin
           out.entry_write = 1'b1;
@@ -203,6 +214,8 @@ package tb_dir_pkg;
             if (shr.ptr[p] != issue.req_core) begin
               out.snp_valid = 1'b1;
               out.acks = out.acks + 1'b1;
+              out.inv_valid[p] = 1'b1;
+              out.inv_core[p] = shr.ptr[p];
               if (p == 0 && owned) begin
                 out.snp.fwd_valid = 1'b1;
                 out.snp.fwd_op = SNP_FWD_UNIQUE;
@@ -227,6 +240,10 @@ package tb_dir_pkg;
         if (!hit) begin
           out.mem_read = 1'b1;
         end else if (issue.op == OP_IO_READ) begin
+          out.entry_write = 1'b1;
+          out.entry_keep = 1'b1;
+          out.shr_next = shr;
+          out.shr_next.mode = MODE_UNKNOWN;
           if (owned) begin
             out.snp_valid = 1'b1;
             out.snp.fwd_valid = 1'b1;
@@ -259,6 +276,10 @@ package tb_dir_pkg;
       end
       OP_EVICT, OP_WRITEBACK: begin
         out.answer = (issue.op == OP_WRITEBACK) ? ANS_WB_DONE : ANS_EVICT_ACK;
+        if (issue.op == OP_WRITEBACK && !hit && unknown_tag) begin
+          out.answer = ANS_WB_PULL;
+          out.need_slot = 1'b1;
+        end
         if (listed) begin
           int kept;
           out.entry_write = 1'b1;
@@ -288,6 +309,8 @@ package tb_dir_pkg;
         for (int p = 0; p < count; p++) begin
           out.snp_valid = 1'b1;
           out.acks = out.acks + 1'b1;
+          out.inv_valid[p] = 1'b1;
+          out.inv_core[p] = shr.ptr[p];
           if (p == 0 && owned) begin
             out.snp.fwd_valid = 1'b1;
             out.snp.fwd_op = SNP_TO_HOME;
@@ -304,6 +327,89 @@ package tb_dir_pkg;
       default: begin
       end
     endcase
+    return out;
+  endfunction
+
+  // counted and unknown hits for the stand-in
+  function automatic enc_out_t enc_double_untracked(input dir_issue_t issue, input dir_shr_t shr,
+                                                    input logic [WdbW-1:0] slot);
+    enc_out_t out;
+    logic counted;
+    logic owned;
+    out = '0;
+    out.snp.htag = {issue.gen, issue.trk};
+    out.snp.line = issue.line;
+    out.snp.req_core = issue.req_core;
+    out.snp.req_txn = issue.req_txn;
+    out.snp.slot = slot;
+    out.mem_rd.trk = issue.trk;
+    out.mem_rd.htag = {issue.gen, issue.trk};
+    out.mem_rd.line = issue.line;
+    out.mem_rd.req_core = issue.req_core;
+    out.mem_rd.req_txn = issue.req_txn;
+    counted = (shr.mode == MODE_COUNTED);
+    owned = counted && (shr.state != DST_S);
+    case (issue.op)
+      OP_READ_SHARED, OP_READ_UNIQUE, OP_BACK_INV: begin
+        out.snp_valid = 1'b1;
+        out.bcast = counted ? BC_COUNTED : BC_FULL;
+        out.entry_write = (issue.op != OP_BACK_INV);
+        out.entry_keep = (issue.op != OP_BACK_INV);
+        out.shr_next.state = DST_EM;
+        out.shr_next.count = 1;
+        out.shr_next.ptr[0] = issue.req_core;
+        out.state = GRANT_M;
+        if (counted) begin
+          out.acks = AckW'(shr.count) + 1'b1;
+          out.owner_valid = owned;
+          out.owner = owned ? shr.ptr[0] : '0;
+          out.snp.bcast_excl_valid = owned;
+          out.snp.bcast_excl = out.owner;
+          out.mem_defer = !owned && (issue.op != OP_BACK_INV);
+          if (owned && (issue.op == OP_BACK_INV || issue.req_core != shr.ptr[0])) begin
+            out.acks = out.acks + 1'b1;
+            out.inv_valid[0] = 1'b1;
+            out.inv_core[0] = shr.ptr[0];
+            out.snp.fwd_valid = 1'b1;
+            out.snp.fwd_op = (issue.op == OP_BACK_INV) ? SNP_TO_HOME : SNP_FWD_UNIQUE;
+            out.snp.fwd_core = shr.ptr[0];
+            out.need_slot = (issue.op == OP_BACK_INV);
+            out.comp_follows = (issue.op != OP_BACK_INV);
+            out.snp.comp_follows = out.comp_follows;
+            out.answer = out.comp_follows ? ANS_COMP : ANS_NONE;
+          end
+        end else begin
+          out.need_slot = 1'b1;
+          out.mem_defer = (issue.op != OP_BACK_INV);
+          out.state = (issue.op == OP_READ_SHARED) ? GRANT_E : GRANT_M;
+        end
+      end
+      OP_EVICT: begin
+        out.answer = ANS_EVICT_ACK;
+        if (counted) begin
+          out.entry_write = 1'b1;
+          out.entry_keep = (shr.count != 0) || owned;
+          out.shr_next = shr;
+          out.shr_next.ptr = '0;
+          out.shr_next.ptr[0] = owned ? shr.ptr[0] : '0;
+          if (shr.count != 0) begin
+            out.shr_next.count = shr.count - 1'b1;
+          end else begin
+            out.shr_next.mode  = MODE_POINTER;
+            out.shr_next.count = 1;
+          end
+        end
+      end
+      OP_WRITEBACK: begin
+        out.answer = ANS_WB_PULL;
+        out.need_slot = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+    out.snp.bcast = out.bcast;
+    out.mem_rd.state = out.state;
+    out.mem_rd.comp_follows = out.comp_follows;
     return out;
   endfunction
 

@@ -1,30 +1,41 @@
 module tb_shr_enc;
   import lhn_pkg::*;
 
-  localparam int unsigned Draws = 24;
+  localparam int unsigned Draws = 12;
+  localparam int unsigned WalkSteps = 40000;
+  localparam int unsigned WalkCores = 10;
+  localparam int unsigned MaxCount = (1 << CountW) - 1;
 
-  dir_issue_t              issue;
-  logic                    hit;
-  dir_shr_t                shr;
-  logic         [WdbW-1:0] slot;
-  logic                    entry_write;
-  logic                    entry_keep;
-  logic                    alloc;
-  dir_shr_t                shr_next;
-  logic                    snp_valid;
-  snp_disp_t               snp;
-  logic                    mem_read;
-  mem_rd_disp_t            mem_rd;
-  logic         [AckW-1:0] acks;
-  logic                    need_slot;
-  ans_e                    answer;
-  grant_e                  state;
-  logic                    comp_follows;
+  dir_issue_t                            issue;
+  logic                                  hit;
+  dir_shr_t                              shr;
+  logic                                  unknown_tag;
+  logic         [   WdbW-1:0]            slot;
+  logic                                  entry_write;
+  logic                                  entry_keep;
+  logic                                  alloc;
+  dir_shr_t                              shr_next;
+  logic                                  snp_valid;
+  snp_disp_t                             snp;
+  logic                                  mem_read;
+  logic                                  mem_defer;
+  mem_rd_disp_t                          mem_rd;
+  logic         [   AckW-1:0]            acks;
+  logic                                  need_slot;
+  ans_e                                  answer;
+  grant_e                                state;
+  logic                                  comp_follows;
+  bcast_e                                bcast;
+  logic                                  owner_valid;
+  logic         [  CoreW-1:0]            owner;
+  logic         [NumPtrs-1:0]            inv_valid;
+  logic         [NumPtrs-1:0][CoreW-1:0] inv_core;
 
   lhn_sharer_enc u_dut (
       .issue       (issue),
       .hit         (hit),
       .shr         (shr),
+      .unknown_tag (unknown_tag),
       .slot        (slot),
       .entry_write (entry_write),
       .entry_keep  (entry_keep),
@@ -33,74 +44,254 @@ module tb_shr_enc;
       .snp_valid   (snp_valid),
       .snp         (snp),
       .mem_read    (mem_read),
+      .mem_defer   (mem_defer),
       .mem_rd      (mem_rd),
       .acks        (acks),
       .need_slot   (need_slot),
       .answer      (answer),
       .state       (state),
-      .comp_follows(comp_follows)
+      .comp_follows(comp_follows),
+      .bcast       (bcast),
+      .owner_valid (owner_valid),
+      .owner       (owner),
+      .inv_valid   (inv_valid),
+      .inv_core    (inv_core)
   );
+
+  typedef enum {
+    NEXT_POINTER,
+    NEXT_COUNTED
+  } next_kind_e;
 
   // expected outcome of one lookup
   typedef struct {
     bit                write;
     bit                keep;
     bit                alloc;
+    next_kind_e        kind;
     dir_state_e        dstate;
-    int                count;
     bit [NumCores-1:0] holders;
     int                owner;
-    int                ptr3;
+    int                count;
     bit                fwd;
     snp_op_e           fwd_op;
     int                fwd_core;
     bit [NumCores-1:0] inv;
+    bcast_e            bcast;
+    bit                excl_valid;
+    int                excl;
     bit                mem;
+    bit                defer;
     int                acks;
     bit                slot;
     ans_e              answer;
     grant_e            grant;
+    bit                check_grant;
     bit                comp;
+    bit [NumPtrs-1:0]  named;
   } expect_t;
 
   int unsigned seed;
   int          errors;
   int          vectors;
+  string       phase;
 
-  // model written from the pointer-mode table of the interface chapter
-  function automatic expect_t model(input dir_op_e op, input bit is_hit, input dir_shr_t entry,
-                                    input int req);
+  // coverage of the cases the requirements name
+  int          n_fifth_holder;
+  int          n_counted_to_pointer_capacity;
+  int          n_counted_to_one;
+  int          n_counted_to_zero_owner;
+  int          n_counted_to_zero_no_owner;
+  int          n_counted_owner_leaves;
+  int          n_counted_ru                  [3];
+  int          n_counted_bi                  [2];
+  int          n_full                        [3];
+  int          n_marked_pull;
+
+  function automatic expect_t blank();
     expect_t e;
-    int      list     [$];
-    int      others   [$];
-    int      n;
-    bit      owned;
-    bit      listed;
-    bit      is_owner;
-    bit      pointer;
     e.write = 0;
+    e.keep = 1;
     e.alloc = 0;
+    e.kind = NEXT_POINTER;
     e.dstate = DST_S;
-    e.count = 0;
     e.holders = '0;
+    e.owner = -1;
+    e.count = 0;
     e.fwd = 0;
+    e.fwd_op = SNP_FWD_SHARED;
     e.fwd_core = 0;
     e.inv = '0;
+    e.bcast = BC_NONE;
+    e.excl_valid = 0;
+    e.excl = 0;
     e.mem = 0;
+    e.defer = 0;
     e.acks = 0;
     e.slot = 0;
-    e.comp = 0;
-    e.keep = 1;
-    e.owner = -1;
-    e.ptr3 = -1;
     e.answer = ANS_NONE;
     e.grant = GRANT_S;
-    e.fwd_op = SNP_FWD_SHARED;
-    pointer = !is_hit || (entry.mode == MODE_POINTER);
-    n = 0;
-    if (is_hit && pointer) begin
-      n = (entry.count > 4) ? 4 : int'(entry.count);
+    e.check_grant = 0;
+    e.comp = 0;
+    e.named = '0;
+    return e;
+  endfunction
+
+  // the entry after it holds exactly the requester as owner
+  function automatic void make_exclusive(ref expect_t e, input int req);
+    e.write = 1;
+    e.kind = NEXT_POINTER;
+    e.dstate = DST_EM;
+    e.holders = '0;
+    e.holders[req] = 1;
+    e.owner = req;
+    e.count = 1;
+  endfunction
+
+  // Home actions of the protocol chapter and the pointer-mode table of the
+  // interface chapter. A counted entry's count field holds its sharers other
+  // than the owner less one.
+  function automatic expect_t model(input dir_op_e op, input bit is_hit, input dir_shr_t entry,
+                                    input int req, input bit marked);
+    expect_t   e;
+    int        list        [$];
+    int        others      [$];
+    int        n;
+    bit        owned;
+    bit        listed;
+    bit        is_owner;
+    dir_mode_e mode;
+    int        counted;
+    int        entry_owner;
+    e = blank();
+    mode = is_hit ? entry.mode : MODE_POINTER;
+    if (is_hit && mode != MODE_POINTER && mode != MODE_COUNTED) mode = MODE_UNKNOWN;
+
+    // unknown entries
+    if (is_hit && mode == MODE_UNKNOWN) begin
+      case (op)
+        OP_READ_SHARED, OP_READ_UNIQUE: begin
+          make_exclusive(e, req);
+          e.bcast = BC_FULL;
+          e.slot = 1;
+          e.defer = 1;
+          e.grant = (op == OP_READ_SHARED) ? GRANT_E : GRANT_M;
+          e.check_grant = 1;
+        end
+        OP_EVICT: e.answer = ANS_EVICT_ACK;
+        OP_WRITEBACK: begin
+          e.answer = ANS_WB_PULL;
+          e.slot   = 1;
+        end
+        OP_BACK_INV: begin
+          e.keep  = 0;
+          e.bcast = BC_FULL;
+          e.slot  = 1;
+        end
+        default:  ;
+      endcase
+      return e;
     end
+
+    // counted entries
+    if (is_hit && mode == MODE_COUNTED) begin
+      counted = int'(entry.count) + 1;
+      owned = (entry.state != DST_S);
+      entry_owner = owned ? int'(entry.ptr[0]) : -1;
+      is_owner = owned && (entry_owner == req);
+      case (op)
+        OP_READ_SHARED: begin
+          // an owner asking again is served as a new reader after its removal
+          e.write = 1;
+          e.kind = NEXT_COUNTED;
+          e.count = (counted + 1 > NumCores) ? NumCores - 1 : counted;
+          e.grant = GRANT_S;
+          e.check_grant = 1;
+          if (owned && !is_owner) begin
+            e.fwd = 1;
+            e.fwd_op = SNP_FWD_SHARED;
+            e.fwd_core = entry_owner;
+            e.dstate = DST_O;
+            e.owner = entry_owner;
+            e.acks = 1;
+          end else begin
+            e.mem = 1;
+            e.dstate = DST_S;
+          end
+        end
+        OP_READ_UNIQUE: begin
+          make_exclusive(e, req);
+          e.bcast = BC_COUNTED;
+          e.acks = counted;
+          e.grant = GRANT_M;
+          e.check_grant = 1;
+          if (owned) begin
+            e.excl_valid = 1;
+            e.excl = entry_owner;
+          end
+          if (!owned) begin
+            e.defer = 1;
+          end else if (is_owner) begin
+            e.answer = ANS_GRANT;
+          end else begin
+            e.fwd = 1;
+            e.fwd_op = SNP_FWD_UNIQUE;
+            e.fwd_core = entry_owner;
+            e.named[0] = 1;
+            e.acks++;
+            e.comp   = 1;
+            e.answer = ANS_COMP;
+          end
+        end
+        OP_EVICT, OP_WRITEBACK: begin
+          e.answer = (op == OP_EVICT) ? ANS_EVICT_ACK : ANS_WB_PULL;
+          e.slot   = (op == OP_WRITEBACK);
+          if (is_owner) begin
+            e.write  = 1;
+            e.kind   = NEXT_COUNTED;
+            e.dstate = DST_S;
+            e.count  = counted - 1;
+          end else if (op == OP_EVICT) begin
+            e.write = 1;
+            if (counted > 1) begin
+              e.kind   = NEXT_COUNTED;
+              e.dstate = entry.state;
+              e.owner  = entry_owner;
+              e.count  = counted - 2;
+            end else if (owned) begin
+              e.kind = NEXT_POINTER;
+              e.dstate = entry.state;
+              e.owner = entry_owner;
+              e.holders[entry_owner] = 1;
+              e.count = 1;
+            end else begin
+              e.keep = 0;
+            end
+          end
+        end
+        OP_BACK_INV: begin
+          e.keep  = 0;
+          e.bcast = BC_COUNTED;
+          e.acks  = counted;
+          if (owned) begin
+            e.fwd = 1;
+            e.fwd_op = SNP_TO_HOME;
+            e.fwd_core = entry_owner;
+            e.slot = 1;
+            e.excl_valid = 1;
+            e.excl = entry_owner;
+            e.named[0] = 1;
+            e.acks++;
+          end
+        end
+        default: ;
+      endcase
+      return e;
+    end
+
+    // pointer entries and misses
+    n = 0;
+    if (is_hit) n = (entry.count > 4) ? 4 : int'(entry.count);
     for (int i = 0; i < n; i++) list.push_back(int'(entry.ptr[i]));
     owned  = (n > 0) && (entry.state != DST_S);
     listed = 0;
@@ -108,46 +299,18 @@ module tb_shr_enc;
     is_owner = owned && (list[0] == req);
     foreach (list[i]) if (list[i] != req) others.push_back(list[i]);
 
-    if (!pointer) begin
-      // counted and unknown entries: only notices and back-invalidations are served
-      case (op)
-        OP_EVICT: e.answer = ANS_EVICT_ACK;
-        OP_WRITEBACK: begin
-          e.answer = ANS_WB_PULL;
-          e.slot   = 1;
-        end
-        OP_BACK_INV: begin
-          e.keep = 0;
-          e.inv  = '1;
-          if (entry.state != DST_S) begin
-            e.fwd = 1;
-            e.fwd_op = SNP_TO_HOME;
-            e.fwd_core = int'(entry.ptr[0]);
-            e.inv[entry.ptr[0]] = 0;
-            e.slot = 1;
-          end
-          e.acks = NumCores;
-        end
-        default:  ;
-      endcase
-      if (op == OP_READ_SHARED) e.grant = GRANT_E;
-      return e;
-    end
-
     case (op)
       OP_READ_SHARED: begin
         // a listed requester is served as if it were not listed
         bit o = owned && !is_owner;
         int m = others.size();
-        e.write   = 1;
-        e.alloc   = !is_hit;
-        e.holders = '0;
-        foreach (others[i]) e.holders[others[i]] = 1;
+        e.write = 1;
+        e.alloc = !is_hit;
+        e.check_grant = 1;
         if (m == 0) begin
-          e.mem = 1;
+          make_exclusive(e, req);
+          e.mem   = 1;
           e.grant = GRANT_E;
-          e.dstate = DST_EM;
-          e.owner = req;
         end else begin
           e.grant  = GRANT_S;
           e.dstate = o ? DST_O : DST_S;
@@ -156,27 +319,27 @@ module tb_shr_enc;
             e.fwd_op = SNP_FWD_SHARED;
             e.fwd_core = others[0];
             e.owner = others[0];
+            e.acks = 1;
           end else begin
             e.mem = 1;
           end
           if (m == 4) begin
-            e.inv[others[3]] = 1;
-            e.holders[others[3]] = 0;
-            e.ptr3 = req;
+            e.kind  = NEXT_COUNTED;
+            e.count = (m + 1) - int'(o) - 1;
+          end else begin
+            e.kind = NEXT_POINTER;
+            foreach (others[i]) e.holders[others[i]] = 1;
+            e.holders[req] = 1;
+            e.count = m + 1;
           end
         end
-        e.holders[req] = 1;
-        e.count = (m == 4) ? 4 : m + 1;
       end
       OP_READ_UNIQUE: begin
         bit upgrade = listed && (entry.state != DST_EM);
-        e.write = 1;
+        make_exclusive(e, req);
         e.alloc = !is_hit;
-        e.dstate = DST_EM;
-        e.count = 1;
-        e.holders = '0;
-        e.holders[req] = 1;
-        e.owner = req;
+        e.check_grant = 1;
+        for (int i = 0; i < n; i++) e.named[i] = (list[i] != req);
         if (upgrade) begin
           foreach (others[i]) e.inv[others[i]] = 1;
           e.answer = ANS_GRANT;
@@ -199,17 +362,18 @@ module tb_shr_enc;
           e.answer = e.comp ? ANS_COMP : ANS_NONE;
           e.grant  = (entry.state == DST_EM) ? GRANT_E : GRANT_M;
         end
+        e.acks = $countones(e.inv) + int'(e.fwd);
       end
       OP_EVICT, OP_WRITEBACK: begin
         bit remove = (op == OP_EVICT) ? listed : is_owner;
         if (op == OP_EVICT) e.answer = ANS_EVICT_ACK;
-        else e.answer = is_owner ? ANS_WB_PULL : ANS_WB_DONE;
-        e.slot = (op == OP_WRITEBACK) && is_owner;
+        else e.answer = (is_owner || (!is_hit && marked)) ? ANS_WB_PULL : ANS_WB_DONE;
+        e.slot = (e.answer == ANS_WB_PULL);
         if (remove) begin
           e.write = 1;
+          e.kind  = NEXT_POINTER;
           e.count = others.size();
-          e.keep = (others.size() != 0);
-          e.holders = '0;
+          e.keep  = (others.size() != 0);
           foreach (others[i]) e.holders[others[i]] = 1;
           e.dstate = (owned && !is_owner) ? entry.state : DST_S;
           if (owned && !is_owner) e.owner = list[0];
@@ -223,20 +387,22 @@ module tb_shr_enc;
           e.fwd_core = list[0];
           e.slot = 1;
         end
-        foreach (list[i]) if (!(owned && i == 0)) e.inv[list[i]] = 1;
+        foreach (list[i]) begin
+          if (!(owned && i == 0)) e.inv[list[i]] = 1;
+          e.named[i] = 1;
+        end
         e.acks = n;
       end
       default: ;
     endcase
-    if (op != OP_BACK_INV) e.acks = $countones(e.inv) + int'(e.fwd);
     return e;
   endfunction
 
   task automatic fail(input string what);
     errors++;
-    if (errors <= 10) begin
-      $display("mismatch %s: op=%s hit=%0d mode=%s state=%s count=%0d ptr=%p req=%0d", what,
-               issue.op.name(), hit, shr.mode.name(), shr.state.name(), shr.count, shr.ptr,
+    if (errors <= 12) begin
+      $display("mismatch %s (%s): op=%s hit=%0d mode=%s state=%s count=%0d ptr=%p req=%0d", what,
+               phase, issue.op.name(), hit, shr.mode.name(), shr.state.name(), shr.count, shr.ptr,
                issue.req_core);
     end
   endtask
@@ -247,42 +413,64 @@ module tb_shr_enc;
     if (entry_write !== e.write) fail("entry_write");
     if (alloc !== e.alloc) fail("alloc");
     if (entry_keep !== e.keep) fail("entry_keep");
-    if (snp_valid !== (e.fwd || (e.inv != '0))) fail("snp_valid");
+
+    // snoops
+    if (snp_valid !== (e.fwd || (e.inv != '0) || (e.bcast != BC_NONE))) fail("snp_valid");
+    if (bcast !== e.bcast) fail("bcast");
     if (snp_valid) begin
       if (snp.fwd_valid !== e.fwd) fail("fwd_valid");
       if (e.fwd && (snp.fwd_op !== e.fwd_op || snp.fwd_core !== CoreW'(e.fwd_core))) fail("fwd");
       if (snp.inv_mask !== e.inv) fail("inv_mask");
+      if (snp.bcast !== e.bcast) fail("snp bcast");
+      if (snp.bcast_excl_valid !== e.excl_valid) fail("bcast_excl_valid");
+      if (e.excl_valid && snp.bcast_excl !== CoreW'(e.excl)) fail("bcast_excl");
       if (snp.htag !== {issue.gen, issue.trk} || snp.line !== issue.line) fail("snp tag");
       if (snp.req_core !== issue.req_core || snp.req_txn !== issue.req_txn) fail("snp req");
       if (snp.comp_follows !== e.comp) fail("snp comp");
       if (snp.slot !== slot) fail("snp slot");
     end
+
+    // disposition
     if (mem_read !== e.mem) fail("mem_read");
-    if (mem_read) begin
+    if (mem_defer !== e.defer) fail("mem_defer");
+    if (mem_read || mem_defer) begin
       if (mem_rd.trk !== issue.trk || mem_rd.htag !== {issue.gen, issue.trk}) fail("mem tag");
       if (mem_rd.line !== issue.line || mem_rd.req_core !== issue.req_core ||
           mem_rd.req_txn !== issue.req_txn)
         fail("mem req");
       if (mem_rd.state !== e.grant || mem_rd.comp_follows !== e.comp) fail("mem grant");
     end
-    if (acks !== AckW'(e.acks)) fail("acks");
+    if (acks !== AckW'(e.acks)) fail($sformatf("acks %0d expected %0d", acks, e.acks));
     if (need_slot !== e.slot) fail("need_slot");
     if (answer !== e.answer) fail("answer");
     if (comp_follows !== e.comp) fail("comp_follows");
-    if ((e.answer == ANS_GRANT || e.mem || e.fwd) && issue.op != OP_BACK_INV && state !== e.grant)
-      fail("state");
+    if (e.check_grant && state !== e.grant) fail("state");
+    if (owner_valid !== e.excl_valid) fail("owner_valid");
+    if (owner !== (e.excl_valid ? CoreW'(e.excl) : '0)) fail("owner");
+    if (inv_valid !== e.named) fail("inv_valid");
+    for (int i = 0; i < NumPtrs; i++) begin
+      if (inv_core[i] !== (e.named[i] ? shr.ptr[i] : '0)) fail("inv_core");
+    end
+
+    // next entry
     if (e.write && e.keep) begin
-      if (shr_next.mode !== MODE_POINTER) fail("next mode");
       if (shr_next.state !== e.dstate) fail("next state");
-      if (shr_next.count !== CountW'(e.count)) fail("next count");
-      set = '0;
-      for (int i = 0; i < NumPtrs; i++) begin
-        if (i < e.count) set[shr_next.ptr[i]] = 1;
-        else if (shr_next.ptr[i] !== '0) fail("next unused pointer");
+      if (e.kind == NEXT_COUNTED) begin
+        if (shr_next.mode !== MODE_COUNTED) fail("next mode counted");
+        if (shr_next.count !== CountW'(e.count)) fail("next count");
+        if (shr_next.ptr[0] !== ((e.owner >= 0) ? CoreW'(e.owner) : '0)) fail("next owner");
+        for (int i = 1; i < NumPtrs; i++) if (shr_next.ptr[i] !== '0) fail("next counted pointer");
+      end else begin
+        if (shr_next.mode !== MODE_POINTER) fail("next mode pointer");
+        if (shr_next.count !== CountW'(e.count)) fail("next count");
+        set = '0;
+        for (int i = 0; i < NumPtrs; i++) begin
+          if (i < e.count) set[shr_next.ptr[i]] = 1;
+          else if (shr_next.ptr[i] !== '0) fail("next unused pointer");
+        end
+        if (set !== e.holders) fail("next holders");
+        if (e.owner >= 0 && shr_next.ptr[0] !== CoreW'(e.owner)) fail("next owner");
       end
-      if (set !== e.holders) fail("next holders");
-      if (e.owner >= 0 && shr_next.ptr[0] !== CoreW'(e.owner)) fail("next owner");
-      if (e.ptr3 >= 0 && shr_next.ptr[3] !== CoreW'(e.ptr3)) fail("next pointer 3");
     end
   endtask
 
@@ -299,6 +487,24 @@ module tb_shr_enc;
     end
   endfunction
 
+  task automatic drive(input dir_op_e op, input int req, input bit is_hit, input dir_shr_t entry,
+                       input bit marked);
+    issue = '0;
+    issue.op = op;
+    issue.trk = TrkW'($urandom);
+    issue.gen = 1'($urandom);
+    issue.cls = (op == OP_EVICT || op == OP_WRITEBACK || op == OP_BACK_INV) ? CLS_EVICT : CLS_CORE;
+    issue.line = LaW'({$urandom, $urandom});
+    issue.req_core = CoreW'(req);
+    issue.req_txn = TxnW'($urandom);
+    issue.lock_owned = 1'($urandom);
+    hit = is_hit;
+    shr = entry;
+    unknown_tag = marked;
+    slot = WdbW'($urandom);
+    #1;
+  endtask
+
   dir_op_e ops[8] = '{
       OP_READ_SHARED,
       OP_READ_UNIQUE,
@@ -309,43 +515,39 @@ module tb_shr_enc;
       OP_IO_WRITE,
       OP_BACK_INV
   };
-  dir_mode_e modes[3] = '{MODE_POINTER, MODE_COUNTED, MODE_UNKNOWN};
   dir_state_e states[3] = '{DST_S, DST_EM, DST_O};
+  int counted_counts[14] = '{0, 1, 2, 3, 4, 5, 6, 7, 30, 60, 61, 62, 63, -1};
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    $display("seed %0d", seed);
-    void'($urandom(seed));
-    errors  = 0;
-    vectors = 0;
+  // every operation on every entry form, with the requester at every pointer
+  task automatic sweep();
+    phase = "sweep";
     foreach (ops[o]) begin
       for (int h = 0; h < 2; h++) begin
-        foreach (modes[m]) begin
+        for (int m = 0; m < 4; m++) begin
           foreach (states[s]) begin
-            for (int c = 0; c <= 7; c++) begin
+            foreach (counted_counts[ci]) begin
               for (int rpos = -1; rpos < int'(NumPtrs); rpos++) begin
                 for (int d = 0; d < Draws; d++) begin
                   int req;
+                  bit is_hit;
+                  bit marked;
+                  dir_shr_t entry;
                   req = $urandom_range(NumCores - 1);
-                  issue = '0;
-                  issue.op = ops[o];
-                  issue.trk = TrkW'($urandom);
-                  issue.gen = 1'($urandom);
-                  issue.cls = CLS_CORE;
-                  issue.line = LaW'({$urandom, $urandom});
-                  issue.req_core = CoreW'(req);
-                  issue.req_txn = TxnW'($urandom);
-                  hit = (ops[o] == OP_BACK_INV) ? 1'b1 : 1'(h);
-                  slot = WdbW'($urandom);
-                  shr = '0;
-                  shr.mode = modes[m];
-                  shr.state = states[s];
-                  shr.count = CountW'(c);
-                  draw_pointers(shr.ptr, req);
-                  if (rpos >= 0) shr.ptr[rpos] = CoreW'(req);
+                  is_hit = (ops[o] == OP_BACK_INV) ? 1'b1 : 1'(h);
+                  marked = 1'($urandom);
+                  entry = dir_shr_t'({$urandom, $urandom});
+                  entry.mode = dir_mode_e'(m);
+                  entry.state = states[s];
+                  // counted entries in DST_EM are not formed by the protocol
+                  if (m == int'(MODE_COUNTED) && states[s] == DST_EM) entry.state = DST_O;
+                  if (counted_counts[ci] < 0) entry.count = CountW'($urandom);
+                  else entry.count = CountW'(counted_counts[ci]);
+                  if (m == int'(MODE_POINTER) && counted_counts[ci] > 7) continue;
+                  draw_pointers(entry.ptr, req);
+                  if (rpos >= 0) entry.ptr[rpos] = CoreW'(req);
                   // pointers past the count are left random on purpose
-                  #1;
-                  check(model(ops[o], hit, shr, req));
+                  drive(ops[o], req, is_hit, entry, marked);
+                  check(model(ops[o], is_hit, entry, req, marked));
                 end
               end
             end
@@ -353,7 +555,280 @@ module tb_shr_enc;
         end
       end
     end
+  endtask
+
+  // The walks keep a directory entry and the true holders of one line side
+  // by side, so that the count semantics are checked against the holders.
+  dir_shr_t                cur;
+  bit                      cur_valid;
+  bit       [NumCores-1:0] true_holders;
+  int                      true_owner;
+
+  task automatic reset_line();
+    cur = '0;
+    cur_valid = 0;
+    true_holders = '0;
+    true_owner = -1;
+  endtask
+
+  function automatic int true_sharers(input int exclude);
+    int n = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (true_holders[c] && c != true_owner && c != exclude) n++;
+    end
+    return n;
+  endfunction
+
+  task automatic walk_fail(input string what);
+    errors++;
+    if (errors <= 12) begin
+      $display("walk mismatch %s (%s): entry valid=%0d mode=%s state=%s count=%0d ptr=%p", what,
+               phase, cur_valid, cur.mode.name(), cur.state.name(), cur.count, cur.ptr);
+      $display("  true holders %h owner %0d", true_holders, true_owner);
+    end
+  endtask
+
+  // entry against the true holders
+  task automatic check_entry();
+    bit [NumCores-1:0] set;
+    if (!cur_valid) begin
+      if (true_holders != '0) walk_fail("entry dropped while held");
+      return;
+    end
+    if (cur.mode == MODE_UNKNOWN) return;
+    if (true_holders == '0) walk_fail("entry kept without holders");
+    if ((cur.state != DST_S) != (true_owner >= 0)) walk_fail("owner state");
+    if (true_owner >= 0 && cur.ptr[0] != CoreW'(true_owner)) walk_fail("owner pointer");
+    if (cur.mode == MODE_COUNTED) begin
+      if (int'(cur.count) + 1 != true_sharers(-1)) walk_fail("counted sharers");
+    end else begin
+      set = '0;
+      for (int i = 0; i < int'(cur.count) && i < NumPtrs; i++) set[cur.ptr[i]] = 1;
+      if (int'(cur.count) > NumPtrs || set != true_holders) walk_fail("pointer holders");
+    end
+  endtask
+
+  // one operation through the encoder, then the entry and the holders advance
+  task automatic step(input dir_op_e op, input int core);
+    expect_t e;
+    dir_mode_e mode_before;
+    int count_before;
+    bit owned_before;
+    mode_before  = cur_valid ? cur.mode : MODE_POINTER;
+    count_before = int'(cur.count);
+    owned_before = cur_valid && (cur.state != DST_S);
+    drive(op, core, cur_valid, cur, 1'b0);
+    e = model(op, cur_valid, cur, core, 1'b0);
+    check(e);
+
+    // acks equal the holders reached, the requester acking its own counted broadcast
+    if (bcast == BC_COUNTED) begin
+      int named = (true_owner >= 0 && !(op == OP_READ_UNIQUE && true_owner == core)) ? 1 : 0;
+      if (int'(acks) != true_sharers(-1) + named) walk_fail("counted broadcast acks");
+      if (op == OP_READ_UNIQUE) n_counted_ru[(true_owner<0)?0 : (true_owner==core)?1 : 2]++;
+      else n_counted_bi[(true_owner<0)?0 : 1]++;
+    end else if (bcast == BC_NONE && (op == OP_READ_UNIQUE || op == OP_BACK_INV)) begin
+      int others = 0;
+      for (int c = 0; c < NumCores; c++)
+      if (true_holders[c] && (c != core || op == OP_BACK_INV)) others++;
+      if (int'(acks) != others) walk_fail("named acks");
+    end
+    if (bcast == BC_FULL) n_full[(op==OP_READ_SHARED)?0 : (op==OP_READ_UNIQUE)?1 : 2]++;
+
+    // directory
+    if (entry_write || op == OP_BACK_INV) begin
+      cur_valid = entry_write && entry_keep && op != OP_BACK_INV;
+      cur = cur_valid ? shr_next : '0;
+    end
+
+    // holders
+    case (op)
+      OP_READ_SHARED: begin
+        if (bcast == BC_FULL || true_holders == '0) begin
+          true_holders = '0;
+          true_owner   = core;
+        end
+        true_holders[core] = 1;
+      end
+      OP_READ_UNIQUE: begin
+        true_holders = '0;
+        true_holders[core] = 1;
+        true_owner = core;
+      end
+      OP_EVICT, OP_WRITEBACK: begin
+        true_holders[core] = 0;
+        if (true_owner == core) true_owner = -1;
+      end
+      OP_BACK_INV: begin
+        true_holders = '0;
+        true_owner   = -1;
+      end
+      default: ;
+    endcase
+    check_entry();
+
+    // boundaries crossed
+    if (mode_before == MODE_POINTER && cur_valid && cur.mode == MODE_COUNTED) n_fifth_holder++;
+    if (mode_before == MODE_COUNTED && op inside {OP_EVICT, OP_WRITEBACK} && cur_valid) begin
+      if (cur.mode == MODE_COUNTED && count_before == int'(NumPtrs) && owned_before == (cur.state != DST_S))
+        n_counted_to_pointer_capacity++;
+      if (cur.mode == MODE_COUNTED && cur.count == 0 && count_before == 1) n_counted_to_one++;
+      if (cur.mode == MODE_COUNTED && owned_before && cur.state == DST_S) n_counted_owner_leaves++;
+      if (cur.mode == MODE_POINTER) n_counted_to_zero_owner++;
+    end
+    if (mode_before == MODE_COUNTED && op == OP_EVICT && !cur_valid) n_counted_to_zero_no_owner++;
+  endtask
+
+  function automatic int first_holder(input bit skip_owner);
+    for (int c = 0; c < NumCores; c++) begin
+      if (true_holders[c] && !(skip_owner && c == true_owner)) return c;
+    end
+    return -1;
+  endfunction
+
+  task automatic evict_sharers_down_to(input int left);
+    while (true_sharers(-1) > left) step(OP_EVICT, first_holder(1));
+  endtask
+
+  task automatic directed();
+    phase = "directed, no owner";
+    reset_line();
+    step(OP_READ_SHARED, 1);
+    step(OP_READ_SHARED, 2);
+    step(OP_WRITEBACK, 1);
+    for (int c = 3; c <= 5; c++) step(OP_READ_SHARED, c);
+    if (cur.mode != MODE_POINTER || cur.count != 4) walk_fail("four sharers in pointers");
+    step(OP_READ_SHARED, 6);
+    if (cur.mode != MODE_COUNTED || cur.count != 4) walk_fail("fifth sharer counted");
+    step(OP_READ_SHARED, 7);
+    evict_sharers_down_to(4);
+    if (cur.mode != MODE_COUNTED || cur.count != 3) walk_fail("four sharers stay counted");
+    evict_sharers_down_to(1);
+    if (cur.mode != MODE_COUNTED || cur.count != 0) walk_fail("one counted sharer");
+    evict_sharers_down_to(0);
+    if (cur_valid) walk_fail("last counted sharer leaves the entry");
+
+    phase = "directed, owner";
+    reset_line();
+    step(OP_READ_SHARED, 10);
+    for (int c = 11; c <= 13; c++) step(OP_READ_SHARED, c);
+    if (cur.mode != MODE_POINTER || cur.state != DST_O) walk_fail("owner and three sharers");
+    step(OP_READ_SHARED, 14);
+    if (cur.mode != MODE_COUNTED || cur.count != 3 || cur.state != DST_O) walk_fail("fifth holder");
+    step(OP_READ_SHARED, 15);
+    evict_sharers_down_to(0);
+    if (cur.mode != MODE_POINTER || cur.count != 1 || cur.ptr[0] != 10) walk_fail("owner alone");
+    step(OP_WRITEBACK, 10);
+    if (cur_valid) walk_fail("owner alone leaves");
+
+    phase = "directed, owner leaves a counted entry";
+    reset_line();
+    for (int c = 20; c <= 25; c++) step(OP_READ_SHARED, c);
+    step(OP_WRITEBACK, 20);
+    if (cur.mode != MODE_COUNTED || cur.state != DST_S) walk_fail("owner removed from counted");
+    evict_sharers_down_to(0);
+
+    phase = "directed, counted ReadUnique";
+    for (int kind = 0; kind < 4; kind++) begin
+      reset_line();
+      for (int c = 30; c <= 36; c++) step(OP_READ_SHARED, c);
+      if (kind == 1 || kind == 3) step(OP_WRITEBACK, 30);
+      case (kind)
+        0: step(OP_READ_UNIQUE, 30);
+        1: step(OP_READ_UNIQUE, 33);
+        2: step(OP_READ_UNIQUE, 40);
+        default: step(OP_READ_UNIQUE, 41);
+      endcase
+      step(OP_READ_UNIQUE, 42);
+    end
+
+    phase = "directed, counted back-invalidation";
+    for (int kind = 0; kind < 2; kind++) begin
+      reset_line();
+      for (int c = 44; c <= 50; c++) step(OP_READ_SHARED, c);
+      if (kind == 1) step(OP_WRITEBACK, 44);
+      step(OP_BACK_INV, 0);
+    end
+
+    phase = "directed, unknown";
+    foreach (ops[o]) begin
+      if (ops[o] inside {OP_AMO, OP_IO_READ, OP_IO_WRITE}) continue;
+      reset_line();
+      for (int c = 2; c <= 8; c++) step(OP_READ_SHARED, c);
+      cur.mode = MODE_UNKNOWN;
+      step(ops[o], (ops[o] == OP_EVICT) ? 5 : (ops[o] == OP_WRITEBACK) ? 2 : 60);
+    end
+
+    phase = "directed, writeback miss";
+    reset_line();
+    drive(OP_WRITEBACK, 9, 1'b0, '0, 1'b1);
+    check(model(OP_WRITEBACK, 1'b0, '0, 9, 1'b1));
+    if (answer != ANS_WB_PULL || !need_slot) walk_fail("marked set pulls");
+    else n_marked_pull++;
+    drive(OP_WRITEBACK, 9, 1'b0, '0, 1'b0);
+    check(model(OP_WRITEBACK, 1'b0, '0, 9, 1'b0));
+    if (answer != ANS_WB_DONE) walk_fail("unmarked miss is done");
+  endtask
+
+  // random walks over a few cores, legal operations only
+  task automatic walk();
+    phase = "walk";
+    reset_line();
+    for (int unsigned n = 0; n < WalkSteps; n++) begin
+      int pick;
+      int core;
+      core = $urandom_range(WalkCores - 1);
+      pick = $urandom_range(99);
+      if (pick < 1) begin
+        if (cur_valid) cur.mode = MODE_UNKNOWN;
+      end else if (pick < 4) begin
+        if (cur_valid) step(OP_BACK_INV, 0);
+      end else if (pick < 12) begin
+        // a store from a reader, a non-holder, or an owner of a shared line
+        if (!(core == true_owner && cur_valid && cur.state == DST_EM)) step(OP_READ_UNIQUE, core);
+      end else if (pick < 55) begin
+        if (!true_holders[core]) step(OP_READ_SHARED, core);
+      end else begin
+        if (true_holders[core]) begin
+          if (core == true_owner && (cur.state == DST_O || $urandom_range(1) == 0)) begin
+            step(OP_WRITEBACK, core);
+          end else begin
+            step(OP_EVICT, core);
+          end
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("seed %0d", seed);
+    void'($urandom(seed));
+    errors = 0;
+    vectors = 0;
+    n_fifth_holder = 0;
+    n_counted_to_pointer_capacity = 0;
+    n_counted_to_one = 0;
+    n_counted_to_zero_owner = 0;
+    n_counted_to_zero_no_owner = 0;
+    n_counted_owner_leaves = 0;
+    n_counted_ru = '{0, 0, 0};
+    n_counted_bi = '{0, 0};
+    n_full = '{0, 0, 0};
+    n_marked_pull = 0;
+
+    sweep();
+    directed();
+    walk();
+
     $display("%0d vectors, %0d mismatches", vectors, errors);
+    $display(
+        "fifth holder %0d, counted to four %0d, to one %0d, to zero with owner %0d, without %0d",
+        n_fifth_holder, n_counted_to_pointer_capacity, n_counted_to_one, n_counted_to_zero_owner,
+        n_counted_to_zero_no_owner);
+    $display("owner leaves counted %0d, counted ReadUnique %p, counted back-invalidation %p",
+             n_counted_owner_leaves, n_counted_ru, n_counted_bi);
+    $display("full-ack broadcasts %p, marked WriteBack pulls %0d", n_full, n_marked_pull);
     if (vectors == 0) begin
       $display("RESULT shr_enc FAIL no vectors applied");
       $fatal(1);
@@ -362,13 +837,21 @@ module tb_shr_enc;
       $display("RESULT shr_enc FAIL %0d mismatches", errors);
       $fatal(1);
     end
+    if (n_fifth_holder == 0 || n_counted_to_pointer_capacity == 0 || n_counted_to_one == 0 ||
+        n_counted_to_zero_owner == 0 || n_counted_to_zero_no_owner == 0 ||
+        n_counted_owner_leaves == 0 || n_counted_ru[0] == 0 || n_counted_ru[1] == 0 ||
+        n_counted_ru[2] == 0 || n_counted_bi[0] == 0 || n_counted_bi[1] == 0 || n_full[0] == 0 ||
+        n_full[1] == 0 || n_full[2] == 0 || n_marked_pull == 0) begin
+      $display("RESULT shr_enc FAIL a count boundary or mode was never reached");
+      $fatal(1);
+    end
     $display("RESULT shr_enc PASS");
     $finish;
   end
 
   // watchdog
   initial begin
-    #10000000;
+    #100000000;
     $display("RESULT shr_enc FAIL watchdog");
     $fatal(1);
   end
