@@ -518,6 +518,15 @@ module tb_dir_pipe;
           hit_way = w;
         end
       end
+      // victim weight of every readable way
+      for (int w = 0; w < int'(DirWays); w++) begin
+        if (golden[set][w].tag.valid && !bad_ways[w] &&
+            int'(u_dut.holders_d4[w]) != holders[w]) begin
+          mismatch(
+              $sformatf(
+              "victim weight of way %0d is %0d, expected %0d", w, u_dut.holders_d4[w], holders[w]));
+        end
+      end
       hit_shr = (hit_way >= 0) ? golden[set][hit_way].shr : '0;
       op.hit = (hit_way >= 0);
       op.marked = (bad_ways != '0);

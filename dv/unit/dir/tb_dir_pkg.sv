@@ -351,6 +351,21 @@ package tb_dir_pkg;
     owned = counted && (shr.state != DST_S);
     case (issue.op)
       OP_READ_SHARED, OP_READ_UNIQUE, OP_BACK_INV: begin
+        if (counted && issue.op == OP_READ_SHARED) begin
+          out.entry_write = 1'b1;
+          out.entry_keep = 1'b1;
+          out.shr_next = shr;
+          out.shr_next.count = (shr.count == '1) ? shr.count : shr.count + 1'b1;
+          out.state = GRANT_S;
+          out.snp_valid = owned;
+          out.snp.fwd_valid = owned;
+          out.snp.fwd_op = SNP_FWD_SHARED;
+          out.snp.fwd_core = shr.ptr[0];
+          out.acks = AckW'(owned);
+          out.mem_read = !owned;
+          out.mem_rd.state = GRANT_S;
+          return out;
+        end
         out.snp_valid = 1'b1;
         out.bcast = counted ? BC_COUNTED : BC_FULL;
         out.entry_write = (issue.op != OP_BACK_INV);
