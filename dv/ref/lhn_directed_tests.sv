@@ -411,32 +411,89 @@ module lhn_directed_tests;
     tb_top.finish_test(30000);
   endtask
 
-  // a fifth holder invalidates pointer 3
+  // a fifth holder turns the entry counted and invalidates nobody
   task automatic test_fifth_sharer();
     logic [63:0] a;
     logic [63:0] b;
-    int lost;
+    int kept;
     a = addr_of(42'h3_00c0);
     b = addr_of(42'h3_00c1);
     begin_test(20000);
     for (int c = 1; c <= 4; c++) run(c, CMD_READ_SHARED, a);
     run(5, CMD_READ_SHARED, a);
     expect_state(1, a, ST_O, "fifth holder of an O line");
-    expect_state(2, a, ST_S, "fifth holder of an O line");
-    expect_state(3, a, ST_S, "fifth holder of an O line");
-    expect_state(4, a, ST_I, "fifth holder of an O line");
-    expect_state(5, a, ST_S, "fifth holder of an O line");
+    for (int c = 2; c <= 5; c++) expect_state(c, a, ST_S, "fifth holder of an O line");
 
     run(10, CMD_READ_SHARED, b);
     run(11, CMD_READ_SHARED, b);
     run(10, CMD_EVICT, b);
     for (int c = 12; c <= 14; c++) run(c, CMD_READ_SHARED, b);
     run(15, CMD_READ_SHARED, b);
-    expect_state(15, b, ST_S, "fifth sharer of an S line");
-    lost = 0;
-    for (int c = 11; c <= 14; c++) if (state(c, b) == ST_I) lost++;
-    expect_true(lost == 1, $sformatf("fifth sharer of an S line invalidated %0d sharers", lost));
+    kept = 0;
+    for (int c = 11; c <= 15; c++) if (state(c, b) == ST_S) kept++;
+    expect_true(kept == 5, $sformatf("fifth sharer of an S line left %0d of 5 sharers", kept));
     tb_top.finish_test();
+  endtask
+
+  // counted ReadUnique with a forwarding owner, on a DST_S entry, and with a crossing Evict
+  task automatic test_counted_upgrade();
+    logic [63:0] a;
+    logic [63:0] b;
+    a = addr_of(42'h3_00d0);
+    b = addr_of(42'h3_00d1);
+    begin_test(40000);
+    for (int c = 1; c <= 6; c++) run(c, CMD_READ_SHARED, a);
+    run(3, CMD_READ_UNIQUE, a);
+    expect_state(3, a, ST_M, "counted unique from a sharer, owner forwards");
+    for (int c = 1; c <= 6; c++)
+    if (c != 3) expect_state(c, a, ST_I, "counted unique from a sharer, owner forwards");
+
+    for (int c = 10; c <= 15; c++) run(c, CMD_READ_SHARED, b);
+    run(10, CMD_EVICT, b);
+    hold(CH_REQ, int'(REQ_EVICT), core_id[12]);
+    run(12, CMD_EVICT_NB, b);
+    run(20, CMD_READ_UNIQUE_NB, b);
+    settle(100);
+    release_hold(CH_REQ, int'(REQ_EVICT), core_id[12]);
+    run(20, CMD_WAIT_LINE, b);
+    run(12, CMD_WAIT_LINE, b);
+    expect_state(20, b, ST_M, "counted unique of a DST_S entry with a crossing Evict");
+    for (int c = 11; c <= 15; c++)
+    expect_state(c, b, ST_I, "counted unique of a DST_S entry with a crossing Evict");
+    tb_top.finish_test(30000);
+  endtask
+
+  // an entry made unknown through the backdoor heals on its next access
+  task automatic test_unknown_read();
+    logic [63:0] a;
+    logic [63:0] b;
+    a = addr_of(42'h3_00e0);
+    b = addr_of(42'h3_00e1);
+    begin_test(40000);
+    tb_top.core[1].store(a);
+    tb_top.core[2].rd_shared(a);
+    tb_top.dir_set_unknown(line_of(a[PaW-1:0]));
+    expect_true(tb_top.dir_mode_of(line_of(a[PaW-1:0])) == MODE_UNKNOWN,
+                "backdoor entry reads back unknown");
+    tb_top.core[3].rd_shared(a);
+    expect_state(3, a, ST_E, "read of an unknown entry");
+    expect_state(1, a, ST_I, "read of an unknown entry");
+    expect_state(2, a, ST_I, "read of an unknown entry");
+    expect_true(tb_top.dir_mode_of(line_of(a[PaW-1:0])) == MODE_POINTER,
+                "unknown entry healed by the read");
+
+    tb_top.core[4].store(b);
+    tb_top.dir_set_unknown(line_of(b[PaW-1:0]));
+    hold(CH_REQ, int'(REQ_WRITEBACK), core_id[4]);
+    tb_top.core[4].evict_nb(b);
+    tb_top.core[5].rd_unique_nb(b);
+    settle(100);
+    release_hold(CH_REQ, int'(REQ_WRITEBACK), core_id[4]);
+    tb_top.core[5].wait_line(b);
+    tb_top.core[4].wait_line(b);
+    expect_state(5, b, ST_M, "unique of an unknown entry with a crossing WriteBack");
+    expect_true(tb_top.core[5].data_of(b) === latest(b), "pulled write-back data reaches the reader");
+    tb_top.finish_test(30000);
   endtask
 
   // a read arriving while the first reader's completion entry is freed
@@ -534,6 +591,8 @@ module lhn_directed_tests;
       "ref_conflict_sharers": test_conflict_sharers();
       "ref_conflict_dirty": test_conflict_dirty();
       "ref_fifth_sharer": test_fifth_sharer();
+      "ref_counted_upgrade": test_counted_upgrade();
+      "ref_unknown_read": test_unknown_read();
       "ref_cmp_race": test_cmp_race();
       "ref_checker_selftest": test_checker_selftest();
       default: ;

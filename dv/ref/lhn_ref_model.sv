@@ -273,16 +273,6 @@ module lhn_ref_model
     end
   endfunction
 
-  // prediction from the table of home actions in pointer mode
-  function automatic void pick_pointer3(ref_txn t, ref_entry view);
-    if (view.order_known && view.ptr.size() == NumPtrs) begin
-      t.inv_left[view.ptr[NumPtrs-1]] = 1'b1;
-    end else begin
-      t.inv_pick = 1'b1;
-      t.inv_cand = view.sharers();
-    end
-  endfunction
-
   function automatic ref_entry view_of(ref_txn t);
     ref_entry view;
     if (!dir.exists(t.line)) return null;
@@ -290,6 +280,26 @@ module lhn_ref_model
     return view;
   endfunction
 
+  function automatic void expect_read(ref_txn t, grant_e state);
+    t.exp_ar = 1'b1;
+    t.exp_dat = 1'b1;
+    t.exp_state = state;
+  endfunction
+
+  function automatic void expect_counted(ref_txn t, ref_entry view);
+    t.bc_form = BC_COUNTED;
+    t.exp_bdone = 1'b1;
+    t.counted_left = view.count;
+    t.bc_owner = view.has_owner ? view.owner() : -1;
+  endfunction
+
+  function automatic void expect_full(ref_txn t);
+    t.bc_form = BC_FULL;
+    t.exp_bdone = 1'b1;
+    t.mem_defer = 1'b1;
+  endfunction
+
+  // prediction from the tables of home actions
   function automatic void predict(ref_txn t);
     ref_entry view;
     t.clear_prediction();
@@ -297,39 +307,51 @@ module lhn_ref_model
     case (t.kind)
       TK_RS: begin
         t.exp_compack = 1'b1;
-        if (view != null) begin
+        if (view != null && view.mode == MODE_POINTER) begin
           view.remove(t.core);
           if (view.ptr.size() == 0) view = null;
         end
         if (view == null) begin
-          t.exp_ar = 1'b1;
-          t.exp_dat = 1'b1;
-          t.exp_state = GRANT_E;
+          expect_read(t, GRANT_E);
+        end else if (view.mode == MODE_UNKNOWN) begin
+          expect_full(t);
+          expect_read(t, GRANT_E);
         end else if (!view.has_owner) begin
-          t.exp_ar = 1'b1;
-          t.exp_dat = 1'b1;
-          t.exp_state = GRANT_S;
-          if (view.ptr.size() >= NumPtrs) pick_pointer3(t, view);
+          expect_read(t, GRANT_S);
         end else begin
           t.exp_fwd  = 1'b1;
           t.fwd_op   = SNP_FWD_SHARED;
           t.fwd_core = view.owner();
-          if (view.ptr.size() >= NumPtrs) begin
-            pick_pointer3(t, view);
-            t.fwd_cf_free = 1'b1;
-          end
         end
       end
       TK_RU: begin
         t.exp_compack = 1'b1;
-        if (view != null && view.has_owner && !view.is_o && view.owner() == t.core) begin
+        if (view != null && view.mode == MODE_POINTER && view.has_owner && !view.is_o &&
+            view.owner() == t.core) begin
           view.remove(t.core);
           if (view.ptr.size() == 0) view = null;
         end
         if (view == null) begin
-          t.exp_ar = 1'b1;
-          t.exp_dat = 1'b1;
-          t.exp_state = GRANT_E;
+          expect_read(t, GRANT_E);
+        end else if (view.mode == MODE_UNKNOWN) begin
+          expect_full(t);
+          expect_read(t, GRANT_M);
+        end else if (view.mode == MODE_COUNTED) begin
+          expect_counted(t, view);
+          if (!view.has_owner) begin
+            t.mem_defer = 1'b1;
+            expect_read(t, GRANT_M);
+          end else if (view.owner() == t.core) begin
+            t.exp_grant = 1'b1;
+            t.exp_state = GRANT_M;
+          end else begin
+            t.exp_fwd  = 1'b1;
+            t.fwd_op   = SNP_FWD_UNIQUE;
+            t.fwd_core = view.owner();
+            t.fwd_cf   = 1'b1;
+            t.exp_comp = 1'b1;
+            t.named_inv[view.owner()] = 1'b1;
+          end
         end else if (view.lists(t.core)) begin
           t.inv_left = view.mask();
           t.inv_left[t.core] = 1'b0;
@@ -337,9 +359,7 @@ module lhn_ref_model
           t.exp_state = view.has_owner ? GRANT_M : GRANT_E;
         end else if (!view.has_owner) begin
           t.inv_left = view.mask();
-          t.exp_ar = 1'b1;
-          t.exp_dat = 1'b1;
-          t.exp_state = GRANT_E;
+          expect_read(t, GRANT_E);
           t.exp_cf = 1'b1;
           t.exp_comp = 1'b1;
         end else begin
@@ -349,7 +369,9 @@ module lhn_ref_model
           t.inv_left = view.sharers();
           t.fwd_cf   = view.sharers() != 0;
           t.exp_comp = t.fwd_cf;
+          t.named_inv[view.owner()] = 1'b1;
         end
+        t.named_inv |= t.inv_left;
       end
       TK_EVICT: begin
         t.exp_ans = 1'b1;
@@ -357,7 +379,7 @@ module lhn_ref_model
       end
       TK_WB: begin
         t.exp_ans = 1'b1;
-        if (view != null && view.owner() == t.core) begin
+        if (view != null && (view.mode == MODE_UNKNOWN || view.owner() == t.core)) begin
           t.ans_op = RSPO_WB_PULL;
           t.exp_wb = 1'b1;
         end else begin
@@ -366,14 +388,35 @@ module lhn_ref_model
       end
       TK_BI: begin
         if (view != null) begin
-          if (view.has_owner) t.home_left[view.owner()] = 1'b1;
-          t.inv_left = view.sharers();
+          if (view.mode == MODE_UNKNOWN) begin
+            expect_full(t);
+            t.mem_defer = 1'b0;
+          end else begin
+            if (view.has_owner) t.home_left[view.owner()] = 1'b1;
+            if (view.mode == MODE_COUNTED) expect_counted(t, view);
+            else t.inv_left = view.sharers();
+          end
+          t.named_inv = t.home_left | t.inv_left;
         end
       end
       default: begin
         t.exp_ans = 1'b1;
         t.ans_op  = RSPO_ERROR;
       end
+    endcase
+  endfunction
+
+  // the answer of a notice taken by the transaction active on its line
+  function automatic void predict_absorbed(ref_txn t);
+    t.clear_prediction();
+    t.exp_ans = 1'b1;
+    case (t.absorb_kind)
+      ABS_AWAITED: t.ans_op = t.kind == TK_EVICT ? RSPO_EVICT_ACK : RSPO_WB_DONE;
+      ABS_FULL: begin
+        t.ans_op = t.kind == TK_EVICT ? RSPO_EVICT_ACK : RSPO_WB_PULL;
+        t.exp_wb = t.kind == TK_WB;
+      end
+      default: t.ans_op = RSPO_EVICT_ACK;
     endcase
   endfunction
 
@@ -400,17 +443,63 @@ module lhn_ref_model
   function automatic ref_entry exclusive_entry(int core);
     ref_entry e;
     e = new();
+    e.mode = MODE_POINTER;
     e.has_owner = 1'b1;
     e.is_o = 1'b0;
-    e.order_known = 1'b1;
+    e.count = 0;
     e.ptr.push_back(core);
     return e;
   endfunction
 
+  // the fifth holder turns the entry counted, keeping only the owner
   function automatic void add_sharer(ref_entry e, int core);
+    int owner;
+    if (e.mode == MODE_COUNTED) begin
+      e.count++;
+      return;
+    end
     e.remove(core);
-    if (e.ptr.size() >= NumPtrs && e.order_known) e.ptr[NumPtrs-1] = core;
-    else e.ptr.push_back(core);
+    if (e.ptr.size() < NumPtrs) begin
+      e.ptr.push_back(core);
+      return;
+    end
+    e.mode  = MODE_COUNTED;
+    e.count = e.ptr.size() + 1 - (e.has_owner ? 1 : 0);
+    owner = e.owner();
+    e.ptr.delete();
+    if (owner >= 0) e.ptr.push_back(owner);
+  endfunction
+
+  // a notice that runs on its own
+  function automatic void apply_notice(ref_txn t, ref_entry e);
+    if (e == null) return;
+    case (e.mode)
+      MODE_POINTER: begin
+        if (e.lists(t.core) && (t.kind == TK_EVICT || e.owner() == t.core)) begin
+          e.remove(t.core);
+          if (!e.has_owner) e.is_o = 1'b0;
+          if (e.ptr.size() == 0) release_entry(t.line);
+        end
+      end
+      MODE_COUNTED: begin
+        if (e.owner() == t.core) begin
+          e.has_owner = 1'b0;
+          e.is_o = 1'b0;
+          e.ptr.delete();
+        end else if (t.kind == TK_WB) begin
+          fail($sformatf("%s: WriteBack from a counted sharer", t.name()));
+        end else if (e.count == 0) begin
+          fail($sformatf("%s: counted sharer count below zero", t.name()));
+        end else begin
+          e.count--;
+          if (e.count == 0) begin
+            e.mode = MODE_POINTER;
+            if (!e.has_owner) release_entry(t.line);
+          end
+        end
+      end
+      default: ;
+    endcase
   endfunction
 
   // final directory state, written when the transaction starts
@@ -422,9 +511,11 @@ module lhn_ref_model
         if (e == null) begin
           allocate(t);
           dir[t.line] = exclusive_entry(t.core);
+        end else if (e.mode == MODE_UNKNOWN) begin
+          dir[t.line] = exclusive_entry(t.core);
         end else begin
-          e.remove(t.core);
-          if (e.ptr.size() == 0) begin
+          if (e.mode == MODE_POINTER) e.remove(t.core);
+          if (e.mode == MODE_POINTER && e.ptr.size() == 0) begin
             dir[t.line] = exclusive_entry(t.core);
           end else begin
             if (e.has_owner) e.is_o = 1'b1;
@@ -436,13 +527,7 @@ module lhn_ref_model
         if (e == null) allocate(t);
         dir[t.line] = exclusive_entry(t.core);
       end
-      TK_EVICT, TK_WB: begin
-        if (e != null && e.lists(t.core) && (t.kind == TK_EVICT || e.owner() == t.core)) begin
-          e.remove(t.core);
-          if (!e.has_owner) e.is_o = 1'b0;
-          if (e.ptr.size() == 0) release_entry(t.line);
-        end
-      end
+      TK_EVICT, TK_WB: apply_notice(t, e);
       TK_BI:   if (e != null) release_entry(t.line);
       default: ;
     endcase
@@ -472,8 +557,12 @@ module lhn_ref_model
     t.prior = t.had_entry ? dir[t.line].copy() : null;
     t.alloc_owed = 1'b0;
     t.alloc_ahead = 1'b0;
-    predict(t);
-    apply(t);
+    if (t.absorb_kind != ABS_NONE) begin
+      predict_absorbed(t);
+    end else begin
+      predict(t);
+      apply(t);
+    end
     t.started = 1'b1;
     t.started_at = cycle;
     drop_pend(t);
@@ -535,13 +624,13 @@ module lhn_ref_model
     int best;
     int mine;
     set  = set_of(line);
-    mine = dir[line].ptr.size();
+    mine = dir[line].holders();
     best = NumCores + 1;
     foreach (dir[other]) begin
       if (other == line || set_of(other) != set) continue;
       if (active_on(other) != null) continue;
       if (closed_at.exists(other) && cycle - closed_at[other] < RecentClose) continue;
-      if (dir[other].ptr.size() < best) best = dir[other].ptr.size();
+      if (dir[other].holders() < best) best = dir[other].holders();
     end
     if (best <= NumCores && mine > best)
       fail(
@@ -579,7 +668,6 @@ module lhn_ref_model
 
   function automatic bit covers_inv(ref_txn t, core_mask_t dest);
     if (dest == 0) return 1'b0;
-    if (t.inv_pick) return $countones(dest) == 1 && (dest & ~t.inv_cand) == 0;
     return (dest & ~t.inv_left) == 0;
   endfunction
 
@@ -594,15 +682,78 @@ module lhn_ref_model
   endfunction
 
   function automatic void take_inv(ref_txn t, snp_flit_t snp);
-    int victim;
-    if (t.inv_pick) begin
-      victim = first_core(snp.dest);
-      t.inv_pick = 1'b0;
-      if (dir.exists(t.line)) dir[t.line].remove(victim);
-    end else begin
-      t.inv_left &= ~snp.dest;
-    end
+    t.inv_left &= ~snp.dest;
     note_snoop(t, snp);
+  endfunction
+
+  function automatic bit set_needs_victim(chk_line_t line);
+    int set;
+    set = set_of(line);
+    return dir.exists(line) &&
+        (count_of(set) >= int'(DirWays) || (victims_owed.exists(set) && victims_owed[set] > 0));
+  endfunction
+
+  // a broadcast flit: the transaction it belongs to, its mask, slot and expected acks
+  function automatic void on_bcast(snp_flit_t snp);
+    ref_txn t;
+    ref_txn cand;
+    bcast_e form;
+    core_mask_t want;
+    form = snp.op == SNP_BCAST_COUNTED ? BC_COUNTED : BC_FULL;
+    t = active_on(snp.line);
+    if (t == null) begin
+      cand = null;
+      foreach (pend[i]) begin
+        if (pend[i].line != snp.line || (pend[i].kind != TK_RS && pend[i].kind != TK_RU) ||
+            pend[i].core != int'(snp.req_core) || pend[i].txn != snp.req_txn)
+          continue;
+        predict(pend[i]);
+        if (pend[i].bc_form == form) begin
+          cand = pend[i];
+          break;
+        end
+      end
+      if (cand != null) begin
+        start(cand);
+        t = cand;
+      end else if (set_needs_victim(snp.line)) begin
+        t = start_bi(snp.line);
+        if (t == null) return;
+      end else begin
+        fail($sformatf("line %h: %s matches no transaction (entry %s)", snp.line, snp.op.name(),
+                       dir.exists(snp.line) ? dir[snp.line].show() : "none"));
+        return;
+      end
+    end
+    if (t.bc_form != form || t.bc_seen) begin
+      fail($sformatf("%s: unexpected %s (entry before: %s)", t.name(), snp.op.name(),
+                     t.prior == null ? "none" : t.prior.show()));
+      return;
+    end
+    t.tentative = 1'b0;
+    want = domain_mask;
+    if (form == BC_COUNTED && t.bc_owner >= 0) want[t.bc_owner] = 1'b0;
+    if (snp.dest != want)
+      fail($sformatf("%s: %s mask %h, expected %h", t.name(), snp.op.name(), snp.dest, want));
+    if ((t.kind == TK_RS || t.kind == TK_RU) &&
+        (int'(snp.req_core) != t.core || snp.req_txn != t.txn))
+      fail($sformatf("%s: %s names requester %0d txn %0d", t.name(), snp.op.name(), snp.req_core,
+                     snp.req_txn));
+    foreach (act[i])
+    if (act[i] != t && act[i].bc_seen && !act[i].bdone_seen && act[i].bc_slot == snp.bslot)
+      fail($sformatf("%s: broadcast slot %0d still used by %s", t.name(), snp.bslot, act[i].name()));
+    t.bc_seen = 1'b1;
+    t.bc_htag = snp.htag;
+    t.bc_slot = snp.bslot;
+    t.bc_dest = snp.dest;
+    t.htags.push_back(snp.htag);
+    if (form == BC_FULL) begin
+      t.snp_slot = snp.slot;
+      note_snoop(t, snp);
+      gchk_bcast(snp, $countones(domain_mask), -1);
+    end else begin
+      gchk_bcast(snp, t.counted_left, t.bc_owner);
+    end
   endfunction
 
   // home outputs
@@ -621,8 +772,15 @@ module lhn_ref_model
       DEST_MULTICAST:
       if (pop < 2 || pop > int'(NumPtrs))
         fail($sformatf("line %h: multicast snoop to %h", snp.line, snp.dest));
-      default: fail($sformatf("line %h: broadcast snoop in pointer mode", snp.line));
+      DEST_BROADCAST:
+      if (snp.op != SNP_BCAST_COUNTED && snp.op != SNP_BCAST_FULL)
+        fail($sformatf("line %h: %s in the broadcast form", snp.line, snp.op.name()));
+      default: fail($sformatf("line %h: snoop form %0d", snp.line, snp.form));
     endcase
+    if (snp.form != DEST_BROADCAST && (snp.op == SNP_BCAST_COUNTED || snp.op == SNP_BCAST_FULL)) begin
+      fail($sformatf("line %h: %s in a named form", snp.line, snp.op.name()));
+      return;
+    end
     case (snp.op)
       SNP_FWD_SHARED, SNP_FWD_UNIQUE: begin
         t = find_req(int'(snp.req_core), snp.req_txn, snp.line);
@@ -646,8 +804,7 @@ module lhn_ref_model
           if (snp.dest != (core_mask_t'(1) << t.fwd_core))
             fail($sformatf(
                  "%s: forward expected to core %0d, seen %h", t.name(), t.fwd_core, snp.dest));
-          if (t.fwd_cf_free) t.exp_comp = snp.comp_follows;
-          else if (snp.comp_follows != t.fwd_cf)
+          if (snp.comp_follows != t.fwd_cf)
             fail($sformatf(
                  "%s: forward comp_follows expected %0d, seen %0d",
                  t.name(),
@@ -693,15 +850,7 @@ module lhn_ref_model
           take_inv(cand, snp);
           return;
         end
-        if (dir.exists(
-                snp.line
-            ) && (count_of(
-                set_of(snp.line)
-            ) >= int'(DirWays) || (victims_owed.exists(
-                set_of(snp.line)
-            ) && victims_owed[set_of(
-                snp.line
-            )] > 0))) begin
+        if (set_needs_victim(snp.line)) begin
           t = start_bi(snp.line);
           if (t == null) return;
           if (!covers_inv(t, snp.dest))
@@ -711,8 +860,36 @@ module lhn_ref_model
         end
         fail($sformatf("line %h: SnpInv to %h matches no transaction", snp.line, snp.dest));
       end
-      default: fail($sformatf("line %h: %s not expected in pointer mode", snp.line, snp.op.name()));
+      SNP_BCAST_COUNTED, SNP_BCAST_FULL: on_bcast(snp);
+      default: fail($sformatf("line %h: %s not expected", snp.line, snp.op.name()));
     endcase
+  endfunction
+
+  // which transaction, if any, takes a notice answered while its line is active
+  function automatic void classify_notice(ref_txn n);
+    ref_txn h;
+    if (n.absorb_kind != ABS_NONE || n.started) return;
+    h = active_on(n.line);
+    if (h == null || h == n) return;
+    if (h.named_inv[n.core]) begin
+      n.absorb_kind = ABS_AWAITED;
+      h.await_done[n.core] = 1'b1;
+    end else if (h.bc_form == BC_FULL && n.core != h.core) begin
+      n.absorb_kind = ABS_FULL;
+    end else if (h.bc_form == BC_COUNTED && n.core != h.core && n.core != h.bc_owner &&
+                 n.kind == TK_EVICT) begin
+      n.absorb_kind = ABS_COUNTED;
+      if (h.counted_left == 0) begin
+        fail($sformatf("%s: absorbed by %s, which expects no more acks", n.name(), h.name()));
+      end else begin
+        h.counted_left--;
+        h.absorbed_count++;
+      end
+    end else begin
+      return;
+    end
+    n.absorbed = 1'b1;
+    n.absorber = h;
   endfunction
 
   function automatic void on_rspo(rspo_flit_t rsp, bit injected);
@@ -793,6 +970,8 @@ module lhn_ref_model
           fail($sformatf("%s to core %0d line %h, no such notice", rsp.op.name(), dst, rsp.line));
           return;
         end
+        gchk_notice_answered(dst, rsp.line);
+        classify_notice(t);
         start(t);
         if (!t.exp_ans || t.ans_seen) begin
           fail($sformatf("%s: unexpected %s", t.name(), rsp.op.name()));
@@ -809,6 +988,20 @@ module lhn_ref_model
         t.exp_wb   = rsp.op == RSPO_WB_PULL;
         t.wb_htag  = rsp.htag;
         t.wb_slot  = rsp.slot;
+        if (t.absorb_kind == ABS_FULL && t.exp_wb) begin
+          t.absorber.pull_wait[dst] = 1'b1;
+          if (t.absorber.bc_seen && (rsp.htag != t.absorber.bc_htag ||
+                                     rsp.slot != t.absorber.snp_slot))
+            fail($sformatf(
+                 "%s: pulled into htag %0d slot %0d, the broadcast of %s has htag %0d slot %0d",
+                 t.name(),
+                 rsp.htag,
+                 rsp.slot,
+                 t.absorber.name(),
+                 t.absorber.bc_htag,
+                 t.absorber.snp_slot
+                 ));
+        end
         try_finish(t);
       end
       RSPO_ERROR: begin
@@ -899,13 +1092,15 @@ module lhn_ref_model
         fail($sformatf("%s: unexpected memory read", t.name()));
         return;
       end
+      if (t.mem_defer && !t.defer_done())
+        fail($sformatf("%s: deferred memory read issued while waiting for%s", t.name(), t.waiting()));
     end else begin
       cand  = null;
       cands = 0;
       foreach (pend[i]) begin
         if (pend[i].line != line || (pend[i].kind != TK_RS && pend[i].kind != TK_RU)) continue;
         predict(pend[i]);
-        if (!pend[i].exp_ar) continue;
+        if (!pend[i].exp_ar || pend[i].mem_defer) continue;
         cands++;
         if (cand == null) cand = pend[i];
       end
@@ -919,7 +1114,7 @@ module lhn_ref_model
     end
     t.ar_seen  = 1'b1;
     t.exp_data = mem_value(line);
-    if (t.prior == null || !t.prior.has_owner) begin
+    if (t.prior == null || t.prior.mode == MODE_UNKNOWN || !t.prior.has_owner) begin
       latest_line = latest_value(line);
       if (t.exp_data !== latest_line)
         fail(
@@ -1063,6 +1258,8 @@ module lhn_ref_model
         if (act[i].line == t.line && act[i].notice_wait[t.core]) begin
           act[i].notice_wait[t.core] = 1'b0;
           t.absorbed = 1'b1;
+          t.absorb_kind = ABS_AWAITED;
+          t.absorber = act[i];
           try_finish(act[i]);
           break;
         end
@@ -1080,6 +1277,7 @@ module lhn_ref_model
     ref_txn t;
     ref_txn notice;
     int src;
+    bit full;
     src = int'(rsp.src);
     case (rsp.op)
       RSPI_SNP_ACK: begin
@@ -1091,24 +1289,69 @@ module lhn_ref_model
           end
         end
         if (t == null) begin
+          foreach (act[i]) begin
+            if (act[i].bc_form == BC_COUNTED && act[i].bc_seen && act[i].bc_htag == rsp.htag &&
+                act[i].bc_dest[src] && !act[i].bc_acked[src]) begin
+              t = act[i];
+              break;
+            end
+          end
+          if (t != null) begin
+            counted_ack(t, rsp);
+            return;
+          end
+        end
+        if (t == null) begin
           fail($sformatf("snoop ack from core %0d htag %h matches no snoop", src, rsp.htag));
           return;
         end
         t.ack_wait[src] = 1'b0;
+        full = t.bc_form == BC_FULL && t.bc_seen && t.bc_dest[src] && t.bc_htag == rsp.htag;
 
         // a snoop that removed the core waits for its notice and answers it
-        if (rsp.evict_pending && !(t.exp_fwd && src == t.fwd_core && t.fwd_op == SNP_FWD_SHARED))
-        begin
+        if (rsp.evict_pending && full) begin
+          fail($sformatf("%s: core %0d acks the full-ack broadcast with a notice pending",
+                         t.name(), src));
+        end else if (rsp.evict_pending &&
+                     !(t.exp_fwd && src == t.fwd_core && t.fwd_op == SNP_FWD_SHARED)) begin
           notice = find_notice(src, t.line);
-          if (notice == null) t.notice_wait[src] = 1'b1;
-          else notice.absorbed = 1'b1;
+          if (t.await_done[src]) begin
+            t.await_done[src] = 1'b0;
+          end else if (notice == null || notice.started) begin
+            t.notice_wait[src] = 1'b1;
+          end else begin
+            notice.absorbed = 1'b1;
+            notice.absorb_kind = ABS_AWAITED;
+            notice.absorber = t;
+          end
         end
         if (rsp.data_follows) begin
-          if (!t.home_sent[src])
+          if (!t.home_sent[src] && !full) begin
             fail($sformatf(
                  "%s: core %0d sends data to the home for a snoop that wants none", t.name(), src));
-          else if (t.snp_beats != 2'b11) t.data_wait[src] = 1'b1;
+          end else begin
+            if (t.data_core >= 0 && t.data_core != src)
+              fail($sformatf("%s: cores %0d and %0d both send dirty data", t.name(), t.data_core,
+                             src));
+            t.data_core = src;
+            if (t.snp_beats != 2'b11) t.data_wait[src] = 1'b1;
+          end
         end
+        try_finish(t);
+      end
+      RSPI_BCAST_DONE: begin
+        t = null;
+        foreach (act[i]) begin
+          if (act[i].bc_seen && !act[i].bdone_seen && act[i].bc_slot == rsp.bslot) begin
+            t = act[i];
+            break;
+          end
+        end
+        if (t == null) begin
+          fail($sformatf("delivery report for broadcast slot %0d matches no broadcast", rsp.bslot));
+          return;
+        end
+        t.bdone_seen = 1'b1;
         try_finish(t);
       end
       RSPI_COMP_ACK: begin
@@ -1128,8 +1371,29 @@ module lhn_ref_model
         t.compack_seen = 1'b1;
         try_finish(t);
       end
-      default: fail($sformatf("%s from core %0d in pointer mode", rsp.op.name(), src));
+      default: fail($sformatf("response op %0d from core %0d", rsp.op, src));
     endcase
+  endfunction
+
+  // an ack of a counted broadcast, from a sharer that held the line
+  function automatic void counted_ack(ref_txn t, rspi_flit_t rsp);
+    int src;
+    src = int'(rsp.src);
+    t.bc_acked[src] = 1'b1;
+    if (!rsp.held || rsp.evict_pending || rsp.data_follows)
+      fail($sformatf(
+           "%s: counted broadcast ack from core %0d with held %0d evict_pending %0d data %0d",
+           t.name(),
+           src,
+           rsp.held,
+           rsp.evict_pending,
+           rsp.data_follows
+           ));
+    if (t.counted_left == 0)
+      fail($sformatf("%s: core %0d acks beyond the %0d counted sharers", t.name(), src,
+                     t.prior == null ? 0 : t.prior.count));
+    else t.counted_left--;
+    try_finish(t);
   endfunction
 
   function automatic void on_dati(dat_flit_t dat);
@@ -1150,6 +1414,11 @@ module lhn_ref_model
         t = act[i];
         break;
       end
+      if (dat.op == DAT_SNOOP && act[i].bc_form == BC_FULL && act[i].bc_seen &&
+          act[i].bc_dest[src] && act[i].bc_htag == dat.htag) begin
+        t = act[i];
+        break;
+      end
     end
     if (t == null) begin
       fail($sformatf("%s from core %0d htag %h matches no transaction", dat.op.name(), src, dat.htag
@@ -1167,12 +1436,19 @@ module lhn_ref_model
       if (t.wb_beats == 2'b11) begin
         wr.data = t.wb_data;
         write_due.push_back(wr);
+        if (t.absorb_kind == ABS_FULL) begin
+          t.absorber.pull_wait[src] = 1'b0;
+          try_finish(t.absorber);
+        end
       end
     end else begin
       if (dat.slot != t.snp_slot)
         fail($sformatf("%s: snoop data slot expected %0d, seen %0d", t.name(), t.snp_slot, dat.slot
              ));
       if (t.snp_beats[beat]) fail($sformatf("%s: snoop data beat %0d twice", t.name(), beat));
+      if (t.data_core >= 0 && t.data_core != src)
+        fail($sformatf("%s: cores %0d and %0d both send dirty data", t.name(), t.data_core, src));
+      t.data_core = src;
       t.snp_beats[beat] = 1'b1;
       t.snp_data[beat*BeatW+:BeatW] = dat.data;
       if (t.snp_beats == 2'b11) begin
@@ -1182,6 +1458,37 @@ module lhn_ref_model
       end
     end
     try_finish(t);
+  endfunction
+
+  // backdoor hooks for the testbench
+  function automatic bit set_idle(int set);
+    foreach (act[i]) if (set_of(act[i].line) == set) return 1'b0;
+    foreach (pend[i]) if (set_of(pend[i].line) == set) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void backdoor_unknown(chk_line_t line);
+    ref_entry e;
+    if (!dir.exists(line)) begin
+      e = new();
+      dir[line] = e;
+      set_count[set_of(line)] = count_of(set_of(line)) + 1;
+    end
+    dir[line].mode = MODE_UNKNOWN;
+    dir[line].has_owner = 1'b0;
+    dir[line].is_o = 1'b0;
+    dir[line].count = 0;
+    dir[line].ptr.delete();
+  endfunction
+
+  // the predicted entry, for test diagnostics
+  function automatic string entry_show(chk_line_t line);
+    return dir.exists(line) ? dir[line].show() : "none";
+  endfunction
+
+  function automatic int entry_count(chk_line_t line);
+    if (!dir.exists(line)) return -1;
+    return dir[line].mode == MODE_COUNTED ? dir[line].count : dir[line].ptr.size();
   endfunction
 
   // published state and hang check

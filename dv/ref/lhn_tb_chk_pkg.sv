@@ -25,6 +25,17 @@ package lhn_tb_chk_pkg;
   chk_data_t latest[chk_line_t];
   core_mask_t notices[chk_line_t];
 
+  // notices the home has not answered yet, and those sent from S and not invalidated since
+  core_mask_t notices_open[chk_line_t];
+  core_mask_t notices_sharer[chk_line_t];
+
+  // cores in the coherence domain, all of them until the control block can change it
+  core_mask_t domain_mask = '1;
+
+  // broadcast ack checks made (third rule)
+  int unsigned bcast_counted_checks;
+  int unsigned bcast_full_checks;
+
   // state published by the reference model for the end-of-test check
   bit ref_present;
   int unsigned ref_open;
@@ -145,12 +156,73 @@ package lhn_tb_chk_pkg;
     if (sent) begin
       if (notice_in_flight(core, line))
         chk_error($sformatf("core %0d line %h: second notice in flight", core, line));
+      foreach (notices[other])
+      if (notices[other][core])
+        chk_error($sformatf(
+                  "core %0d line %h: second notice while line %h is unanswered", core, line, other));
       notices[line] = mask_of(notices, line) | bit_mask;
+      notices_open[line] = mask_of(notices_open, line) | bit_mask;
     end else begin
       if (!notice_in_flight(core, line))
         chk_error($sformatf("core %0d line %h: notice answered twice", core, line));
       notices[line] = mask_of(notices, line) & ~bit_mask;
     end
+  endfunction
+
+  // the notice was sent from S and its buffer still stands for a counted sharer
+  function automatic void gchk_notice_sharer(int core, logic [41:0] line, bit sharer);
+    core_mask_t bit_mask;
+    bit_mask = core_mask_t'(1) << core;
+    if (sharer) notices_sharer[line] = mask_of(notices_sharer, line) | bit_mask;
+    else notices_sharer[line] = mask_of(notices_sharer, line) & ~bit_mask;
+  endfunction
+
+  // the home has sent the answer to a notice, seen at its port
+  function automatic void gchk_notice_answered(int core, logic [41:0] line);
+    core_mask_t bit_mask;
+    bit_mask = core_mask_t'(1) << core;
+    if (!mask_of(notices_open, line) [core])
+      chk_error($sformatf("core %0d line %h: notice answered but none is open", core, line));
+    notices_open[line] = mask_of(notices_open, line) & ~bit_mask;
+  endfunction
+
+  // third rule: the acks the home must collect for a broadcast equal the true holders when the
+  // flit leaves the slice; expected is the home's count from the reference model, less the
+  // notices it has absorbed already, and owner is the core left out of a counted broadcast
+  function automatic void gchk_bcast(snp_flit_t snp, int expected, int owner);
+    core_mask_t holders_now;
+    int truth;
+    if (snp.op == SNP_BCAST_COUNTED) begin
+      holders_now = mask_of(hold_s, snp.line) |
+          (mask_of(notices_open, snp.line) & mask_of(notices_sharer, snp.line));
+      if (owner >= 0) holders_now[owner] = 1'b0;
+      truth = $countones(holders_now);
+      bcast_counted_checks++;
+      if (expected != truth)
+        chk_error($sformatf(
+                  "line %h: counted broadcast expects %0d acks, %0d cores hold the line (%h)",
+                  snp.line,
+                  expected,
+                  truth,
+                  holders_now
+                  ));
+    end else begin
+      truth = $countones(snp.dest & domain_mask);
+      bcast_full_checks++;
+      if (expected != truth)
+        chk_error($sformatf(
+                  "line %h: full-ack broadcast expects %0d acks, its mask has %0d cores",
+                  snp.line,
+                  expected,
+                  truth
+                  ));
+    end
+  endfunction
+
+  // both counts of the third rule, for a test to print
+  function automatic void bcast_checks(output int unsigned counted, output int unsigned full);
+    counted = bcast_counted_checks;
+    full = bcast_full_checks;
   endfunction
 
   // snoop destinations against the true holders
@@ -164,7 +236,6 @@ package lhn_tb_chk_pkg;
       SNP_BCAST_COUNTED: begin
         // every sharer outside the owner and requester must be reached
         missed = mask_of(hold_s, snp.line) & ~snp.dest;
-        missed[snp.req_core] = 1'b0;
         if (missed != 0)
           chk_error($sformatf("line %h: counted broadcast misses holders %h", snp.line, missed));
         if ((snp.dest & owners) != 0)
@@ -195,6 +266,9 @@ package lhn_tb_chk_pkg;
     hold_m.delete();
     hold_o.delete();
     notices.delete();
+    notices_open.delete();
+    notices_sharer.delete();
+    domain_mask = '1;
   endfunction
 
   // end of test
@@ -205,6 +279,8 @@ package lhn_tb_chk_pkg;
         "checked: %0d transactions, %0d snoops, %0d read lines, %0d memory writes, %0d loads, %0d stores",
         ref_txns_done, ref_snoops_seen, ref_reads_checked, ref_writes_checked, gchk_loads,
         gchk_stores);
+    $display("checked: %0d counted and %0d full-ack broadcasts against the true holders",
+             bcast_counted_checks, bcast_full_checks);
     foreach (notices[line]) pending_notices += $countones(notices[line]);
     if (pending_notices != 0)
       chk_error($sformatf("end of test: %0d notices never answered", pending_notices));
@@ -228,25 +304,39 @@ package lhn_tb_chk_pkg;
   endfunction
 
   // directory entry predicted by the reference model
+  // in counted mode ptr holds the owner only and count the other sharers, and in unknown mode
+  // nothing is trusted
   class ref_entry;
+    dir_mode_e mode;
     bit has_owner;
     bit is_o;
-    bit order_known;
+    int count;
     int ptr[$];
 
     function ref_entry copy();
       ref_entry e;
       e = new();
+      e.mode = mode;
       e.has_owner = has_owner;
       e.is_o = is_o;
-      e.order_known = order_known;
+      e.count = count;
       e.ptr = ptr;
       return e;
     endfunction
 
     function bit lists(int core);
+      if (mode == MODE_UNKNOWN) return 1'b0;
       foreach (ptr[i]) if (ptr[i] == core) return 1'b1;
       return 1'b0;
+    endfunction
+
+    // holders as the victim choice counts them
+    function int holders();
+      case (mode)
+        MODE_POINTER: return ptr.size();
+        MODE_COUNTED: return count + (has_owner ? 1 : 0);
+        default: return NumCores;
+      endcase
     endfunction
 
     function int owner();
@@ -270,7 +360,6 @@ package lhn_tb_chk_pkg;
     function void remove(int core);
       for (int i = 0; i < ptr.size(); i++) begin
         if (ptr[i] == core) begin
-          if (i != ptr.size() - 1) order_known = 1'b0;
           if (i == 0 && has_owner) begin
             has_owner = 1'b0;
             is_o = 1'b0;
@@ -283,11 +372,21 @@ package lhn_tb_chk_pkg;
 
     function string show();
       string s;
+      if (mode == MODE_UNKNOWN) return "unknown";
       s = !has_owner ? "S" : is_o ? "O" : "EM";
       foreach (ptr[i]) s = {s, $sformatf(" %0d", ptr[i])};
+      if (mode == MODE_COUNTED) s = {s, $sformatf(" counted %0d", count)};
       return s;
     endfunction
   endclass
+
+  // how a notice was answered by the transaction active on its line
+  typedef enum int {
+    ABS_NONE,
+    ABS_AWAITED,
+    ABS_COUNTED,
+    ABS_FULL
+  } absorb_e;
 
   typedef enum int {
     TK_RS,
@@ -310,6 +409,7 @@ package lhn_tb_chk_pkg;
     bit started;
     bit tentative;
     bit absorbed;
+    absorb_e absorb_kind;
     bit reported_slow;
 
     // state before the transaction, kept for an undo of a tentative start
@@ -319,15 +419,31 @@ package lhn_tb_chk_pkg;
     bit alloc_ahead;
 
     // snoops
+    // broadcast: form, flit, counted acks still owed, the owner left out and the delivery report
+    bcast_e bc_form;
+    bit bc_seen;
+    logic [HtagW-1:0] bc_htag;
+    logic [BslotW-1:0] bc_slot;
+    core_mask_t bc_dest;
+    core_mask_t bc_acked;
+    int bc_owner;
+    int counted_left;
+    int absorbed_count;
+    bit exp_bdone;
+    bit bdone_seen;
+    bit mem_defer;
+    core_mask_t pull_wait;
+    int data_core;
+    ref_txn absorber;
+    core_mask_t named_inv;
+    core_mask_t await_done;
+
     bit exp_fwd;
     bit fwd_seen;
     snp_op_e fwd_op;
     int fwd_core;
     bit fwd_cf;
-    bit fwd_cf_free;
     core_mask_t inv_left;
-    bit inv_pick;
-    core_mask_t inv_cand;
     core_mask_t home_left;
     core_mask_t ack_wait;
     core_mask_t notice_wait;
@@ -372,12 +488,22 @@ package lhn_tb_chk_pkg;
       exp_fwd = 0;
       fwd_seen = 0;
       fwd_cf = 0;
-      fwd_cf_free = 0;
       fwd_core = -1;
       inv_left = '0;
-      inv_pick = 0;
-      inv_cand = '0;
       home_left = '0;
+      bc_form = BC_NONE;
+      bc_seen = 0;
+      bc_dest = '0;
+      bc_acked = '0;
+      bc_owner = -1;
+      counted_left = 0;
+      absorbed_count = 0;
+      exp_bdone = 0;
+      bdone_seen = 0;
+      mem_defer = 0;
+      pull_wait = '0;
+      data_core = -1;
+      named_inv = '0;
       ack_wait = '0;
       notice_wait = '0;
       data_wait = '0;
@@ -403,22 +529,31 @@ package lhn_tb_chk_pkg;
     endfunction
 
     function bit acks_in();
-      return (!exp_fwd || fwd_seen) && inv_left == 0 && !inv_pick && home_left == 0 &&
-          ack_wait == 0;
+      return (!exp_fwd || fwd_seen) && inv_left == 0 && home_left == 0 && ack_wait == 0 &&
+          (bc_form == BC_NONE || bc_seen) && counted_left == 0;
+    endfunction
+
+    // everything a deferred memory read waits for
+    function bit defer_done();
+      return acks_in() && notice_wait == 0 && data_wait == 0 && pull_wait == 0;
     endfunction
 
     function bit finished();
       return started && acks_in() && data_wait == 0 && notice_wait == 0 &&
           (!exp_ar || ar_seen) && (!exp_dat || dat_beats == 2'b11) && (!exp_comp || comp_seen) &&
           (!exp_grant || grant_seen) && (!exp_compack || compack_seen) && (!exp_ans || ans_seen) &&
-          (!exp_wb || wb_beats == 2'b11);
+          (!exp_wb || wb_beats == 2'b11) && (!exp_bdone || bdone_seen) && pull_wait == 0;
     endfunction
 
     function string waiting();
       string s;
       s = started ? "" : " not started";
       if (exp_fwd && !fwd_seen) s = {s, " forward"};
-      if (inv_left != 0 || inv_pick) s = {s, " SnpInv"};
+      if (inv_left != 0) s = {s, " SnpInv"};
+      if (bc_form != BC_NONE && !bc_seen) s = {s, $sformatf(" %s broadcast", bc_form.name())};
+      if (counted_left != 0) s = {s, $sformatf(" %0d counted acks", counted_left)};
+      if (exp_bdone && !bdone_seen) s = {s, " delivery report"};
+      if (pull_wait != 0) s = {s, $sformatf(" pulled write-backs %h", pull_wait)};
       if (home_left != 0) s = {s, " SnpToHome"};
       if (ack_wait != 0) s = {s, $sformatf(" acks %h", ack_wait)};
       if (data_wait != 0) s = {s, " snoop data"};

@@ -1,7 +1,7 @@
 # directed protocol tests on the shared tb_top build
 REF_DIRECTED := example fwd_e fwd_m fwd_o upgrade_s upgrade_o upgrade_s_of_o \
 	evict_cross_fwd evict_cross_fwd_unique compack_early wb_order evict_cross_inv wb_race_fwd \
-	conflict_sharers conflict_dirty fifth_sharer checker_selftest
+	conflict_sharers conflict_dirty fifth_sharer counted_upgrade unknown_read checker_selftest
 
 define ref_directed
 TESTS += top_ref_$(1)

@@ -63,6 +63,9 @@ module lhn_tb_core
   bit                         txn_used      [    16];
   logic        [    TxnW-1:0] retry_q       [     $];
   int                         grant_credits;
+  int unsigned                bcast_acks;
+  int unsigned                bcast_ignored;
+  int unsigned                bcast_deferred;
   logic        [AmoDataW-1:0] amo_result;
 
   // checker hooks
@@ -161,10 +164,10 @@ module lhn_tb_core
     return 1'b1;
   endfunction
 
-  // eviction notice
+  // eviction notice, at most one outstanding
   function automatic bit evict_line(line_t line);
     evict_t e;
-    if (!cache.exists(line) || pend.exists(line) || evb.exists(line)) return 1'b0;
+    if (!cache.exists(line) || pend.exists(line) || evb.num() != 0) return 1'b0;
     e.data   = cache[line].data;
     e.issued = cyc;
     case (cache[line].state)
@@ -185,6 +188,7 @@ module lhn_tb_core
       send_req(flit);
     end
     lhn_tb_chk_pkg::gchk_notice(Id, line, 1'b1);
+    lhn_tb_chk_pkg::gchk_notice_sharer(Id, line, e.state == EV_S);
     return 1'b1;
   endfunction
 
@@ -212,7 +216,7 @@ module lhn_tb_core
     ack.op = RSPI_COMP_ACK;
     ack.src = CoreW'(Id);
     ack.htag = htag;
-    send_rspi(ack);
+    send_rspi(ack, line);
     if (p.kind == PEND_READ_SHARED) lhn_tb_chk_pkg::gchk_load(Id, line, data);
     else if (p.store_after && (state == ST_E || state == ST_M)) do_store(line);
     make_room();
@@ -242,8 +246,9 @@ module lhn_tb_core
   endfunction
 
   // snoop service
-  function automatic void snoop_ack(logic [HtagW-1:0] htag, bit is_held, bit evict_pending,
-                                    bit data_follows, line_data_t data, logic [WdbW-1:0] slot);
+  function automatic void snoop_ack(line_t line, logic [HtagW-1:0] htag, bit is_held,
+                                    bit evict_pending, bit data_follows, line_data_t data,
+                                    logic [WdbW-1:0] slot);
     rspi_flit_t ack;
     dat_flit_t  beat;
     ack = '0;
@@ -253,7 +258,7 @@ module lhn_tb_core
     ack.held = is_held;
     ack.evict_pending = evict_pending;
     ack.data_follows = data_follows;
-    send_rspi(ack);
+    send_rspi(ack, line);
     if (data_follows) begin
       for (int b = 0; b < 2; b++) begin
         beat = '0;
@@ -263,7 +268,7 @@ module lhn_tb_core
         beat.slot = slot;
         beat.beat = b[0];
         beat.data = data[b*BeatW+:BeatW];
-        send_dat_home(beat);
+        send_dat_home(beat, line);
       end
     end
   endfunction
@@ -281,7 +286,7 @@ module lhn_tb_core
       beat.comp_follows = snp.comp_follows;
       beat.beat = b[0];
       beat.data = data[b*BeatW+:BeatW];
-      send_fwd(beat);
+      send_fwd(beat, snp.line);
     end
   endfunction
 
@@ -299,66 +304,82 @@ module lhn_tb_core
     dirty = st == ST_M || st == ST_O;
     data  = cache.exists(line) ? cache[line].data : '0;
     case (snp.op)
-      SNP_INV, SNP_BCAST_COUNTED: begin
+      SNP_INV: begin
         // an owner in O can be invalidated when the requester's own S copy carries the data
-        if (st == ST_E || st == ST_M || (st == ST_O && snp.op == SNP_BCAST_COUNTED)) begin
-          error($sformatf("%s to an owner, line %h state %0d", snp.op.name(), line, st));
+        if (st == ST_E || st == ST_M)
+          error($sformatf("SnpInv to an exclusive owner, line %h state %0d", line, st));
+        if (st != ST_I) drop(line);
+        snoop_ack(line, snp.htag, st != ST_I, 1'b0, 1'b0, '0, snp.slot);
+      end
+      SNP_BCAST_COUNTED: begin
+        // S covers SM, whose request may be the one that broadcast, even with its data in
+        if (st == ST_S) begin
+          drop(line);
+          snoop_ack(line, snp.htag, 1'b1, 1'b0, 1'b0, '0, snp.slot);
+          bcast_acks++;
+        end else if (st != ST_I && !(int'(snp.req_core) == Id && !pend.exists(line) &&
+                                     (st == ST_E || st == ST_M))) begin
+          error($sformatf("counted broadcast reached an owner, line %h state %0d", line, st));
+        end else begin
+          bcast_ignored++;
         end
-        if (st == ST_S || (st == ST_O && snp.op == SNP_INV)) begin
-          set_state(line, ST_I, '0);
-          if (pend.exists(line)) pend[line].copy = ST_I;
-        end
-        if (snp.op == SNP_INV || st == ST_S)
-          snoop_ack(snp.htag, st != ST_I, 1'b0, 1'b0, '0, snp.slot);
       end
       SNP_BCAST_FULL: begin
-        if (st != ST_I) begin
-          set_state(line, ST_I, '0);
-          if (pend.exists(line)) pend[line].copy = ST_I;
-        end
-        snoop_ack(snp.htag, st != ST_I, 1'b0, dirty, data, snp.slot);
+        if (st != ST_I) drop(line);
+        snoop_ack(line, snp.htag, st != ST_I, 1'b0, dirty, data, snp.slot);
+        bcast_acks++;
       end
       SNP_FWD_SHARED: begin
         if (st == ST_I || st == ST_S) begin
           error($sformatf("SnpFwdShared without the data, line %h", line));
-          snoop_ack(snp.htag, st != ST_I, 1'b0, 1'b0, '0, snp.slot);
+          snoop_ack(line, snp.htag, st != ST_I, 1'b0, 1'b0, '0, snp.slot);
         end else begin
           forward(snp, data, GRANT_S);
           set_state(line, ST_O, data);
-          snoop_ack(snp.htag, 1'b1, 1'b0, 1'b0, '0, snp.slot);
+          snoop_ack(line, snp.htag, 1'b1, 1'b0, 1'b0, '0, snp.slot);
         end
       end
       SNP_FWD_UNIQUE: begin
         if (st == ST_I || st == ST_S) begin
           error($sformatf("SnpFwdUnique without the data, line %h", line));
-          snoop_ack(snp.htag, st != ST_I, 1'b0, 1'b0, '0, snp.slot);
+          snoop_ack(line, snp.htag, st != ST_I, 1'b0, 1'b0, '0, snp.slot);
         end else begin
           forward(snp, data, dirty ? GRANT_M : GRANT_E);
           set_state(line, ST_I, '0);
           if (pend.exists(line)) pend[line].copy = ST_I;
-          snoop_ack(snp.htag, 1'b1, 1'b0, 1'b0, '0, snp.slot);
+          snoop_ack(line, snp.htag, 1'b1, 1'b0, 1'b0, '0, snp.slot);
         end
       end
       SNP_TO_HOME: begin
         if (st == ST_I || st == ST_S) begin
           error($sformatf("SnpToHome without the data, line %h", line));
-          snoop_ack(snp.htag, st != ST_I, 1'b0, 1'b0, '0, snp.slot);
+          snoop_ack(line, snp.htag, st != ST_I, 1'b0, 1'b0, '0, snp.slot);
         end else begin
           set_state(line, ST_I, '0);
           if (pend.exists(line)) pend[line].copy = ST_I;
-          snoop_ack(snp.htag, 1'b1, 1'b0, dirty, data, snp.slot);
+          snoop_ack(line, snp.htag, 1'b1, 1'b0, dirty, data, snp.slot);
         end
       end
       SNP_COPY: begin
         if (st == ST_I || st == ST_S) begin
           error($sformatf("SnpCopy without the data, line %h", line));
-          snoop_ack(snp.htag, st != ST_I, 1'b0, 1'b0, '0, snp.slot);
+          snoop_ack(line, snp.htag, st != ST_I, 1'b0, 1'b0, '0, snp.slot);
         end else begin
-          snoop_ack(snp.htag, 1'b1, 1'b0, 1'b1, data, snp.slot);
+          snoop_ack(line, snp.htag, 1'b1, 1'b0, 1'b1, data, snp.slot);
         end
       end
       default: error($sformatf("unknown snoop op %0d", snp.op));
     endcase
+  endfunction
+
+  function automatic void drop(line_t line);
+    set_state(line, ST_I, '0);
+    if (pend.exists(line)) pend[line].copy = ST_I;
+  endfunction
+
+  function automatic void buffer_invalid(line_t line);
+    evb[line].state = EV_INV;
+    lhn_tb_chk_pkg::gchk_notice_sharer(Id, line, 1'b0);
   endfunction
 
   // a core with an unanswered notice serves snoops from its eviction buffer
@@ -375,47 +396,42 @@ module lhn_tb_core
       SNP_INV: begin
         if (e.state == EV_E || e.state == EV_M)
           error($sformatf("SnpInv to an evicting exclusive owner, line %h", line));
-        snoop_ack(snp.htag, e.state != EV_INV, 1'b1, 1'b0, '0, snp.slot);
-        evb[line].state = EV_INV;
+        snoop_ack(line, snp.htag, e.state != EV_INV, 1'b1, 1'b0, '0, snp.slot);
+        buffer_invalid(line);
       end
-      SNP_BCAST_COUNTED: begin
-        if (has_data) error($sformatf("counted broadcast to an evicting owner, line %h", line));
-      end
-      SNP_BCAST_FULL: begin
-        snoop_ack(snp.htag, e.state != EV_INV, 1'b1, dirty, e.data, snp.slot);
-        evb[line].state = EV_INV;
-      end
+      SNP_BCAST_COUNTED: bcast_ignored++;
+      SNP_BCAST_FULL: error($sformatf("full-ack broadcast taken with a notice pending, line %h", line));
       SNP_FWD_SHARED: begin
         if (!has_data) begin
           error($sformatf("SnpFwdShared to an evicting core without data, line %h", line));
-          snoop_ack(snp.htag, e.state != EV_INV, 1'b1, 1'b0, '0, snp.slot);
+          snoop_ack(line, snp.htag, e.state != EV_INV, 1'b1, 1'b0, '0, snp.slot);
         end else begin
           forward(snp, e.data, GRANT_S);
           evb[line].state = EV_O;
-          snoop_ack(snp.htag, 1'b1, 1'b1, 1'b0, '0, snp.slot);
+          snoop_ack(line, snp.htag, 1'b1, 1'b1, 1'b0, '0, snp.slot);
         end
       end
       SNP_FWD_UNIQUE: begin
         if (!has_data) begin
           error($sformatf("SnpFwdUnique to an evicting core without data, line %h", line));
-          snoop_ack(snp.htag, e.state != EV_INV, 1'b1, 1'b0, '0, snp.slot);
+          snoop_ack(line, snp.htag, e.state != EV_INV, 1'b1, 1'b0, '0, snp.slot);
         end else begin
           forward(snp, e.data, dirty ? GRANT_M : GRANT_E);
-          evb[line].state = EV_INV;
-          snoop_ack(snp.htag, 1'b1, 1'b1, 1'b0, '0, snp.slot);
+          buffer_invalid(line);
+          snoop_ack(line, snp.htag, 1'b1, 1'b1, 1'b0, '0, snp.slot);
         end
       end
       SNP_TO_HOME: begin
         if (!has_data) begin
           error($sformatf("SnpToHome to an evicting core without data, line %h", line));
-          snoop_ack(snp.htag, e.state != EV_INV, 1'b1, 1'b0, '0, snp.slot);
+          snoop_ack(line, snp.htag, e.state != EV_INV, 1'b1, 1'b0, '0, snp.slot);
         end else begin
-          evb[line].state = EV_INV;
-          snoop_ack(snp.htag, 1'b1, 1'b1, dirty, e.data, snp.slot);
+          buffer_invalid(line);
+          snoop_ack(line, snp.htag, 1'b1, 1'b1, dirty, e.data, snp.slot);
         end
       end
       SNP_COPY: begin
-        snoop_ack(snp.htag, e.state != EV_INV, 1'b1, has_data, e.data, snp.slot);
+        snoop_ack(line, snp.htag, e.state != EV_INV, 1'b1, has_data, e.data, snp.slot);
       end
       default: error($sformatf("unknown snoop op %0d", snp.op));
     endcase
@@ -508,13 +524,14 @@ module lhn_tb_core
             beat.slot = rsp.slot;
             beat.beat = b[0];
             beat.data = e.data[b*BeatW+:BeatW];
-            send_dat_home(beat);
+            send_dat_home(beat, line);
           end
         end
       end
     endcase
     evb.delete(line);
     lhn_tb_chk_pkg::gchk_notice(Id, line, 1'b0);
+    lhn_tb_chk_pkg::gchk_notice_sharer(Id, line, 1'b0);
   endfunction
 
   // read, forwarded and atomic data
@@ -631,12 +648,35 @@ module lhn_tb_core
     grant_credits = 0;
   endfunction
 
+  // a full-ack copy for a line with an unanswered notice is not taken until the answer
+  function automatic bit deferred(msg_t m);
+    return m.chan == CH_SNP && m.snp.op == SNP_BCAST_FULL && evb.exists(m.snp.line);
+  endfunction
+
+  function automatic void serve_inbox();
+    bit taken;
+    taken = 1'b1;
+    while (taken) begin
+      taken = 1'b0;
+      for (int i = 0; i < inbox[Id].size(); i++) begin
+        if (!ready(Id, i)) continue;
+        if (deferred(inbox[Id][i])) begin
+          if (!inbox[Id][i].deferred) bcast_deferred++;
+          inbox[Id][i].deferred = 1'b1;
+          continue;
+        end
+        handle(take_at(Id, i));
+        taken = 1'b1;
+        break;
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
-    msg_t m;
     if (!rst_n) begin
       if (cache.num() + pend.num() + evb.num() != 0) reset_state();
     end else begin
-      while (inbox[Id].size() > 0 && take(Id, m)) handle(m);
+      serve_inbox();
       if (core_cfg[Id].random_on) random_step();
       if ((cyc & 63) == 0) check_latency();
     end
@@ -679,7 +719,9 @@ module lhn_tb_core
     while (pend.exists(line_of(addr[PaW-1:0]))) @(posedge clk);
   endtask
 
+  // a core has one notice outstanding, so an eviction waits for the previous answer
   task automatic evict_nb(logic [63:0] addr);
+    while (evb.num() != 0) @(posedge clk);
     if (!evict_line(line_of(addr[PaW-1:0])))
       error($sformatf("evict of line %h not held", line_of(addr[PaW-1:0])));
   endtask
@@ -712,6 +754,16 @@ module lhn_tb_core
     while (!issue_amo(line_of(addr[PaW-1:0]), op, addr, operand)) @(posedge clk);
     while (pend.exists(line_of(addr[PaW-1:0]))) @(posedge clk);
   endtask
+
+  // a notice for the line is unanswered
+  function automatic bit evicting(logic [63:0] addr);
+    return evb.exists(line_of(addr[PaW-1:0]));
+  endfunction
+
+  // a request for the line is outstanding, and whether the copy it started from is still held
+  function automatic bit pending(logic [63:0] addr);
+    return pend.exists(line_of(addr[PaW-1:0]));
+  endfunction
 
   function automatic int state_of(logic [63:0] addr);
     return int'(state_now(line_of(addr[PaW-1:0])));

@@ -48,15 +48,9 @@ module lhn_tb_mesh
 
   // a flit whose class has a credit and whose due time has come
   function automatic int pick(ref msg_t q[$], input chan_e chan);
-    int op;
     for (int i = 0; i < q.size(); i++) begin
       if (q[i].due > cyc) continue;
-      case (chan)
-        CH_REQ:  op = int'(q[i].req.op);
-        CH_RSPI: op = int'(q[i].rspi.op);
-        default: op = int'(q[i].dat.op);
-      endcase
-      if (held(chan, op, q[i].core)) continue;
+      if (held(chan, msg_op(q[i]), q[i].core, msg_line(q[i]))) continue;
       if (chan == CH_REQ) begin
         if ((q[i].req.op == REQ_EVICT || q[i].req.op == REQ_WRITEBACK) ? evict_credits == 0 :
             core_credits == 0)
@@ -85,13 +79,35 @@ module lhn_tb_mesh
     case (flit.form)
       DEST_UNICAST: if (copies != 1) tb_error("unicast snoop with several destinations");
       DEST_MULTICAST: if (copies < 2 || copies > 4) tb_error("multicast snoop destination count");
-      DEST_BROADCAST: ;
+      DEST_BROADCAST: begin
+        if (flit.op != SNP_BCAST_COUNTED && flit.op != SNP_BCAST_FULL)
+          tb_error($sformatf("%s in the broadcast form", flit.op.name()));
+        if (bslot_busy[flit.bslot])
+          tb_error($sformatf("broadcast slot %0d reused before its delivery report", flit.bslot));
+        bslot_busy[flit.bslot] = 1'b1;
+        bcast_log.push_back('{flit: flit, sent: cyc, done: -1});
+      end
       default: tb_error("snoop with unknown destination form");
     endcase
+    if (flit.form != DEST_BROADCAST && (flit.op == SNP_BCAST_COUNTED || flit.op == SNP_BCAST_FULL))
+      tb_error($sformatf("%s in a named form", flit.op.name()));
     m.bcast = bcast_next;
+    m.line  = flit.line;
     bcast_left[bcast_next] = copies;
     bcast_next++;
     for (int c = 0; c < NumCores; c++) if (flit.dest[c]) deliver(m, c);
+  endfunction
+
+  // with the slice idle every request credit is back with the mesh
+  function automatic void check_credits_idle();
+    if (core_credits != int'(CoreQueueDepth) || evict_credits != int'(EvictQueueDepth))
+      tb_error($sformatf(
+               "idle slice holds request credits: CORE %0d of %0d, EVICT %0d of %0d returned",
+               core_credits,
+               CoreQueueDepth,
+               evict_credits,
+               EvictQueueDepth
+               ));
   endfunction
 
   initial trace = $test$plusargs("trace");
@@ -135,7 +151,7 @@ module lhn_tb_mesh
         );
       if (hn_mesh_snp_valid)
         $display(
-            "[%0d] snp  out %s %s dest %h line %h htag %0d req %0d/%0d cf %0d slot %0d",
+            "[%0d] snp  out %s %s dest %h line %h htag %0d req %0d/%0d cf %0d slot %0d bslot %0d",
             cyc,
             hn_mesh_snp_flit.op.name(),
             hn_mesh_snp_flit.form.name(),
@@ -145,7 +161,8 @@ module lhn_tb_mesh
             hn_mesh_snp_flit.req_core,
             hn_mesh_snp_flit.req_txn,
             hn_mesh_snp_flit.comp_follows,
-            hn_mesh_snp_flit.slot
+            hn_mesh_snp_flit.slot,
+            hn_mesh_snp_flit.bslot
         );
       if (hn_mesh_rsp_valid)
         $display(
@@ -223,24 +240,29 @@ module lhn_tb_mesh
       // flits from the home
       if (hn_mesh_snp_valid) begin
         snp_in_mesh++;
+        count_flit(CH_SNP, int'(hn_mesh_snp_flit.op));
         if (snp_in_mesh > int'(mesh_cfg.out_credits)) tb_error("snoop flit without a credit");
         snoop_out(hn_mesh_snp_flit);
       end
       if (hn_mesh_rsp_valid) begin
         rsp_in_mesh++;
+        count_flit(CH_RSPO, int'(hn_mesh_rsp_flit.op));
         if (rsp_in_mesh > int'(mesh_cfg.out_credits)) tb_error("response flit without a credit");
         m.chan  = CH_RSPO;
         m.rspo  = hn_mesh_rsp_flit;
         m.bcast = -1;
+        m.line  = hn_mesh_rsp_flit.line;
         deliver(m, int'(hn_mesh_rsp_flit.dst));
       end
       if (hn_mesh_dat_valid) begin
         dat_in_mesh++;
+        count_flit(CH_DATO, int'(hn_mesh_dat_flit.op));
         dat_out_beats++;
         if (dat_in_mesh > int'(mesh_cfg.out_credits)) tb_error("data flit without a credit");
         m.chan  = CH_DATO;
         m.dat   = hn_mesh_dat_flit;
         m.bcast = -1;
+        m.line  = '1;
         deliver(m, int'(hn_mesh_dat_flit.dst));
       end
 
@@ -291,6 +313,7 @@ module lhn_tb_mesh
         i = pick(home_rsp_q, CH_RSPI);
         if (i >= 0) begin
           rsp_credits--;
+          if (home_rsp_q[i].rspi.op == RSPI_BCAST_DONE) bslot_busy[home_rsp_q[i].rspi.bslot] = 1'b0;
           mesh_hn_rsp_valid <= 1'b1;
           mesh_hn_rsp_flit  <= home_rsp_q[i].rspi;
           home_rsp_q.delete(i);

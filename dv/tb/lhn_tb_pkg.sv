@@ -39,13 +39,24 @@ package lhn_tb_pkg;
     longint     due;
     int         core;
     int         bcast;
+    line_t      line;
+    bit         deferred;
   } msg_t;
 
   typedef struct {
     chan_e chan;
     int    op;
     int    core;
+    bit    any_line;
+    line_t line;
   } hold_rule_t;
+
+  // a broadcast flit as the mesh saw it, for tests
+  typedef struct {
+    snp_flit_t flit;
+    longint    sent;
+    longint    done;
+  } bcast_rec_t;
 
   // per-core traffic settings, written by tests
   typedef struct {
@@ -87,8 +98,10 @@ package lhn_tb_pkg;
   msg_t home_dat_q[$];
   hold_rule_t hold_rules[$];
   int bcast_left[int];
-  int bcast_slot[int];
   int bcast_next;
+  bit bslot_busy[NumBcastSlots];
+  bcast_rec_t bcast_log[$];
+  int unsigned flits_out[int];
   int snp_credit_owed;
   int rsp_credit_owed;
   int dat_credit_owed;
@@ -123,10 +136,11 @@ package lhn_tb_pkg;
     return longint'($urandom_range(mesh_cfg.delay_max, mesh_cfg.delay_min));
   endfunction
 
-  function automatic bit held(chan_e chan, int op, int core);
+  function automatic bit held(chan_e chan, int op, int core, line_t line);
     foreach (hold_rules[i]) begin
       if (hold_rules[i].chan == chan && (hold_rules[i].op < 0 || hold_rules[i].op == op) &&
-          (hold_rules[i].core < 0 || hold_rules[i].core == core))
+          (hold_rules[i].core < 0 || hold_rules[i].core == core) &&
+          (hold_rules[i].any_line || hold_rules[i].line == line))
         return 1'b1;
     end
     return 1'b0;
@@ -134,14 +148,72 @@ package lhn_tb_pkg;
 
   // hold every message of a channel and opcode (-1 any) to or from a core (-1 any)
   function automatic void hold(chan_e chan, int op, int core);
-    hold_rules.push_back('{chan: chan, op: op, core: core});
+    hold_rules.push_back('{chan: chan, op: op, core: core, any_line: 1'b1, line: '0});
+  endfunction
+
+  // the same for one line only
+  function automatic void hold_line(chan_e chan, int op, int core, line_t line);
+    hold_rules.push_back('{chan: chan, op: op, core: core, any_line: 1'b0, line: line});
   endfunction
 
   function automatic void release_hold(chan_e chan, int op, int core);
     for (int i = hold_rules.size() - 1; i >= 0; i--) begin
-      if (hold_rules[i].chan == chan && hold_rules[i].op == op && hold_rules[i].core == core)
+      if (hold_rules[i].chan == chan && hold_rules[i].op == op && hold_rules[i].core == core &&
+          hold_rules[i].any_line)
         hold_rules.delete(i);
     end
+  endfunction
+
+  function automatic void release_hold_line(chan_e chan, int op, int core, line_t line);
+    for (int i = hold_rules.size() - 1; i >= 0; i--) begin
+      if (hold_rules[i].chan == chan && hold_rules[i].op == op && hold_rules[i].core == core &&
+          !hold_rules[i].any_line && hold_rules[i].line == line)
+        hold_rules.delete(i);
+    end
+  endfunction
+
+  // line of a message, for hold rules; a delivery report has none
+  function automatic line_t msg_line(msg_t m);
+    case (m.chan)
+      CH_REQ:  return line_of(m.req.addr);
+      CH_SNP:  return m.snp.line;
+      CH_RSPO: return m.rspo.line;
+      default: return m.line;
+    endcase
+  endfunction
+
+  function automatic int msg_op(msg_t m);
+    case (m.chan)
+      CH_REQ:  return int'(m.req.op);
+      CH_SNP:  return int'(m.snp.op);
+      CH_RSPI: return int'(m.rspi.op);
+      CH_RSPO: return int'(m.rspo.op);
+      default: return int'(m.dat.op);
+    endcase
+  endfunction
+
+  // flits the slice has sent, by channel and opcode
+  function automatic int unsigned flits_seen(chan_e chan, int op);
+    int key;
+    key = int'(chan) * 16 + op;
+    return flits_out.exists(key) ? flits_out[key] : 0;
+  endfunction
+
+  function automatic void count_flit(chan_e chan, int op);
+    flits_out[int'(chan)*16+op] = flits_seen(chan, op) + 1;
+  endfunction
+
+  // broadcasts of a line so far, latest last
+  function automatic int bcasts_of(line_t line);
+    int n;
+    n = 0;
+    foreach (bcast_log[i]) if (bcast_log[i].flit.line == line) n++;
+    return n;
+  endfunction
+
+  // copies of a broadcast not yet taken, -1 once its delivery report is sent
+  function automatic int bcast_pending(int index);
+    return bcast_left.exists(index) ? bcast_left[index] : -1;
   endfunction
 
   function automatic void release_all();
@@ -156,37 +228,41 @@ package lhn_tb_pkg;
     m.core  = int'(flit.src);
     m.due   = cyc + delay();
     m.bcast = -1;
+    m.line  = line_of(flit.addr);
     home_req_q.push_back(m);
   endfunction
 
-  function automatic void send_rspi(rspi_flit_t flit);
+  function automatic void send_rspi(rspi_flit_t flit, line_t line = '1);
     msg_t m;
     m.chan  = CH_RSPI;
     m.rspi  = flit;
     m.core  = int'(flit.src);
     m.due   = cyc + delay();
     m.bcast = -1;
+    m.line  = line;
     home_rsp_q.push_back(m);
   endfunction
 
-  function automatic void send_dat_home(dat_flit_t flit);
+  function automatic void send_dat_home(dat_flit_t flit, line_t line = '1);
     msg_t m;
     m.chan  = CH_DATI;
     m.dat   = flit;
     m.core  = int'(flit.src);
     m.due   = cyc + delay();
     m.bcast = -1;
+    m.line  = line;
     home_dat_q.push_back(m);
   endfunction
 
   // owner to requester, never seen by the home
-  function automatic void send_fwd(dat_flit_t flit);
+  function automatic void send_fwd(dat_flit_t flit, line_t line = '1);
     msg_t m;
     m.chan  = CH_FWD;
     m.dat   = flit;
     m.core  = int'(flit.dst);
     m.due   = cyc + delay();
     m.bcast = -1;
+    m.line  = line;
     inbox[flit.dst].push_back(m);
   endfunction
 
@@ -197,25 +273,19 @@ package lhn_tb_pkg;
     inbox[core].push_back(m);
   endfunction
 
-  // core side: take one message that is due, in any order
-  function automatic bit take(int core, output msg_t m);
-    int op;
-    for (int i = 0; i < inbox[core].size(); i++) begin
-      if (inbox[core][i].due <= cyc) begin
-        case (inbox[core][i].chan)
-          CH_SNP:  op = int'(inbox[core][i].snp.op);
-          CH_RSPO: op = int'(inbox[core][i].rspo.op);
-          default: op = int'(inbox[core][i].dat.op);
-        endcase
-        if (!held(inbox[core][i].chan, op, core)) begin
-          m = inbox[core][i];
-          inbox[core].delete(i);
-          consumed(m);
-          return 1'b1;
-        end
-      end
-    end
-    return 1'b0;
+  // core side: the messages that are due and not held, in any order
+  function automatic bit ready(int core, int i);
+    msg_t m;
+    m = inbox[core][i];
+    return m.due <= cyc && !held(m.chan, msg_op(m), core, msg_line(m));
+  endfunction
+
+  function automatic msg_t take_at(int core, int i);
+    msg_t m;
+    m = inbox[core][i];
+    inbox[core].delete(i);
+    consumed(m);
+    return m;
   endfunction
 
   // credits and broadcast delivery reports once a copy is taken
@@ -235,7 +305,10 @@ package lhn_tb_pkg;
               done = '0;
               done.op = RSPI_BCAST_DONE;
               done.bslot = m.snp.bslot;
-              send_rspi(done);
+              send_rspi(done, m.snp.line);
+              foreach (bcast_log[i])
+              if (bcast_log[i].flit.bslot == m.snp.bslot && bcast_log[i].done < 0)
+                bcast_log[i].done = cyc;
             end
             bcast_left.delete(m.bcast);
           end
@@ -258,7 +331,9 @@ package lhn_tb_pkg;
     home_rsp_q.delete();
     home_dat_q.delete();
     bcast_left.delete();
-    bcast_slot.delete();
+    bslot_busy = '{default: 1'b0};
+    bcast_log.delete();
+    flits_out.delete();
     snp_credit_owed = 0;
     rsp_credit_owed = 0;
     dat_credit_owed = 0;

@@ -497,6 +497,7 @@ module tb_top;
   task automatic finish_test(int drain_limit = 20000);
     stop_random();
     wait_quiet(drain_limit);
+    u_mesh.check_credits_idle();
     lhn_tb_chk_pkg::ref_final();
     if (errors() != 0) fail_test($sformatf("%0d errors", errors()));
     else pass_test();
@@ -518,6 +519,7 @@ module tb_top;
         lat_out_cycle = cyc;
     end
 
+  `include "tb/lhn_tb_dir_backdoor.svh"
   `include "tests/lhn_top_tests.svh"
 
   // a real falling edge at time zero, so that every asynchronous reset fires
