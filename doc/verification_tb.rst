@@ -274,6 +274,9 @@ Hooks and tasks for tests
    * - ``flits_seen(chan, op)``
      - Flits of one opcode that the slice has sent on ``CH_SNP``, ``CH_RSPO``
        or ``CH_DATO``.
+   * - ``u_mesh.check_credits_idle()``
+     - With the slice idle, flag any request credit not back with the mesh
+       (``CoreQueueDepth`` CORE and ``EvictQueueDepth`` EVICT credits).
    * - ``bcasts_of(line)``, ``bcast_log``
      - Broadcasts of a line so far, and every broadcast flit with its send
        cycle and the cycle of its delivery report (-1 while pending).

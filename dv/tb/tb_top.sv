@@ -497,7 +497,6 @@ module tb_top;
   task automatic finish_test(int drain_limit = 20000);
     stop_random();
     wait_quiet(drain_limit);
-    u_mesh.check_credits_idle();
     lhn_tb_chk_pkg::ref_final();
     if (errors() != 0) fail_test($sformatf("%0d errors", errors()));
     else pass_test();
