@@ -518,6 +518,7 @@ module tb_top;
         lat_out_cycle = cyc;
     end
 
+  `include "tb/lhn_tb_dir_backdoor.svh"
   `include "tests/lhn_top_tests.svh"
 
   // a real falling edge at time zero, so that every asynchronous reset fires
