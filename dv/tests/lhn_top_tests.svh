@@ -305,6 +305,12 @@ task automatic run_top_test();
       max_cycles = 20000;
       test_apb();
     end
-    default: ;
+    default: begin
+      run_counted_test();
+      run_mix_test();
+    end
   endcase
 endtask
+
+`include "tests/lhn_counted_tests.svh"
+`include "tests/lhn_mix_tests.svh"

@@ -18,7 +18,8 @@ TB_FILES = $(shell sed -e 's/\#.*//' $(RTL_LIST) 2>/dev/null) \
 	$(REF_TESTS) \
 	dv/tb/tb_top.sv
 
-$(BUILD)/sim/top/sim: dv/tests/lhn_top_tests.svh
+$(BUILD)/sim/top/sim: dv/tests/lhn_top_tests.svh dv/tests/lhn_counted_tests.svh \
+	dv/tests/lhn_mix_tests.svh
 
 TESTS += top_smoke
 top_smoke_TOP   := tb_top
@@ -67,6 +68,35 @@ top_apb_TOP   := tb_top
 top_apb_BUILD := top
 top_apb_FILES = $(TB_FILES)
 top_apb_ARGS  := +test=apb +name=top_apb
+
+# counted broadcast, full-ack mode and their races
+TOP_DIRECTED := cnt_cross_before cnt_cross_during cnt_cross_after cnt_cross_upgrade \
+	cnt_cross_owned full_cross_before full_cross_during full_cross_after full_cross_wb \
+	full_cross_own cnt_fallback cnt_backinv notice_s2 owner_wb owner_wb_late requester_wb \
+	requester_wb_upgrade late_bcast unk_rs_s unk_rs_m unk_rs_o unk_ru_s unk_ru_m unk_ru_o \
+	unk_evict_s unk_evict_e unk_evict_o unk_wb_m unk_wb_o cex_shortcut_counted \
+	cex_shortcut_unknown
+
+define top_directed
+TESTS += top_$(1)
+top_$(1)_TOP   := tb_top
+top_$(1)_BUILD := top
+top_$(1)_FILES = $$(TB_FILES)
+top_$(1)_ARGS  := +test=$(1) +seed=1 +name=top_$(1)
+endef
+
+$(foreach t,$(TOP_DIRECTED),$(eval $(call top_directed,$(t))))
+
+# workload mix on fixed seeds, with mesh reordering and memory backpressure
+define top_mix
+TESTS += top_mix_$(1)
+top_mix_$(1)_TOP   := tb_top
+top_mix_$(1)_BUILD := top
+top_mix_$(1)_FILES = $$(TB_FILES)
+top_mix_$(1)_ARGS  := +test=mix +seed=$(1) +name=top_mix_$(1)
+endef
+
+$(foreach k,1 2 3 4,$(eval $(call top_mix,$(k))))
 
 # directed protocol tests on the same build
 -include dv/ref/ref_tests.mk
