@@ -245,16 +245,16 @@ delays of 1 to 12 cycles, 10% credit backpressure, memory latency of 60 to
 
 Each core makes a data reference with probability 0.012 per cycle. Lines come
 from 256 lines of 16 directory sets, at most 16 lines a set, so no conflict
-victim is ever needed. The first 32 lines are hot. Reads fill a hot line up to
+victim is ever needed. Every eighth line is hot. Reads fill a hot line up to
 ten holders and any other line up to four, so the other lines never become
 counted. One write request in ten is steered to a hot line with more than
 four holders, which is counted, and the others go to lines whose other holders
 keep the running mean at four. A reference that finds no such line becomes a
 load or store hit. Cores hold at most 24 lines and evict the oldest beyond
 that, and each core also evicts a random line with probability 0.001 per
-cycle. Every 2,000 cycles a hot line is left alone until no core has a
-request or notice for it, and its entry is then marked unknown, so that its
-next access sends a full-ack broadcast.
+cycle. Every 2,000 cycles the set of a hot line is left alone until no core
+has a request or notice for any of its lines, and the hot line's entry is then
+marked unknown, so that its next access sends a full-ack broadcast.
 
 The figures are measured from what happened, not from what the generator
 intended:

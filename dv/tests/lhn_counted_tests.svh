@@ -351,6 +351,17 @@ task automatic mark_unknown(logic [63:0] addr);
 `endif
 endtask
 
+// an entry marked unknown while a transaction still holds its line, as an error striking the
+// stored entry would; the set must see no pipeline pass meanwhile, so the test keeps it quiet
+task automatic mark_unknown_held(logic [63:0] addr);
+  repeat (40) @(posedge clk);
+`ifdef LHN_TB_DIR_BACKDOOR
+  if (dir_write_unknown(line_of(addr[PaW-1:0]))) u_ref.backdoor_unknown(line_of(addr[PaW-1:0]));
+`else
+  fail_test("the testbench has no dir_set_unknown backdoor");
+`endif
+endtask
+
 // line held in S by the given cores, entry DST_S and counted from the fifth sharer
 task automatic build_shared(logic [63:0] addr, int_q_t cores);
   tc(Helper, TC_READ_SHARED, addr);
@@ -749,11 +760,15 @@ task automatic test_cnt_backinv();
 endtask
 
 function automatic line_t s2_line(int index);
-  return 42'h6_1000 + line_t'(index * 16);
+  int offset;
+  offset = index * 16;
+  return 42'h6_1000 + line_t'(offset);
 endfunction
 
 function automatic line_t s2_other_line(int c);
-  return 42'h6_2000 + line_t'((c - 32) * 16);
+  int offset;
+  offset = (c - 32) * 16;
+  return 42'h6_2000 + line_t'(offset);
 endfunction
 
 // sixteen ReadUniques await notices while the eviction-class trackers are all busy
@@ -1066,7 +1081,7 @@ task automatic test_cex_shortcut_unknown();
   start = cyc;
   tc(0, TC_READ_UNIQUE, a);
   wait_event(PE_ACK, -1, 2, line, start, 100, "ack with evict_pending", at);
-  mark_unknown(a);
+  mark_unknown_held(a);
   tc(1, TC_READ_SHARED_NB, a);
   repeat (200) @(posedge clk);
   if (cstate(1, a) != ST_I) tb_error("read served while the crossing WriteBack is awaited");

@@ -4,7 +4,8 @@
 
 localparam line_t MixBase = 42'h5_0000;
 localparam int MixLines = 256;
-localparam int MixWide = 32;
+localparam int MixSetLines = 16;
+localparam int MixWideEvery = 8;
 localparam int MixWideFill = 10;
 localparam int MixNarrowFill = 4;
 localparam int MixSample = 8;
@@ -23,7 +24,7 @@ bit mix_on;
 bit mix_measure;
 int unsigned mix_rate_permil;
 int unsigned mix_evict_per10k;
-int mix_frozen = -1;
+int mix_frozen_set = -1;
 int mix_inflight_reads[MixLines];
 bit mix_touch[NumCores];
 
@@ -49,6 +50,19 @@ bit mix_open_flag[logic [CoreW+LaW-1:0]];
 
 function automatic line_t mix_line(int index);
   return MixBase + line_t'(index);
+endfunction
+
+// two hot lines in every set of the pool, so that freezing one set leaves the rest running
+function automatic bit mix_wide(int index);
+  return index % MixWideEvery == 0;
+endfunction
+
+function automatic int mix_pick(bit wide);
+  int index;
+  if (wide) return MixWideEvery * $urandom_range(MixLines / MixWideEvery - 1);
+  index = $urandom_range(MixLines - 1);
+  if (mix_wide(index)) index++;
+  return index;
 endfunction
 
 function automatic lhn_tb_chk_pkg::core_mask_t mix_notices(line_t line);
@@ -113,7 +127,7 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
   function automatic bit usable(int index);
     line_t line;
     line = mix_line(index);
-    return index != mix_frozen && core[g].can_issue(line) &&
+    return index / MixSetLines != mix_frozen_set && core[g].can_issue(line) &&
         core[g].pend.num() < int'(MaxOutstanding);
   endfunction
 
@@ -127,7 +141,7 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
       if (!usable(index) || core[g].state_now(line) != ST_I) continue;
       count = $countones(lhn_tb_chk_pkg::holders(line) | mix_notices(line)) +
           mix_inflight_reads[index];
-      if (count >= (index < MixWide ? MixWideFill : MixNarrowFill)) continue;
+      if (count >= (mix_wide(index) ? MixWideFill : MixNarrowFill)) continue;
       if (!core[g].issue(line, core[g].PEND_READ_SHARED, 1'b0)) continue;
       mix_inflight_reads[index]++;
       out_line.push_back(line);
@@ -146,7 +160,7 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
     line_t line;
     need = wide ? MixNarrowFill : (mix_sharers_issued < 4 * longint'(mix_wreq_issued) ? 4 : 3);
     for (int s = 0; s < MixSample; s++) begin
-      index = wide ? $urandom_range(MixWide - 1) : MixWide + $urandom_range(MixLines - MixWide - 1);
+      index = mix_pick(wide);
       line  = mix_line(index);
       if (!usable(index)) continue;
       if (core[g].state_now(line) == ST_E || core[g].state_now(line) == ST_M) continue;
@@ -219,8 +233,12 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
 
   always @(posedge clk) begin
     if (rst_n && mix_on) begin
-      mix_touch[g] = mix_frozen >= 0 && (core[g].pend.exists(mix_line(mix_frozen)) ||
-                                         core[g].evb.exists(mix_line(mix_frozen)));
+      mix_touch[g] = 1'b0;
+      if (mix_frozen_set >= 0)
+        for (int i = 0; i < MixSetLines; i++)
+          if (core[g].pend.exists(mix_line(mix_frozen_set * MixSetLines + i)) ||
+              core[g].evb.exists(mix_line(mix_frozen_set * MixSetLines + i)))
+            mix_touch[g] = 1'b1;
       retire();
       if ($urandom_range(999) < mix_rate_permil) reference();
       if (mix_evict_per10k != 0 && $urandom_range(9999) < mix_evict_per10k) random_evict();
@@ -228,29 +246,33 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
   end
 end
 
-// a hot line left alone until no core works on it, then marked unknown
+// the set of a hot line left alone until no core works on it, then the line marked unknown
 task automatic mix_mark_unknown();
+  int index;
   int quiet_cycles;
   int n;
   bit touched;
 `ifndef LHN_TB_DIR_BACKDOOR
   return;
 `endif
-  mix_frozen = $urandom_range(MixWide - 1);
+  index = mix_pick(1'b1);
+  mix_frozen_set = index / MixSetLines;
   quiet_cycles = 0;
   n = 0;
   while (quiet_cycles < 100 && n < 4000) begin
     @(posedge clk);
     n++;
-    touched = mix_notices(mix_line(mix_frozen)) != 0;
+    touched = 1'b0;
+    for (int i = 0; i < MixSetLines; i++)
+      if (mix_notices(mix_line(mix_frozen_set * MixSetLines + i)) != 0) touched = 1'b1;
     foreach (mix_touch[c]) if (mix_touch[c]) touched = 1'b1;
     quiet_cycles = touched ? 0 : quiet_cycles + 1;
   end
   if (quiet_cycles >= 100) begin
-    mark_unknown(addr_at(mix_line(mix_frozen)));
+    mark_unknown(addr_at(mix_line(index)));
     mix_unknown_marked++;
   end
-  mix_frozen = -1;
+  mix_frozen_set = -1;
 endtask
 
 function automatic bit mix_within(string what, real value, real target);
@@ -267,6 +289,8 @@ task automatic test_mix();
   int unsigned unknown_every;
   int unsigned loads;
   int unsigned stores;
+  int unsigned counted_before;
+  int unsigned full_before;
   int unsigned counted_checked;
   int unsigned full_checked;
   longint start;
@@ -278,15 +302,14 @@ task automatic test_mix();
   if (!$value$plusargs("rate=%d", mix_rate_permil)) mix_rate_permil = 12;
   if (!$value$plusargs("unknown_every=%d", unknown_every)) unknown_every = 2000;
   mix_evict_per10k = 10;
-  mix_frozen = -1;
+  mix_frozen_set = -1;
   stress_setup();
   start_traffic();
   for (int c = 0; c < NumCores; c++) core_cfg[c].capacity = 24;
   loads  = lhn_tb_chk_pkg::gchk_loads;
   stores = lhn_tb_chk_pkg::gchk_stores;
 `ifdef LHN_TB_BCAST_COUNTS
-  counted_checked = lhn_tb_chk_pkg::chk_bcast_counted_checked;
-  full_checked = lhn_tb_chk_pkg::chk_bcast_full_checked;
+  lhn_tb_chk_pkg::bcast_checks(counted_before, full_before);
 `endif
   mix_measure = 1'b1;
   mix_on = 1'b1;
@@ -319,8 +342,9 @@ task automatic test_mix();
   void'(mix_within("broadcast fraction of writes", bcast, MixBcastTarget));
 
 `ifdef LHN_TB_BCAST_COUNTS
-  counted_checked = lhn_tb_chk_pkg::chk_bcast_counted_checked - counted_checked;
-  full_checked = lhn_tb_chk_pkg::chk_bcast_full_checked - full_checked;
+  lhn_tb_chk_pkg::bcast_checks(counted_checked, full_checked);
+  counted_checked -= counted_before;
+  full_checked -= full_before;
   $display("mix: checker confirmed expected acks of %0d counted and %0d full-ack broadcasts",
            counted_checked, full_checked);
   if (counted_checked < MixCountedFloor)
