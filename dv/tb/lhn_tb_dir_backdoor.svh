@@ -215,12 +215,12 @@ task automatic dir_set_unknown(line_t line, int limit = 20000);
   waited = 0;
   while (idle < 16) begin
     @(negedge clk);
-    idle = u_ref.set_idle(int'(la_set(line))) ? idle + 1 : 0;
+    idle = u_ref.model.set_idle(int'(la_set(line))) ? idle + 1 : 0;
     waited++;
     if (waited > limit) begin
       tb_error($sformatf("line %h: set never idle for the directory backdoor", line));
       return;
     end
   end
-  if (dir_write_unknown(line)) u_ref.backdoor_unknown(line);
+  if (dir_write_unknown(line)) u_ref.model.backdoor_unknown(line);
 endtask
