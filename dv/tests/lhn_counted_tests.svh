@@ -344,22 +344,14 @@ endtask
 
 // the entry of a line marked unknown through the testbench backdoor
 task automatic mark_unknown(logic [63:0] addr);
-`ifdef LHN_TB_DIR_BACKDOOR
   dir_set_unknown(line_of(addr[PaW-1:0]));
-`else
-  fail_test("the testbench has no dir_set_unknown backdoor");
-`endif
 endtask
 
 // an entry marked unknown while a transaction still holds its line, as an error striking the
 // stored entry would; the set must see no pipeline pass meanwhile, so the test keeps it quiet
 task automatic mark_unknown_held(logic [63:0] addr);
   repeat (40) @(posedge clk);
-`ifdef LHN_TB_DIR_BACKDOOR
-  if (dir_write_unknown(line_of(addr[PaW-1:0]))) u_ref.backdoor_unknown(line_of(addr[PaW-1:0]));
-`else
-  fail_test("the testbench has no dir_set_unknown backdoor");
-`endif
+  if (dir_write_unknown(line_of(addr[PaW-1:0]))) u_ref.model.backdoor_unknown(line_of(addr[PaW-1:0]));
 endtask
 
 // line held in S by the given cores, entry DST_S and counted from the fifth sharer

@@ -252,9 +252,6 @@ task automatic mix_mark_unknown();
   int quiet_cycles;
   int n;
   bit touched;
-`ifndef LHN_TB_DIR_BACKDOOR
-  return;
-`endif
   index = mix_pick(1'b1);
   mix_frozen_set = index / MixSetLines;
   quiet_cycles = 0;
@@ -308,9 +305,7 @@ task automatic test_mix();
   for (int c = 0; c < NumCores; c++) core_cfg[c].capacity = 24;
   loads  = lhn_tb_chk_pkg::gchk_loads;
   stores = lhn_tb_chk_pkg::gchk_stores;
-`ifdef LHN_TB_BCAST_COUNTS
   lhn_tb_chk_pkg::bcast_checks(counted_before, full_before);
-`endif
   mix_measure = 1'b1;
   mix_on = 1'b1;
   start = cyc;
@@ -333,15 +328,11 @@ task automatic test_mix();
   $display("mix: broadcasts %0d counted, %0d full-ack, %0d for writes, %0d for reads, %0d other",
            mix_counted_seen, mix_full_seen, mix_ru_bcast, mix_rs_bcast, mix_bcast_unmatched);
   $display("mix: %0d entries marked unknown", mix_unknown_marked);
-`ifndef LHN_TB_DIR_BACKDOOR
-  tb_error("mix: the testbench has no dir_set_unknown backdoor, so no full-ack broadcast ran");
-`endif
   void'(mix_within("read fraction", reads, MixReadTarget));
   void'(mix_within("write fraction", writes, MixWriteTarget));
   void'(mix_within("mean sharers seen by writes", sharers, MixSharerTarget));
   void'(mix_within("broadcast fraction of writes", bcast, MixBcastTarget));
 
-`ifdef LHN_TB_BCAST_COUNTS
   lhn_tb_chk_pkg::bcast_checks(counted_checked, full_checked);
   counted_checked -= counted_before;
   full_checked -= full_before;
@@ -353,9 +344,6 @@ task automatic test_mix();
   if (full_checked < MixFullFloor)
     tb_error($sformatf("mix: %0d full-ack broadcasts checked, floor %0d", full_checked,
                        MixFullFloor));
-`else
-  tb_error("mix: the checker has no counts of broadcasts checked against the expected acks");
-`endif
   finish_test(40000);
 endtask
 
