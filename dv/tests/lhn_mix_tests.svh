@@ -116,7 +116,7 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
 
   function automatic void retire();
     for (int i = out_line.size() - 1; i >= 0; i--) begin
-      if (!core[g].pend.exists(out_line[i])) begin
+      if (!core[g].model.pend.exists(out_line[i])) begin
         if (out_read[i]) mix_inflight_reads[int'(out_line[i] - MixBase)]--;
         out_line.delete(i);
         out_read.delete(i);
@@ -127,8 +127,8 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
   function automatic bit usable(int index);
     line_t line;
     line = mix_line(index);
-    return index / MixSetLines != mix_frozen_set && core[g].can_issue(line) &&
-        core[g].pend.num() < int'(MaxOutstanding);
+    return index / MixSetLines != mix_frozen_set && core[g].model.can_issue(line) &&
+        core[g].model.pend.num() < int'(MaxOutstanding);
   endfunction
 
   function automatic bit read_miss();
@@ -138,11 +138,11 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
     for (int s = 0; s < MixSample; s++) begin
       index = $urandom_range(MixLines - 1);
       line  = mix_line(index);
-      if (!usable(index) || core[g].state_now(line) != ST_I) continue;
+      if (!usable(index) || core[g].model.state_now(line) != ST_I) continue;
       count = $countones(lhn_tb_chk_pkg::holders(line) | mix_notices(line)) +
           mix_inflight_reads[index];
       if (count >= (mix_wide(index) ? MixWideFill : MixNarrowFill)) continue;
-      if (!core[g].issue(line, core[g].PEND_READ_SHARED, 1'b0)) continue;
+      if (!core[g].model.issue(line, core[g].PEND_READ_SHARED, 1'b0)) continue;
       mix_inflight_reads[index]++;
       out_line.push_back(line);
       out_read.push_back(1'b1);
@@ -163,11 +163,11 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
       index = mix_pick(wide);
       line  = mix_line(index);
       if (!usable(index)) continue;
-      if (core[g].state_now(line) == ST_E || core[g].state_now(line) == ST_M) continue;
+      if (core[g].model.state_now(line) == ST_E || core[g].model.state_now(line) == ST_M) continue;
       others = mix_others(line, g);
       if (wide ? $countones(lhn_tb_chk_pkg::holders(line)) <= MixNarrowFill : others < need)
         continue;
-      if (!core[g].issue(line, core[g].PEND_READ_UNIQUE, 1'b1)) continue;
+      if (!core[g].model.issue(line, core[g].PEND_READ_UNIQUE, 1'b1)) continue;
       out_line.push_back(line);
       out_read.push_back(1'b0);
       mix_wreq_issued++;
@@ -180,10 +180,10 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
 
   function automatic bit load_hit();
     line_t line;
-    for (int s = 0; s < 4 && core[g].held_lines.size() > 0; s++) begin
-      line = core[g].held_lines[$urandom_range(core[g].held_lines.size() - 1)];
-      if (core[g].pend.exists(line)) continue;
-      lhn_tb_chk_pkg::gchk_load(g, line, core[g].cache[line].data);
+    for (int s = 0; s < 4 && core[g].model.held_lines.size() > 0; s++) begin
+      line = core[g].model.held_lines[$urandom_range(core[g].model.held_lines.size() - 1)];
+      if (core[g].model.pend.exists(line)) continue;
+      lhn_tb_chk_pkg::gchk_load(g, line, core[g].model.cache[line].data);
       return 1'b1;
     end
     return 1'b0;
@@ -191,11 +191,11 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
 
   function automatic bit store_hit();
     line_t line;
-    for (int s = 0; s < 4 && core[g].held_lines.size() > 0; s++) begin
-      line = core[g].held_lines[$urandom_range(core[g].held_lines.size() - 1)];
-      if (core[g].pend.exists(line)) continue;
-      if (core[g].state_now(line) != ST_E && core[g].state_now(line) != ST_M) continue;
-      core[g].do_store(line);
+    for (int s = 0; s < 4 && core[g].model.held_lines.size() > 0; s++) begin
+      line = core[g].model.held_lines[$urandom_range(core[g].model.held_lines.size() - 1)];
+      if (core[g].model.pend.exists(line)) continue;
+      if (core[g].model.state_now(line) != ST_E && core[g].model.state_now(line) != ST_M) continue;
+      core[g].model.do_store(line);
       return 1'b1;
     end
     return 1'b0;
@@ -225,10 +225,10 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
 
   function automatic void random_evict();
     line_t line;
-    if (core[g].held_lines.size() == 0 || core[g].evb.num() != 0) return;
-    line = core[g].held_lines[$urandom_range(core[g].held_lines.size() - 1)];
-    if (core[g].pend.exists(line)) return;
-    void'(core[g].evict_line(line));
+    if (core[g].model.held_lines.size() == 0 || core[g].model.evb.num() != 0) return;
+    line = core[g].model.held_lines[$urandom_range(core[g].model.held_lines.size() - 1)];
+    if (core[g].model.pend.exists(line)) return;
+    void'(core[g].model.evict_line(line));
   endfunction
 
   always @(posedge clk) begin
@@ -236,8 +236,8 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
       mix_touch[g] = 1'b0;
       if (mix_frozen_set >= 0)
         for (int i = 0; i < MixSetLines; i++)
-          if (core[g].pend.exists(mix_line(mix_frozen_set * MixSetLines + i)) ||
-              core[g].evb.exists(mix_line(mix_frozen_set * MixSetLines + i)))
+          if (core[g].model.pend.exists(mix_line(mix_frozen_set * MixSetLines + i)) ||
+              core[g].model.evb.exists(mix_line(mix_frozen_set * MixSetLines + i)))
             mix_touch[g] = 1'b1;
       retire();
       if ($urandom_range(999) < mix_rate_permil) reference();
