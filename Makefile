@@ -3,10 +3,12 @@ SEEDS ?= 1
 JOBS ?= 2
 MUTANTS ?= 0
 VERILATOR ?= verilator
+# a debug build may use SIM_OPT=-O0, which compiles several times faster and runs slower
+SIM_OPT ?= -O1
 # functions are inlined late, so that each test task is not expanded into one huge function
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
 	-Wno-UNUSEDPARAM -Irtl -Idv -j $(JOBS) --x-assign unique --x-initial unique -O2 \
-	-fno-inline-funcs-eager -CFLAGS -O1
+	-fno-inline-funcs-eager -CFLAGS $(SIM_OPT)
 
 TESTS :=
 -include $(wildcard dv/unit/*/unit.mk)
