@@ -24,7 +24,7 @@ A core holds a line in M, O, E, S or I. While a request is outstanding the core 
    * - EV_INV
      - Notice sent, buffer invalidated by a snoop, waiting for the answer only.
 
-A core has at most one outstanding request per line, at most one notice per line, and does not request a line again until its notice for it has been answered. A core accepts a snoop only when it processes it.
+A core has at most one outstanding request per line and at most one eviction notice in all, and does not request a line again until its notice for it has been answered. A core accepts a snoop only when it processes it.
 
 .. list-table:: Core transitions
    :header-rows: 1
@@ -54,7 +54,7 @@ A core has at most one outstanding request per line, at most one notice per line
      - RSPI_COMP_ACK, unless comp_follows and RSPO_COMP not yet seen
      - S
    * - IM, SM
-     - DAT_READ (GRANT_E), or DAT_FWD (GRANT_E or GRANT_M) with its RSPO_COMP if comp_follows
+     - DAT_READ (GRANT_E or GRANT_M) or DAT_FWD (GRANT_E or GRANT_M), with its RSPO_COMP if comp_follows
      - RSPI_COMP_ACK
      - E or M
    * - SM, OM
@@ -69,6 +69,10 @@ A core has at most one outstanding request per line, at most one notice per line
      - SNP_INV or counted broadcast
      - snoop ack
      - IM
+   * - O (OM)
+     - SNP_INV
+     - snoop ack, data dropped
+     - I (IM)
    * - I, IS, IM
      - SNP_INV
      - snoop ack, not held
@@ -97,7 +101,7 @@ A core has at most one outstanding request per line, at most one notice per line
      - SNP_FWD_UNIQUE, SNP_TO_HOME
      - DAT_FWD or data to the home from the buffer, ack with evict_pending
      - EV_INV
-   * - EV_S, EV_INV
+   * - EV_S, EV_O, EV_INV
      - SNP_INV
      - ack with evict_pending
      - EV_INV
@@ -130,6 +134,8 @@ A core has at most one outstanding request per line, at most one notice per line
      - buffer freed
      - I
 
+SNP_INV reaches an owner only in O, OM or EV_O, when the requester is a listed sharer that already holds the same data, so the owner's copy is dropped and a WriteBack of it is answered with RSPO_WB_DONE.
+
 Any other combination of state and message is a protocol error. In particular, RSPO_WB_DONE never reaches a buffer that still holds the data, RSPO_WB_PULL never reaches a buffer without data, and RSPO_GRANT never reaches a core in IM.
 
 A counted broadcast carries the requesting core (req_core). A core that receives a counted broadcast of its own ReadUnique acks it only while it still holds the line in SM. In every other state it ignores the broadcast, because the home may already have granted the line and the copy can arrive after the data.
@@ -142,7 +148,7 @@ An entry has a state (DST_S, DST_EM or DST_O), a mode and up to four pointers. T
 Home actions
 ------------
 
-One transaction per line is active. It writes its final directory state in its single pipeline pass and holds the line until every ack has arrived, its requester's RSPI_COMP_ACK has arrived, a broadcast it sent has been reported delivered by the mesh, and every notice it awaits has arrived. Requests and notices for a held line wait for it. The home accepts RSPI_COMP_ACK at any time, including before the last snoop ack.
+One transaction per line is active. It writes its final directory state in its single pipeline pass and holds the line until every ack has arrived, its requester's RSPI_COMP_ACK has arrived, a broadcast it sent has been reported delivered by the mesh, and every notice it awaits has arrived. Requests and notices for a held line wait for it. The home accepts RSPI_COMP_ACK at any time, including before the last snoop ack. A transaction whose broadcast has been dispatched but not yet sent by snoop issue never counts its acks as complete. The memory read of a counted ReadUnique of a DST_S entry and of every unknown-mode read is issued only after every ack, every awaited notice and every pulled write-back has arrived, because the requester may still be acking its own broadcast and dirty data may still be on its way to memory.
 
 .. list-table:: Home actions for ReadShared from core R
    :header-rows: 1
@@ -234,13 +240,42 @@ A back-invalidation (way sweep, conflict victim or domain-exit scan) snoops like
 
 Removing the owner of a counted entry leaves the count unchanged. An entry with no holder left becomes invalid.
 
+Notices during a transaction
+----------------------------
+
+A notice from core C for a line whose active transaction H (with requester R, none for a back-invalidation) holds the lock is resolved by H, whether it is still in the eviction queue or already reached the directory pipeline. Only an active transaction resolves notices, never a completion entry. The first matching row applies.
+
+.. list-table:: Notice resolution by the active transaction
+   :header-rows: 1
+
+   * - Condition
+     - Resolution
+     - Answer to C
+   * - H removed C with a named SNP_INV, SNP_FWD_UNIQUE or SNP_TO_HOME, and C's ack with evict_pending has arrived
+     - awaited, matches that ack
+     - RSPO_EVICT_ACK, or RSPO_WB_DONE for a WriteBack
+   * - H removed C with a named snoop, and C's ack has not arrived
+     - held until the ack arrives
+     - none yet
+   * - H dispatched a full-ack broadcast and C is not R
+     - absorbed
+     - RSPO_EVICT_ACK, or RSPO_WB_PULL for a WriteBack, whose data H waits for
+   * - H dispatched a counted broadcast, C is neither R nor the owner, and the notice is an Evict
+     - absorbed, expected acks lowered by one
+     - RSPO_EVICT_ACK
+   * - any other case
+     - waits, runs on its own after H
+     - as in the table above
+
+The answer to an awaited notice must follow the core's ack to the named snoop, because the core serves that snoop from its eviction buffer and frees the buffer on the answer. H does not finish while an ack with evict_pending to one of its named invalidating snoops is unmatched. The conditions on R and on the owner in the broadcast rows are implied by the other rules (the owner of a counted entry is either R or named by SNP_FWD_UNIQUE or SNP_TO_HOME, and R's notice can reach an active H only as a WriteBack after a counted ReadUnique, because a full-ack transaction answers R only once it has every ack and pulled write-back), and they are kept so that each row is safe on its own. An ack with evict_pending to SNP_FWD_SHARED awaits nothing, because the owner stays in the entry and its notice runs on its own.
+
 Race rules
 ----------
 
 The following rules hold on top of the protocol rules of the architecture.
 
-1. A core has one outstanding request per line and one notice per line, and does not request the line again until the notice has been answered.
-2. A transaction that removes a core from the entry with SNP_INV, SNP_FWD_UNIQUE or SNP_TO_HOME and receives an ack with evict_pending from it awaits that core's notice. The notice counts as arrived once it is in the eviction queue. The transaction then answers it itself, with RSPO_EVICT_ACK or RSPO_WB_DONE (the data came with the snoop), and leaves the directory as it wrote it. Each core has a bounded number of notices outstanding and the eviction queue holds them all, so a full queue cannot block an awaited notice. An owner that gets SNP_FWD_SHARED while evicting forwards from its buffer and stays the owner in DST_O. Its notice is not absorbed and later runs on its own, removing the owner and pulling the data of a WriteBack.
+1. A core has one outstanding request per line and one notice in all, and does not request the line again until the notice has been answered.
+2. A transaction that removes a core from the entry with SNP_INV, SNP_FWD_UNIQUE or SNP_TO_HOME and receives an ack with evict_pending from it awaits that core's notice. The notice counts as arrived once it is in the eviction queue, in either order with the ack, but it is answered only after the ack. The transaction answers it itself, with RSPO_EVICT_ACK or RSPO_WB_DONE (the data came with the snoop), and leaves the directory as it wrote it. The eviction queue has one entry per core, so it cannot block an awaited notice. An owner that gets SNP_FWD_SHARED while evicting forwards from its buffer and stays the owner in DST_O. Its notice is not absorbed and later runs on its own, removing the owner and pulling the data of a WriteBack.
 3. A counted broadcast goes to the domain mask less the owner and expects exactly the counted sharers. A counted sharer that has sent its notice does not ack. Its notice, on arrival, is absorbed (RSPO_EVICT_ACK) and lowers the expected count. Notices from the owner or from the requester never change the count and are never absorbed by a counted broadcast.
 4. A full-ack broadcast is acked by every core in the mask, and a core holding dirty data returns it with the ack. A core with an unanswered notice for the line holds its ack back until the home has answered the notice. During the broadcast the home answers every such notice, with RSPO_EVICT_ACK or, for a WriteBack, RSPO_WB_PULL, and sends the requester's data only after every ack and every pulled write-back is in. The requester's own notice, sent after its grant while the broadcast is still being delivered, is not absorbed. Afterwards no other core holds the line and the entry is exact.
 5. A WriteBack that reaches an unknown entry, or misses in a set with an unknown-tag marker, is pulled. It is never answered with RSPO_WB_DONE, because the home cannot tell whether the data is the only copy.
@@ -266,6 +301,8 @@ Meeting requests
      - Data forwarded from the buffer. The transaction awaits the notice and answers RSPO_EVICT_ACK or RSPO_WB_DONE.
    * - Notice crossing SNP_TO_HOME
      - Data returned with the ack. The transaction awaits the notice and answers RSPO_EVICT_ACK or RSPO_WB_DONE.
+   * - Notice reaching the home before the core has processed its named snoop
+     - The notice waits in the eviction queue. It is answered after the core's ack with evict_pending arrives.
    * - Sharer notice crossing a counted broadcast
      - No ack. The notice is absorbed with RSPO_EVICT_ACK and lowers the expected count.
    * - Owner notice during a counted broadcast
@@ -280,13 +317,17 @@ Meeting requests
      - The transaction completes from its tracker. The next operation on the line sees an unknown entry.
    * - Core leave with a broadcast to it in flight
      - The leaving core acks a full-ack copy (not held) and ignores a counted copy. DONE waits for the delivery report.
+   * - Core join with a broadcast dispatched but not sent
+     - The broadcast is held until the core is in the mask, and its mask and full-ack count are both taken when it is sent.
 
 Model checking
 --------------
 
-The protocol is checked with the rumur model checker on two Murphi models of the message level. ``make protocol`` generates each configuration from the model's constants, compiles the verifier with ``cc -O2 -mcx16 -pthread``, runs it on two threads with a limit of five minutes, and fails on any error, time-out or unexpected result.
+The protocol is checked with the rumur model checker on two Murphi models of the message level. ``make protocol`` generates each configuration from the model's constants, compiles the verifier with ``cc -O2 -mcx16 -pthread``, runs it on two threads with a limit of five minutes, and fails on any error, time-out or unexpected result. ``dv/protocol/run.sh`` also takes a build directory and run names, to repeat single runs.
 
-The message-level model has three cores, one sharer pointer (so counted mode starts at two holders) and one-bit data. It contains the core states and transitions above, the home actions for pointer, counted and unknown modes, named snoops, counted and full-ack broadcasts with the mesh's delivery report, the line lock, RSPI_COMP_ACK at any time, eviction notices with their answers, back-invalidations at any time (way sweep), the domain-exit sequencer for one core, and uncorrectable errors that make any entry unknown at any time. Messages are unordered: each sits in its own slot and any slot may be delivered next, and a second message of one kind to one core and line while the first is in flight is an error. It checks single writer or multiple readers, that every copy holds the latest written value and that memory is current whenever no core owns the line, that a free line's directory entry is exact, that a counted broadcast expects the cores holding the line plus those whose notices are in flight, that a core outside the domain gets no message and holds no line, and, with liveness, that every line lock can always become free, every request can complete and a core leave can finish.
+The message-level model has three cores, one sharer pointer (so counted mode starts at two holders) and one-bit data. It contains the core states and transitions above with one notice per core, the home actions for pointer, counted and unknown modes, named snoops, the line lock, RSPI_COMP_ACK at any time, eviction notices with their answers, back-invalidations at any time (way sweep), the domain-exit sequencer for one core followed by that core's join, and uncorrectable errors that make any entry unknown at any time. A broadcast is dispatched with its transaction and sent later by snoop issue, when the line's broadcast slot is free and no join is in progress. The destination mask and the full-ack count are taken when it is sent, and the mesh's delivery report frees the slot. The active transaction resolves a queued notice at any time, by the rules under `Notices during a transaction`_, and a completion entry resolves none. Messages are unordered: each sits in its own slot and any slot may be delivered next, and a second message of one kind to one core and line while the first is in flight is an error.
+
+The model checks single writer or multiple readers, that every copy holds the latest written value (including the data that a requester receives) and that memory is current whenever no core owns the line, that a free line's directory entry is exact, that a counted broadcast expects the cores holding the line plus those whose notices are in flight, that a core outside the domain gets no message and holds no line, and, with liveness, that every line lock can always become free, every request can complete and a core leave can finish. A snoop ack that no transaction expects, a second notice from one core, and any message that the receiver's state does not expect are errors.
 
 .. list-table:: Model runs
    :header-rows: 1
@@ -297,50 +338,85 @@ The message-level model has three cores, one sharer pointer (so counted mode sta
      - States
      - Time
    * - msg_line
-     - one line, every feature, no liveness
+     - one line, errors and sweeps, no leave or join, no liveness
      - pass
-     - 1,296,072
-     - 69 s
+     - not measured
+     - not measured
    * - msg_line_live
-     - one line, no errors, liveness
+     - one line, leave, no errors, sweeps or join, liveness
      - pass
-     - 446,684
-     - 71 s
+     - not measured
+     - not measured
    * - msg_two_lines
-     - two lines, at most three requests in all, no errors or sweeps, no liveness
+     - two lines, at most three requests in all, leave, no errors, sweeps or join, no liveness
      - pass
-     - 558,697
-     - 46 s
+     - not measured
+     - not measured
+   * - msg_leave_join
+     - one line, errors, leave and join, no sweeps, no liveness
+     - pass
+     - not measured
+     - not measured
    * - msg_shortcut_pointer
      - one line, three pointers (never counted), notices not awaited, no errors
      - pass
-     - 232,506
-     - 10 s
+     - not measured
+     - not measured
    * - msg_shortcut_counted
      - one line, one pointer, notices not awaited
      - counterexample
-     - 7,444
-     - 0 s
+     - 7,123
+     - 3 s
    * - msg_shortcut_unknown
      - one line, three pointers, notices not awaited, errors
      - counterexample
-     - 8,390
-     - 0 s
-   * - msg_own_notice
-     - one line, the requester's notice absorbed
-     - counterexample
-     - 8,386
+     - 7,628
      - 1 s
+   * - msg_own_notice
+     - one line, errors, the requester's notice absorbed, completion entries resolve notices
+     - counterexample
+     - not measured
+     - not measured
+   * - msg_owner_notice
+     - one line, the owner's notice absorbed by a counted broadcast ahead of the awaited rule
+     - counterexample
+     - not measured
+     - not measured
+   * - msg_await_early
+     - one line, an awaited notice answered before the core's ack
+     - counterexample
+     - not measured
+     - not measured
+   * - msg_await_every
+     - one line, every ack with evict_pending awaited
+     - counterexample
+     - not measured
+     - not measured
+   * - msg_release_early
+     - one line, line released before the delivery report
+     - counterexample
+     - not measured
+     - not measured
+   * - msg_full_count
+     - one line, errors, leave and join, full-ack count taken at dispatch
+     - counterexample
+     - not measured
+     - not measured
 
-Times are the verifier's own run time, measured with ``make protocol``, on two threads for the runs that must pass and on one thread for the counterexample runs, so that these always report the same first error. Compiling each generated verifier takes up to a minute more. Liveness with uncorrectable errors on one line took 268 s, too close to the limit, so the liveness run leaves errors out.
+Times are the verifier's own run time, measured with ``make protocol``, on two threads for the runs that must pass and on one thread for the counterexample runs, so that these always report the same first error. Compiling each generated verifier takes one to four minutes more, depending on the load of the machine. Liveness with uncorrectable errors on one line did not finish within the limit, so the liveness run leaves errors out. One line with errors, sweeps and the leave sequencer together did not finish within the limit on a loaded machine, so leave and join are checked in their own run without sweeps.
 
-The three counterexample runs keep known-bad variants of the rules as regression checks, and each trace is a directed test case:
+Constants of the model select the known-bad variants below. Each one is a rule that the design must not have, and each trace is a directed test case. Core, line and message names refer to the trace, and the failure named last is what the test must not show.
 
-* Awaited notices are required once counted mode is reachable. Core 1 reads a line and gets E, then evicts it. Core 0's ReadUnique sends SNP_FWD_UNIQUE, core 1 forwards from its buffer and acks with evict_pending. Without the wait the line is released. Core 2's ReadShared then makes the entry DST_O, owner core 0, counted with one sharer. Core 1's stale notice runs, is taken for a counted sharer's notice and lowers the count to zero, so the entry drops core 2, which still holds S. The shortcut is safe only while every entry stays in pointer mode and no entry can become unknown.
-* With the same shortcut and an uncorrectable error, even pointer mode fails. Core 2 holds M and sends WriteBack. Core 0's ReadUnique takes the data with SNP_FWD_UNIQUE and is released without awaiting the notice. The entry then becomes unknown, core 1's ReadShared sends a full-ack broadcast, and the home pulls core 2's stale WriteBack from a buffer that no longer has the data.
-* If a transaction absorbed its own requester's notice, a requester that was granted M by a counted ReadUnique and evicts before the broadcast is reported delivered would have its WriteBack taken for a counted sharer's notice, and the dirty data would be lost.
+* Awaited notices are required once counted mode is reachable (``msg_shortcut_counted``). Core 1 reads line A and gets E, then evicts it (Evict). Core 0's ReadUnique sends SNP_FWD_UNIQUE, core 1 forwards from its buffer and acks with evict_pending. Without the wait the line is released. Core 2's ReadShared then makes the entry DST_O, owner core 0, counted with one sharer. Core 1's stale notice runs, is taken for a counted sharer's notice and lowers the count to zero, so the entry drops core 2, which still holds S. The shortcut is safe only while every entry stays in pointer mode and no entry can become unknown.
+* With the same shortcut and an uncorrectable error, even pointer mode fails (``msg_shortcut_unknown``). Core 1 gets A in M and sends WriteBack. Core 2's ReadUnique takes the data with SNP_FWD_UNIQUE and is released without awaiting the notice. The entry then becomes unknown, and core 1's WriteBack runs on its own, finds an unknown entry and is pulled from a buffer that no longer has the data.
+* A notice awaited from a named snoop must be answered only after that core's ack (``msg_await_early``). Core 1 gets A in M by ReadUnique, writes it and sends WriteBack, which reaches the home while core 1's CompAck is still outstanding and waits. Core 2's ReadUnique sends SNP_FWD_UNIQUE to core 1, and the mesh holds that snoop back. If the home answers the queued WriteBack at once as awaited, RSPO_WB_DONE reaches core 1 while its eviction buffer still holds the only dirty copy. The core frees the buffer, the data is lost and the snoop finds nothing to forward. The test must see no RSPO_WB_DONE or RSPO_EVICT_ACK to core 1 before core 1's snoop ack with evict_pending has reached the home.
+* Only acks to named invalidating snoops are awaited (``msg_await_every``). Core 1 reads A, gets E and evicts it (Evict). Core 2's ReadShared issues before that notice runs and sends SNP_FWD_SHARED to core 1, which forwards from its buffer and acks with evict_pending. If that ack were awaited, the transaction would wait for a notice that it never takes, while the notice waits for the line. The test must see core 2's ReadShared complete and core 1's Evict answered afterwards, with core 1 removed as owner.
+* The owner's notice must never be absorbed by a counted broadcast (``msg_owner_notice``). Core 1 reads A and gets E, then evicts it (Evict). Core 2's ReadShared forwards from core 1's buffer, so the entry becomes DST_O with owner core 1 and one counted sharer. Core 0's ReadUnique sends SNP_FWD_UNIQUE to core 1 and a counted broadcast to cores 0 and 2. If core 1's Evict were absorbed, RSPO_EVICT_ACK could reach core 1 before the snoop, core 1 would free its buffer and core 0 would never get the data, and the count would also be one too low. The test must see core 1's Evict answered only after its snoop ack with evict_pending.
+* The line must stay locked until the broadcast's delivery report (``msg_release_early``). Core 1 reads A and gets E, and core 2's ReadShared makes the entry DST_O, owner core 1, counted. Core 1's ReadUnique sends the counted broadcast to cores 0 and 2. Core 2 acks, core 1 gets RSPO_GRANT and sends CompAck while the copy to core 0 is still in flight. If the line were released then, core 0's ReadUnique would get the line in M from core 1 by SNP_FWD_UNIQUE, and the late counted copy would then invalidate core 0's dirty line. The test delays the broadcast copy to core 0 and must see core 0's ReadUnique issue only after the mesh's delivery report.
+* The requester's own notice is never absorbed, and a completion entry resolves no notice (``msg_own_notice``). The requester's notice reaches the home only after its answer, when its transaction has finished or awaits only other cores' notices, so this run lets completion entries resolve notices as well. Line A is unknown, core 1's ReadShared sends a full-ack broadcast, and core 1 gets E, evicts it (Evict) and sends CompAck while the delivery report is outstanding. If the Evict were absorbed, the entry would still name core 1 as owner after its eviction was answered, and core 1's next ReadShared would find itself listed. The test must see core 1's Evict run on its own after the delivery report and leave core 1 out of the entry.
+* The full-ack mask and count must be taken together (``msg_full_count``). Line A is unknown and core 0 leaves the domain. Core 1's ReadShared dispatches a full-ack broadcast while core 0 is outside the mask, core 0 joins before the broadcast is sent, and the broadcast then reaches all three cores. A count taken at dispatch expects two acks, so the third is unexpected. The test holds a full-ack broadcast in snoop issue across a join (every broadcast slot busy) and must see the tracker wait for exactly one ack per core of the mask that was sent.
 
-The models leave out the following: AMOs, I/O reads and writes and SnpCopy, which reuse the snoop forms checked here; the data channel as a separate message from a data-bearing snoop ack (the tracker waits for both, so the model merges them); credits, Retry, the granted-request buffer and tracker quotas; core join; the contents and ordering of the eviction queue beyond absorption; and memory latency. Uncorrectable errors, sweeps and liveness are checked on one line only, and the two-line run bounds the number of requests, because the full two-line state space does not finish in five minutes. The model answers a ReadUnique from a sharer of an owned line by forwarding from the owner. The block answers it in pointer mode by invalidating the owner and granting M, as the pointer-mode table of the interface chapter states, and that answer is not model-checked.
+The message-level model leaves out the following: AMOs, I/O reads and writes and SnpCopy, which reuse the snoop forms checked here; the data channel as a separate message from a data-bearing snoop ack (the tracker waits for both, so the model merges them); credits, Retry, the granted-request buffer and tracker quotas; the order in which the eviction queue offers notices; more than one broadcast slot per line; and memory latency. A requester always finishes in M, never in E, so a requester that evicts always sends WriteBack. Uncorrectable errors, sweeps and liveness are checked on one line only, and the two-line run bounds the number of requests, because the full two-line state space does not finish in five minutes.
 
 Pipeline model
 --------------

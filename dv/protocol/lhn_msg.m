@@ -10,10 +10,17 @@ const
   NADDR: 2;
   NPTR: 1;
   AWAIT_NOTICES: true;
+  AWAIT_EVERY_PENDING: false;
+  ANSWER_AWAITED_EARLY: false;
   ABSORB_OWN_NOTICE: false;
+  RESOLVE_IN_COMPLETION: false;
+  ABSORB_OWNER_NOTICE: false;
+  HOLD_FOR_REPORT: true;
+  FULL_COUNT_AT_DISPATCH: false;
   SWEEP: true;
   ERRORS: true;
   LEAVE: true;
+  JOIN: true;
   REQ_LIMIT: 0;
 
 type
@@ -73,7 +80,8 @@ type
 
   TrkKind: enum { TK_NONE, TK_RS, TK_RU, TK_BI, TK_WB };
   Resp: enum { RESP_NONE, RESP_DATA, RESP_GRANT, RESP_COMP };
-  Bcast: enum { BC_NONE, BC_SENT };
+  Bcast: enum { BC_NONE, BC_HELD, BC_SENT };
+  Claim: enum { CL_NONE, CL_AWAIT, CL_FULL, CL_COUNTED };
 
   Trk: record
     kind: TrkKind;
@@ -84,12 +92,18 @@ type
     sent: boolean;
     comp_ack: boolean;
     bc: Bcast;
-    bc_mask: array[Core] of boolean;
     full: boolean;
     counted: boolean;
     owner: Core;
+    inv: array[Core] of boolean;
     await: array[Core] of boolean;
+    early: array[Core] of boolean;
     pull: array[Core] of boolean;
+  end;
+
+  BcastSlot: record
+    live: boolean;
+    dest: array[Core] of boolean;
   end;
 
   LeavePhase: enum {
@@ -101,6 +115,7 @@ var
   net: array[Addr] of array[Core] of array[MsgType] of Msg;
   dir: array[Addr] of DirEntry;
   trk: array[Addr] of Trk;
+  bslot: array[Addr] of BcastSlot;
   evq: array[Addr] of array[Core] of Notice;
   mem: array[Addr] of Val;
   latest: array[Addr] of Val;
@@ -279,7 +294,9 @@ begin
   trk[a].full := false;
   trk[a].counted := false;
   for c: Core do
+    trk[a].inv[c] := false;
     trk[a].await[c] := false;
+    trk[a].early[c] := false;
     trk[a].pull[c] := false;
   endfor;
 end;
@@ -294,19 +311,31 @@ begin
   return forall c: Core do !trk[a].await[c] endforall;
 end;
 
+-- the answer is out, every ack, awaited notice and pulled write-back is in
+function Finished(a: Addr): boolean;
+begin
+  return trk[a].sent & NoAwait(a) & NoPulls(a);
+end;
+
+-- only an active head resolves notices, never a completion entry
+function HeadActive(a: Addr): boolean;
+begin
+  return trk[a].kind != TK_NONE & (RESOLVE_IN_COMPLETION | !Finished(a));
+end;
+
 procedure TryRelease(a: Addr);
 begin
-  if trk[a].kind != TK_NONE & trk[a].sent & trk[a].comp_ack
-     & trk[a].bc = BC_NONE & NoAwait(a) & NoPulls(a) then
+  if trk[a].kind != TK_NONE & Finished(a) & trk[a].comp_ack
+     & (trk[a].bc = BC_NONE | (!HOLD_FOR_REPORT & trk[a].bc = BC_SENT)) then
     undefine trk[a];
     trk[a].kind := TK_NONE;
   endif;
 end;
 
 procedure Progress(a: Addr);
-var r: Core;
 begin
-  if trk[a].kind != TK_NONE & !trk[a].sent & trk[a].acks = 0 & NoPulls(a) then
+  if trk[a].kind != TK_NONE & !trk[a].sent & trk[a].bc != BC_HELD
+     & trk[a].acks = 0 & NoPulls(a) then
     trk[a].sent := true;
     switch trk[a].resp
     case RESP_DATA:
@@ -323,12 +352,18 @@ end;
 
 -- snoop issue
 
+procedure SnoopInv(a: Addr; c: Core);
+begin
+  SendSnoop(a, c, SNP_INV, c, false);
+  trk[a].inv[c] := true;
+  trk[a].acks := trk[a].acks + 1;
+end;
+
 procedure InvSharers(a: Addr);
 begin
   for c: Core do
     if dir[a].shr[c] then
-      SendSnoop(a, c, SNP_INV, c, false);
-      trk[a].acks := trk[a].acks + 1;
+      SnoopInv(a, c);
     endif;
   endfor;
 end;
@@ -337,8 +372,7 @@ procedure InvOtherSharers(a: Addr; r: Core);
 begin
   for c: Core do
     if dir[a].shr[c] & c != r then
-      SendSnoop(a, c, SNP_INV, c, false);
-      trk[a].acks := trk[a].acks + 1;
+      SnoopInv(a, c);
     endif;
   endfor;
 end;
@@ -360,17 +394,22 @@ begin
   return n;
 end;
 
+function MaskCount(): Count;
+var n: Count;
+begin
+  n := 0;
+  for c: Core do
+    if mask[c] then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+-- the dispatch leaves the broadcast with snoop issue, which sends it later
 procedure BcastCounted(a: Addr);
 begin
   assert dir[a].count = TrueCounted(a) "counted broadcast expects wrong ack count";
   trk[a].counted := true;
-  trk[a].bc := BC_SENT;
-  for c: Core do
-    trk[a].bc_mask[c] := mask[c] & !IsOwner(a, c);
-    if trk[a].bc_mask[c] then
-      Send(a, c, SNP_BCAST_COUNTED);
-    endif;
-  endfor;
+  trk[a].bc := BC_HELD;
   trk[a].acks := trk[a].acks + dir[a].count;
   if HasOwner(a) then
     trk[a].owner := dir[a].owner;
@@ -380,17 +419,42 @@ end;
 procedure BcastFull(a: Addr);
 begin
   trk[a].full := true;
-  trk[a].bc := BC_SENT;
-  for c: Core do
-    trk[a].bc_mask[c] := mask[c];
-    if mask[c] then
-      Send(a, c, SNP_BCAST_FULL);
-      trk[a].acks := trk[a].acks + 1;
-    endif;
-  endfor;
+  trk[a].bc := BC_HELD;
+  if FULL_COUNT_AT_DISPATCH then
+    trk[a].acks := trk[a].acks + MaskCount();
+  endif;
 end;
 
--- notices held in the eviction queue while the line is active
+-- mask and full-ack count are taken together when the flit is sent
+procedure BcastSend(a: Addr);
+var excl: boolean;
+begin
+  bslot[a].live := true;
+  for c: Core do
+    excl := false;
+    if trk[a].counted & !isundefined(trk[a].owner) then
+      excl := trk[a].owner = c;
+    endif;
+    bslot[a].dest[c] := mask[c] & !excl;
+    if bslot[a].dest[c] then
+      if trk[a].full then
+        Send(a, c, SNP_BCAST_FULL);
+        if !FULL_COUNT_AT_DISPATCH then
+          trk[a].acks := trk[a].acks + 1;
+        endif;
+      else
+        Send(a, c, SNP_BCAST_COUNTED);
+        if trk[a].kind = TK_RU then
+          net[a][c][SNP_BCAST_COUNTED].req := trk[a].req;
+        endif;
+      endif;
+    endif;
+  endfor;
+  trk[a].bc := BC_SENT;
+end;
+
+-- notice resolution by the active head
+
 procedure AnswerStale(a: Addr; c: Core; k: Notice);
 begin
   if k = NT_EVICT then
@@ -400,49 +464,69 @@ begin
   endif;
 end;
 
-procedure TryAbsorb(a: Addr; c: Core);
+function NoticeClaim(a: Addr; c: Core): Claim;
 var k: Notice;
     own: boolean;
+    owner: boolean;
 begin
   k := evq[a][c];
-  if k != NT_NONE & trk[a].kind != TK_NONE then
-    own := false;
-    if trk[a].kind = TK_RS | trk[a].kind = TK_RU then
-      own := trk[a].req = c;
-    endif;
-    if ABSORB_OWN_NOTICE then own := false; endif;
-    if trk[a].await[c] then
-      evq[a][c] := NT_NONE;
-      trk[a].await[c] := false;
-      AnswerStale(a, c, k);
-    elsif trk[a].full & !own then
-      evq[a][c] := NT_NONE;
-      if k = NT_EVICT then
-        Send(a, c, RSPO_EVICT_ACK);
-      else
-        trk[a].pull[c] := true;
-        Send(a, c, RSPO_WB_PULL);
-      endif;
-    elsif trk[a].counted & !own then
-      if isundefined(trk[a].owner) then
-        own := false;
-      else
-        own := trk[a].owner = c;
-      endif;
-      if !own then
-        assert k = NT_EVICT "writeback absorbed as a counted sharer";
-        assert trk[a].acks > 0 "counted notice below zero";
-        evq[a][c] := NT_NONE;
-        trk[a].acks := trk[a].acks - 1;
-        Send(a, c, RSPO_EVICT_ACK);
-      endif;
-    endif;
+  if k = NT_NONE | !HeadActive(a) then return CL_NONE; endif;
+
+  own := false;
+  if trk[a].kind = TK_RS | trk[a].kind = TK_RU then
+    own := trk[a].req = c;
   endif;
+  if ABSORB_OWN_NOTICE then own := false; endif;
+  owner := false;
+  if trk[a].counted & !isundefined(trk[a].owner) then
+    owner := trk[a].owner = c;
+  endif;
+
+  if ABSORB_OWNER_NOTICE & trk[a].counted & !own then
+    return CL_COUNTED;
+  endif;
+  if trk[a].inv[c] then
+    if trk[a].await[c] | ANSWER_AWAITED_EARLY then return CL_AWAIT; endif;
+    return CL_NONE;
+  endif;
+  if trk[a].full & !own then return CL_FULL; endif;
+  if trk[a].counted & !own & !owner & k = NT_EVICT then return CL_COUNTED; endif;
+  return CL_NONE;
 end;
 
-procedure AbsorbAll(a: Addr);
+procedure ClaimNotice(a: Addr; c: Core);
+var k: Notice;
 begin
-  for c: Core do TryAbsorb(a, c); endfor;
+  k := evq[a][c];
+  switch NoticeClaim(a, c)
+  case CL_AWAIT:
+    if trk[a].await[c] then
+      trk[a].await[c] := false;
+    else
+      trk[a].early[c] := true;
+    endif;
+    AnswerStale(a, c, k);
+  case CL_FULL:
+    if k = NT_EVICT then
+      Send(a, c, RSPO_EVICT_ACK);
+    else
+      trk[a].pull[c] := true;
+      Send(a, c, RSPO_WB_PULL);
+    endif;
+  case CL_COUNTED:
+    assert trk[a].acks > 0 "counted notice below zero";
+    trk[a].acks := trk[a].acks - 1;
+    if k = NT_EVICT then
+      Send(a, c, RSPO_EVICT_ACK);
+    else
+      trk[a].pull[c] := true;
+      Send(a, c, RSPO_WB_PULL);
+    endif;
+  else
+    error "notice claimed without a rule";
+  endswitch;
+  evq[a][c] := NT_NONE;
+  Progress(a);
 end;
 
 -- home: requests
@@ -474,7 +558,6 @@ begin
     trk[a].grant := GRANT_E;
     DirExclusive(a, r);
   endswitch;
-  AbsorbAll(a);
   Progress(a);
 end;
 
@@ -489,13 +572,18 @@ begin
   switch dir[a].mode
   case MODE_INVALID:
     trk[a].resp := RESP_DATA;
+    trk[a].grant := GRANT_E;
   case MODE_POINTER:
     if dir[a].st = DST_S then
       InvOtherSharers(a, r);
       if dir[a].shr[r] then
         trk[a].resp := RESP_GRANT;
+      elsif trk[a].acks > 0 then
+        SendData(a, r, DAT_READ, mem[a], GRANT_E, true);
+        trk[a].resp := RESP_COMP;
       else
         trk[a].resp := RESP_DATA;
+        trk[a].grant := GRANT_E;
       endif;
     else
       o := dir[a].owner;
@@ -503,9 +591,13 @@ begin
       if o = r then
         assert dir[a].st = DST_O "unique request from the exclusive owner";
         trk[a].resp := RESP_GRANT;
+      elsif dir[a].shr[r] then
+        SnoopInv(a, o);
+        trk[a].resp := RESP_GRANT;
       else
         cf := trk[a].acks > 0;
         SendSnoop(a, o, SNP_FWD_UNIQUE, r, cf);
+        trk[a].inv[o] := true;
         trk[a].acks := trk[a].acks + 1;
         if cf then
           trk[a].resp := RESP_COMP;
@@ -514,15 +606,13 @@ begin
     endif;
   case MODE_COUNTED:
     BcastCounted(a);
-    for c: Core do
-      if trk[a].bc_mask[c] then net[a][c][SNP_BCAST_COUNTED].req := r; endif;
-    endfor;
     if dir[a].st = DST_S then
       trk[a].resp := RESP_DATA;
     elsif dir[a].owner = r then
       trk[a].resp := RESP_GRANT;
     else
       SendSnoop(a, dir[a].owner, SNP_FWD_UNIQUE, r, true);
+      trk[a].inv[dir[a].owner] := true;
       trk[a].acks := trk[a].acks + 1;
       trk[a].resp := RESP_COMP;
     endif;
@@ -531,7 +621,6 @@ begin
     trk[a].resp := RESP_DATA;
   endswitch;
   DirExclusive(a, r);
-  AbsorbAll(a);
   Progress(a);
 end;
 
@@ -550,10 +639,10 @@ begin
   endswitch;
   if HasOwner(a) then
     SendSnoop(a, dir[a].owner, SNP_TO_HOME, dir[a].owner, false);
+    trk[a].inv[dir[a].owner] := true;
     trk[a].acks := trk[a].acks + 1;
   endif;
   DirClear(a);
-  AbsorbAll(a);
   Progress(a);
 end;
 
@@ -627,8 +716,6 @@ begin
   case REQ_EVICT, REQ_WRITEBACK:
     assert evq[a][c] = NT_NONE "second notice for one line";
     if op = REQ_EVICT then evq[a][c] := NT_EVICT; else evq[a][c] := NT_WB; endif;
-    TryAbsorb(a, c);
-    Progress(a);
   case RSPI_SNP_ACK:
     assert trk[a].kind = TK_RS | trk[a].kind = TK_RU | trk[a].kind = TK_BI
       "snoop ack without a transaction";
@@ -637,9 +724,12 @@ begin
     if m.data then mem[a] := m.val; endif;
     if m.evict_pending then
       assert !trk[a].full "full-ack from a core with a notice pending";
-      if AWAIT_NOTICES & trk[a].kind != TK_RS then
-        trk[a].await[c] := true;
-        TryAbsorb(a, c);
+      if AWAIT_NOTICES & (trk[a].inv[c] | AWAIT_EVERY_PENDING) then
+        if trk[a].early[c] then
+          trk[a].early[c] := false;
+        else
+          trk[a].await[c] := true;
+        endif;
       endif;
     endif;
     Progress(a);
@@ -668,7 +758,6 @@ begin
     cache[c][a].st := CS_S;
   case CS_IM, CS_SM:
     cache[c][a].st := CS_M;
-    latest[a] := cache[c][a].val;
   endswitch;
   cache[c][a].data_seen := false;
   cache[c][a].comp_seen := false;
@@ -710,11 +799,17 @@ begin
     case CS_SM:
       CoreDrop(a, c, CS_IM);
       SendAck(a, c, false, false, 0);
-    case CS_EV_S, CS_EV_INV:
+    case CS_O:
+      CoreDrop(a, c, CS_I);
+      SendAck(a, c, false, false, 0);
+    case CS_OM:
+      CoreDrop(a, c, CS_IM);
+      SendAck(a, c, false, false, 0);
+    case CS_EV_S, CS_EV_O, CS_EV_INV:
       CoreDrop(a, c, CS_EV_INV);
       SendAck(a, c, true, false, 0);
     else
-      error "SnpInv to an owner";
+      error "SnpInv to an exclusive owner";
     endswitch;
   case SNP_FWD_SHARED:
     switch s
@@ -804,9 +899,13 @@ begin
       cache[c][a].data_seen := false;
       cache[c][a].comp_seen := false;
       Send(a, c, RSPI_COMP_ACK);
-    elsif (s = CS_IM | s = CS_SM) & m.grant = GRANT_M then
+    elsif (s = CS_IM | s = CS_SM) & (m.grant = GRANT_E | m.grant = GRANT_M) then
       cache[c][a].val := m.val;
-      CoreFinish(a, c);
+      if m.comp_follows & !cache[c][a].comp_seen then
+        cache[c][a].data_seen := true;
+      else
+        CoreFinish(a, c);
+      endif;
     else
       error "read data in an unexpected state";
     endif;
@@ -909,6 +1008,8 @@ begin
     DirClear(a);
     undefine trk[a];
     trk[a].kind := TK_NONE;
+    undefine bslot[a];
+    bslot[a].live := false;
     mem[a] := 0;
     latest[a] := 0;
   endfor;
@@ -955,8 +1056,9 @@ ruleset c: Core; a: Addr do
   end;
 
   rule "core evicts"
-    cache[c][a].st = CS_S | cache[c][a].st = CS_E
-    | cache[c][a].st = CS_M | cache[c][a].st = CS_O
+    (cache[c][a].st = CS_S | cache[c][a].st = CS_E
+     | cache[c][a].st = CS_M | cache[c][a].st = CS_O)
+    & forall b: Addr do !Evicting(cache[c][b].st) endforall
   ==>
   begin
     switch cache[c][a].st
@@ -1026,17 +1128,35 @@ ruleset a: Addr; c: Core do
     IssueNotice(a, c);
   end;
 
+  rule "active head claims a notice"
+    NoticeClaim(a, c) != CL_NONE
+  ==>
+  begin
+    ClaimNotice(a, c);
+  end;
+
 endruleset;
 
 ruleset a: Addr do
 
-  rule "mesh reports broadcast delivered"
-    trk[a].kind != TK_NONE & trk[a].bc = BC_SENT & !BcastInFlight(a)
+  rule "snoop issue sends a broadcast"
+    trk[a].kind != TK_NONE & trk[a].bc = BC_HELD & !bslot[a].live
   ==>
   begin
-    trk[a].bc := BC_NONE;
-    undefine trk[a].bc_mask;
+    BcastSend(a);
     Progress(a);
+  end;
+
+  rule "mesh reports broadcast delivered"
+    bslot[a].live & !BcastInFlight(a)
+  ==>
+  begin
+    undefine bslot[a];
+    bslot[a].live := false;
+    if trk[a].kind != TK_NONE & trk[a].bc = BC_SENT then
+      trk[a].bc := BC_NONE;
+      Progress(a);
+    endif;
   end;
 
   rule "sweep back-invalidation"
@@ -1060,7 +1180,7 @@ endruleset;
 rule "request limit reached, all idle"
   REQ_LIMIT > 0 & requests >= REQ_LIMIT
   & forall a: Addr do
-      trk[a].kind = TK_NONE
+      trk[a].kind = TK_NONE & !bslot[a].live
       & forall c: Core do
           evq[a][c] = NT_NONE
           & forall op: MsgType do !net[a][c][op].valid endforall
@@ -1137,11 +1257,22 @@ end;
 rule "leave: broadcasts delivered, DONE"
   leave_phase = LV_WAIT_BCAST
   & forall a: Addr do
-      trk[a].kind = TK_NONE | trk[a].bc = BC_NONE | !trk[a].bc_mask[leave_core]
+      !bslot[a].live | !bslot[a].dest[leave_core]
     endforall
 ==>
 begin
   leave_phase := LV_DONE;
+end;
+
+-- broadcasts held for a join are those not yet sent
+rule "core joins between broadcasts"
+  JOIN & leave_phase = LV_DONE
+  & forall a: Addr do !bslot[a].live endforall
+==>
+begin
+  mask[leave_core] := true;
+  leave_phase := LV_RUN;
+  undefine leave_core;
 end;
 
 -- an eviction buffer stops counting once its notice has been answered

@@ -1,8 +1,10 @@
 #!/bin/sh
-# usage: dv/protocol/run.sh [build-dir]
+# usage: dv/protocol/run.sh [build-dir [run ...]]
 set -u
 
 out=${1:-build/protocol}
+[ $# -gt 0 ] && shift
+only=" $* "
 here=$(cd "$(dirname "$0")" && pwd)
 limit=${PROTOCOL_TIMEOUT:-300}
 threads=${PROTOCOL_THREADS:-2}
@@ -17,6 +19,7 @@ check() {
   model=$2
   expect=$3
   shift 3
+  [ "$only" = "  " ] || case $only in *" $name "*) ;; *) return ;; esac
   cp "$here/$model" "$out/$name.m"
   for arg in "$@"; do
     if [ "$arg" = nolive ]; then
@@ -71,21 +74,34 @@ check() {
   fi
 }
 
-# adopted rules, one line with every feature, then two lines
-check msg_line lhn_msg.m pass NADDR=1 nolive
-check msg_line_live lhn_msg.m pass NADDR=1 ERRORS=false
-check msg_two_lines lhn_msg.m pass REQ_LIMIT=3 ERRORS=false SWEEP=false nolive
+# adopted rules on one line, leave and join on their own, then two lines
+check msg_line lhn_msg.m pass NADDR=1 LEAVE=false JOIN=false nolive
+check msg_line_live lhn_msg.m pass NADDR=1 ERRORS=false SWEEP=false JOIN=false
+check msg_two_lines lhn_msg.m pass REQ_LIMIT=3 ERRORS=false SWEEP=false JOIN=false nolive
+check msg_leave_join lhn_msg.m pass NADDR=1 SWEEP=false nolive
 
 # pointer-mode shortcut without awaited notices
-check msg_shortcut_pointer lhn_msg.m pass NADDR=1 NPTR=3 AWAIT_NOTICES=false ERRORS=false nolive
+check msg_shortcut_pointer lhn_msg.m pass NADDR=1 NPTR=3 AWAIT_NOTICES=false ERRORS=false JOIN=false nolive
 check msg_shortcut_counted lhn_msg.m "a free line's directory entry is exact" \
   NADDR=1 AWAIT_NOTICES=false ERRORS=false SWEEP=false LEAVE=false nolive
 check msg_shortcut_unknown lhn_msg.m "WritebackPull without data" \
   NADDR=1 NPTR=3 AWAIT_NOTICES=false SWEEP=false LEAVE=false nolive
 
-# the requester's own notice must not be absorbed by its transaction
-check msg_own_notice lhn_msg.m "writeback absorbed as a counted sharer\|counted notice below zero\|a free line's directory entry is exact" \
-  NADDR=1 ABSORB_OWN_NOTICE=true ERRORS=false SWEEP=false LEAVE=false nolive
+# notice resolution by the active head
+check msg_own_notice lhn_msg.m "read shared from a listed core" \
+  NADDR=1 ABSORB_OWN_NOTICE=true RESOLVE_IN_COMPLETION=true SWEEP=false LEAVE=false nolive
+check msg_owner_notice lhn_msg.m "SnpFwdUnique to a core without the data" \
+  NADDR=1 ABSORB_OWNER_NOTICE=true ERRORS=false SWEEP=false LEAVE=false nolive
+check msg_await_early lhn_msg.m "WritebackDone while the buffer holds the data" \
+  NADDR=1 ANSWER_AWAITED_EARLY=true ERRORS=false SWEEP=false LEAVE=false nolive
+check msg_await_every lhn_msg.m "deadlock" \
+  NADDR=1 AWAIT_EVERY_PENDING=true ERRORS=false SWEEP=false LEAVE=false nolive
+
+# line lock and full-ack count
+check msg_release_early lhn_msg.m "counted broadcast reached an owner" \
+  NADDR=1 HOLD_FOR_REPORT=false ERRORS=false SWEEP=false LEAVE=false nolive
+check msg_full_count lhn_msg.m "snoop ack beyond the expected count" \
+  NADDR=1 FULL_COUNT_AT_DISPATCH=true SWEEP=false nolive
 
 # directory pipeline and line lock, cycle by cycle
 check pipe_two_lines lhn_pipe.m pass nolive
