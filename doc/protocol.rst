@@ -340,23 +340,23 @@ The model checks single writer or multiple readers, that every copy holds the la
    * - msg_line
      - one line, errors and sweeps, no leave or join, no liveness
      - pass
-     - not measured
-     - not measured
+     - 312,024
+     - 38 s
    * - msg_line_live
      - one line, leave, no errors, sweeps or join, liveness
      - pass
-     - not measured
-     - not measured
+     - 321,644
+     - 119 s
    * - msg_two_lines
      - two lines, at most three requests in all, leave, no errors, sweeps or join, no liveness
      - pass
-     - not measured
-     - not measured
+     - 472,742
+     - 124 s
    * - msg_leave_join
      - one line, errors, leave and join, no sweeps, no liveness
      - pass
-     - not measured
-     - not measured
+     - 876,040
+     - 104 s
    * - msg_shortcut_pointer
      - one line, three pointers (never counted), notices not awaited, no errors
      - pass
@@ -375,33 +375,33 @@ The model checks single writer or multiple readers, that every copy holds the la
    * - msg_own_notice
      - one line, errors, the requester's notice absorbed, completion entries resolve notices
      - counterexample
-     - not measured
-     - not measured
+     - 22,806
+     - 3 s
    * - msg_owner_notice
      - one line, the owner's notice absorbed by a counted broadcast ahead of the awaited rule
      - counterexample
-     - not measured
-     - not measured
+     - 3,420
+     - 1 s
    * - msg_await_early
      - one line, an awaited notice answered before the core's ack
      - counterexample
-     - not measured
-     - not measured
+     - 495
+     - 0 s
    * - msg_await_every
      - one line, every ack with evict_pending awaited
      - counterexample
-     - not measured
-     - not measured
+     - 1,823
+     - 0 s
    * - msg_release_early
      - one line, line released before the delivery report
      - counterexample
-     - not measured
-     - not measured
+     - 12,670
+     - 2 s
    * - msg_full_count
      - one line, errors, leave and join, full-ack count taken at dispatch
      - counterexample
-     - not measured
-     - not measured
+     - 57,117
+     - 11 s
 
 Times are the verifier's own run time, measured with ``make protocol``, on two threads for the runs that must pass and on one thread for the counterexample runs, so that these always report the same first error. Compiling each generated verifier takes one to four minutes more, depending on the load of the machine. Liveness with uncorrectable errors on one line did not finish within the limit, so the liveness run leaves errors out. One line with errors, sweeps and the leave sequencer together did not finish within the limit on a loaded machine, so leave and join are checked in their own run without sweeps.
 
