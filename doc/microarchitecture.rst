@@ -98,36 +98,220 @@ operation's own tracker when ``lock_owned`` is set.
 
 When the lock is held and the operation is not a hazard replay, the tracker
 unit links it into the chain at the edge after D4. A request joins at the
-tail. An eviction notice joins directly behind the head. When the lock is free
+tail. An eviction notice joins directly behind the head, unless the head takes
+it in D4 as described under Notices during a transaction. When the lock is free
 the operation becomes the head and tail of a new chain. The pipeline writes the
 directory and dispatches only for an operation that becomes or is the head.
 
 When a head releases, its successor becomes head and requests issue with
 ``lock_owned`` set.
 
+A transaction that dispatched a broadcast keeps a report-pending flag until
+``snp_trk_bdone_valid`` names its home tag. A finished tracker releases its
+line only if it needs no CompAck (or has it) and no report is pending.
+Otherwise its lock moves to a completion entry, which carries both flags and
+releases when the CompAck is in and no report is pending. A report or CompAck
+that arrives in the cycle of the move is taken into the completion entry. A
+finished back-invalidation with a report pending also moves, which frees its
+eviction-class tracker. A completion entry holds the home tag, so the tracker
+is not allocated again while a report for the old tag can arrive.
+
+Sharer encoder
+--------------
+
+``lhn_sharer_enc`` is combinational. The pipeline uses two copies: one in D4
+for the issued operation, fed with the hit way's corrected sharer word, and
+one in D5 for the back-invalidation of a victim, fed with the victim's sharer
+word registered at the end of D4. The encoder computes the next sharer word,
+the snoop dispatch, the memory read dispatch and the disposition of the home
+action tables in the protocol chapter, for pointer, counted and unknown
+entries.
+
+The sharer word (``dir_shr_t``) is read according to its mode. A mode code
+that is not defined reads as unknown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - ``state``
+     - ``count``
+     - ``ptr``
+   * - ``MODE_POINTER``
+     - ``DST_S``, or ``DST_EM`` or ``DST_O`` with the owner in ``ptr[0]``
+     - Number of valid pointers, 1 to 4 (a value above 4 reads as 4)
+     - ``ptr[0]`` to ``ptr[count-1]`` name every holder. Unused pointers are
+       written as zero.
+   * - ``MODE_COUNTED``
+     - ``DST_S`` (no owner) or ``DST_O`` with the owner in ``ptr[0]``
+     - Sharers other than the owner, less one (0 to 63 for 1 to 64 sharers)
+     - Only ``ptr[0]`` is meaningful, and only with an owner. Every other
+       pointer is written as zero.
+   * - ``MODE_UNKNOWN``
+     - Not trusted
+     - Not trusted
+     - Not trusted
+
+The fifth holder of a pointer entry makes it counted. The new count is four
+for a ``DST_S`` entry (five sharers) and three for a ``DST_O`` entry (the
+owner and four sharers). A ReadShared of a counted entry raises the count,
+which saturates at 63. An Evict from a counted sharer lowers the count, and
+the entry stays counted while one sharer or more remains, even when four or
+fewer are left. The Evict of the last counted sharer (count zero) leaves a
+pointer entry holding the owner alone, in ``DST_O``, or invalidates an entry
+without an owner. An Evict or WriteBack from the owner of a counted entry
+changes the state to ``DST_S`` and leaves the count unchanged. A ReadUnique,
+or a ReadShared of an unknown entry, writes a pointer entry in ``DST_EM`` with
+the requester as its owner.
+
+Cases outside the protocol are served as follows. A WriteBack from a core
+that is not the owner of a counted entry is pulled and changes nothing,
+because the data may be the only copy. A ReadShared from the owner of a
+counted entry is served as from a new reader after the owner's removal (the
+entry becomes ``DST_S``, the count rises by one and memory is read), as the
+pointer-mode table states for a listed requester. A counted entry in
+``DST_EM`` is treated as ``DST_O``, except that a forward from it records
+``GRANT_E``.
+
+A way whose tag word has an uncorrectable error is kept out of hit and victim
+choice and written back unchanged. The pipeline registers in D3 whether any
+way of the set has such a tag word and passes it to the encoder as
+``unknown_tag``. A WriteBack that misses in such a set is answered
+``ANS_WB_PULL`` with a write data buffer slot, because the line may be the one
+whose tag was lost. Every other miss in such a set is served as an ordinary
+miss, because unknown-tag markers are not built.
+
+Expected acks
+~~~~~~~~~~~~~
+
+``acks`` counts the named snoops of the pass (SnpFwdShared, SnpFwdUnique,
+SnpToHome and every SnpInv) and, for a counted broadcast, the counted sharers
+(``count + 1``). A counted ReadUnique from one of the sharers needs no
+correction, because that requester acks its own broadcast. A full-ack
+broadcast adds nothing here, and an unknown entry gets no named snoop, so its
+``acks`` is zero. Snoop issue reports the population of the mask when it sends
+the broadcast, and the tracker adds it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - ``acks``
+   * - Pointer
+     - Named snoops (at most four)
+   * - Counted, with a named snoop to the owner
+     - ``count + 2``
+   * - Counted, no named snoop
+     - ``count + 1``
+   * - Unknown
+     - 0
+
+The acks are formed by one 7-bit add of the count (or of the number of named
+invalidations in pointer mode) and a 2-bit term.
+
+Victim choice
+~~~~~~~~~~~~~
+
+Victim choice takes an invalid way first, and otherwise the unlocked,
+unretired way with the fewest holders, ties broken round-robin. The weight of
+each way is formed in D3 from its corrected sharer word and registered for the
+compare-and-select tree in D4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Weight
+   * - Pointer
+     - ``count``
+   * - Counted
+     - ``count + 1``, plus one with an owner
+   * - Unknown
+     - 64
+
+D4 holds the 16-way hit select, the encoder and, in parallel, the victim's
+16-way compare-and-select. The encoder's arithmetic is one 7-bit add for the
+acks and a 6-bit increment and decrement of the count, with no population
+count wider than the four pointers. The victim's encoder runs in D5 from
+registers, so the stage timing and the idle latency of seven cycles are those
+of pointer mode.
+
 Dispositions, ``lhn_dir_pipe`` to ``lhn_tracker``
 -------------------------------------------------
 
 ``dir_trk_disp_valid_d5`` is asserted in D5 for every issued operation. The
-disposition says whether the operation became active, was chained or is to be
-replayed. For an active operation it carries the set and way, the number of
-snoop acks expected, whether a memory read was dispatched (the memory
-interface then reports the data sent), whether snoop or write-back data is to
-be captured into the write data buffer slot ``slot``, the answer the tracker
-must send (``ans_e``), the granted state, and ``comp_follows``.
+disposition (``dir_trk_disp_d5``) says whether the operation became active,
+was chained or is to be replayed. For an active operation it carries the set
+and way, the number of snoop acks expected, whether a memory read was
+dispatched (the memory interface then reports the data sent), whether snoop or
+write-back data is to be captured into the write data buffer slot ``slot``,
+the answer the tracker must send (``ans_e``), the granted state,
+``comp_follows`` and the broadcast fields below. They are zero for an
+operation that is chained or replayed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``bcast``
+     - ``BC_COUNTED`` for a ReadUnique or back-invalidation of a counted
+       entry, ``BC_FULL`` for a ReadShared, ReadUnique or back-invalidation of
+       an unknown entry, ``BC_NONE`` otherwise.
+   * - ``mem_defer``
+     - The tracker issues the memory read itself (see Deferred memory read).
+       Set for a counted ReadUnique of a ``DST_S`` entry and for a ReadShared
+       or ReadUnique of an unknown entry. ``mem_read`` is then clear, and
+       ``state`` and ``comp_follows`` give the read's grant.
+   * - ``owner_valid``, ``owner``
+     - The owner of a counted entry that is sent a counted broadcast. Zero for
+       every other pass.
+   * - ``inv_valid``, ``inv_core``
+     - Bit ``i`` of ``inv_valid`` is set when the core in pointer ``i`` is
+       removed by SnpInv, SnpFwdUnique or SnpToHome in this pass, and
+       ``inv_core[i]`` then holds that core (otherwise zero). In counted mode
+       only bit 0 (the owner) can be set. SnpFwdShared keeps the owner and
+       sets no bit.
+   * - ``data_capture``, ``slot``
+     - Also set for every full-ack broadcast, which can return dirty data.
+
+A ReadShared or ReadUnique of an unknown entry has ``ANS_NONE``, ``GRANT_E``
+or ``GRANT_M`` and ``mem_defer``. A counted ReadUnique of a ``DST_S`` entry
+has ``ANS_NONE``, ``GRANT_M`` and ``mem_defer``. With the requester as owner
+it has ``ANS_GRANT`` and ``GRANT_M``, and with another owner it has
+``ANS_COMP`` and ``comp_follows``, with SnpFwdUnique to that owner.
+
+In the snoop dispatch (``dir_snp_disp_d5``) ``bcast`` repeats the
+disposition's broadcast form, and ``inv_mask`` is zero whenever a broadcast is
+sent. ``bcast_excl_valid`` and ``bcast_excl`` name the owner of a counted
+entry, which the counted broadcast leaves out of the domain mask. A full-ack
+broadcast excludes no core and is never combined with a named snoop. ``slot``
+is the capture slot when ``data_capture`` is set.
 
 A victim that needs back-invalidation is claimed with ``dir_trk_bi_claim_d4``
-and ``dir_trk_bi_line_d4`` in D4, using the tracker whose home tag ``trk_dir_bi_htag``
-names. The tracker unit keeps that eviction-class tracker reserved ahead of
-time, never taking one of the last ``EvictKeepFromBi`` eviction-class
-trackers. In D5 ``dir_trk_bi_valid_d5`` and ``dir_trk_bi_d5`` give its acks and
-capture slot, and ``dir_bi_valid_d5`` with ``dir_bi_snp_d5`` give its snoops to
-the back-invalidation engine.
+and ``dir_trk_bi_line_d4`` in D4, using the tracker whose home tag
+``trk_dir_bi_htag`` names. The tracker unit keeps that eviction-class tracker
+reserved ahead of time, never taking one of the last ``EvictKeepFromBi`` (4)
+eviction-class trackers. In D5 ``dir_trk_bi_valid_d5`` and ``dir_trk_bi_d5``
+give its disposition, with the fields above, and ``dir_bi_valid_d5`` with
+``dir_bi_snp_d5`` give its snoops to the back-invalidation engine. A counted
+victim gets SnpToHome to its owner, if any, with a capture slot and a counted
+broadcast that excludes the owner. An unknown victim gets a full-ack broadcast
+with a capture slot. ``mem_defer`` is never set for a back-invalidation.
 
 Tracker completion
 ------------------
 
-A tracker sends its answer (``ans_e``) on the response-out path once all its
+A disposition, normal or back-invalidation, loads ``acks``, ``bcast``,
+``owner``, ``inv_core`` and ``mem_defer`` into the tracker. A tracker that
+dispatched a broadcast treats its acks as outstanding until
+``snp_trk_bcast_valid`` names its home tag, and then adds
+``snp_trk_bcast_acks``. In one cycle the count can take one ack, one claim
+that lowers it and one D4 resolution that lowers it, besides the broadcast
+addition. The count is modulo ``2**AckW`` (``AckW`` is 7) and is checked never
+to fall below zero.
+
+A tracker sends its answer (``ans_e``) on the response-out path once its
 conditions hold:
 
 .. list-table::
@@ -140,21 +324,40 @@ conditions hold:
    * - ``ANS_WB_PULL``
      - At once after D5. The slot is in the flit.
    * - ``ANS_GRANT``
-     - When every expected ack has arrived.
+     - When its broadcast, if any, has been sent and every expected ack has
+       arrived.
    * - ``ANS_COMP``
-     - When every expected ack has arrived. Used when ``comp_follows`` was
-       set in forwarded or memory data.
+     - As ``ANS_GRANT``. Used when ``comp_follows`` was set in forwarded or
+       memory data.
    * - ``ANS_NONE``
-     - Nothing is sent.
+     - Nothing is sent. The requester's data comes from memory, either by the
+       D5 read or by the deferred read.
 
-A tracker is finished when its answer is sent, every expected ack has arrived,
-the memory interface has reported its read data sent (if it dispatched a
-read), and any captured data has both beats in the write data buffer and has
-been handed to the memory interface as a write. A finished core-class tracker
-that granted a line waits for the requester's CompAck. If the CompAck has
-arrived the tracker releases the lock at once. Otherwise the lock moves to a
-completion entry and the tracker frees. Other classes release the lock when
-finished.
+A tracker is finished when all of the following hold:
+
+* its answer has been sent;
+* its broadcast, if any, has been sent and every expected ack has arrived;
+* every ack with ``evict_pending`` from one of its ``inv_core`` cores is
+  matched by that core's notice (see Awaited notices);
+* the memory interface has reported its read data sent, for a D5 read or a
+  deferred read;
+* any captured or pulled data has both beats in the write data buffer and has
+  been handed to the memory interface as a write.
+
+A finished tracker releases or moves its line lock as described under Line
+lock.
+
+Deferred memory read
+~~~~~~~~~~~~~~~~~~~~
+
+A tracker whose disposition set ``mem_defer`` offers its read on
+``trk_mem_rd`` once its broadcast has been sent, every ack is in, every
+awaited notice has arrived, and its captured data, if any, has been taken by
+the memory interface as a write (a pulled WriteBack first fills both beats).
+Reads are offered one per cycle, round robin. The tracker then waits for
+``mem_trk_sent_valid`` as for any read. The read waits for the requester's
+own ack to a counted broadcast and for dirty data on its way to memory, which
+is why it cannot be issued from D5.
 
 Home tags
 ---------
@@ -162,73 +365,359 @@ Home tags
 The home tag ``htag`` is ``{gen, trk}``. Every tracker has a generation bit
 that toggles on each allocation. Snoops, read data, Comp and Grant carry the
 tag, and cores return it in snoop acks, CompAck and snoop data. A completion
-entry keeps the tag of the tracker it took over. A CompAck is matched to the
-tracker with that number and generation if it has not yet handed off, and
-otherwise to the completion entry holding the tag. A tracker is not allocated
-while a completion entry holds the tag it would receive.
+entry keeps the tag of the tracker it took over. A CompAck or a delivery
+report is matched to the tracker with that number and generation if it has
+not yet handed off, and otherwise to the completion entry holding the tag. A
+tracker is not allocated while a completion entry holds the tag it would
+receive.
+
+Notices during a transaction
+----------------------------
+
+The tracker unit (``lhn_tracker`` with ``lhn_trk_state``, ``lhn_trk_lock`` and
+``lhn_trk_notice``) resolves a notice for a line whose head can take it
+without giving the notice a tracker of its own where possible, either from the
+eviction queue or when the notice reaches D4 with a tracker. Only a head that
+is active and not finished takes notices. A completion entry never does.
+
+Awaited notices
+~~~~~~~~~~~~~~~
+
+Each tracker keeps two bits for each of its four ``inv_core`` entries. The
+first is set by an ack with ``evict_pending`` from that core, the second when
+that core's notice arrives. A tracker does not finish while any entry has the
+first bit without the second. An ack with ``evict_pending`` from a core that
+no named snoop of the tracker removed (an owner forwarding for a ReadShared)
+sets no bit, because that notice later runs on its own.
+
+A notice from an ``inv_core`` core is answered by the head only after the
+core's ``evict_pending`` ack is in. An earlier answer would free an eviction
+buffer that the named snoop still needs. Until then a queued notice stays in
+the queue, and a tracked notice is chained directly behind the head and counts
+as arrived at once. It runs before any later request on the line and, finding
+its sender removed, is answered without a directory change.
+
+Resolution
+~~~~~~~~~~
+
+A head takes a notice from core C (requester R, owner O) by the first matching
+row:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Answer
+     - Effect on the head
+   * - C is an ``inv_core`` entry whose ``evict_pending`` ack is in
+     - ``RSPO_EVICT_ACK`` or ``RSPO_WB_DONE``
+     - The notice has arrived.
+   * - ``BC_FULL``, C not an ``inv_core`` entry, C is not R
+     - ``RSPO_EVICT_ACK`` or ``RSPO_WB_PULL``
+     - A WriteBack makes the head wait for both data beats, which carry the
+       head's home tag and slot, before its memory write.
+   * - ``BC_COUNTED``, C not an ``inv_core`` entry, C is neither R nor O, Evict
+     - ``RSPO_EVICT_ACK``
+     - Expected acks lowered by one.
+
+Any other notice is left to wait, in the queue or on the chain.
+
+Queued notices are claimed by a scanner of three stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Candidate
+     - A round-robin arbiter picks one tracker among those that are active, not
+       finished, and either broadcast or have an awaited notice missing. Its
+       line and absorb state are registered.
+   * - Compare
+     - The line is compared with all 64 eviction queue entries. An entry taken
+       for issue in this cycle, or held in the claim register, is masked. The
+       rules above are applied per entry and the lowest matching core is
+       registered in the claim register.
+   * - Claim
+     - The claim is offered until ``ing_trk_claim_ready``. The head's effect is
+       applied in the cycle it is taken.
+
+While a claim is held, the tracker unit does not take that core's notice for
+issue. A head whose line is in the compare stage or the claim register, or
+whose tracker is named by a notice in D4, cannot finish in that cycle. A
+finished tracker leaves the arbiter, so the scan serves only the trackers that
+can still take notices.
+
+A notice issued with a tracker is resolved at D4. In D3 the unit reads the
+head of the line from the corrected search vector and muxes its absorb state
+into registers, together with the verdict for the notice's core. In D4 the
+verdict is used only if that head is neither releasing nor moving to a
+completion entry at this edge. ``trk_dir_lock_held_d4`` is unchanged, so the
+pipeline treats the notice as chained. The tracker unit instead records the
+notice's tracker as a solo tracker (no lock entry, its release wakes nobody),
+which sends the answer with the head's home tag and slot and then frees. An
+``evict_pending`` ack counts for D4 only if it was registered before the
+notice entered D3.
+
+Back-invalidations never take the last ``EvictKeepFromBi`` eviction-class
+trackers. Claimed notices need no tracker, so a class full of counted
+back-invalidations waiting for crossing notices still receives them.
 
 Ingress
 -------
 
-``lhn_ingress`` holds the core queue (``CoreQueueDepth``), the eviction queue
-(``EvictQueueDepth``), the retry list and the granted-request buffer
-(``GrantBufDepth``). It returns the initial link credits of both request
-classes one per cycle after ``dir_ing_init_done`` rises.
+``lhn_ingress`` holds the core queue (``CoreQueueDepth``, 16), the eviction
+queue (``EvictQueueDepth``, 64, one entry per core), the retry list, the
+granted-request buffer (``GrantBufDepth``, 16), an answer queue of four
+entries for claimed notices and a two-entry response queue. It returns the
+initial link credits of both request classes, one per class per cycle, after
+``dir_ing_init_done`` rises.
 
-``ing_trk_core_valid`` presents one core request, the head of the granted
-request buffer ahead of the head of the core queue. ``trk_ing_core_ready`` is
-asserted in the cycle the tracker unit allocates a tracker for it and issues
-it. A granted resend (``granted`` set) goes straight into the granted-request
-buffer when it arrives, and its link credit is returned at once. A new request
-at the core queue head is presented when the buffer is empty and
-``trk_ing_core_free`` is not zero. It is answered with ``RSPO_RETRY``, and its
-requester is placed on the retry list, when the free trackers do not exceed
-the buffered resends. ``RSPO_CREDIT_GRANT`` goes to the next core on the retry
-list while the grants not yet issued to a tracker are fewer than
-``GrantBufDepth``, so every resend finds a buffer entry. The retry list holds
-each waiting core once, with a count of its retried requests, and a core that
-still has retried requests after a grant goes back to the tail. An AMO request
-is answered with ``RSPO_ERROR`` until the atomic unit is built.
+Eviction queue
+~~~~~~~~~~~~~~
 
-``ing_trk_evict_valid`` presents the oldest notice, and ``trk_ing_evict_ready``
-takes it.
+A core has at most one notice outstanding, so the eviction queue has one entry
+per core, indexed by the notice's ``src``. An arriving Evict or WriteBack is
+written into its core's entry, which holds the line address and whether the
+notice is a WriteBack. The queue never refuses a notice. A notice that arrives
+for a core whose entry is still in use breaks the one-notice rule and is
+flagged by the checker.
+
+An entry is open from the cycle after its notice arrives until it is claimed
+or taken. Open entries are exported to the tracker unit from flops
+(``ing_trk_evq_valid``, ``ing_trk_evq_line``, ``ing_trk_evq_wb``), and
+``ing_trk_evq_valid`` drops in the cycle after the entry is claimed or taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - Taken (``ing_trk_evict_valid`` and ``trk_ing_evict_ready``)
+     - The tracker unit owns the notice and answers it itself. The entry is
+       freed at once and its link credit is owed.
+   * - Claimed (``trk_ing_claim_valid`` and ``ing_trk_claim_ready``)
+     - The claim enters the answer queue. The entry stays in use, closed to
+       further claims and issue, until its answer enters the response queue.
+       The entry is then freed and its link credit is owed.
+
+An owed EVICT credit is returned on ``hn_mesh_req_credit[1]`` at one per
+cycle. At most two entries free in one cycle, and an owed counter keeps the
+rest.
+
+One open entry at a time is offered for issue with a tracker of its own on
+``ing_trk_evict_valid`` and ``ing_trk_evict_req``. The offer is a register. It
+holds until the entry is taken or claimed, and is then reloaded at the same
+edge with the next open entry in round-robin order: after core k, the lowest
+open core above k, else the lowest open core. The entry claimed or taken in
+that cycle is not a candidate, and a notice arriving in that cycle is, so a
+notice arriving at an idle offer is offered in the next cycle. The offered
+request has ``op`` (``REQ_EVICT`` or ``REQ_WRITEBACK``), ``src`` and ``addr``
+(line offset zero), and every other field zero. The tracker unit may claim the
+offered entry, and must then not take it in the same cycle. The offer is
+withdrawn in the cycle after such a claim.
+
+Claims and answers
+~~~~~~~~~~~~~~~~~~
+
+A claim (``notice_claim_t``) names the entry's core, the answer, a home tag
+and a write data buffer slot. It is held unchanged until taken.
+``ing_trk_claim_ready`` is a flop output, asserted while the answer queue has
+room. A claim must name an open entry, and its answer must fit the notice:
+``ANS_EVICT_ACK`` for an Evict, ``ANS_WB_PULL`` or ``ANS_WB_DONE`` for a
+WriteBack. The answer leaves on the ingress response path with ``op`` from the
+claim's answer, ``dst`` the claim's core, ``line`` from the entry, ``htag``
+and ``slot`` from the claim, ``txn`` 0 and ``state`` ``GRANT_S``.
+
+The response queue takes one push per cycle from two requesters: the head of
+the answer queue, and the core side (``RSPO_CREDIT_GRANT`` ahead of the
+``RSPO_RETRY`` or ``RSPO_ERROR`` of the core queue head). While both have a
+response to push they alternate, so a claimed answer enters the response queue
+after at most four core responses.
+
+Core requests
+~~~~~~~~~~~~~
+
+``ing_trk_core_valid`` presents one core request, a granted resend from the
+granted-request buffer ahead of the head of the core queue.
+``trk_ing_core_ready`` is asserted in the cycle the tracker unit allocates a
+tracker for it and issues it. A granted resend (``granted`` set) goes straight
+into the granted-request buffer when it arrives, and its link credit is
+returned at once. A new request at the core queue head is presented when no
+buffered resend can be presented and ``trk_ing_core_free`` exceeds the number
+of buffered resends. It is answered with ``RSPO_RETRY``, and its requester is
+placed on the retry list, when the free trackers do not exceed the buffered
+resends. ``RSPO_CREDIT_GRANT`` goes to the next core on the retry list while
+the grants not yet issued to a tracker are fewer than ``GrantBufDepth``, so
+every resend finds a buffer entry. The retry list holds each waiting core
+once, with a count of its retried requests, and a core that still has retried
+requests after a grant goes back to the tail. An AMO request is answered with
+``RSPO_ERROR`` until the atomic unit is built.
+
+Blocked sets
+~~~~~~~~~~~~
+
+While a staged re-issue of the tracker unit waits for operations of its set
+to leave the pipeline, the tracker unit holds back new requests of that set
+and names it on ``trk_ing_blocked_set_valid`` and ``trk_ing_blocked_set``. The
+granted-request buffer keeps its resends oldest first and presents the oldest
+one whose set was not blocked in the previous cycle, so a resend of the
+blocked set does not hold up resends of other sets. An entry that issues is
+removed and the younger entries close up behind it.
+
+Each buffered resend carries a flag registered from the blocked set, which
+keeps the set compare out of the tracker unit's issue cycle. In the first
+cycle of a block the ingress can therefore still present a resend of the
+newly blocked set, and the tracker unit must refuse it, as it refuses a core
+queue head of that set. When every buffered resend is blocked, the core queue
+head is presented as described above, so new requests of other sets issue
+while resends of the blocked set wait. A new request needs more free trackers
+than there are buffered resends, so the resends keep trackers of their own.
+
+A staged re-issue goes as soon as no operation of its set is between D1 and
+D4, and no new operation of its set can enter meanwhile, so a resend waits for
+its set for a bounded time.
+
+Snoop issue
+-----------
+
+``lhn_snoop_issue`` takes the pipeline's dispatch and the back-invalidation
+engine's dispatch. A dispatch becomes at most two flits. The named snoop
+(``fwd_valid``, SnpFwdShared, SnpFwdUnique or SnpToHome) always goes first, as
+a unicast. The second flit is the invalidation part. When ``bcast`` is
+``BC_NONE`` it is one ``SNP_INV`` to ``inv_mask`` (multicast form for more than
+one core). When ``bcast`` is ``BC_COUNTED`` or ``BC_FULL`` it is one
+``SNP_BCAST_COUNTED`` or ``SNP_BCAST_FULL`` flit in the ``DEST_BROADCAST``
+form, and ``inv_mask`` is not used.
+
+.. list-table:: Fields of a broadcast flit
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``dest``
+     - ``ctrl_snp_domain_mask`` in the cycle the flit is registered, with bit
+       ``bcast_excl`` cleared when ``bcast_excl_valid`` is set
+   * - ``bslot``
+     - A free broadcast slot, taken in the same cycle
+   * - ``line``, ``htag``, ``req_core``, ``req_txn``, ``comp_follows``, ``slot``
+     - Copied from the dispatch
+
+``snp_trk_ready`` is asserted while the dispatch queue has room for
+``PipeSlack`` (6) more dispatches. A dispatch registered in D5 reaches the port
+in the next cycle when the queue is empty and a credit (and, for a broadcast,
+a slot) is available. The broadcast of a dispatch with a named snoop follows
+one cycle after it.
+
+Broadcast slots
+~~~~~~~~~~~~~~~
+
+The unit owns ``NumBcastSlots`` (8) broadcast slots. A slot holds the home tag
+and the destination mask of one broadcast. It is taken when the broadcast flit
+is registered and is free again in the cycle after the delivery report. A
+source whose next flit is a broadcast takes no part in arbitration while every
+slot is held, so the other source can still send. A pipeline dispatch is never
+refused for want of a slot. It waits in the dispatch queue, and a pipeline
+dispatch behind it waits too, because the queue is in order. A dispatch whose
+named snoop has gone out stays at the head of its source until its broadcast
+has been sent. A broadcast flit is sent even when its mask is empty.
+
+``snp_trk_bcast_valid`` is asserted in the cycle after a broadcast flit is
+presented at the port, with the dispatch's home tag. For ``SNP_BCAST_FULL``
+``snp_trk_bcast_acks`` is the population of the flit's ``dest``, so the count
+and the mask are taken from the same register. For ``SNP_BCAST_COUNTED`` it is
+zero. The population is a six-level adder tree on the flit register. An ack to
+the broadcast cannot reach the trackers before the report, because the
+response path has an input register and the mesh takes at least one cycle.
+
+When ``rsp_snp_bdone_valid`` names a slot, the slot is freed at the end of that
+cycle and ``snp_trk_bdone_valid`` with the slot's home tag is asserted in the
+next cycle.
+
+Snoops in flight
+~~~~~~~~~~~~~~~~
+
+The unit counts, per core, the named snoops sent to it and not yet acked. A
+named snoop is counted from the cycle after its flit is at the port. Acks to
+broadcasts must not lower these counts, and the response flit does not say
+which snoop an ack answers. The unit therefore records, per tracker, whether
+its dispatch broadcast and which core got its named snoop, when the first flit
+of the dispatch is sent. An ack is taken as answering a named snoop when its
+tracker did not broadcast or when it comes from that named core. This relies
+on every core of a broadcasting dispatch getting either the named snoop or the
+broadcast, never both, which the exclusion of the named owner guarantees.
+
+For the domain-exit sequencer the unit provides ``snp_ctrl_named_pending``
+(bit ``c`` set while a named snoop to core ``c`` is unacked) and
+``snp_ctrl_bcast_pending`` (bit ``c`` set while a broadcast whose mask
+contains core ``c`` has not been reported delivered). A broadcast registered
+in cycle ``t`` took the mask of cycle ``t`` and appears in
+``snp_ctrl_bcast_pending`` from cycle ``t + 1``. A change of
+``ctrl_snp_domain_mask`` that takes effect in cycle ``t + 1`` therefore leaves
+every broadcast sent with the old mask visible in the pending vector from that
+cycle on. Named snoops still in the dispatch queue are not yet counted.
+
+.. list-table:: Timing of ``lhn_snoop_issue`` alone, slow corner, no wires (``make synth SYN_TOP=lhn_snoop_issue``)
+   :header-rows: 1
+
+   * - Path
+     - Slack
+   * - Mask population into ``snp_trk_bcast_acks`` (arrival 1,131 ps)
+     - +737 ps
+   * - Ack sorting into the per-core counts
+     - +534 ps
+   * - ``bi_snp_valid`` to ``snp_bi_ready``, the worst path of the unit
+     - +335 ps
+
+The unit has about 25,000 cells.
+
+Back-invalidation engine
+------------------------
+
+The engine passes back-invalidations of counted and unknown victims through
+unchanged. An offer that snoop issue has partly sent (the named snoop) is held
+until the broadcast has gone too, which can take as long as every broadcast
+slot stays held.
 
 Response collection
 -------------------
 
 ``lhn_rsp_collect`` sinks one response flit and one data flit per cycle and
 returns a link credit for each. Snoop acks go to the trackers
-(``rsp_trk_ack``) and, with their source core, to snoop issue. CompAcks go to
-the trackers. Each data beat is written into the write data buffer slot that
-the flit names (``rsp_mem_wdb_fill``) and reported to the trackers by home tag
-and beat.
-
-Snoop issue
------------
-
-``lhn_snoop_issue`` takes the pipeline's dispatch and the back-invalidation
-engine's dispatch. A dispatch becomes at most two flits: the forward or
-to-home snoop to the owner (unicast), then one SnpInv to every core in
-``inv_mask`` (multicast form when more than one core). ``snp_trk_ready`` is
-asserted while the dispatch queue has room for ``PipeSlack`` more dispatches.
-A dispatch registered in D5 reaches the port in the next cycle when the queue
-is empty and a credit is available.
+(``rsp_trk_ack``) and, with their source core and home tag
+(``rsp_snp_ack_htag``), to snoop issue. CompAcks go to the trackers.
+``RSPI_BCAST_DONE`` goes to snoop issue as ``rsp_snp_bdone_valid`` and
+``rsp_snp_bdone_slot`` (the flit's ``bslot``), from the same input register and
+in the same cycle as acks and CompAcks, and is never reported to the trackers
+as an ack or a CompAck. Each data beat is written into the write data buffer
+slot that the flit names (``rsp_mem_wdb_fill``) and reported to the trackers by
+home tag and beat.
 
 Memory interface
 ----------------
 
-``lhn_mem_if`` queues one read per dispatch and issues one AR per cycle with
-the tracker number as ARID, a 64-byte INCR burst of two 256-bit beats. RREADY
-is held high. Read data is cut through to the data-out path when
-``out_mem_dat_ready`` allows and is otherwise held in the read data buffer line
-of that tracker. When the second beat has been sent ``mem_trk_sent_valid``
-names the tracker.
+``lhn_mem_if`` takes reads from two sources. The D5 read dispatch
+(``dir_mem_rd_valid_d5``) is never refused and keeps its one-cycle path to
+ARVALID. Deferred reads (``trk_mem_rd_valid``, ``trk_mem_rd``) enter a
+two-entry queue, and ``mem_trk_rd_ready`` is asserted while the queue has room
+and the unit is out of reset. The queue head is dispatched in any cycle
+without a D5 read, so a deferred read never delays a D5 read.
 
-The write data buffer has ``NumWdb`` byte-masked lines. ``mem_dir_wdb_avail``
-and ``mem_dir_wdb_slot`` offer the next free line, and ``dir_mem_wdb_take_d5``
-takes it. A tracker hands a full line to memory with ``trk_mem_wr_req``, and
-the line is freed after BRESP. A read or write of a line that has a write
-awaiting BRESP waits.
+From then on both kinds are handled alike. A read is checked against the
+writes awaiting BRESP and waits for the youngest write to its line. One AR is
+issued per cycle with the tracker number as ARID, a 64-byte INCR burst of two
+256-bit beats. RREADY is held high. Read data is cut through to the data-out
+path when ``out_mem_dat_ready`` allows and is otherwise held in the read data
+buffer line of that tracker. When the second beat has been sent
+``mem_trk_sent_valid`` names the tracker. A tracker issues its deferred read
+only after any captured data has been handed over as a write, so the read
+always finds that write and waits for its BRESP.
+
+The write data buffer has ``NumWdb`` (32) byte-masked lines.
+``mem_dir_wdb_avail`` and ``mem_dir_wdb_slot`` offer the next free line, and
+``dir_mem_wdb_take_d5`` takes it. A tracker hands a full line to memory with
+``trk_mem_wr_req``, and the line is freed after BRESP. A read or write of a
+line that has a write awaiting BRESP waits.
 
 Output arbitration
 ------------------
@@ -236,3 +725,177 @@ Output arbitration
 ``lhn_out_arb`` owns the response-out and data-out link credits. Response-out
 alternates between the ingress and the trackers. Data-out carries the memory
 interface's beats.
+
+Signals for broadcasts and notices
+----------------------------------
+
+The signals below connect the units for counted and full-ack broadcasts,
+notice claims and blocked sets. ``ctrl_snp_domain_mask`` is all ones while the
+control block is not built. ``snp_ctrl_named_pending`` and
+``snp_ctrl_bcast_pending`` are not read until it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 16 32
+
+   * - Signal
+     - From
+     - To
+     - Type
+     - Meaning
+   * - ``ing_trk_evq_valid``
+     - ingress
+     - trackers
+     - ``NumCores``
+     - Eviction queue entry open for claims, one bit per core, from a flop.
+   * - ``ing_trk_evq_line``
+     - ingress
+     - trackers
+     - ``NumCores`` x ``LaW``
+     - Line address of each entry.
+   * - ``ing_trk_evq_wb``
+     - ingress
+     - trackers
+     - ``NumCores``
+     - The entry holds a WriteBack.
+   * - ``trk_ing_claim_valid``, ``trk_ing_claim``
+     - trackers
+     - ingress
+     - 1, ``notice_claim_t``
+     - Claim of an open entry (core, answer, home tag, slot), held until
+       taken.
+   * - ``ing_trk_claim_ready``
+     - ingress
+     - trackers
+     - 1
+     - The claim is taken in this cycle. From a flop.
+   * - ``ing_trk_evict_valid``, ``ing_trk_evict_req``
+     - ingress
+     - trackers
+     - 1, ``req_flit_t``
+     - Notice offered for issue with a tracker of its own, from a flop.
+   * - ``trk_ing_evict_ready``
+     - trackers
+     - ingress
+     - 1
+     - The offered notice is taken.
+   * - ``trk_ing_blocked_set_valid``, ``trk_ing_blocked_set``
+     - trackers
+     - ingress
+     - 1, ``SetW``
+     - New requests of the set of a staged re-issue are held back. From a
+       flop.
+   * - ``ctrl_snp_domain_mask``
+     - control
+     - snoop issue
+     - ``NumCores``
+     - Broadcast domain, sampled in the cycle a broadcast is registered.
+   * - ``rsp_snp_ack_htag``
+     - response collection
+     - snoop issue
+     - ``HtagW``
+     - Home tag of the ack on ``rsp_snp_ack_valid``.
+   * - ``rsp_snp_bdone_valid``, ``rsp_snp_bdone_slot``
+     - response collection
+     - snoop issue
+     - 1, ``BslotW``
+     - Delivery report for a broadcast slot.
+   * - ``snp_trk_bcast_valid``, ``snp_trk_bcast_htag``, ``snp_trk_bcast_acks``
+     - snoop issue
+     - trackers
+     - 1, ``HtagW``, ``AckW``
+     - Broadcast sent, one cycle after its flit is at the port. Acks to add,
+       the mask population for a full-ack broadcast and zero for a counted
+       one.
+   * - ``snp_trk_bdone_valid``, ``snp_trk_bdone_htag``
+     - snoop issue
+     - trackers
+     - 1, ``HtagW``
+     - Broadcast of that home tag reported delivered, one cycle after the
+       mesh's report.
+   * - ``snp_ctrl_bcast_pending``
+     - snoop issue
+     - control
+     - ``NumCores``
+     - OR of the masks of broadcasts not yet reported delivered.
+   * - ``snp_ctrl_named_pending``
+     - snoop issue
+     - control
+     - ``NumCores``
+     - Cores with a named snoop not yet acked.
+   * - ``trk_mem_rd_valid``, ``trk_mem_rd``
+     - trackers
+     - memory interface
+     - 1, ``mem_rd_disp_t``
+     - Deferred read (line, requester, transaction, home tag and granted
+       state, ``comp_follows`` zero), held until taken.
+   * - ``mem_trk_rd_ready``
+     - memory interface
+     - trackers
+     - 1
+     - The deferred read is taken in this cycle. A registered condition that
+       depends on no input of the cycle.
+
+Bound checks
+------------
+
+The checker modules bound to the units assert these rules of the broadcast
+and notice logic, beside the handshake and FIFO checks of every unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Checker
+     - Rule
+   * - ``lhn_dir_pipe_chk``
+     - For both dispositions in D5, a counted disposition has ``acks`` equal
+       to ``count + 1`` plus its named invalidations, names the entry's owner
+       exactly when the entry has one, and names no pointer other than the
+       owner. A full-ack disposition has no acks, no named core and no owner,
+       and captures data. ``owner_valid`` is set only with a counted
+       broadcast, ``mem_defer`` only with ``mem_read`` clear and never for a
+       back-invalidation, and every bit of ``inv_valid`` names the core in its
+       pointer.
+   * - ``lhn_dir_pipe_chk``
+     - The snoop dispatch has the broadcast form of its disposition, a counted
+       broadcast excludes exactly the owner and sends a named snoop only to
+       it, a full-ack broadcast excludes nobody, and a broadcast has no
+       multicast mask. A counted entry written to the directory holds no
+       pointer but the owner's.
+   * - ``lhn_snoop_issue_chk``
+     - A broadcast flit uses a slot not held by another broadcast, at most
+       ``NumBcastSlots`` broadcasts are outstanding, a delivery report names an
+       outstanding slot, and the slot vector matches that shadow.
+   * - ``lhn_snoop_issue_chk``
+     - A broadcast is in the broadcast form, and its mask is the domain mask of
+       the cycle it was registered less its exclusion.
+   * - ``lhn_snoop_issue_chk``
+     - The broadcast report follows the flit by one cycle with the flit's tag
+       and, for a full-ack broadcast, the population of its mask. The delivery
+       report to the trackers follows the mesh's report by one cycle with the
+       slot's tag.
+   * - ``lhn_snoop_issue_chk``
+     - In every dispatch ``bcast`` is a defined value, a named core is the
+       excluded core of its broadcast, a full-ack broadcast has no exclusion,
+       and the home tag names one of the ``NumTrk`` trackers. Every core of a
+       broadcasting dispatch gets either the named snoop or the broadcast.
+   * - ``lhn_rsp_collect_chk``
+     - A response flit is routed to exactly one of ack, CompAck and delivery
+       report.
+   * - ``lhn_bi_engine_chk``
+     - A victim's named snoop is ``SNP_TO_HOME`` to the core its broadcast
+       excludes.
+   * - ``lhn_mem_if_chk``
+     - A deferred read names an idle tracker, is held until taken, is taken
+       while the queue has room, is never dispatched in a cycle with a D5 read
+       and is dispatched in every cycle without one.
+   * - ``lhn_ingress_chk``
+     - No eviction queue entry is both claimed and taken, a claim names an
+       open entry with an answer that fits the notice, and no notice arrives
+       for a core whose entry is in use.
+   * - ``lhn_tracker_chk``
+     - The expected ack count never falls below zero. A tracker leaves with
+       every awaited notice in and releases its line only after its delivery
+       report. A claim names a queued notice of its head's line and is held
+       until taken.
