@@ -1,0 +1,874 @@
+Verification
+============
+
+The top-level testbench (``tb_top``) places the slice among behavioural models
+of its surroundings: 64 MOESI core models, a mesh model, an AXI memory model,
+an AXI I/O master and an APB master. A transaction-level reference model of
+the home and a global checker watch every port. All models are SystemVerilog
+modules with tasks, written from the interface and protocol chapters, and run
+on Verilator. Tests are selected with ``+test=<name>`` and print one line,
+``RESULT <name> PASS`` or ``RESULT <name> FAIL <reason>``.
+
+Testbench models
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Instance
+     - Behaviour
+   * - Core
+     - ``core[0]`` to ``core[63]``
+     - Private cache with the core states and transitions of the protocol
+       chapter, random traffic and random evictions, at most four requests
+       and one eviction notice outstanding.
+   * - Mesh
+     - ``u_mesh``
+     - Credited channels in both directions, a random delay per message and
+       per destination, delivery in any order, fan-out of multicast and
+       broadcast snoops, and the broadcast delivery report.
+   * - Memory
+     - ``u_mem``
+     - AXI4 slave with random read latency and random backpressure on every
+       channel. Its contents start from a fixed pattern per line.
+   * - I/O master
+     - ``io``
+     - AXI4 master with ``axi_wr`` and ``axi_rd`` tasks and a time-out.
+   * - APB master
+     - ``apb``
+     - ``wr``, ``rd`` and ``poll`` tasks, with the wait states and PSLVERR of
+       the last access.
+   * - Reference model
+     - ``u_ref``
+     - Predicts and checks every output of the slice (see below).
+
+Core model
+~~~~~~~~~~
+
+A core holds each line in I, S, E, M or O. A request in flight is kept
+beside the copy it started from, so SM and OM are a copy in S or O with a
+ReadUnique outstanding, and IS and IM are no copy with a request outstanding.
+An eviction moves the line into the core's eviction buffer and sends Evict
+(from S or E) or WriteBack (from M or O). The buffer keeps the data of an E,
+M or O line until the home answers. A core sends a new notice only after the
+previous one has been answered, so the random eviction logic, the capacity
+limit and the ``evict`` tasks wait for the answer first.
+
+A core accepts a message only when it processes it, and it processes every
+due message in the cycle it becomes due, in any order. A full-ack broadcast
+for a line whose notice is unanswered stays in the mesh until the answer
+arrives and is then taken, so the core acks it after its notice. Snoop
+service follows the core transitions table of the protocol chapter:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Snoop
+     - Core state
+     - Action
+   * - counted broadcast
+     - S, including SM with forwarded data already in
+     - invalidate, ack held
+   * - counted broadcast
+     - I, IS, IM, any eviction state, or E or M after the core's own
+       ReadUnique (``req_core`` names the core)
+     - ignored
+   * - counted broadcast
+     - E, M or O otherwise
+     - protocol error
+   * - full-ack broadcast
+     - I, IS, IM
+     - ack, not held
+   * - full-ack broadcast
+     - S, E, SM (M, O, OM)
+     - invalidate, ack held (with the line as two ``DAT_SNOOP`` beats to the
+       flit's ``slot``)
+   * - full-ack broadcast
+     - notice unanswered
+     - not taken until the answer
+   * - SNP_INV
+     - S, O, SM, OM, EV_S, EV_O, EV_INV
+     - invalidate, ack (with ``evict_pending`` from an eviction state)
+   * - SNP_INV
+     - E, M, EV_E, EV_M
+     - protocol error
+   * - named forward, SnpToHome, SnpCopy
+     - owner, or eviction buffer with data
+     - as the protocol chapter, ``evict_pending`` from the buffer
+   * - named forward, SnpToHome, SnpCopy
+     - no data
+     - protocol error, ack not held
+
+``evict_pending`` is set only in acks to named snoops. Notice answers are
+checked against the buffer: ``RSPO_EVICT_ACK`` only after Evict,
+``RSPO_WB_PULL`` only while the buffer holds the data of a WriteBack, and
+``RSPO_WB_DONE`` only after a WriteBack whose buffer a snoop has emptied.
+Every other answer, a Grant to a core without a copy, data in a state that
+the request cannot take and a second beat of one data half are protocol
+errors. A request or notice open for more than 2,000 cycles is an error.
+
+Mesh model
+~~~~~~~~~~
+
+Every message gets its own delay, drawn between ``mesh_cfg.delay_min`` and
+``mesh_cfg.delay_max``, and a core or the home takes any message whose delay
+has passed, so messages between one pair of endpoints are reordered. A snoop
+is copied to every core set in ``dest``, each copy with its own delay. When
+every copy of a broadcast has been accepted, the mesh returns one snoop credit
+and sends ``RSPI_BCAST_DONE`` with the flit's ``bslot`` to the home. A
+broadcast slot reused before its delivery report has reached the home, a
+broadcast opcode in a named form and a named opcode in the broadcast form are
+errors.
+
+The mesh returns ``mesh_cfg.out_credits`` credits per outbound channel after
+reset and one credit per accepted flit, held back at random with
+``mesh_cfg.credit_bp_pct``. It counts the credits that the home returns and
+flags more than ``CoreQueueDepth``, ``EvictQueueDepth`` (64),
+``RspInCredits`` or ``DatInCredits``. Every flit that the slice sends is
+counted by channel and opcode, and every broadcast is logged with its send
+cycle and the cycle of its delivery report.
+
+Reference model
+---------------
+
+The reference model keeps the directory entry of every line as the home
+action tables of the protocol chapter predict it, in pointer, counted or
+unknown mode. A transaction is created when its request or notice arrives at
+the request port and is ordered on its line by its first output (a snoop,
+answer, data beat or memory read). Its expected snoops, answer, memory read
+and final entry are predicted from the entry at that point, and the final
+entry is written at once. The entry turns counted at the fifth holder, a
+counted count falls with every notice from a counted sharer that runs on its
+own, the entry returns to pointer mode (owner only) or becomes invalid when
+the count reaches zero, and an unknown entry is rebuilt as pointer mode with
+the requester as owner by its next ReadShared or ReadUnique.
+
+.. list-table:: Checks of the reference model
+   :header-rows: 1
+
+   * - Output
+     - Checked
+   * - named snoop
+     - opcode, destination, ``comp_follows``, requester, one snoop per core
+   * - counted broadcast
+     - form, mask (domain mask less the owner), requester and ``req_txn``,
+       broadcast slot free, expected acks handed to the global checker
+   * - full-ack broadcast
+     - form, mask (domain mask), requester, slot free, one ack from every core
+       in the mask, at most one core with dirty data, data to the flit's slot
+   * - Comp, Grant
+     - after every named ack, every counted ack and the broadcast, granted
+       state
+   * - read data
+     - state, ``comp_follows``, data equal to memory at the time of the read
+   * - memory read
+     - one per read that needs it, never ahead of a captured or pulled write,
+       and for a deferred read (counted ReadUnique of a DST_S entry, every
+       read of an unknown entry) only after every ack, awaited notice,
+       captured line and pulled write-back
+   * - memory write
+     - data equal to the captured or pulled line merged by strobes
+   * - notice answer
+     - opcode from the entry, or as the transaction that takes the notice
+       (awaited, absorbed by a counted or by a full-ack broadcast); a pulled
+       notice during a full-ack broadcast carries that broadcast's home tag
+       and slot
+   * - line lock
+     - no transaction on a line starts while another holds it, and a
+       transaction that broadcast holds the line until its delivery report
+   * - victim
+     - a back-invalidation only in a full set, on the entry with the fewest
+       holders (counted: sharers and owner, unknown: 64)
+
+A counted broadcast expects the entry's count, lowered by one for each Evict
+from a core other than the requester and the owner that the home answers
+while the broadcast is active. A notice answered while a transaction holds
+its line is taken by that transaction: awaited if the transaction removed the
+sender with a named snoop, absorbed by a full-ack broadcast if the sender is
+not the requester, and absorbed by a counted broadcast if it is an Evict from
+neither the requester nor the owner. Any other notice answered while the line
+is held is an error. At the end of a test every transaction must have
+finished, every Retry must have been followed by a CreditGrant and every
+captured line must have been written.
+
+The model resolves a notice answered before the first output of the counted
+broadcast that absorbs it as a notice that ran on its own. Both lower the
+expected acks by one, so the prediction differs only when that notice takes
+the count to zero, which the model then reports as a mismatch of the
+broadcast.
+
+Global checker
+--------------
+
+The global checker (``lhn_tb_chk_pkg``) follows the state of every core and
+line as the core models report it and enforces three rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Check
+   * - single writer
+     - After every state change, a line held in E or M has no other holder,
+       and at most one core holds it in O.
+   * - latest value
+     - Every load and every filled read returns the latest value stored, in
+       the order the home granted write permission.
+   * - broadcast acks
+     - At every counted broadcast flit at the snoop port, the acks the home
+       must collect (the reference model's count, less the notices already
+       absorbed) equal the cores holding the line in S (the requester in SM
+       included) plus the cores with an unanswered notice sent from S, less
+       the owner. At every full-ack broadcast flit, the expected acks equal
+       the population of the domain mask, which equals the flit's mask.
+
+A notice counts as unanswered from the cycle it is sent until the home's
+answer is seen at the response port. A notice sent from S stops counting
+once a SNP_INV has emptied the sender's buffer. Named snoops must go to cores
+that hold the line or have a notice for it in flight, a counted broadcast must
+reach every core in S and no owner, and a full-ack broadcast every holder.
+``bcast_checks`` returns the number of counted and full-ack checks made, and
+the end-of-test summary prints both.
+
+Hooks and tasks for tests
+-------------------------
+
+.. list-table:: Core tasks and functions (``core[i]``)
+   :header-rows: 1
+
+   * - Signature
+     - Action
+   * - ``rd_shared(addr)``, ``rd_unique(addr)``
+     - Send the request and wait for its completion.
+   * - ``rd_shared_nb(addr)``, ``rd_unique_nb(addr)``
+     - Send the request and return.
+   * - ``store(addr)``, ``load(addr, data)``
+     - Store random data, gaining ownership first, or load, reading first.
+   * - ``amo(op, addr, operand)``
+     - Send an AMO and wait for its answer.
+   * - ``evict(addr)``, ``evict_nb(addr)``
+     - Wait until no notice of the core is outstanding, send the notice and
+       wait for its answer, or return.
+   * - ``wait_line(addr)``, ``wait_idle()``
+     - Wait until nothing is outstanding for the line, or for the core.
+   * - ``state_of(addr)``, ``data_of(addr)``
+     - Cache state (``ST_I`` to ``ST_O``) and data.
+   * - ``evicting(addr)``, ``pending(addr)``
+     - A notice, or a request, for the line is outstanding.
+   * - ``bcast_acks``, ``bcast_ignored``, ``bcast_deferred``
+     - Broadcast copies acked, ignored, and taken only after a notice answer.
+
+.. list-table:: Mesh hooks (``lhn_tb_pkg``)
+   :header-rows: 1
+
+   * - Signature
+     - Action
+   * - ``hold(chan, op, core)``
+     - Hold every message of a channel and opcode (-1 any) to or from a core
+       (-1 any) until released.
+   * - ``hold_line(chan, op, core, line)``
+     - The same for one line.
+   * - ``release_hold(chan, op, core)``, ``release_hold_line(chan, op, core, line)``, ``release_all()``
+     - Release a rule, or every rule.
+   * - ``flits_seen(chan, op)``
+     - Flits of one opcode that the slice has sent on ``CH_SNP``, ``CH_RSPO``
+       or ``CH_DATO``.
+   * - ``u_mesh.check_credits_idle()``
+     - With the slice idle, flag any request credit not back with the mesh
+       (``CoreQueueDepth`` CORE and ``EvictQueueDepth`` EVICT credits).
+   * - ``bcasts_of(line)``, ``bcast_log``
+     - Broadcasts of a line so far, and every broadcast flit with its send
+       cycle and the cycle of its delivery report (-1 while pending).
+
+.. list-table:: Where a hold applies
+   :header-rows: 1
+
+   * - Channel
+     - Held at
+     - ``core``
+     - Line known
+   * - ``CH_REQ``
+     - the mesh, before the home
+     - sender
+     - yes
+   * - ``CH_SNP``
+     - the destination core, which does not accept the copy, so its ack and
+       the delivery report wait
+     - destination
+     - yes
+   * - ``CH_RSPI``
+     - the mesh, before the home
+     - sender (0 for ``RSPI_BCAST_DONE``, hold it with core -1)
+     - yes
+   * - ``CH_RSPO``
+     - the destination core
+     - destination
+     - yes
+   * - ``CH_DATI``
+     - the mesh, before the home
+     - sender
+     - yes
+   * - ``CH_DATO``, ``CH_FWD``
+     - the destination core
+     - destination
+     - ``CH_FWD`` only
+
+A notice can be placed before a broadcast by holding the broadcast copies
+(``CH_SNP``) and releasing them after the notice answer, inside it by holding
+the notice (``CH_REQ``) until the broadcast flit has been counted with
+``flits_seen``, and after it by holding the notice until the broadcast's
+delivery report is logged.
+
+.. list-table:: Directory backdoor and diagnostics (``tb_top``)
+   :header-rows: 1
+
+   * - Signature
+     - Action
+   * - ``dir_set_unknown(line, limit = 20000)``
+     - Wait until no operation on the line's set has been seen for 16 cycles,
+       then rewrite the line's entry in the directory RAM model with mode
+       unknown and fresh check bits, taking an invalid way if the line has no
+       entry, and tell the reference model. Fails the test if the set stays
+       busy for ``limit`` cycles or has no way to take.
+   * - ``dir_peek(line)``, ``dir_mode_of(line)``, ``dir_show(line)``
+     - The entry as the RAM holds it (way, mode, state, count, pointers).
+   * - ``u_ref.entry_show(line)``, ``u_ref.entry_count(line)``
+     - The entry that the reference model predicts.
+   * - ``lhn_tb_chk_pkg::bcast_checks(counted, full)``
+     - Counts of the broadcast-ack checks made.
+
+The backdoor computes the check bits itself from the code defined in the
+register chapter (ECC_LOG), rather than with the design's encoder, so a
+mismatch between the two shows up as a correctable error on the next read.
+It is replaced by the error-injection register once that exists.
+
+Test plan
+---------
+
+Every top-level test runs on the one ``tb_top`` build described above. A test
+is chosen with ``+test=<name>`` and registered in ``dv/tests/tests.mk`` or
+``dv/ref/ref_tests.mk``, so that ``make sim T=<name>`` runs it. Unit tests are
+registered in ``dv/unit/*/unit.mk``.
+
+A top-level test prints ``RESULT <name> PASS`` only if the reference model, the
+global checker, the core models and the test's own checks reported no error,
+every request and notice has completed, the slice has drained and the cycle
+watchdog has not fired. The pass criteria in the tables below are the checks
+that a test makes on top of these.
+
+A test that fails and is not yet expected to pass is listed with its reason in
+``dv/tests/known_failures.txt``. It still runs, but does not fail the suite.
+The file lists every test of the Counted broadcast and Full-ack mode tables,
+``top_cex_shortcut_counted``, ``top_cex_shortcut_unknown`` and ``top_mix_1`` to
+``top_mix_4``, with reasons written before counted and full-ack mode were
+built. In the first run of the top-level tests on the slice with both modes
+built, every test passed except ``top_owner_wb_late``, ``top_mix_1`` to
+``top_mix_4``, ``top_random_2``, ``top_random_3`` and ``top_reset``. Of these,
+``top_random_2``, ``top_random_3`` and ``top_reset`` are not listed and fail
+the suite.
+
+Ordering races
+~~~~~~~~~~~~~~
+
+The mesh model can hold every message of one channel and opcode to or from
+one core and release it later (``hold`` and ``release_hold``). The directed
+tests use these holds to place a message before, among or after others, and
+they read the order that actually occurred from a log of the flits at the
+ports of the slice. A test fails when the intended order did not occur, so a
+change of timing cannot turn it into a test of something else.
+
+Unless a row says otherwise, a counted line is held in S by cores 1 to 6 (a
+DST_S entry with six counted sharers), the requester is core 20 and the domain
+mask is every core, as after reset.
+
+Counted broadcast
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 16 28
+
+   * - Test
+     - What it covers
+     - Finding or corner case
+     - Pass criterion
+   * - ``top_cnt_cross_before``
+     - ReadUnique to a counted line while sharer 4 evicts. The Evict reaches
+       the home after the broadcast and before any other sharer's ack.
+     - Eviction crossing a broadcast
+     - One counted broadcast to the whole mask. The Evict is answered
+       ``RSPO_EVICT_ACK``, core 4 never acks, the requester ends in M and
+       every sharer in I.
+   * - ``top_cnt_cross_during``
+     - As above, the Evict arriving between the acks of two sharers and the
+       other three.
+     - Eviction crossing a broadcast
+     - As above, with the notice between the first and the last ack.
+   * - ``top_cnt_cross_after``
+     - As above, the Evict arriving after every other ack.
+     - Eviction crossing a broadcast
+     - As above. No data, Comp or Grant reaches the requester before the
+       notice.
+   * - ``top_cnt_cross_upgrade``
+     - The requester is sharer 2 (ReadUnique from SM) and acks its own
+       broadcast, sharer 4 evicts during the acks.
+     - Eviction crossing a broadcast, P2
+     - As ``top_cnt_cross_during``, requester in M.
+   * - ``top_cnt_cross_owned``
+     - Line dirty at owner 1 in O with counted sharers 2 to 7. SnpFwdUnique
+       to the owner and a counted broadcast to the mask less the owner,
+       sharer 4 evicts during the acks.
+     - Eviction crossing a broadcast, O2
+     - Broadcast mask excludes core 1, requester in M after the forward and
+       Comp.
+   * - ``top_cnt_fallback``
+     - Six counted sharers, two evict, so four remain, which is the pointer
+       capacity. A ReadUnique follows. Then owner 20 gets five counted
+       sharers who all evict, and a ReadUnique from core 30 follows. A third
+       line's counted sharers all evict before a ReadUnique.
+     - The count falling back to the pointer capacity
+     - First ReadUnique: one counted broadcast, no named SnpInv, exactly four
+       acks from cores 3 to 6, the checker confirming the expected acks.
+       Second: no broadcast, one SnpFwdUnique to core 20 without
+       ``comp_follows``. Third: no snoop, requester in E.
+   * - ``top_cnt_backinv``
+     - A set filled with 16 lines: the victim owned by core 1 with one counted
+       sharer left (two holders), fifteen lines with three holders each. Three
+       misses to the set and a read of the victim line are issued together
+       while the sharer's ack is held.
+     - Back-invalidating a counted entry while requests to the same set wait
+     - SnpToHome to the owner and a counted broadcast to the mask less the
+       owner. The read of the victim is not served while the ack is held.
+       Every request completes, the victim's holders end in I and exactly 16
+       lines of the set are held at the end.
+   * - ``top_late_bcast``
+     - The broadcast copy to core 40, which does not hold the line, is held
+       until after every ack, the requester's data and its CompAck. Core 40
+       then reads the line.
+     - O1
+     - No delivery report while the copy is held. The read gets no snoop and
+       no data before the copy is released, and its SnpFwdShared follows the
+       delivery report. Requester in O and core 40 in S at the end.
+   * - ``top_owner_wb``
+     - Owner 1 in O with six counted sharers sends WriteBack while core 20's
+       ReadUnique broadcasts. The WriteBack reaches the home after the
+       owner's forward and before any sharer ack.
+     - O2
+     - The WriteBack is answered ``RSPO_WB_DONE`` and lowers no count, no
+       Comp is sent before the last sharer ack, requester in M.
+   * - ``top_owner_wb_late``
+     - As above, with SnpFwdUnique to the owner held until the WriteBack is
+       at the home.
+     - O2, O3, N1
+     - The WriteBack is not answered before the owner has served its snoop,
+       then as above.
+   * - ``top_requester_wb``
+     - The requester, granted M by a counted ReadUnique, stores and writes
+       back while the delivery report is held.
+     - P1, protocol model run ``msg_own_notice``
+     - The WriteBack is not answered before the delivery report and is then
+       pulled. Memory holds the requester's data.
+   * - ``top_requester_wb_upgrade``
+     - As above with sharer 2 as the requester.
+     - P1
+     - As above.
+   * - ``top_notice_s2``
+     - Thirty-two write-backs of cores 32 to 63 whose pulled data is held
+       occupy the eviction class. Sixteen ReadUniques then cross notices of
+       cores 0 to 15 (eight Evicts from E, eight WriteBacks from M) and
+       await them, the notices are released, and cores 32 to 47 read the
+       sixteen lines.
+     - S2, L1
+     - Every awaited notice is answered and every later read is served while
+       the write-back data is still held. After the data is released,
+       everything completes and memory holds the written-back lines.
+
+Full-ack mode
+~~~~~~~~~~~~~
+
+An entry is made unknown with the testbench backdoor ``dir_set_unknown``,
+which marks the entry of a line unknown in the directory and in the
+reference model. The line is held as the row says beforehand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 16 28
+
+   * - Test
+     - What it covers
+     - Finding or corner case
+     - Pass criterion
+   * - ``top_full_cross_before``
+     - ReadUnique to an unknown line held in S by cores 1 to 6 while core 4
+       evicts. The Evict reaches the home before any ack.
+     - Eviction crossing a broadcast, L2, S4
+     - One full-ack broadcast to the whole mask, acked by all 64 cores. The
+       Evict is answered ``RSPO_EVICT_ACK`` and core 4 acks only after that.
+       Requester in M, the next read gets a named SnpFwdShared.
+   * - ``top_full_cross_during``
+     - As above, the Evict arriving after the acks of cores 32 to 63 and
+       before the others.
+     - Eviction crossing a broadcast
+     - As above.
+   * - ``top_full_cross_after``
+     - As above, the Evict arriving after every other ack.
+     - Eviction crossing a broadcast
+     - As above. No data reaches the requester before the notice.
+   * - ``top_full_cross_wb``
+     - ReadShared to an unknown line dirty in M at core 3, whose WriteBack
+       crosses the broadcast.
+     - L2 (b), S3
+     - The WriteBack is pulled during the broadcast. Requester in E with the
+       latest data, memory holds it.
+   * - ``top_full_cross_own``
+     - The requester of a full-ack ReadUnique stores and writes back while
+       the delivery report is held.
+     - Rule 4, the requester's own notice
+     - The WriteBack is answered only after the delivery report, and pulled.
+   * - ``top_unk_rs_s``, ``top_unk_rs_m``, ``top_unk_rs_o``
+     - ReadShared to an unknown line held in S by cores 1 to 3, in M by
+       core 1, or in O by core 1 with sharers 2 and 3.
+     - Unknown mode
+     - Full-ack broadcast to the whole mask with 64 acks, requester in E with
+       the latest data, every former holder in I. The next read gets a
+       named SnpFwdShared (the entry healed).
+   * - ``top_unk_ru_s``, ``top_unk_ru_m``, ``top_unk_ru_o``
+     - ReadUnique in the same three cases.
+     - Unknown mode
+     - As above, requester in M.
+   * - ``top_unk_evict_s``, ``top_unk_evict_e``, ``top_unk_evict_o``
+     - Evict from a sharer of an S line, from an E owner, and from a sharer
+       of an O line on an unknown entry, then a ReadShared.
+     - Unknown mode
+     - ``RSPO_EVICT_ACK``. The entry stays unknown, so the ReadShared sends a
+       full-ack broadcast, and the read after it is named.
+   * - ``top_unk_wb_m``, ``top_unk_wb_o``
+     - WriteBack from an M owner and from an O owner with sharers on an
+       unknown entry, then a ReadShared.
+     - S3
+     - ``RSPO_WB_PULL`` and memory holds the written-back data. Then as the
+       Evict rows.
+
+Protocol model counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each trace of a known-bad variant of the message-level model is replayed as a
+directed test against the slice, which must take the correct path. The table
+names the test for each run. ``msg_full_count`` needs a core to join during a
+broadcast, which waits for the control block. Until then the rule it guards
+(mask and full-ack count taken together) is checked by ``shr_snp``, which
+changes the domain mask at random while broadcasts are sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 16 28
+
+   * - Test
+     - What it covers
+     - Finding or corner case
+     - Pass criterion
+   * - ``top_cex_shortcut_counted``
+     - Core 1 holds E and evicts, core 0's ReadUnique forwards from the
+       eviction buffer, then cores 2 to 6 read while the Evict is held, which
+       would make the entry counted. Core 7 then writes.
+     - ``msg_shortcut_counted``, L2 (a)
+     - No read is served while the notice is awaited. Core 7's ReadUnique
+       sends a counted broadcast to the mask less owner 0, and every other
+       core ends in I.
+   * - ``top_cex_shortcut_unknown``
+     - Core 2 writes back from M while core 0's ReadUnique takes its data
+       with SnpFwdUnique. The entry is then marked unknown and core 1 reads.
+     - ``msg_shortcut_unknown``, L2 (b)
+     - The read waits for the WriteBack, which is answered
+       ``RSPO_WB_DONE``. The read then sends a full-ack broadcast, core 1
+       ends in E with the latest data and memory holds it.
+   * - ``top_requester_wb``
+     - See Counted broadcast.
+     - ``msg_own_notice``
+     - See Counted broadcast.
+   * - ``top_owner_wb``
+     - See Counted broadcast.
+     - ``msg_owner_notice``
+     - See Counted broadcast.
+   * - ``top_owner_wb_late``
+     - See Counted broadcast.
+     - ``msg_await_early``, ``msg_owner_notice``
+     - See Counted broadcast.
+   * - ``top_ref_evict_cross_fwd``
+     - See Reference directed tests.
+     - ``msg_await_every``
+     - See Reference directed tests.
+   * - ``top_late_bcast``
+     - See Counted broadcast.
+     - ``msg_release_early``
+     - See Counted broadcast.
+
+Workload mix
+~~~~~~~~~~~~
+
+The random test ``top_mix_1`` to ``top_mix_4`` (seeds 1 to 4) drives the
+synthetic workload of the manycore coherence report (Efficient Cache Coherence
+on Manycore Optical Networks, Table II, benchmark characteristics) with mesh
+delays of 1 to 12 cycles, 10% credit backpressure, memory latency of 60 to
+180 cycles and 10% memory backpressure. It runs 120,000 cycles, then drains.
+
+Each core makes a data reference with probability 0.012 per cycle. Lines come
+from 256 lines of 16 directory sets, at most 16 lines a set, so no conflict
+victim is ever needed. Every eighth line is hot. Reads fill a hot line up to
+ten holders and any other line up to four, so the other lines never become
+counted. One write request in ten is steered to a hot line with more than
+four holders, which is counted, and the others go to lines whose other holders
+keep the running mean at four. A reference that finds no such line becomes a
+load or store hit. Cores hold at most 24 lines and evict the oldest beyond
+that, and each core also evicts a random line with probability 0.001 per
+cycle. Every 2,000 cycles the set of a hot line is left alone until no core
+has a request or notice for any of its lines, and the hot line's entry is then
+marked unknown, so that its next access sends a full-ack broadcast.
+
+The figures are measured from what happened, not from what the generator
+intended:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured as
+     - Target
+     - Limit
+   * - Read fraction
+     - Loads checked by the global checker, hits and completed ReadShared,
+       over all loads and stores
+     - 2/3
+     - 0.600 to 0.733
+   * - Write fraction
+     - Stores checked by the global checker, hits and stores after a
+       ReadUnique, over all loads and stores
+     - 1/3
+     - 0.300 to 0.367
+   * - Mean sharers seen by writes
+     - Cores other than the requester holding the line when a ReadUnique
+       (not a resend) reaches the home, averaged over ReadUniques
+     - 4
+     - 3.6 to 4.4
+   * - Broadcast fraction of writes
+     - ReadUniques for which the slice sent a counted or full-ack broadcast
+       naming the requester, over all ReadUniques
+     - 0.1
+     - 0.09 to 0.11
+   * - Counted broadcasts checked
+     - Counted broadcasts whose expected acks the global checker compared
+       with the true holders
+     - At least 500 a seed
+     -
+   * - Full-ack broadcasts checked
+     - The same for full-ack broadcasts
+     - At least 25 a seed
+     -
+
+A seed fails if any figure is outside its limit or a count is below its
+floor. The four seeds together must check at least 2,000 counted broadcasts.
+
+Pointer-mode tests
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 16 28
+
+   * - Test
+     - What it covers
+     - Finding or corner case
+     - Pass criterion
+   * - ``top_smoke``
+     - The example lines of the requirements, with states and data.
+     -
+     - Every state and value as the pointer-mode table gives it, memory
+       after the write-back.
+   * - ``top_random_1`` to ``_3``
+     - Random traffic on 512 lines with delays and backpressure.
+     -
+     - No error, drained.
+   * - ``top_idle_latency``
+     - Request to first snoop or ARVALID on an idle slice.
+     - B4
+     - At most 8 cycles for a miss and for a snoop.
+   * - ``top_read_bw``
+     - Read misses from every core with 120-cycle memory.
+     - B1, B2
+     - At least 0.45 lines per cycle.
+   * - ``top_reset``
+     - Reset in mid-traffic and an access on every input in the first cycle
+       after it.
+     -
+     - Directory cleared before the first credit, the first request served.
+   * - ``top_apb``
+     - APB accesses while the control block is not built.
+     -
+     - Every access ends with PSLVERR in one cycle.
+
+No top-level test yet drives a burst of requests to one directory set and
+checks that no request waits over 2,000 cycles. The blocked-set skip of the
+granted-request buffer is tested by ``ing_hot_sets`` alone.
+
+Reference directed tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests, registered in ``dv/ref/ref_tests.mk``, check the pointer-mode
+transitions and their races against the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Test
+     - What it covers
+     - Finding
+   * - ``top_ref_example``
+     - The example lines of the requirements.
+     -
+   * - ``top_ref_fwd_e``, ``top_ref_fwd_m``, ``top_ref_fwd_o``
+     - ReadShared and ReadUnique forwarded from an owner in E, M and O.
+     -
+   * - ``top_ref_upgrade_s``, ``top_ref_upgrade_o``
+     - ReadUnique from a listed sharer and from the owner.
+     -
+   * - ``top_ref_upgrade_s_of_o``
+     - A sharer of a line owned in O upgrades, and the owner gets SnpInv.
+     - P4
+   * - ``top_ref_evict_cross_fwd``
+     - A clean E eviction crossing SnpFwdShared. The Evict is held in the
+       mesh, the ReadShared completes, and the Evict then runs on its own.
+     - O3, N2
+   * - ``top_ref_evict_cross_fwd_unique``
+     - A clean E eviction crossing SnpFwdUnique, awaited and answered by the
+       transaction.
+     - O3
+   * - ``top_ref_evict_cross_inv``
+     - An Evict crossing a named SnpInv.
+     - L2
+   * - ``top_ref_compack_early``
+     - CompAck arriving before the owner's snoop ack.
+     - O4
+   * - ``top_ref_wb_order``
+     - Two write-backs of one line while the first awaits BRESP.
+     - O5
+   * - ``top_ref_wb_race_fwd``
+     - A WriteBack racing SnpFwdShared and SnpFwdUnique.
+     -
+   * - ``top_ref_conflict_sharers``, ``top_ref_conflict_dirty``
+     - Seventeen lines in one set, the victim held by four sharers or by one
+       dirty owner.
+     -
+   * - ``top_ref_fifth_sharer``
+     - A fifth holder turns the entry counted and invalidates nobody.
+     -
+   * - ``top_ref_counted_upgrade``
+     - Counted ReadUnique with a forwarding owner, on a ``DST_S`` entry, and
+       with a crossing Evict.
+     -
+   * - ``top_ref_unknown_read``
+     - An entry made unknown with ``dir_set_unknown`` heals on its next
+       access.
+     -
+   * - ``top_ref_cmp_race_0`` to ``top_ref_cmp_race_8``
+     - A read arrives while the first reader's completion entry is freed, with
+       the CompAck released 0 to 8 cycles late.
+     - S1
+   * - ``top_ref_checker_selftest``
+     - The checkers fire on broken input, and the errors raised on purpose are
+       removed again.
+     -
+
+Unit tests
+~~~~~~~~~~
+
+Each unit test drives one unit with models of its neighbours, written from the
+microarchitecture chapter, with the unit's bound checker attached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Test
+     - What it covers
+     - Finding
+   * - ``dir_secded``
+     - SECDED encoder and decoder against a table-driven reference, clean,
+       corrected and uncorrectable codewords.
+     -
+   * - ``dir_victim``
+     - Victim choice against a reference scan, with random locked and retired
+       ways.
+     -
+   * - ``dir_pipe``, ``dir_pipe_bank``
+     - The directory pipeline with a sharer encoder stand-in, operations
+       spread over the banks and concentrated on one bank, and the victim
+       weight of every way.
+     - B1, S5
+   * - ``shr_enc``
+     - The sharer encoder against the home action tables for pointer, counted
+       and unknown entries, with counts of the fifth holder, the count falling
+       to the pointer capacity, to one and to zero with and without an owner,
+       the owner leaving, counted ReadUniques and back-invalidations, full-ack
+       passes and pulls in a set with an unknown tag.
+     - O2, L5
+   * - ``shr_snp``
+     - Snoop issue with both sources: named snoops, multicasts, counted and
+       full-ack broadcasts with slots and delivery reports in any order, the
+       domain mask changed at random, and the per-core named snoop counts.
+     - O2, L5, L8
+   * - ``shr_bi``
+     - The back-invalidation engine against random offers and backpressure.
+     -
+   * - ``ing_random``, ``ing_scarce``, ``ing_ample``
+     - The ingress at moderate, scarce and ample tracker supply, with retries,
+       credit grants and the granted-request buffer.
+     - B2
+   * - ``ing_reset``, ``ing_blocked_reset``
+     - Reset in mid-traffic and a request in the first cycle a credit allows,
+       the second with blocked sets.
+     -
+   * - ``ing_notice_pileup``
+     - Notices from most cores queued at once, claimed in and out of order and
+       rarely taken for issue.
+     - S2, L1
+   * - ``ing_answer_mix``
+     - Claimed answers on a congested response path beside retries and credit
+       grants.
+     -
+   * - ``ing_hot_sets``
+     - Granted resends on four hot sets while one of them is blocked at a
+       time, so that the oldest resend is often passed over.
+     -
+   * - ``out_arb_random``
+     - Output arbitration with random credits and sources.
+     -
+   * - ``mem_rd``, ``mem_wr``, ``mem_raw``
+     - Memory reads from D5 and deferred reads, writes, and reads after writes
+       to one line with slow responses.
+     - O5
+   * - ``rsp_collect``
+     - Routing of acks, CompAcks, delivery reports and data beats.
+     -
+   * - ``trk_rand``, ``trk_rand_s2``, ``trk_quota``
+     - Random pointer-mode transactions, with long delays, and class quotas.
+     -
+   * - ``trk_lock``
+     - Line lock, chains, completion entries and the eviction-class spare.
+     - O4, S1, L1
+   * - ``trk_bcast``, ``trk_bcast_s2``
+     - Random transactions of every broadcast form with crossing notices and
+       the requester's own notices. They fail unless claims, D4 resolutions,
+       deferred reads and own notices all occurred.
+     - P1
+   * - ``trk_notice``
+     - Directed cases: counted broadcast with sharer notices before the
+       broadcast is sent, between acks and after the last other ack; full-ack
+       broadcast with an Evict and a WriteBack held back; named invalidations
+       answered with ``evict_pending`` before and after the notice; the
+       requester's and the owner's notices left alone; CompAck and delivery
+       report in each order, before and after the tracker finishes; and twelve
+       counted back-invalidations holding the eviction class while their
+       notices are claimed.
+     - O1, O2, P1, N1, L1, S2
