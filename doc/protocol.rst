@@ -24,7 +24,7 @@ A core holds a line in M, O, E, S or I. While a request is outstanding the core 
    * - EV_INV
      - Notice sent, buffer invalidated by a snoop, waiting for the answer only.
 
-A core has at most one outstanding request per line and at most one eviction notice in all, and does not request a line again until its notice for it has been answered. A core accepts a snoop only when it processes it.
+A core accepts a snoop only when it processes it. Race rule 1 below limits the requests and notices that a core may have outstanding.
 
 .. list-table:: Core transitions
    :header-rows: 1
@@ -105,7 +105,7 @@ A core has at most one outstanding request per line and at most one eviction not
      - SNP_INV
      - ack with evict_pending
      - EV_INV
-   * - any EV state, I, IS, IM
+   * - any EV state, I, IS, IM, and E or M of the core named by req_core after its ReadUnique has completed
      - counted broadcast
      - none
      - unchanged
@@ -138,7 +138,7 @@ SNP_INV reaches an owner only in O, OM or EV_O, when the requester is a listed s
 
 Any other combination of state and message is a protocol error. In particular, RSPO_WB_DONE never reaches a buffer that still holds the data, RSPO_WB_PULL never reaches a buffer without data, and RSPO_GRANT never reaches a core in IM.
 
-A counted broadcast carries the requesting core (req_core). A core that receives a counted broadcast of its own ReadUnique acks it only while it still holds the line in SM. In every other state it ignores the broadcast, because the home may already have granted the line and the copy can arrive after the data.
+A core acks a counted broadcast exactly when it holds the line in S. SM counts as S, also when the broadcast belongs to the core's own ReadUnique and forwarded data for that request has already arrived, because the request is incomplete until its RSPO_COMP or RSPO_GRANT. The broadcast carries the requesting core (req_core) only so that the requester, once its ReadUnique has completed in E or M, can ignore a copy that arrives after the data. req_core never decides whether a core acks, so the req_core of a back-invalidation's counted broadcast, which has no requester, is never acted on.
 
 Directory entry
 ---------------
@@ -203,7 +203,7 @@ One transaction per line is active. It writes its final directory state in its s
      - pointer, DST_EM, owner R
    * - counted, owner R
      - counted broadcast to the mask less R
-     - RSPO_GRANT after the counted acks
+     - RSPO_GRANT (GRANT_M) after the counted acks
      - pointer, DST_EM, owner R
    * - counted, owner O other than R
      - counted broadcast to the mask less O, SNP_FWD_UNIQUE to O with comp_follows
@@ -267,15 +267,17 @@ A notice from core C for a line whose active transaction H (with requester R, no
      - waits, runs on its own after H
      - as in the table above
 
-The answer to an awaited notice must follow the core's ack to the named snoop, because the core serves that snoop from its eviction buffer and frees the buffer on the answer. H does not finish while an ack with evict_pending to one of its named invalidating snoops is unmatched. The conditions on R and on the owner in the broadcast rows are implied by the other rules (the owner of a counted entry is either R or named by SNP_FWD_UNIQUE or SNP_TO_HOME, and R's notice can reach an active H only as a WriteBack after a counted ReadUnique, because a full-ack transaction answers R only once it has every ack and pulled write-back), and they are kept so that each row is safe on its own. An ack with evict_pending to SNP_FWD_SHARED awaits nothing, because the owner stays in the entry and its notice runs on its own.
+The answer to an awaited notice must follow the core's ack to the named snoop, because the core serves that snoop from its eviction buffer and frees the buffer on the answer. H does not finish while an ack with evict_pending to one of its named invalidating snoops is unmatched. The conditions on R and on the owner in the broadcast rows are implied by the other rules (the owner of a counted entry is either R or named by SNP_FWD_UNIQUE or SNP_TO_HOME, and R's notice can reach an active H only as a WriteBack after a counted ReadUnique, because a full-ack transaction answers R only once it has every ack and pulled write-back), and they are kept so that each row is safe on its own.
+
+The answer to a notice that H takes carries H's home tag, and RSPO_WB_PULL also carries H's write data buffer slot, into which H captures the pulled data.
 
 Race rules
 ----------
 
 The following rules hold on top of the protocol rules of the architecture.
 
-1. A core has one outstanding request per line and one notice in all, and does not request the line again until the notice has been answered.
-2. A transaction that removes a core from the entry with SNP_INV, SNP_FWD_UNIQUE or SNP_TO_HOME and receives an ack with evict_pending from it awaits that core's notice. The notice counts as arrived once it is in the eviction queue, in either order with the ack, but it is answered only after the ack. The transaction answers it itself, with RSPO_EVICT_ACK or RSPO_WB_DONE (the data came with the snoop), and leaves the directory as it wrote it. The eviction queue has one entry per core, so it cannot block an awaited notice. An owner that gets SNP_FWD_SHARED while evicting forwards from its buffer and stays the owner in DST_O. Its notice is not absorbed and later runs on its own, removing the owner and pulling the data of a WriteBack.
+1. A core has at most one outstanding request per line and at most one eviction notice in all (NoticesPerCore), from the cycle it sends the notice until the answer arrives, and does not request the line again until that answer. The eviction queue therefore has one entry per core, and a notice never waits for space in it.
+2. A transaction that removes a core from the entry with a named invalidating snoop (SNP_INV, SNP_FWD_UNIQUE or SNP_TO_HOME) and receives an ack with evict_pending from it awaits that core's notice. The notice counts as arrived once it is in the eviction queue, in either order with the ack. A notice from a core that a named snoop of the transaction invalidated is answered only after that core's snoop ack with evict_pending has arrived. The transaction answers it itself, with RSPO_EVICT_ACK or RSPO_WB_DONE (the data came with the snoop), and leaves the directory as it wrote it. Only acks to named invalidating snoops create an await. An owner that gets SNP_FWD_SHARED while evicting forwards from its buffer, acks with evict_pending and stays the owner in DST_O, and the transaction awaits nothing from it. Its notice is not absorbed and later runs on its own, removing the owner and pulling the data of a WriteBack.
 3. A counted broadcast goes to the domain mask less the owner and expects exactly the counted sharers. A counted sharer that has sent its notice does not ack. Its notice, on arrival, is absorbed (RSPO_EVICT_ACK) and lowers the expected count. Notices from the owner or from the requester never change the count and are never absorbed by a counted broadcast.
 4. A full-ack broadcast is acked by every core in the mask, and a core holding dirty data returns it with the ack. A core with an unanswered notice for the line holds its ack back until the home has answered the notice. During the broadcast the home answers every such notice, with RSPO_EVICT_ACK or, for a WriteBack, RSPO_WB_PULL, and sends the requester's data only after every ack and every pulled write-back is in. The requester's own notice, sent after its grant while the broadcast is still being delivered, is not absorbed. Afterwards no other core holds the line and the entry is exact.
 5. A WriteBack that reaches an unknown entry, or misses in a set with an unknown-tag marker, is pulled. It is never answered with RSPO_WB_DONE, because the home cannot tell whether the data is the only copy.
@@ -323,7 +325,7 @@ Meeting requests
 Model checking
 --------------
 
-The protocol is checked with the rumur model checker on two Murphi models of the message level. ``make protocol`` generates each configuration from the model's constants, compiles the verifier with ``cc -O2 -mcx16 -pthread``, runs it on two threads with a limit of five minutes, and fails on any error, time-out or unexpected result. ``dv/protocol/run.sh`` also takes a build directory and run names, to repeat single runs.
+The protocol is checked with the rumur model checker on two Murphi models, one of the messages and one of the directory pipeline. ``make protocol`` generates each configuration from the model's constants, compiles the verifier with ``cc -O2 -mcx16 -pthread``, runs it on two threads with a limit of five minutes, and fails on any error, time-out or unexpected result. ``dv/protocol/run.sh`` also takes a build directory and run names, to repeat single runs.
 
 The message-level model has three cores, one sharer pointer (so counted mode starts at two holders) and one-bit data. It contains the core states and transitions above with one notice per core, the home actions for pointer, counted and unknown modes, named snoops, the line lock, RSPI_COMP_ACK at any time, eviction notices with their answers, back-invalidations at any time (way sweep), the domain-exit sequencer for one core followed by that core's join, and uncorrectable errors that make any entry unknown at any time. A broadcast is dispatched with its transaction and sent later by snoop issue, when the line's broadcast slot is free and no join is in progress. The destination mask and the full-ack count are taken when it is sent, and the mesh's delivery report frees the slot. The active transaction resolves a queued notice at any time, by the rules under `Notices during a transaction`_, and a completion entry resolves none. Messages are unordered: each sits in its own slot and any slot may be delivered next, and a second message of one kind to one core and line while the first is in flight is an error.
 
@@ -358,54 +360,54 @@ The model checks single writer or multiple readers, that every copy holds the la
      - 876,040
      - 104 s
    * - msg_shortcut_pointer
-     - one line, three pointers (never counted), notices not awaited, no errors
+     - one line, three pointers (never counted), notices not awaited, sweeps and leave, no errors or join, no liveness
      - pass
      - not measured
      - not measured
    * - msg_shortcut_counted
-     - one line, one pointer, notices not awaited
+     - one line, notices not awaited, no errors, sweeps or leave
      - counterexample
      - 7,123
      - 3 s
    * - msg_shortcut_unknown
-     - one line, three pointers, notices not awaited, errors
+     - one line, three pointers, notices not awaited, errors, no sweeps or leave
      - counterexample
      - 7,628
      - 1 s
    * - msg_own_notice
-     - one line, errors, the requester's notice absorbed, completion entries resolve notices
+     - one line, errors, no sweeps or leave, the requester's notice absorbed, completion entries resolve notices
      - counterexample
      - 22,806
      - 3 s
    * - msg_owner_notice
-     - one line, the owner's notice absorbed by a counted broadcast ahead of the awaited rule
+     - one line, no errors, sweeps or leave, the owner's notice absorbed by a counted broadcast ahead of the awaited rule
      - counterexample
      - 3,420
      - 1 s
    * - msg_await_early
-     - one line, an awaited notice answered before the core's ack
+     - one line, no errors, sweeps or leave, an awaited notice answered before the core's ack
      - counterexample
      - 495
      - 0 s
    * - msg_await_every
-     - one line, every ack with evict_pending awaited
+     - one line, no errors, sweeps or leave, every ack with evict_pending awaited
      - counterexample
      - 1,823
      - 0 s
    * - msg_release_early
-     - one line, line released before the delivery report
+     - one line, no errors, sweeps or leave, line released before the delivery report
      - counterexample
      - 12,670
      - 2 s
    * - msg_full_count
-     - one line, errors, leave and join, full-ack count taken at dispatch
+     - one line, errors, leave and join, no sweeps, full-ack count taken at dispatch
      - counterexample
      - 57,117
      - 11 s
 
-Times are the verifier's own run time, measured with ``make protocol``, on two threads for the runs that must pass and on one thread for the counterexample runs, so that these always report the same first error. Compiling each generated verifier takes one to four minutes more, depending on the load of the machine. Liveness with uncorrectable errors on one line did not finish within the limit, so the liveness run leaves errors out. One line with errors, sweeps and the leave sequencer together did not finish within the limit on a loaded machine, so leave and join are checked in their own run without sweeps.
+Times are the verifier's own run time, measured with ``make protocol``, on two threads for the runs that must pass and on one thread for the counterexample runs, so that these always report the same first error. Compiling each generated verifier takes one to four minutes more, depending on the load of the machine. Liveness with uncorrectable errors on one line did not finish within the limit, so the liveness run leaves errors out. One line with errors, sweeps and the leave sequencer together did not finish within the limit on a loaded machine, so leave and join are checked in their own run without sweeps. The counterexample runs check no liveness.
 
-Constants of the model select the known-bad variants below. Each one is a rule that the design must not have, and each trace is a directed test case. Core, line and message names refer to the trace, and the failure named last is what the test must not show.
+Constants of the model select the known-bad variants below. Each one is a rule that the design must not have, and each trace is a directed test case, named in the test plan of the verification chapter. Core, line and message names refer to the trace, and the failure named last is what the test must not show.
 
 * Awaited notices are required once counted mode is reachable (``msg_shortcut_counted``). Core 1 reads line A and gets E, then evicts it (Evict). Core 0's ReadUnique sends SNP_FWD_UNIQUE, core 1 forwards from its buffer and acks with evict_pending. Without the wait the line is released. Core 2's ReadShared then makes the entry DST_O, owner core 0, counted with one sharer. Core 1's stale notice runs, is taken for a counted sharer's notice and lowers the count to zero, so the entry drops core 2, which still holds S. The shortcut is safe only while every entry stays in pointer mode and no entry can become unknown.
 * With the same shortcut and an uncorrectable error, even pointer mode fails (``msg_shortcut_unknown``). Core 1 gets A in M and sends WriteBack. Core 2's ReadUnique takes the data with SNP_FWD_UNIQUE and is released without awaiting the notice. The entry then becomes unknown, and core 1's WriteBack runs on its own, finds an unknown entry and is pulled from a buffer that no longer has the data.
