@@ -204,6 +204,17 @@ Snoop (``snp_flit_t``), home to cores:
      - 3
      - Broadcast slot, broadcast forms only.
 
+A broadcast (``SNP_BCAST_COUNTED`` or ``SNP_BCAST_FULL``, form
+``DEST_BROADCAST``) is one flit. For a counted broadcast ``dest`` is the domain
+mask less the owner of the counted entry, when the entry has an owner. For a
+full-ack broadcast it is the whole domain mask. The mask is taken in the cycle
+the flit is registered, and is all 64 cores while the control block is not
+built. The mesh delivers one copy to each core in ``dest``. Once every copy has
+been accepted it sends one ``RSPI_BCAST_DONE`` with the flit's ``bslot`` to the
+home. It does so for every broadcast flit, including one whose ``dest`` is
+empty. The home has at most ``NumBcastSlots`` (8) broadcasts in flight and uses
+a ``bslot`` again only after its report has arrived.
+
 Response, core to home (``rspi_flit_t``):
 
 .. list-table::
@@ -433,10 +444,13 @@ sharers other than the owner.
 
 A request that misses allocates a way in its set: an invalid way if there is
 one, otherwise the way that is neither locked by a transaction nor retired and
-has the fewest holders, ties broken round-robin. A valid victim is
-back-invalidated: its owner gets SnpToHome, which returns dirty data to the
-home for a memory write, and its sharers get SnpInv. A request to the victim
-line waits until that back-invalidation has finished.
+has the fewest holders, ties broken round-robin. A counted entry has its
+counted sharers and its owner as holders, and an unknown entry counts as 64. A
+valid victim is back-invalidated: its owner gets SnpToHome, which returns dirty
+data to the home for a memory write, and its sharers get SnpInv, or the
+counted broadcast of a counted entry. An unknown victim gets a full-ack
+broadcast, and any dirty data it returns is written to memory. A request to
+the victim line waits until that back-invalidation has finished.
 
 A ReadShared from a core that the entry already lists, or a ReadUnique from an
 owner in EM, does not occur when cores follow the protocol. The home serves it

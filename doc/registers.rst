@@ -112,8 +112,7 @@ accepted operation.
 
 A write is refused when ``DOMAIN_STS.BUSY`` is 1, when ``OP`` is 0 or 3, when
 it joins a core that is already in the domain mask, when it removes a core that
-is not in the mask, and when it removes the last core of the mask. The last
-case is refused because a broadcast with an empty mask has no delivery report.
+is not in the mask, and when it removes the last core of the mask.
 An accepted write sets ``BUSY`` and clears ``DONE`` in the cycle after the
 write.
 
