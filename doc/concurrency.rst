@@ -100,8 +100,12 @@ Trackers and credits
        by the cores, and the other is answered with ``RSPO_RETRY``.
      - Built
    * - Granted resend and new request when a tracker is free
-     - The resend is served first. A new request is answered with
-       ``RSPO_RETRY`` while any granted resend waits.
+     - The oldest buffered resend whose set is not blocked by a staged
+       re-issue is served first, so a resend of a blocked set does not hold up
+       the others. When every buffered resend is blocked, a new request of
+       another set issues ahead of them if the free trackers exceed the
+       buffered resends. A new request is answered with ``RSPO_RETRY`` when
+       the free trackers do not exceed the buffered resends.
      - Built
    * - Order of ``RSPO_CREDIT_GRANT``
      - Every retried request gets one grant. Cores wait for grants in a list
@@ -142,9 +146,11 @@ Trackers and credits
        frees. The order is free.
      - Built
    * - Counted or full-ack broadcasts when every broadcast slot is taken
-     - The broadcast waits for a delivery report to free a slot. The order is
-       free.
-     - Not built
+     - The broadcast waits for a delivery report to free a slot, and the
+       dispatches queued behind it from the same source wait too. The other
+       source (pipeline or back-invalidation engine) can still send snoops
+       that need no slot. Which waiting broadcast takes a freed slot is free.
+     - Built
 
 Eviction queue and data buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -157,9 +163,15 @@ Eviction queue and data buffers
      - Outcome
      - Release
    * - Two notices for different lines in the eviction queue
-     - The order is free. In this release the queue is served oldest first.
-       Once counted broadcast is built, the queue is searched by line, so a
-       notice that is absorbed by a broadcast leaves out of order.
+     - The order is free. The queue offers its notices for issue round robin
+       by core, and a notice claimed by the active transaction of its line
+       leaves out of order.
+     - Built
+   * - A notice and a broadcast on one line
+     - The outcome is given by the protocol chapter (Notices during a
+       transaction). Whether the notice is claimed from the queue or resolved
+       when it reaches the directory pipeline is free, and the answer is the
+       same.
      - Built
    * - Snoop data and a pulled write-back for one write data buffer slot
      - Cannot happen. Each slot has one owner, which names it in exactly one
