@@ -5,7 +5,9 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second time later by reading the plan
 against the requirements. Each row gives a failing case that was shown, its
 severity, the fix now in the design or the reason for none, and the test or
-run that covers it. A test named as planned does not exist yet.
+run that covers it. A test named as planned does not exist yet, and a test
+marked failing exists but does not pass yet. Runs whose names begin with
+``msg_`` or ``pipe_`` are protocol model runs of ``make protocol``.
 
 Ordinary operation
 ------------------
@@ -25,14 +27,16 @@ Ordinary operation
      - Serious
      - A transaction that broadcast keeps its line until the mesh reports the
        broadcast delivered. A core accepts a snoop only when it processes it.
-     - Planned with counted broadcast, which is not built.
+     - ``top_late_bcast``, ``trk_notice``, ``msg_release_early``
    * - O2
      - An owner's eviction notice lowers a counted sharer count, so a later
        exclusive grant leaves a sharer valid.
      - Serious
      - A counted broadcast excludes the owner, and only a counted sharer's
        notice lowers the count.
-     - Planned with counted broadcast.
+     - ``top_cnt_cross_owned``, ``top_owner_wb``, ``top_owner_wb_late``
+       (failing), ``shr_enc``, ``shr_snp``, ``trk_notice``,
+       ``msg_owner_notice``
    * - O3
      - A clean E owner evicts and answers a forward "not held", so the
        requester never gets data.
@@ -72,24 +76,24 @@ Limits, errors and mode changes
        never arrive.
      - Serious
      - Back-invalidations never take the last four eviction-class trackers.
-       In this release transactions never wait for notices, so no tracker
-       waits on the eviction queue. The search of the queue by line comes
-       with counted broadcast.
-     - ``trk_lock`` (spare limit). The queue search is planned with counted
-       broadcast.
+       The eviction queue holds every outstanding notice (see C1), and the
+       trackers claim a queued notice that an active transaction takes
+       without a tracker of its own.
+     - ``trk_lock`` (spare limit), ``trk_notice``, ``ing_notice_pileup``,
+       ``top_notice_s2``
    * - L2
      - (a) An Evict crossing a named SnpInv arrives after the line has become
        counted and lowers a count it was never part of. (b) In unknown mode a
        WriteBack is answered WritebackDone after its data was needed.
      - Serious
      - A core with an unanswered notice serves snoops from its eviction
-       buffer and says so. In pointer mode a stale notice finds its sender
-       absent and is answered without change. The wait for the notice is
-       required once counted or unknown entries exist, as the protocol model
-       shows.
-     - ``top_ref_evict_cross_inv``. ``msg_shortcut_counted`` and
-       ``msg_shortcut_unknown`` in ``make protocol`` show the failure without
-       the wait.
+       buffer and says so. A transaction that removed the core with a named
+       invalidating snoop awaits its notice, and a notice that runs on its
+       own and finds its sender absent is answered without change.
+     - ``top_ref_evict_cross_inv``, ``top_cex_shortcut_counted``,
+       ``top_cex_shortcut_unknown``, ``top_full_cross_wb``.
+       ``msg_shortcut_counted`` and ``msg_shortcut_unknown`` show the failure
+       without the wait.
    * - L3
      - A leaving core's request waits in a chain while the directory scan
        passes its set, and then sets a pointer to a core outside the domain.
@@ -111,8 +115,10 @@ Limits, errors and mode changes
      - A counted broadcast reaches the owner of an O line before SnpToHome,
        so an AMO computes on stale memory.
      - Serious
-     - The counted broadcast mask excludes the owner.
-     - Planned with counted broadcast and atomics.
+     - The counted broadcast mask excludes the owner. The atomic unit is not
+       built.
+     - Counted part: ``top_cnt_cross_owned``, ``top_cnt_backinv``,
+       ``shr_enc``, ``shr_snp``. The AMO case is planned with atomics.
    * - L6
      - A raised I/O quota lets later same-ID writes hold every write buffer
        line while the earlier write waits.
@@ -131,8 +137,9 @@ Limits, errors and mode changes
      - A join between taking a full-ack broadcast's mask and its count gives
        one ack too many or too few.
      - Moderate
-     - Mask and count are taken in the same cycle. Not built.
-     - Planned with full-ack broadcast.
+     - Snoop issue takes the mask and the full-ack count from the same flit
+       register. Domain join is not built.
+     - ``shr_snp`` (domain mask changed at random), ``msg_full_count``
 
 Budgets
 -------
@@ -210,27 +217,28 @@ Second review
        chained notices and the awaited notices cannot enter the full eviction
        queue.
      - Serious
-     - In this release no transaction waits for a notice, so the dependency
-       cannot form. With counted broadcast an awaited notice counts as
-       arrived once it is in the eviction queue, which holds every
-       outstanding notice.
-     - Planned with counted broadcast.
+     - An awaited notice counts as arrived once it is in the eviction queue,
+       which holds every outstanding notice (see C1), and a claimed notice
+       needs no tracker.
+     - ``top_notice_s2``, ``ing_notice_pileup``, ``trk_notice``
    * - S3
      - A WriteBack to an unknown entry, or missing in a marked set, is
        answered WritebackDone and the only dirty copy is lost.
      - Serious
-     - Such a WriteBack is pulled. The sharer encoder already pulls a
-       WriteBack that finds a counted or unknown entry. Marked sets are not
-       built.
-     - Planned with ECC recovery.
+     - Such a WriteBack is pulled, as is a WriteBack that finds a counted
+       entry without being its owner or misses in a set with an unknown tag.
+       Marked sets are not built.
+     - ``top_unk_wb_m``, ``top_unk_wb_o``, ``top_full_cross_wb``,
+       ``shr_enc``. Marked sets are planned with ECC recovery.
    * - S4
      - An Evict delayed past a full-ack broadcast lowers a later counted
        sharer count.
      - Serious
      - A core with an unanswered notice delays its full-ack until the home
        has answered the notice, and the home absorbs such notices during the
-       broadcast. Not built.
-     - ``msg_line`` in ``make protocol`` checks the rule.
+       broadcast.
+     - ``top_full_cross_before``, ``top_full_cross_during``,
+       ``top_full_cross_after``, ``msg_line``
    * - S5
      - Two writes reach one bank in consecutive cycles while lookups hold the
        port, and the single posted slot overflows.
@@ -261,21 +269,25 @@ The message-level model changed the rules below while the protocol was specified
      - Serious
      - Neither broadcast form absorbs the requester's own notice. It runs on
        its own after the line is released.
-     - ``msg_own_notice`` in ``make protocol``
+     - ``top_requester_wb``, ``top_requester_wb_upgrade``,
+       ``top_full_cross_own``, ``trk_notice``, ``trk_bcast``,
+       ``msg_own_notice``
    * - P2
      - A counted broadcast reaches its own requester after the data, so the
        copy meets a core in M.
      - Serious
-     - The counted broadcast carries ``req_core``. The requester acks it only
-       while still upgrading and otherwise ignores it.
-     - ``msg_line`` in ``make protocol``
+     - A core acks a counted broadcast exactly when it holds the line in S,
+       SM included. The broadcast carries ``req_core``, so that a requester
+       whose ReadUnique has completed in E or M ignores a late copy.
+     - ``top_cnt_cross_upgrade``, ``msg_line``
    * - P3
      - An evicting core that forwarded from its eviction buffer acks a
        counted broadcast while its notice is still unanswered.
      - Moderate
      - An evicting core never acks a counted broadcast, in any eviction
        state.
-     - ``msg_line`` in ``make protocol``
+     - ``top_cnt_cross_before``, ``top_cnt_cross_during``,
+       ``top_cnt_cross_after``, ``msg_line``
    * - P4
      - A ReadUnique from a listed sharer of an owned entry was specified as a
        Grant without the owner's data.
@@ -284,3 +296,59 @@ The message-level model changed the rules below while the protocol was specified
        equals the owner's, is granted M. The model forwards from the owner
        instead, and this case of the block is covered by simulation only.
      - ``top_ref_upgrade_s_of_o``
+   * - N1
+     - A notice awaited by a transaction reaches the home before its sender
+       has served the transaction's named snoop. The home answers it at once,
+       the core frees its eviction buffer, and the dirty data is lost or the
+       requester gets no data.
+     - Serious
+     - A notice from a core that a named snoop of the transaction invalidated
+       is answered only after that core's ack with ``evict_pending`` has
+       arrived.
+     - ``top_owner_wb_late`` (failing), ``trk_notice``, ``msg_await_early``
+   * - N2
+     - An owner evicting while it serves SnpFwdShared acks with
+       ``evict_pending``. If that ack is awaited, the transaction waits for a
+       notice that it never takes, while the notice waits for the line.
+     - Serious
+     - Only acks to named invalidating snoops (SnpInv, SnpFwdUnique,
+       SnpToHome) create an await.
+     - ``top_ref_evict_cross_fwd``, ``msg_await_every``
+
+Design changes
+--------------
+
+These rows record a change to the architecture made during design, and a
+fault found while the units were designed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The architecture calls for an eviction queue searched by line. A queue
+       that can fill lets a notice wait for space behind notices that wait
+       for trackers, while the transaction that awaits it holds its tracker
+       (S2, L1).
+     - Serious
+     - A core has at most one notice outstanding. The eviction queue has one
+       entry per core, and the trackers claim queued notices by scanning it
+       by line. This bounds the queue so that a notice never waits for space,
+       and an awaited notice is found directly by its sender's entry.
+     - ``ing_notice_pileup``, ``trk_notice``, ``top_notice_s2``,
+       ``msg_line`` (a second notice from one core is an error)
+   * - C2
+     - A back-invalidation's counted broadcast has no requester, but its
+       ``req_core`` field still names a core (core 0). A core that applied a
+       requester rule to that field could ignore the broadcast while holding
+       the line in S and keep its copy after the entry is freed.
+     - Serious
+     - A core acks a counted broadcast exactly when it holds the line in S,
+       SM included, whatever ``req_core`` names (P2).
+     - The core model of every top-level test acks by state alone. No test
+       has core 0 among the counted sharers of a back-invalidated entry.
