@@ -33,7 +33,8 @@ target is ASAP7 at 533 MHz.
 
 ## Features
 
-The features listed here are built and tested by `make test`.
+The features listed here are built and tested by `make test`, with the
+failing tests listed under Known issues.
 
 - Four credited mesh channels (request with CORE and EVICT classes, snoop,
   response, data) in the formats of `doc/interface.rst`.
@@ -47,17 +48,31 @@ The features listed here are built and tested by `make test`.
   and a granted-request buffer.
 - 256-bit AXI4 memory master with one read per tracker in flight and ordered
   writes per line.
+- Counted broadcast. The fifth holder of a line turns its entry counted, with
+  an exact count of the sharers besides the owner. A ReadUnique of a counted
+  entry sends one broadcast to the domain mask less the owner and waits for
+  acks from the counted sharers only.
+- Full-ack broadcast for unknown entries. One broadcast goes to the whole
+  domain mask, every core acks, and dirty data returns to the home and is
+  written to memory before the requester's data is read.
+- Eviction notices that cross a broadcast are absorbed, lowering the expected
+  count, or awaited, and a transaction that broadcast holds its line until
+  the mesh reports the broadcast delivered.
+- One eviction notice outstanding per core, with a 64-entry eviction queue
+  (one entry per core) that the trackers search by line.
 
-Not built in this release: counted and full-ack broadcast, the I/O bridge, the
-atomic unit, the APB control block (domain join and leave, way retirement,
-quota registers, ECC log), and uncorrectable-error recovery. Their ports are
-held inactive as `doc/interface.rst` describes.
+Not built in this release: the I/O bridge, the atomic unit, the APB control
+block (domain join and leave, way retirement, quota registers, ECC log), and
+uncorrectable-error recovery. Their ports are held inactive as
+`doc/interface.rst` describes. Until recovery is built, an entry becomes
+unknown only through the testbench's directory backdoor.
 
 ## Use
 
 The specification is `doc/interface.rst`, with the protocol, registers and
 concurrency chapters it includes. `doc/microarchitecture.rst` describes the
-units, and `sw/lhn_regs.h` gives the register map as C definitions.
+units, `doc/verification.rst` the testbench and the test plan, and
+`sw/lhn_regs.h` gives the register map as C definitions.
 
 | Command | What it does |
 |---|---|
@@ -67,14 +82,18 @@ units, and `sw/lhn_regs.h` gives the register map as C definitions.
 | `make test` | Every unit and top-level test; the last line reads `N passed, N failed` |
 | `make sim T=<test>` | One test, for example `top_read_bw`; the tests are declared in `dv/tests/tests.mk`, `dv/ref/ref_tests.mk` and `dv/unit/*/unit.mk` |
 | `make ci` | Lint and elaboration, then the protocol models beside the tests; this is what `.ci/run` calls |
+| `make ci MUTANTS=1` | As `make ci`, with the mutants beside the tests |
+| `make mutants` | Every row of `dv/mutants/mutants.tsv` applied to a copy of the source and run against its test (`doc/implementation.rst`) |
+| `make sim T=<test> SIM_OPT=-O0 BUILD=build/debug` | One test on a debug build in its own directory, which compiles several times faster and runs slower |
 | `make synth` | ASAP7 synthesis and slow-corner timing of `lhn_top` (`doc/implementation.rst`) |
 
 ## Results
 
-Figures were measured on the build described here with the make target named.
-Synthesis is run outside continuous integration.
+Figures were measured with the make target named, on the build before counted
+broadcast and full-ack mode were added, and are to be remeasured on this
+build. Synthesis is run outside continuous integration.
 
-| Figure | Target | Measured | Make target |
+| Figure | Target | Measured (to be remeasured) | Make target |
 |---|---|---|---|
 | Idle latency, request accepted to first snoop or ARVALID | 8 cycles or fewer | 7 cycles (read miss and snoop) | `make sim T=top_idle_latency` |
 | Read bandwidth on the data-out channel, 64 cores, 120-cycle memory | 0.45 lines per cycle or more | 0.473 lines per cycle (662 retries in the run) | `make sim T=top_read_bw` |
@@ -98,32 +117,36 @@ error) are described in `doc/protocol.rst`.
 
 ## Known issues
 
-Every test in `make test` passes, so `dv/tests/known_failures.txt` is empty.
+The first run of the top-level tests with counted broadcast and full-ack mode
+built failed the tests below. Their causes are not yet found.
+`dv/tests/known_failures.txt` still lists the counted, full-ack and workload
+mix tests with reasons from before the two modes were built, most of which
+now pass.
+
+- `top_owner_wb_late` (3 errors). It replays the `msg_await_early` trace, an
+  owner's WriteBack reaching the home before its forward.
+- `top_mix_1` to `top_mix_4` (101 errors each), the workload mix with counted
+  and full-ack broadcasts.
+- `top_random_2` and `top_random_3` (101 and 102 errors), which passed before
+  the two modes were built.
+- `top_reset` (traffic did not drain after the reset), which passed before the
+  two modes were built.
+
 The following limits of this release are known.
 
-- Counted and full-ack broadcast, the I/O bridge, the atomic unit, the control
-  block and uncorrectable-error recovery are not built. `REQ_AMO` is answered
-  with `RSPO_ERROR`, and every APB access ends with PSLVERR.
-- The fifth sharer of a line invalidates the sharer in pointer 3, because
-  counted mode is not built.
-- A transaction does not wait for the eviction notice of a core that answered
-  "eviction pending". This is safe only while no entry can become counted or
-  unknown. The rumur runs `msg_shortcut_counted` and `msg_shortcut_unknown`
-  show the failure once either mode exists, so the wait must come with them.
-- The eviction queue is served oldest first. The search by line that the
-  architecture calls for comes with counted broadcast.
+- The I/O bridge, the atomic unit, the control block and uncorrectable-error
+  recovery are not built. `REQ_AMO` is answered with `RSPO_ERROR`, and every
+  APB access ends with PSLVERR.
 - A hit whose sharer word has an uncorrectable error uses the uncorrected
   word, and a correctable error found by an operation that writes nothing is
   neither written back nor counted. No test injects an uncorrectable error.
 - The grant accounting of the ingress assumes that the core free count
   changes only through core allocations, which holds for the fixed default
   quotas of this release but not once quotas can be written.
-- A burst of requests to one directory set throughput-limits the slice. A
-  re-issue waiting for its set holds up the granted-request buffer head, and
-  same-set operations replay each other. With each core streaming through
-  consecutive lines (16 consecutive lines share a set), the read bandwidth
-  test measured 0.316 lines per cycle. The test now uses random lines, as the
-  requirements state.
+- No top-level test drives a burst of requests to one directory set and
+  checks that no request waits over 2,000 cycles. The granted-request buffer
+  now passes over resends of a set blocked by a staged re-issue, which
+  `ing_hot_sets` tests at the unit level.
 - With most requests retried, each line costs three request flits (first try,
   resend and eviction notice) on a channel of one flit per cycle, which caps
   the read bandwidth near 0.33 lines per cycle.
@@ -132,6 +155,7 @@ The following limits of this release are known.
   which is above the 60% load of the requirements. The figure for a way sweep
   or a core leaving at 60% load is not measured, because neither is built.
 - The synthesized D4 path has no margin for wires. Layout (`make pnr`),
-  coverage, formal proofs and mutants are not run yet.
+  coverage and formal proofs are not run yet, and the mutant table has not
+  been drawn.
 - A design assertion stops the simulation without a `RESULT` line. The run
   still counts as failed.
