@@ -35,10 +35,12 @@ pass is replayed, which means that its tracker requests issue again.
      - Macro output registered through the bank mux.
    * - c4
      - D3
-     - SECDED correction of 32 codewords and tag compare.
+     - SECDED correction of 32 codewords, tag compare, victim weights and
+       the unknown-tag flag.
    * - c5
      - D4
      - Lock result applied. Hit or victim choice and sharer encoding.
+       Notice resolution by the head of the line.
    * - c6
      - D5
      - Row write posted. Dispatch registered towards snoop issue, the memory
