@@ -461,8 +461,7 @@ which sends the answer with the head's home tag and slot and then frees. An
 ``evict_pending`` ack counts for D4 only if it was registered before the
 notice entered D3.
 
-Back-invalidations never take the last ``EvictKeepFromBi`` eviction-class
-trackers. Claimed notices need no tracker, so a class full of counted
+Claimed notices need no tracker, so an eviction class full of counted
 back-invalidations waiting for crossing notices still receives them.
 
 Ingress
@@ -718,8 +717,8 @@ always finds that write and waits for its BRESP.
 The write data buffer has ``NumWdb`` (32) byte-masked lines.
 ``mem_dir_wdb_avail`` and ``mem_dir_wdb_slot`` offer the next free line, and
 ``dir_mem_wdb_take_d5`` takes it. A tracker hands a full line to memory with
-``trk_mem_wr_req``, and the line is freed after BRESP. A read or write of a
-line that has a write awaiting BRESP waits.
+``trk_mem_wr_req``, and the line is freed after BRESP. A write of a line that
+has a write awaiting BRESP waits.
 
 Output arbitration
 ------------------
