@@ -1,24 +1,14 @@
 module lhn_directed_tests;
   import lhn_pkg::*;
   import lhn_tb_pkg::*;
-
-  typedef enum int {
-    CMD_READ_SHARED,
-    CMD_READ_UNIQUE,
-    CMD_READ_SHARED_NB,
-    CMD_READ_UNIQUE_NB,
-    CMD_EVICT,
-    CMD_EVICT_NB,
-    CMD_STORE,
-    CMD_WAIT_LINE
-  } cmd_e;
+  import lhn_tb_core_pkg::*;
 
   localparam logic [63:0] ExampleAddr = 64'h8000_1240;
   localparam int unsigned ConflictSet = 32'h2c5;
 
   // per-core command slots, so that loops can address any core
   bit          cmd_go  [NumCores];
-  cmd_e        cmd_op  [NumCores];
+  core_cmd_e   cmd_op  [NumCores];
   logic [63:0] cmd_addr[NumCores];
 
   // instance index to the core number the core reports
@@ -31,23 +21,14 @@ module lhn_directed_tests;
       forever begin
         @(posedge tb_top.clk);
         if (cmd_go[g]) begin
-          case (cmd_op[g])
-            CMD_READ_SHARED: tb_top.core[g].rd_shared(cmd_addr[g]);
-            CMD_READ_UNIQUE: tb_top.core[g].rd_unique(cmd_addr[g]);
-            CMD_READ_SHARED_NB: tb_top.core[g].rd_shared_nb(cmd_addr[g]);
-            CMD_READ_UNIQUE_NB: tb_top.core[g].rd_unique_nb(cmd_addr[g]);
-            CMD_EVICT: tb_top.core[g].evict(cmd_addr[g]);
-            CMD_EVICT_NB: tb_top.core[g].evict_nb(cmd_addr[g]);
-            CMD_STORE: tb_top.core[g].store(cmd_addr[g]);
-            default: tb_top.core[g].wait_line(cmd_addr[g]);
-          endcase
+          tb_top.core_run(g, cmd_op[g], cmd_addr[g]);
           cmd_go[g] = 1'b0;
         end
       end
     end
   end
 
-  task automatic run(int core, cmd_e op, logic [63:0] addr);
+  task automatic run(int core, core_cmd_e op, logic [63:0] addr);
     while (cmd_go[core]) @(posedge tb_top.clk);
     cmd_op[core]   = op;
     cmd_addr[core] = addr;
@@ -572,29 +553,30 @@ module lhn_directed_tests;
     else lhn_tb_chk_pkg::chk_errors = count_before;
   endfunction
 
+  // one fork branch per test, so that each test is a C++ function of its own
   initial begin
     @(posedge tb_top.clk);
     case (tb_top.test_name)
-      "ref_example": test_example();
-      "ref_fwd_e": test_fwd_e();
-      "ref_fwd_m": test_fwd_m();
-      "ref_fwd_o": test_fwd_o();
-      "ref_upgrade_s": test_upgrade_s();
-      "ref_upgrade_o": test_upgrade_o();
-      "ref_upgrade_s_of_o": test_upgrade_s_of_o();
-      "ref_evict_cross_fwd": test_evict_cross_fwd();
-      "ref_evict_cross_fwd_unique": test_evict_cross_fwd_unique();
-      "ref_compack_early": test_compack_early();
-      "ref_wb_order": test_wb_order();
-      "ref_evict_cross_inv": test_evict_cross_inv();
-      "ref_wb_race_fwd": test_wb_race_fwd();
-      "ref_conflict_sharers": test_conflict_sharers();
-      "ref_conflict_dirty": test_conflict_dirty();
-      "ref_fifth_sharer": test_fifth_sharer();
-      "ref_counted_upgrade": test_counted_upgrade();
-      "ref_unknown_read": test_unknown_read();
-      "ref_cmp_race": test_cmp_race();
-      "ref_checker_selftest": test_checker_selftest();
+      "ref_example": fork test_example(); join
+      "ref_fwd_e": fork test_fwd_e(); join
+      "ref_fwd_m": fork test_fwd_m(); join
+      "ref_fwd_o": fork test_fwd_o(); join
+      "ref_upgrade_s": fork test_upgrade_s(); join
+      "ref_upgrade_o": fork test_upgrade_o(); join
+      "ref_upgrade_s_of_o": fork test_upgrade_s_of_o(); join
+      "ref_evict_cross_fwd": fork test_evict_cross_fwd(); join
+      "ref_evict_cross_fwd_unique": fork test_evict_cross_fwd_unique(); join
+      "ref_compack_early": fork test_compack_early(); join
+      "ref_wb_order": fork test_wb_order(); join
+      "ref_evict_cross_inv": fork test_evict_cross_inv(); join
+      "ref_wb_race_fwd": fork test_wb_race_fwd(); join
+      "ref_conflict_sharers": fork test_conflict_sharers(); join
+      "ref_conflict_dirty": fork test_conflict_dirty(); join
+      "ref_fifth_sharer": fork test_fifth_sharer(); join
+      "ref_counted_upgrade": fork test_counted_upgrade(); join
+      "ref_unknown_read": fork test_unknown_read(); join
+      "ref_cmp_race": fork test_cmp_race(); join
+      "ref_checker_selftest": fork test_checker_selftest(); join
       default: ;
     endcase
   end

@@ -321,7 +321,8 @@ package lhn_tb_pkg;
   function automatic int network_count();
     int n;
     n = home_req_q.size() + home_rsp_q.size() + home_dat_q.size();
-    foreach (inbox[i]) n += inbox[i].size();
+    /*verilator unroll_disable*/
+    for (int i = 0; i < NumCores; i++) n += inbox[i].size();
     return n;
   endfunction
 

@@ -5,6 +5,7 @@
 module tb_top;
   import lhn_pkg::*;
   import lhn_tb_pkg::*;
+  import lhn_tb_core_pkg::*;
 
   logic                       clk;
   logic                       rst_n;
@@ -410,6 +411,83 @@ module tb_top;
   );
   /* verilator lint_on ASCRANGE */
 
+  // the core models by number, so that test code indexes them at run time instead of being
+  // built once for every core
+  core_model core_h[NumCores];
+  for (genvar g = 0; g < NumCores; g++) begin : g_core_h
+    initial core_h[g] = core[g].model;
+  end
+
+  // blocking steps of one core by number, as class tasks, because Verilator inlines a module
+  // task into every per-core process that calls it
+  class core_steps;
+    static task wait_line(int c, logic [63:0] addr);
+      while (core_h[c].pend.exists(
+          line_of(addr[PaW-1:0])
+      ) || core_h[c].evb.exists(
+          line_of(addr[PaW-1:0])
+      ))
+        @(posedge clk);
+    endtask
+
+    static task rd_shared_nb(int c, logic [63:0] addr);
+      while (!core_h[c].issue(line_of(addr[PaW-1:0]), PEND_READ_SHARED, 1'b0)) @(posedge clk);
+    endtask
+
+    static task rd_unique_nb(int c, logic [63:0] addr);
+      while (!core_h[c].issue(line_of(addr[PaW-1:0]), PEND_READ_UNIQUE, 1'b0)) @(posedge clk);
+    endtask
+
+    static task rd_shared(int c, logic [63:0] addr);
+      rd_shared_nb(c, addr);
+      while (core_h[c].pend.exists(line_of(addr[PaW-1:0]))) @(posedge clk);
+    endtask
+
+    static task rd_unique(int c, logic [63:0] addr);
+      rd_unique_nb(c, addr);
+      while (core_h[c].pend.exists(line_of(addr[PaW-1:0]))) @(posedge clk);
+    endtask
+
+    static task evict_nb(int c, logic [63:0] addr);
+      while (core_h[c].evb.num() != 0) @(posedge clk);
+      if (!core_h[c].evict_line(line_of(addr[PaW-1:0])))
+        core_h[c].error($sformatf("evict of line %h not held", line_of(addr[PaW-1:0])));
+    endtask
+
+    static task evict(int c, logic [63:0] addr);
+      evict_nb(c, addr);
+      wait_line(c, addr);
+    endtask
+
+    static task store(int c, logic [63:0] addr);
+      line_t line;
+      line = line_of(addr[PaW-1:0]);
+      wait_line(c, addr);
+      if (core_h[c].state_now(line) != ST_E && core_h[c].state_now(line) != ST_M)
+        rd_unique(c, addr);
+      if (core_h[c].state_now(line) == ST_E || core_h[c].state_now(line) == ST_M)
+        core_h[c].do_store(line);
+      else core_h[c].error($sformatf("store to line %h without ownership", line));
+    endtask
+
+    static task run(int c, core_cmd_e op, logic [63:0] addr);
+      case (op)
+        CMD_READ_SHARED: rd_shared(c, addr);
+        CMD_READ_UNIQUE: rd_unique(c, addr);
+        CMD_READ_SHARED_NB: rd_shared_nb(c, addr);
+        CMD_READ_UNIQUE_NB: rd_unique_nb(c, addr);
+        CMD_EVICT: evict(c, addr);
+        CMD_EVICT_NB: evict_nb(c, addr);
+        CMD_STORE: store(c, addr);
+        default: wait_line(c, addr);
+      endcase
+    endtask
+  endclass
+
+  task automatic core_run(int c, core_cmd_e op, logic [63:0] addr);
+    core_steps::run(c, op, addr);
+  endtask
+
   // directed protocol tests
   lhn_directed_tests u_directed ();
 
@@ -463,6 +541,8 @@ module tb_top;
   function automatic int busy_cores();
     int n;
     n = 0;
+    // kept as a loop, because this is inlined wherever a test waits for the traffic to drain
+    /*verilator unroll_disable*/
     for (int c = 0; c < NumCores; c++) if (core_busy[c] != 0) n++;
     return n;
   endfunction
@@ -472,6 +552,7 @@ module tb_top;
   endfunction
 
   task automatic stop_random();
+    /*verilator unroll_disable*/
     for (int c = 0; c < NumCores; c++) core_cfg[c].random_on = 1'b0;
   endtask
 

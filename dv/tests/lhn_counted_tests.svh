@@ -27,14 +27,14 @@ for (genvar g = 0; g < NumCores; g++) begin : g_tcmd
       @(posedge clk);
       if (tcmd_go[g]) begin
         case (tcmd_op[g])
-          TC_READ_SHARED: core[g].rd_shared(tcmd_addr[g]);
-          TC_READ_UNIQUE: core[g].rd_unique(tcmd_addr[g]);
-          TC_READ_SHARED_NB: core[g].rd_shared_nb(tcmd_addr[g]);
-          TC_READ_UNIQUE_NB: core[g].rd_unique_nb(tcmd_addr[g]);
-          TC_EVICT: core[g].evict(tcmd_addr[g]);
-          TC_EVICT_NB: core[g].evict_nb(tcmd_addr[g]);
-          TC_STORE: core[g].store(tcmd_addr[g]);
-          default: core[g].wait_line(tcmd_addr[g]);
+          TC_READ_SHARED: core_steps::rd_shared(g, tcmd_addr[g]);
+          TC_READ_UNIQUE: core_steps::rd_unique(g, tcmd_addr[g]);
+          TC_READ_SHARED_NB: core_steps::rd_shared_nb(g, tcmd_addr[g]);
+          TC_READ_UNIQUE_NB: core_steps::rd_unique_nb(g, tcmd_addr[g]);
+          TC_EVICT: core_steps::evict(g, tcmd_addr[g]);
+          TC_EVICT_NB: core_steps::evict_nb(g, tcmd_addr[g]);
+          TC_STORE: core_steps::store(g, tcmd_addr[g]);
+          default: core_steps::wait_line(g, tcmd_addr[g]);
         endcase
         tcmd_go[g] = 1'b0;
       end
@@ -1088,39 +1088,40 @@ task automatic test_cex_shortcut_unknown();
   finish_test();
 endtask
 
+// one fork branch per test, as in run_top_test
 task automatic run_counted_test();
   case (test_name)
-    "cnt_cross_before": test_cnt_cross("before");
-    "cnt_cross_during": test_cnt_cross("during");
-    "cnt_cross_after": test_cnt_cross("after");
-    "cnt_cross_upgrade": test_cnt_cross("upgrade");
-    "cnt_cross_owned": test_cnt_cross("owned");
-    "full_cross_before": test_full_cross("before");
-    "full_cross_during": test_full_cross("during");
-    "full_cross_after": test_full_cross("after");
-    "full_cross_wb": test_full_cross("wb");
-    "full_cross_own": test_full_cross("own");
-    "cnt_fallback": test_cnt_fallback();
-    "cnt_backinv": test_cnt_backinv();
-    "notice_s2": test_notice_s2();
-    "owner_wb": test_owner_wb(1'b0);
-    "owner_wb_late": test_owner_wb(1'b1);
-    "requester_wb": test_requester_wb(1'b0);
-    "requester_wb_upgrade": test_requester_wb(1'b1);
-    "late_bcast": test_late_bcast();
-    "unk_rs_s": test_unknown("rs", "s");
-    "unk_rs_m": test_unknown("rs", "m");
-    "unk_rs_o": test_unknown("rs", "o");
-    "unk_ru_s": test_unknown("ru", "s");
-    "unk_ru_m": test_unknown("ru", "m");
-    "unk_ru_o": test_unknown("ru", "o");
-    "unk_evict_s": test_unknown("evict", "s");
-    "unk_evict_e": test_unknown("evict", "e");
-    "unk_evict_o": test_unknown("evict", "o");
-    "unk_wb_m": test_unknown("wb", "m");
-    "unk_wb_o": test_unknown("wb", "o");
-    "cex_shortcut_counted": test_cex_shortcut_counted();
-    "cex_shortcut_unknown": test_cex_shortcut_unknown();
+    "cnt_cross_before": fork test_cnt_cross("before"); join
+    "cnt_cross_during": fork test_cnt_cross("during"); join
+    "cnt_cross_after": fork test_cnt_cross("after"); join
+    "cnt_cross_upgrade": fork test_cnt_cross("upgrade"); join
+    "cnt_cross_owned": fork test_cnt_cross("owned"); join
+    "full_cross_before": fork test_full_cross("before"); join
+    "full_cross_during": fork test_full_cross("during"); join
+    "full_cross_after": fork test_full_cross("after"); join
+    "full_cross_wb": fork test_full_cross("wb"); join
+    "full_cross_own": fork test_full_cross("own"); join
+    "cnt_fallback": fork test_cnt_fallback(); join
+    "cnt_backinv": fork test_cnt_backinv(); join
+    "notice_s2": fork test_notice_s2(); join
+    "owner_wb": fork test_owner_wb(1'b0); join
+    "owner_wb_late": fork test_owner_wb(1'b1); join
+    "requester_wb": fork test_requester_wb(1'b0); join
+    "requester_wb_upgrade": fork test_requester_wb(1'b1); join
+    "late_bcast": fork test_late_bcast(); join
+    "unk_rs_s": fork test_unknown("rs", "s"); join
+    "unk_rs_m": fork test_unknown("rs", "m"); join
+    "unk_rs_o": fork test_unknown("rs", "o"); join
+    "unk_ru_s": fork test_unknown("ru", "s"); join
+    "unk_ru_m": fork test_unknown("ru", "m"); join
+    "unk_ru_o": fork test_unknown("ru", "o"); join
+    "unk_evict_s": fork test_unknown("evict", "s"); join
+    "unk_evict_e": fork test_unknown("evict", "e"); join
+    "unk_evict_o": fork test_unknown("evict", "o"); join
+    "unk_wb_m": fork test_unknown("wb", "m"); join
+    "unk_wb_o": fork test_unknown("wb", "o"); join
+    "cex_shortcut_counted": fork test_cex_shortcut_counted(); join
+    "cex_shortcut_unknown": fork test_cex_shortcut_unknown(); join
     default: ;
   endcase
 endtask

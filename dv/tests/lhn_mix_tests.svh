@@ -110,42 +110,45 @@ always @(negedge clk) begin
   end
 end
 
-for (genvar g = 0; g < NumCores; g++) begin : g_mix
-  line_t out_line[$];
-  bit    out_read[$];
+// requests each core has out, so that the reads in flight per line are known
+line_t mix_out_line[NumCores][$];
+bit mix_out_read[NumCores][$];
 
-  function automatic void retire();
-    for (int i = out_line.size() - 1; i >= 0; i--) begin
-      if (!core[g].model.pend.exists(out_line[i])) begin
-        if (out_read[i]) mix_inflight_reads[int'(out_line[i] - MixBase)]--;
-        out_line.delete(i);
-        out_read.delete(i);
+// the generator as class functions, because Verilator inlines a module function into every
+// per-core process that calls it
+class mix_cores;
+  static function void mix_retire(int c);
+    for (int i = mix_out_line[c].size() - 1; i >= 0; i--) begin
+      if (!core_h[c].pend.exists(mix_out_line[c][i])) begin
+        if (mix_out_read[c][i]) mix_inflight_reads[int'(mix_out_line[c][i] - MixBase)]--;
+        mix_out_line[c].delete(i);
+        mix_out_read[c].delete(i);
       end
     end
   endfunction
 
-  function automatic bit usable(int index);
+  static function bit mix_usable(int c, int index);
     line_t line;
     line = mix_line(index);
-    return index / MixSetLines != mix_frozen_set && core[g].model.can_issue(line) &&
-        core[g].model.pend.num() < int'(MaxOutstanding);
+    return index / MixSetLines != mix_frozen_set && core_h[c].can_issue(line) &&
+        core_h[c].pend.num() < int'(MaxOutstanding);
   endfunction
 
-  function automatic bit read_miss();
+  static function bit mix_read_miss(int c);
     int index;
     int count;
     line_t line;
     for (int s = 0; s < MixSample; s++) begin
       index = $urandom_range(MixLines - 1);
       line  = mix_line(index);
-      if (!usable(index) || core[g].model.state_now(line) != ST_I) continue;
+      if (!mix_usable(c, index) || core_h[c].state_now(line) != ST_I) continue;
       count = $countones(lhn_tb_chk_pkg::holders(line) | mix_notices(line)) +
           mix_inflight_reads[index];
       if (count >= (mix_wide(index) ? MixWideFill : MixNarrowFill)) continue;
-      if (!core[g].model.issue(line, core[g].PEND_READ_SHARED, 1'b0)) continue;
+      if (!core_h[c].issue(line, PEND_READ_SHARED, 1'b0)) continue;
       mix_inflight_reads[index]++;
-      out_line.push_back(line);
-      out_read.push_back(1'b1);
+      mix_out_line[c].push_back(line);
+      mix_out_read[c].push_back(1'b1);
       return 1'b1;
     end
     return 1'b0;
@@ -153,7 +156,7 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
 
   // a write request to a wide line with more than four holders, or to a narrow line whose
   // other holders keep the running mean at four
-  function automatic bit write_miss(bit wide);
+  static function bit mix_write_miss(int c, bit wide);
     int index;
     int need;
     int others;
@@ -162,14 +165,14 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
     for (int s = 0; s < MixSample; s++) begin
       index = mix_pick(wide);
       line  = mix_line(index);
-      if (!usable(index)) continue;
-      if (core[g].model.state_now(line) == ST_E || core[g].model.state_now(line) == ST_M) continue;
-      others = mix_others(line, g);
+      if (!mix_usable(c, index)) continue;
+      if (core_h[c].state_now(line) == ST_E || core_h[c].state_now(line) == ST_M) continue;
+      others = mix_others(line, c);
       if (wide ? $countones(lhn_tb_chk_pkg::holders(line)) <= MixNarrowFill : others < need)
         continue;
-      if (!core[g].model.issue(line, core[g].PEND_READ_UNIQUE, 1'b1)) continue;
-      out_line.push_back(line);
-      out_read.push_back(1'b0);
+      if (!core_h[c].issue(line, PEND_READ_UNIQUE, 1'b1)) continue;
+      mix_out_line[c].push_back(line);
+      mix_out_read[c].push_back(1'b0);
       mix_wreq_issued++;
       if (wide) mix_wreq_bcast_issued++;
       mix_sharers_issued += longint'(others);
@@ -178,31 +181,31 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
     return 1'b0;
   endfunction
 
-  function automatic bit load_hit();
+  static function bit mix_load_hit(int c);
     line_t line;
-    for (int s = 0; s < 4 && core[g].model.held_lines.size() > 0; s++) begin
-      line = core[g].model.held_lines[$urandom_range(core[g].model.held_lines.size() - 1)];
-      if (core[g].model.pend.exists(line)) continue;
-      lhn_tb_chk_pkg::gchk_load(g, line, core[g].model.cache[line].data);
+    for (int s = 0; s < 4 && core_h[c].held_lines.size() > 0; s++) begin
+      line = core_h[c].held_lines[$urandom_range(core_h[c].held_lines.size() - 1)];
+      if (core_h[c].pend.exists(line)) continue;
+      lhn_tb_chk_pkg::gchk_load(c, line, core_h[c].cache[line].data);
       return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  function automatic bit store_hit();
+  static function bit mix_store_hit(int c);
     line_t line;
-    for (int s = 0; s < 4 && core[g].model.held_lines.size() > 0; s++) begin
-      line = core[g].model.held_lines[$urandom_range(core[g].model.held_lines.size() - 1)];
-      if (core[g].model.pend.exists(line)) continue;
-      if (core[g].model.state_now(line) != ST_E && core[g].model.state_now(line) != ST_M) continue;
-      core[g].model.do_store(line);
+    for (int s = 0; s < 4 && core_h[c].held_lines.size() > 0; s++) begin
+      line = core_h[c].held_lines[$urandom_range(core_h[c].held_lines.size() - 1)];
+      if (core_h[c].pend.exists(line)) continue;
+      if (core_h[c].state_now(line) != ST_E && core_h[c].state_now(line) != ST_M) continue;
+      core_h[c].do_store(line);
       return 1'b1;
     end
     return 1'b0;
   endfunction
 
   // stores are drawn a little more often while they lag their third of the references
-  function automatic void reference();
+  static function void mix_reference(int c);
     int unsigned total;
     int store_permil;
     bit done;
@@ -212,38 +215,41 @@ for (genvar g = 0; g < NumCores; g++) begin : g_mix
     if (store_permil > 600) store_permil = 600;
     if ($urandom_range(999) < store_permil) begin
       done = 1'b0;
-      if (mix_wreq_bcast_issued * 10 < mix_wreq_issued + 1) done = write_miss(1'b1);
-      if (!done) done = write_miss(1'b0);
-      if (!done) done = store_hit();
+      if (mix_wreq_bcast_issued * 10 < mix_wreq_issued + 1) done = mix_write_miss(c, 1'b1);
+      if (!done) done = mix_write_miss(c, 1'b0);
+      if (!done) done = mix_store_hit(c);
       if (done) mix_stores_issued++;
     end else begin
-      done = read_miss();
-      if (!done) done = load_hit();
+      done = mix_read_miss(c);
+      if (!done) done = mix_load_hit(c);
       if (done) mix_loads_issued++;
     end
   endfunction
 
-  function automatic void random_evict();
+  static function void mix_random_evict(int c);
     line_t line;
-    if (core[g].model.held_lines.size() == 0 || core[g].model.evb.num() != 0) return;
-    line = core[g].model.held_lines[$urandom_range(core[g].model.held_lines.size() - 1)];
-    if (core[g].model.pend.exists(line)) return;
-    void'(core[g].model.evict_line(line));
+    if (core_h[c].held_lines.size() == 0 || core_h[c].evb.num() != 0) return;
+    line = core_h[c].held_lines[$urandom_range(core_h[c].held_lines.size() - 1)];
+    if (core_h[c].pend.exists(line)) return;
+    void'(core_h[c].evict_line(line));
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && mix_on) begin
-      mix_touch[g] = 1'b0;
-      if (mix_frozen_set >= 0)
-        for (int i = 0; i < MixSetLines; i++)
-          if (core[g].model.pend.exists(mix_line(mix_frozen_set * MixSetLines + i)) ||
-              core[g].model.evb.exists(mix_line(mix_frozen_set * MixSetLines + i)))
-            mix_touch[g] = 1'b1;
-      retire();
-      if ($urandom_range(999) < mix_rate_permil) reference();
-      if (mix_evict_per10k != 0 && $urandom_range(9999) < mix_evict_per10k) random_evict();
-    end
-  end
+  static function void mix_step(int c);
+    mix_touch[c] = 1'b0;
+    if (mix_frozen_set >= 0)
+      for (int i = 0; i < MixSetLines; i++)
+        if (core_h[c].pend.exists(mix_line(mix_frozen_set * MixSetLines + i)) ||
+            core_h[c].evb.exists(mix_line(mix_frozen_set * MixSetLines + i)))
+          mix_touch[c] = 1'b1;
+    mix_retire(c);
+    if ($urandom_range(999) < mix_rate_permil) mix_reference(c);
+    if (mix_evict_per10k != 0 && $urandom_range(9999) < mix_evict_per10k) mix_random_evict(c);
+  endfunction
+endclass
+
+// one process per core
+for (genvar g = 0; g < NumCores; g++) begin : g_mix
+  always @(posedge clk) if (rst_n && mix_on) mix_cores::mix_step(g);
 end
 
 // the set of a hot line left alone until no core works on it, then the line marked unknown
@@ -351,6 +357,6 @@ task automatic run_mix_test();
   if (test_name == "mix") begin
     claim_test();
     max_cycles = 400000;
-    test_mix();
+    fork test_mix(); join
   end
 endtask

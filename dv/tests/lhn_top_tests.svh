@@ -273,37 +273,39 @@ task automatic test_apb();
   finish_test();
 endtask
 
+// each test runs in a fork branch of its own, which Verilator builds as a separate C++
+// function, so that the tests are not all inlined into one function that compiles for minutes
 task automatic run_top_test();
   case (test_name)
     "smoke": begin
       claim_test();
       max_cycles = 20000;
-      test_smoke();
+      fork test_smoke(); join
     end
     "random": begin
       claim_test();
       max_cycles = 100000;
-      test_random();
+      fork test_random(); join
     end
     "idle_latency": begin
       claim_test();
       max_cycles = 20000;
-      test_idle_latency();
+      fork test_idle_latency(); join
     end
     "read_bw": begin
       claim_test();
       max_cycles = 60000;
-      test_read_bw();
+      fork test_read_bw(); join
     end
     "reset": begin
       claim_test();
       max_cycles = 60000;
-      test_reset();
+      fork test_reset(); join
     end
     "apb": begin
       claim_test();
       max_cycles = 20000;
-      test_apb();
+      fork test_apb(); join
     end
     default: begin
       run_counted_test();

@@ -9,6 +9,7 @@ TB_FILES = $(shell sed -e 's/\#.*//' $(RTL_LIST) 2>/dev/null) \
 	$(shell sed -e 's/\#.*//' $(CHK_LIST) 2>/dev/null) \
 	dv/tb/lhn_tb_pkg.sv \
 	$(REF_CHK_PKG) \
+	dv/tb/lhn_tb_core_pkg.sv \
 	dv/tb/lhn_tb_core.sv \
 	dv/tb/lhn_tb_mesh.sv \
 	dv/tb/lhn_tb_axi_mem.sv \
