@@ -144,10 +144,50 @@ there. The top-level tests share one build of ``tb_top`` (build directory
    * - ``-j $(JOBS)``
      - Threads for Verilation and jobs for the C++ compile.
 
-Verilator generates the code of a module's functions once for every instance.
-The core model therefore keeps its state and its functions in a class
-(``core_model`` in ``dv/tb/lhn_tb_core.sv``), and the 64 instances share one
-copy of that code.
+Verilator generates the code of a module's functions once for every instance,
+and it inlines every module task and function into each process that calls
+it. The testbench is written so that neither rule multiplies the code by the
+64 cores:
+
+* The core model keeps its state and its functions in a class (``core_model``
+  in ``dv/tb/lhn_tb_core_pkg.sv``), so the 64 instances share one copy of
+  that code. ``tb_top`` keeps a handle to every instance in ``core_h``, which
+  test code indexes by core number at run time.
+* Per-core test code is written once, as static class tasks and functions
+  that take the core number (``core_steps`` in ``tb_top`` and ``mix_cores``
+  in the workload mix). The per-core processes that call them are a few lines
+  each.
+* Every test is started in a ``fork`` branch of its own, which Verilator
+  builds as a separate C++ function. Without it, all tests are inlined into
+  the one process that selects them.
+* The loops over all cores in ``busy_cores``, ``stop_random`` and
+  ``network_count`` are marked ``/*verilator unroll_disable*/``, because they
+  are inlined wherever a test waits for the traffic to drain.
+
+The effect on ``make simbuild T=top_smoke JOBS=8`` is given below. Both builds
+were timed on an 8-core machine while three other single-file compiles were
+running, so the times are an upper bound. The earlier build had not finished
+when it was last measured, because its largest file alone had taken 40 minutes
+of CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Before
+     - After
+   * - Generated C++
+     - 49.5 MB in 54 files
+     - 27.6 MB in 77 files
+   * - Largest file
+     - 21.7 MB
+     - 1.6 MB
+   * - Largest function
+     - 260,366 lines (the test process)
+     - 18,752 lines (clocked RTL logic)
+   * - Build time
+     - more than 43 min
+     - 1 min 48 s
 
 Continuous integration
 ----------------------
