@@ -832,7 +832,23 @@ module lhn_ref_model
       end
       SNP_INV: begin
         t = active_on(snp.line);
+
+        // a memory read can start the wrong request on the line, so move the start, with the
+        // read, to the requester that the flit names
+        if (t != null && t.tentative && is_core_req(t) &&
+            (t.core != int'(snp.req_core) || t.txn != snp.req_txn)) begin
+          cand = find_req(int'(snp.req_core), snp.req_txn, snp.line);
+          if (cand != null && !cand.started && cand.kind == TK_RU) begin
+            start(cand);
+            t = cand;
+          end
+        end
+
         if (t != null) begin
+          if (is_core_req(t) && (t.core != int'(snp.req_core) || t.txn != snp.req_txn))
+            fail($sformatf("%s: SnpInv names requester %0d txn %0d", t.name(), snp.req_core,
+                           snp.req_txn));
+          t.tentative = 1'b0;
           if (!covers_inv(t, snp.dest))
             fail($sformatf("%s: unexpected SnpInv to %h", t.name(), snp.dest));
           take_inv(t, snp);
