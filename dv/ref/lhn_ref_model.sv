@@ -920,7 +920,14 @@ module lhn_ref_model
     end
     case (rsp.op)
       RSPO_RETRY: begin
-        t = find_req(dst, rsp.txn, rsp.line);
+        t = null;
+
+        // the core may already reuse the txn of a finished read whose CompAck is still on its way
+        foreach (pend[i])
+        if (t == null && is_core_req(pend[i]) && pend[i].core == dst && pend[i].txn == rsp.txn &&
+            pend[i].line == rsp.line)
+          t = pend[i];
+        if (t == null) t = find_req(dst, rsp.txn, rsp.line);
         if (t == null)
           fail($sformatf(
                "Retry to core %0d txn %0d line %h, no such request", dst, rsp.txn, rsp.line));
