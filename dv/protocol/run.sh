@@ -1,4 +1,4 @@
-#!/bin/sh
+#!/usr/bin/env bash
 # usage: dv/protocol/run.sh [build-dir [run ...]]
 set -u
 
@@ -8,13 +8,14 @@ only=" $* "
 here=$(cd "$(dirname "$0")" && pwd)
 limit=${PROTOCOL_TIMEOUT:-300}
 threads=${PROTOCOL_THREADS:-2}
+jobs=${PROTOCOL_JOBS:-3}
 mkdir -p "$out" || exit 1
 command -v rumur > /dev/null || { echo "FAIL rumur not found"; exit 1; }
 status=0
 
 # check <name> <model> <expect> [CONST=value ...] [nolive]
 # expect is "pass" or the text of the error that the run must report
-check() {
+check_one() {
   name=$1
   model=$2
   expect=$3
@@ -74,6 +75,15 @@ check() {
   fi
 }
 
+# runs go in parallel, and their lines are printed in the order below
+names=()
+check() {
+  [ "$only" = "  " ] || case $only in *" $1 "*) ;; *) return ;; esac
+  names+=("$1")
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  { check_one "$@"; echo "$status" > "$out/$1.status"; } > "$out/$1.result" 2>&1 &
+}
+
 # adopted rules on one line, leave and join on their own, then two lines
 check msg_line lhn_msg.m pass NADDR=1 LEAVE=false JOIN=false nolive
 check msg_line_live lhn_msg.m pass NADDR=1 ERRORS=false SWEEP=false JOIN=false
@@ -113,4 +123,9 @@ check pipe_no_correction lhn_pipe.m "chained behind a freed or reused entry" \
   NLPS=1 VECTOR_CORRECTION=false nolive
 check pipe_no_port_rule lhn_pipe.m "posted write lost" NSET=3 NLPS=1 PORT_RULE=false nolive
 
+wait
+for name in "${names[@]}"; do
+  cat "$out/$name.result"
+  [ "$(cat "$out/$name.status" 2>/dev/null)" = 0 ] || status=1
+done
 exit $status
