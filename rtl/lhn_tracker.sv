@@ -221,6 +221,7 @@ module lhn_tracker
   logic       [NumPtrs-1:0]                         res_arrive_d4;
   logic                                             res_dec_d4;
   logic                                             res_pull_d4;
+  logic                                             res_park_d4;
   ans_e                                             res_answer_d4;
   logic       [  HtagW-1:0]                         res_htag_d4;
   logic       [   WdbW-1:0]                         res_slot_d4;
@@ -657,6 +658,7 @@ module lhn_tracker
       .notice_state_res_arrive_d4(res_arrive_d4),
       .notice_state_res_dec_d4   (res_dec_d4),
       .notice_state_res_pull_d4  (res_pull_d4),
+      .notice_state_res_park_d4  (res_park_d4),
       .notice_state_res_answer_d4(res_answer_d4),
       .notice_state_res_htag_d4  (res_htag_d4),
       .notice_state_res_slot_d4  (res_slot_d4),
@@ -723,6 +725,7 @@ module lhn_tracker
       .notice_state_res_arrive_d4(res_arrive_d4),
       .notice_state_res_dec_d4   (res_dec_d4),
       .notice_state_res_pull_d4  (res_pull_d4),
+      .notice_state_res_park_d4  (res_park_d4),
       .notice_state_res_answer_d4(res_answer_d4),
       .notice_state_res_htag_d4  (res_htag_d4),
       .notice_state_res_slot_d4  (res_slot_d4),

@@ -50,6 +50,7 @@ module lhn_trk_notice
     output logic [NumPtrs-1:0] notice_state_res_arrive_d4,
     output logic               notice_state_res_dec_d4,
     output logic               notice_state_res_pull_d4,
+    output logic               notice_state_res_park_d4,
     output ans_e               notice_state_res_answer_d4,
     output logic [  HtagW-1:0] notice_state_res_htag_d4,
     output logic [   WdbW-1:0] notice_state_res_slot_d4,
@@ -76,6 +77,7 @@ module lhn_trk_notice
     logic [NumPtrs-1:0] arrive;
     logic               dec;
     logic               pull;
+    logic               park;
   } verdict_t;
 
   // scanner
@@ -169,14 +171,15 @@ module lhn_trk_notice
     own = head.req_valid && (head.req == core);
     owner = head.owner_valid && (head.owner == core);
     verdict.arrive = inv_hit;
-    if (awaited) begin
+    if (inv_hit != '0) begin
       verdict.take   = 1'b1;
       verdict.answer = wb ? ANS_WB_DONE : ANS_EVICT_ACK;
-    end else if ((inv_hit == '0) && !own && (head.bcast == BC_FULL)) begin
+      verdict.park   = !awaited;
+    end else if (!own && (head.bcast == BC_FULL)) begin
       verdict.take   = 1'b1;
       verdict.answer = wb ? ANS_WB_PULL : ANS_EVICT_ACK;
       verdict.pull   = wb;
-    end else if ((inv_hit == '0) && !own && !owner && !wb && (head.bcast == BC_COUNTED)) begin
+    end else if (!own && !owner && !wb && (head.bcast == BC_COUNTED)) begin
       verdict.take   = 1'b1;
       verdict.answer = ANS_EVICT_ACK;
       verdict.dec    = 1'b1;
@@ -233,7 +236,8 @@ module lhn_trk_notice
           !(pool_notice_take_valid && (pool_notice_take_core == CoreW'(c))) &&
           !(claim_valid_q && (claim_q.core == CoreW'(c)));
       scan_verdict[c] = judge(scan_head_q, CoreW'(c), ing_trk_evq_wb[c]);
-      scan_match[c] = scan_valid_q && scan_line_hit[c] && scan_verdict[c].take;
+      scan_match[c] = scan_valid_q && scan_line_hit[c] && scan_verdict[c].take &&
+          !scan_verdict[c].park;
     end
   end
 
@@ -314,7 +318,7 @@ module lhn_trk_notice
       res_htag_q    <= '0;
       res_slot_q    <= '0;
     end else begin
-      res_valid_q <= res_any_d3 && (res_verdict_d3.take || (res_verdict_d3.arrive != '0));
+      res_valid_q <= res_any_d3 && res_verdict_d3.take;
       if (res_any_d3) begin
         res_trk_q     <= res_trk_d3;
         res_verdict_q <= res_verdict_d3;
@@ -332,6 +336,7 @@ module lhn_trk_notice
   assign notice_state_res_arrive_d4 = res_verdict_q.arrive;
   assign notice_state_res_dec_d4 = res_verdict_q.dec;
   assign notice_state_res_pull_d4 = res_verdict_q.pull;
+  assign notice_state_res_park_d4 = res_verdict_q.park;
   assign notice_state_res_answer_d4 = res_verdict_q.answer;
   assign notice_state_res_htag_d4 = res_htag_q;
   assign notice_state_res_slot_d4 = res_slot_q;

@@ -50,6 +50,7 @@ module lhn_trk_state
     input logic [NumPtrs-1:0] notice_state_res_arrive_d4,
     input logic               notice_state_res_dec_d4,
     input logic               notice_state_res_pull_d4,
+    input logic               notice_state_res_park_d4,
     input ans_e               notice_state_res_answer_d4,
     input logic [  HtagW-1:0] notice_state_res_htag_d4,
     input logic [   WdbW-1:0] notice_state_res_slot_d4,
@@ -106,6 +107,7 @@ module lhn_trk_state
   logic          [NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] inv_core_q;
   logic          [NumTrk-1:0][NumPtrs-1:0]            evict_seen_q;
   logic          [NumTrk-1:0][NumPtrs-1:0]            arrived_q;
+  logic          [NumTrk-1:0]                         park_q;
 
   // conditions
   logic          [NumTrk-1:0]                         acks_done;
@@ -128,6 +130,8 @@ module lhn_trk_state
   logic          [NumTrk-1:0]                         bdone_hit;
   logic          [NumTrk-1:0]                         claim_hit;
   logic          [NumTrk-1:0]                         head_hit;
+  logic                                               park_ack_in_d4;
+  logic          [NumTrk-1:0]                         park_ack_hit;
   logic          [NumTrk-1:0][        1:0]            acks_taken;
   logic          [NumTrk-1:0][   AckW-1:0]            acks_added;
 
@@ -185,8 +189,15 @@ module lhn_trk_state
       acks_taken[t] = 2'(ack_hit[t]) + 2'(claim_hit[t] && notice_state_claim_dec) +
           2'(head_hit[t] && notice_state_res_dec_d4);
       acks_added[t] = bcast_hit[t] ? snp_trk_bcast_acks : '0;
+      park_ack_hit[t] = rsp_trk_ack_valid && rsp_trk_ack.evict_pending &&
+          (rsp_trk_ack.htag == answer_htag_q[t]) && (rsp_trk_ack.src == pool_state_core[t]);
     end
   end
+
+  // a parked notice waits for its sender's ack to the head's named snoop
+  assign park_ack_in_d4 = ((evict_seen_q[notice_state_res_trk_d4] |
+                            ack_evict_hit[notice_state_res_trk_d4]) &
+                           notice_state_res_arrive_d4) != '0;
 
   // the normal and back-invalidation dispositions can name two trackers in one cycle
   always_comb begin
@@ -200,7 +211,7 @@ module lhn_trk_state
     for (int t = 0; t < NumTrk; t++) begin
       acks_done[t] = (acks_left_q[t] == '0) && !bcast_wait_q[t];
       notices_done[t] = ((evict_seen_q[t] & ~arrived_q[t]) == '0);
-      answer_ok[t] = active_q[t] && answer_pend_q[t] &&
+      answer_ok[t] = active_q[t] && answer_pend_q[t] && !park_q[t] &&
           ((answer_q[t] == ANS_EVICT_ACK) || (answer_q[t] == ANS_WB_DONE) ||
            (answer_q[t] == ANS_WB_PULL) || acks_done[t]);
       write_ok[t] = active_q[t] && capture_q[t] && !wr_owner_q[t] &&
@@ -257,6 +268,7 @@ module lhn_trk_state
       inv_core_q <= '0;
       evict_seen_q <= '0;
       arrived_q <= '0;
+      park_q <= '0;
     end else begin
       for (int t = 0; t < NumTrk; t++) begin
         if (pool_state_alloc[t] || lock_state_free[t]) begin
@@ -272,6 +284,7 @@ module lhn_trk_state
           inv_valid_q[t] <= '0;
           evict_seen_q[t] <= '0;
           arrived_q[t] <= '0;
+          park_q[t] <= 1'b0;
         end
 
         if (record[t]) begin
@@ -296,6 +309,7 @@ module lhn_trk_state
           inv_core_q[t] <= rec_disp[t].inv_core;
           evict_seen_q[t] <= '0;
           arrived_q[t] <= '0;
+          park_q[t] <= 1'b0;
         end
 
         // a notice answered for the head of its line
@@ -309,6 +323,11 @@ module lhn_trk_state
           answer_q[t] <= notice_state_res_answer_d4;
           answer_pend_q[t] <= 1'b1;
           answer_htag_q[t] <= notice_state_res_htag_d4;
+          park_q[t] <= notice_state_res_park_d4 && !park_ack_in_d4;
+        end
+
+        if (park_q[t] && park_ack_hit[t]) begin
+          park_q[t] <= 1'b0;
         end
 
         if (|acks_taken[t] || bcast_hit[t]) begin

@@ -95,6 +95,8 @@ module tb_trk;
     ans_e             exp_ans;
     logic [HtagW-1:0] exp_htag;
     int               exp_slot;
+    int               park_head;
+    int               park_ptr;
     bit               manual_bcast;
   } op_t;
 
@@ -377,6 +379,8 @@ module tb_trk;
     o.exp_ans = ANS_NONE;
     o.exp_htag = '0;
     o.exp_slot = 0;
+    o.park_head = -1;
+    o.park_ptr = 0;
     o.manual_bcast = 0;
     return o;
   endfunction
@@ -903,6 +907,7 @@ module tb_trk;
     int   arrive;
     bit   dec;
     bit   pull;
+    bit   park;
   } verdict_t;
 
   function automatic verdict_t judge_model(int h, int c, bit wb, longint snap);
@@ -917,6 +922,7 @@ module tb_trk;
     v.arrive = -1;
     v.dec = 0;
     v.pull = 0;
+    v.park = 0;
     for (int i = 0; i < o.inv_n; i++) begin
       if (o.inv_c[i] == c) begin
         v.arrive = i;
@@ -925,14 +931,15 @@ module tb_trk;
     end
     own   = o.req_v && (int'(o.core) == c);
     owner = o.own_v && (o.own_c == c);
-    if (awaited) begin
+    if (v.arrive >= 0) begin
       v.take = 1;
       v.ans  = wb ? ANS_WB_DONE : ANS_EVICT_ACK;
-    end else if (v.arrive < 0 && !own && o.bc == BC_FULL) begin
+      v.park = !awaited;
+    end else if (!own && o.bc == BC_FULL) begin
       v.take = 1;
       v.ans  = wb ? ANS_WB_PULL : ANS_EVICT_ACK;
       v.pull = wb;
-    end else if (v.arrive < 0 && !own && !owner && !wb && o.bc == BC_COUNTED) begin
+    end else if (!own && !owner && !wb && o.bc == BC_COUNTED) begin
       v.take = 1;
       v.ans  = ANS_EVICT_ACK;
       v.dec  = 1;
@@ -1058,6 +1065,11 @@ module tb_trk;
                ));
         end
         if (f.dst != ops[id].core || f.line != line_of(ops[id].line_idx)) fail("answer fields");
+        if (ops[id].park_head >= 0 && ops.exists(
+                ops[id].park_head
+            ) && !ops[ops[id].park_head].ep[ops[id].park_ptr]) begin
+          fail("awaited notice answered before its evict_pending ack");
+        end
         ops[id].ans_seen = 1;
         notice_answered(int'(f.dst), f.op, f.htag, int'(f.slot));
         mark_done(id);
@@ -1102,7 +1114,7 @@ module tb_trk;
       h = (chain[evq_li[c]].size() != 0) ? chain[evq_li[c]][0] : -1;
       if (h < 0 || ops[h].st != S_ACTIVE) fail("claim for a line without an active head");
       v = judge_model(h, c, evq_wb[c], cycle);
-      if (!v.take || trk_ing_claim.answer != v.ans || trk_ing_claim.htag != ops[h].htag ||
+      if (!v.take || v.park || trk_ing_claim.answer != v.ans || trk_ing_claim.htag != ops[h].htag ||
           trk_ing_claim.slot != WdbW'(ops[h].slot)) begin
         fail($sformatf(
              "claim of core %0d: answer %0d htag %0h, expected take %0d answer %0d htag %0h",
@@ -1221,6 +1233,10 @@ module tb_trk;
             ops[id].exp_ans = v.ans;
             ops[id].exp_htag = ops[h].htag;
             ops[id].exp_slot = ops[h].slot;
+            if (v.park) begin
+              ops[id].park_head = h;
+              ops[id].park_ptr  = v.arrive;
+            end
             resolves++;
           end
           mark_done(h);
@@ -2059,12 +2075,12 @@ module tb_trk;
     n_ack(id, 31, 1, 0);
     wait_answered(31, "queued notice awaited");
     n_notice(id, 32, 0, 1);
-    wait_cycles(30);
+    expect_waiting(32, 30, "tracked notice before its evict_pending ack");
     if (ops[id].ans_seen) fail("grant before the last ack");
     n_ack(id, 32, 1, 0);
     wait_answer(id, "named invalidation grant");
+    wait_answered(32, "tracked notice parked until its evict_pending ack");
     n_compack(id);
-    wait_answered(32, "chained awaited notice");
     settle();
 
     // the owner's WriteBack crossing its forward, answered WB_DONE once awaited
