@@ -182,6 +182,8 @@ module lhn_tracker
 
   // lock and state
   logic       [ NumTrk-1:0]                         lock_head;
+  logic       [ NumTrk-1:0]                         lock_waiting;
+  logic       [ NumTrk-1:0]                         notice_chained;
   logic       [ NumTrk-1:0]                         lock_wake;
   logic       [ NumTrk-1:0]                         lock_block;
   logic       [ NumTrk-1:0]                         lock_free;
@@ -610,6 +612,7 @@ module lhn_tracker
       .snp_trk_bdone_valid     (snp_trk_bdone_valid),
       .snp_trk_bdone_htag      (snp_trk_bdone_htag),
       .lock_pool_head          (lock_head),
+      .lock_pool_waiting       (lock_waiting),
       .lock_pool_wake          (lock_wake),
       .lock_pool_block         (lock_block),
       .lock_pool_rel_valid     (lock_rel_valid),
@@ -618,6 +621,12 @@ module lhn_tracker
       .lock_pool_move_trk      (lock_move_trk),
       .lock_pool_free          (lock_free)
   );
+
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      notice_chained[t] = lock_waiting[t] && is_notice(trk_op_q[t]);
+    end
+  end
 
   lhn_trk_state u_state (
       .clk                       (clk),
@@ -628,6 +637,7 @@ module lhn_tracker
       .pool_state_line           (trk_line_q),
       .pool_state_core           (trk_core_q),
       .pool_state_txn            (trk_txn_q),
+      .pool_state_notice_chained (notice_chained),
       .state_lock_finished       (state_finished),
       .state_lock_bdone_pend     (state_bdone_pend),
       .dir_trk_disp_valid_d5     (dir_trk_disp_valid_d5),

@@ -56,6 +56,7 @@ module lhn_trk_lock
     output logic [NumTrk-1:0] lock_pool_head,
     output logic [NumTrk-1:0] lock_pool_wake,
     output logic [NumTrk-1:0] lock_pool_block,
+    output logic [NumTrk-1:0] lock_pool_waiting,
     output logic              lock_pool_rel_valid,
     output logic [  TrkW-1:0] lock_pool_rel_trk,
     output logic              lock_pool_move_valid,
@@ -566,6 +567,7 @@ module lhn_trk_lock
   end
 
   assign lock_pool_head = lk_head_q;
+  assign lock_pool_waiting = lk_valid_q & ~lk_head_q & ~lk_solo_q;
   assign lock_pool_wake = wake;
   assign lock_pool_rel_valid = rel_trk_fire_q;
   assign lock_pool_rel_trk = rel_trk_idx_q;

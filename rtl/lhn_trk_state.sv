@@ -11,6 +11,7 @@ module lhn_trk_state
     input  logic [NumTrk-1:0][  LaW-1:0] pool_state_line,
     input  logic [NumTrk-1:0][CoreW-1:0] pool_state_core,
     input  logic [NumTrk-1:0][ TxnW-1:0] pool_state_txn,
+    input  logic [NumTrk-1:0]            pool_state_notice_chained,
     output logic [NumTrk-1:0]            state_lock_finished,
     output logic [NumTrk-1:0]            state_lock_bdone_pend,
 
@@ -86,78 +87,88 @@ module lhn_trk_state
   localparam logic [1:0] BeatsAll = 2'b11;
 
   // per-tracker state
-  logic          [NumTrk-1:0]                         active_q;
-  logic          [NumTrk-1:0][   AckW-1:0]            acks_left_q;
-  logic          [NumTrk-1:0]                         mem_wait_q;
-  logic          [NumTrk-1:0]                         defer_q;
-  logic          [NumTrk-1:0]                         capture_q;
-  logic          [NumTrk-1:0]                         capture_sure_q;
-  logic          [NumTrk-1:0][        1:0]            beats_q;
-  logic          [NumTrk-1:0][   WdbW-1:0]            slot_q;
-  ans_e          [NumTrk-1:0]                         answer_q;
-  logic          [NumTrk-1:0]                         answer_pend_q;
-  logic          [NumTrk-1:0][  HtagW-1:0]            answer_htag_q;
-  grant_e        [NumTrk-1:0]                         grant_q;
-  bcast_e        [NumTrk-1:0]                         bcast_q;
-  logic          [NumTrk-1:0]                         bcast_wait_q;
-  logic          [NumTrk-1:0]                         bdone_pend_q;
-  logic          [NumTrk-1:0]                         owner_valid_q;
-  logic          [NumTrk-1:0][  CoreW-1:0]            owner_q;
-  logic          [NumTrk-1:0][NumPtrs-1:0]            inv_valid_q;
-  logic          [NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] inv_core_q;
-  logic          [NumTrk-1:0][NumPtrs-1:0]            evict_seen_q;
-  logic          [NumTrk-1:0][NumPtrs-1:0]            arrived_q;
-  logic          [NumTrk-1:0]                         park_q;
+  logic          [ NumTrk-1:0]                         active_q;
+  logic          [ NumTrk-1:0][   AckW-1:0]            acks_left_q;
+  logic          [ NumTrk-1:0]                         mem_wait_q;
+  logic          [ NumTrk-1:0]                         defer_q;
+  logic          [ NumTrk-1:0]                         capture_q;
+  logic          [ NumTrk-1:0]                         capture_sure_q;
+  logic          [ NumTrk-1:0][        1:0]            beats_q;
+  logic          [ NumTrk-1:0][   WdbW-1:0]            slot_q;
+  ans_e          [ NumTrk-1:0]                         answer_q;
+  logic          [ NumTrk-1:0]                         answer_pend_q;
+  logic          [ NumTrk-1:0][  HtagW-1:0]            answer_htag_q;
+  grant_e        [ NumTrk-1:0]                         grant_q;
+  bcast_e        [ NumTrk-1:0]                         bcast_q;
+  logic          [ NumTrk-1:0]                         bcast_wait_q;
+  logic          [ NumTrk-1:0]                         bdone_pend_q;
+  logic          [ NumTrk-1:0]                         owner_valid_q;
+  logic          [ NumTrk-1:0][  CoreW-1:0]            owner_q;
+  logic          [ NumTrk-1:0][NumPtrs-1:0]            inv_valid_q;
+  logic          [ NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] inv_core_q;
+  logic          [ NumTrk-1:0][NumPtrs-1:0]            evict_seen_q;
+  logic          [ NumTrk-1:0][NumPtrs-1:0]            arrived_q;
+  logic          [ NumTrk-1:0]                         park_q;
+
+  // chained notice search
+  logic                                                chain_valid_q;
+  logic          [   TrkW-1:0]                         chain_trk_q;
+  logic          [NumPtrs-1:0]                         chain_ptr_q;
+  logic          [  CoreW-1:0]                         chain_core_q;
+  logic          [    LaW-1:0]                         chain_line;
+  logic          [ NumTrk-1:0]                         chain_hit;
+  logic                                                chain_found;
+  logic          [ NumTrk-1:0]                         chain_arrive;
 
   // conditions
-  logic          [NumTrk-1:0]                         acks_done;
-  logic          [NumTrk-1:0]                         notices_done;
-  logic          [NumTrk-1:0]                         finished_raw;
-  logic          [NumTrk-1:0]                         answer_ok;
-  logic          [NumTrk-1:0]                         write_ok;
-  logic          [NumTrk-1:0]                         read_ok;
+  logic          [ NumTrk-1:0]                         acks_done;
+  logic          [ NumTrk-1:0]                         notices_done;
+  logic          [ NumTrk-1:0]                         finished_raw;
+  logic          [ NumTrk-1:0]                         answer_ok;
+  logic          [ NumTrk-1:0]                         write_ok;
+  logic          [ NumTrk-1:0]                         read_ok;
 
   // events per tracker
-  logic          [NumTrk-1:0]                         record;
-  logic          [NumTrk-1:0]                         record_bi;
-  logic          [NumTrk-1:0]                         record_notice;
-  dir_trk_disp_t [NumTrk-1:0]                         rec_disp;
-  logic          [NumTrk-1:0]                         ack_hit;
-  logic          [NumTrk-1:0][NumPtrs-1:0]            ack_evict_hit;
-  logic          [NumTrk-1:0]                         data_hit;
-  logic          [NumTrk-1:0]                         sent_hit;
-  logic          [NumTrk-1:0]                         bcast_hit;
-  logic          [NumTrk-1:0]                         bdone_hit;
-  logic          [NumTrk-1:0]                         claim_hit;
-  logic          [NumTrk-1:0]                         head_hit;
-  logic                                               park_ack_in_d4;
-  logic          [NumTrk-1:0]                         park_ack_hit;
-  logic          [NumTrk-1:0][        1:0]            acks_taken;
-  logic          [NumTrk-1:0][   AckW-1:0]            acks_added;
+  logic          [ NumTrk-1:0]                         record;
+  logic          [ NumTrk-1:0]                         record_bi;
+  logic          [ NumTrk-1:0]                         record_notice;
+  dir_trk_disp_t [ NumTrk-1:0]                         rec_disp;
+  logic          [ NumTrk-1:0]                         ack_hit;
+  logic          [ NumTrk-1:0][NumPtrs-1:0]            ack_evict_hit;
+  logic          [ NumTrk-1:0]                         data_hit;
+  logic          [ NumTrk-1:0]                         sent_hit;
+  logic          [ NumTrk-1:0]                         bcast_hit;
+  logic          [ NumTrk-1:0]                         bdone_hit;
+  logic          [ NumTrk-1:0]                         claim_hit;
+  logic          [ NumTrk-1:0]                         head_hit;
+  logic                                                park_ack_in_d4;
+  logic          [ NumTrk-1:0]                         park_ack_hit;
+  logic          [ NumTrk-1:0][        1:0]            acks_taken;
+  logic          [ NumTrk-1:0][   AckW-1:0]            acks_added;
 
   // answer register
-  logic                                               rsp_valid_q;
-  logic          [NumTrk-1:0]                         rsp_owner_q;
-  rspo_flit_t                                         rsp_flit_q;
-  logic                                               rsp_load;
-  logic          [NumTrk-1:0]                         rsp_grant;
-  rspo_flit_t                                         rsp_flit_next;
+  logic                                                rsp_valid_q;
+  logic          [ NumTrk-1:0]                         rsp_owner_q;
+  rspo_flit_t                                          rsp_flit_q;
+  logic                                                rsp_load;
+  logic          [ NumTrk-1:0]                         rsp_grant;
+  rspo_flit_t                                          rsp_flit_next;
 
   // write register
-  logic                                               wr_valid_q;
-  logic          [NumTrk-1:0]                         wr_owner_q;
-  mem_wr_req_t                                        wr_req_q;
-  logic                                               wr_load;
-  logic          [NumTrk-1:0]                         wr_grant;
-  mem_wr_req_t                                        wr_req_next;
+  logic                                                wr_valid_q;
+  logic          [ NumTrk-1:0]                         wr_owner_q;
+  mem_wr_req_t                                         wr_req_q;
+  logic                                                wr_load;
+  logic          [ NumTrk-1:0]                         wr_grant;
+  mem_wr_req_t                                         wr_req_next;
 
   // deferred read register
-  logic                                               rd_valid_q;
-  logic          [NumTrk-1:0]                         rd_owner_q;
-  mem_rd_disp_t                                       rd_q;
-  logic                                               rd_load;
-  logic          [NumTrk-1:0]                         rd_grant;
-  mem_rd_disp_t                                       rd_next;
+  logic                                                rd_valid_q;
+  logic          [ NumTrk-1:0]                         rd_owner_q;
+  mem_rd_disp_t                                        rd_q;
+  logic                                                rd_load;
+  logic          [ NumTrk-1:0]                         rd_grant;
+  mem_rd_disp_t                                        rd_next;
 
   function automatic rspo_op_e answer_op(input ans_e answer);
     case (answer)
@@ -198,6 +209,41 @@ module lhn_trk_state
   assign park_ack_in_d4 = ((evict_seen_q[notice_state_res_trk_d4] |
                             ack_evict_hit[notice_state_res_trk_d4]) &
                            notice_state_res_arrive_d4) != '0;
+
+  // A notice can have chained behind a head before the head was active, so it was
+  // never resolved there. An evict_pending ack therefore searches the head's chain
+  // for that core's notice, which then counts as arrived and runs after the head.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_valid_q <= 1'b0;
+      chain_trk_q   <= '0;
+      chain_ptr_q   <= '0;
+      chain_core_q  <= '0;
+    end else begin
+      chain_valid_q <= |ack_evict_hit;
+      if (|ack_evict_hit) begin
+        chain_trk_q  <= rsp_trk_ack.htag[TrkW-1:0];
+        chain_ptr_q  <= ack_evict_hit[rsp_trk_ack.htag[TrkW-1:0]];
+        chain_core_q <= rsp_trk_ack.src;
+      end
+    end
+  end
+
+  assign chain_line = pool_state_line[chain_trk_q];
+
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      chain_hit[t] = pool_state_notice_chained[t] && (pool_state_core[t] == chain_core_q) &&
+          (pool_state_line[t] == chain_line);
+    end
+  end
+
+  assign chain_found = chain_valid_q && (chain_hit != '0);
+
+  always_comb begin
+    chain_arrive = '0;
+    chain_arrive[chain_trk_q] = chain_found;
+  end
 
   // the normal and back-invalidation dispositions can name two trackers in one cycle
   always_comb begin
@@ -350,9 +396,10 @@ module lhn_trk_state
           evict_seen_q[t] <= evict_seen_q[t] | ack_evict_hit[t];
         end
 
-        if (claim_hit[t] || head_hit[t]) begin
+        if (claim_hit[t] || head_hit[t] || chain_arrive[t]) begin
           arrived_q[t] <= arrived_q[t] | (claim_hit[t] ? notice_state_claim_arrive : '0) |
-              (head_hit[t] ? notice_state_res_arrive_d4 : '0);
+              (head_hit[t] ? notice_state_res_arrive_d4 : '0) |
+              (chain_arrive[t] ? chain_ptr_q : '0);
         end
 
         if (claim_hit[t] && notice_state_claim_pull) begin

@@ -1539,6 +1539,14 @@ module tb_trk;
               if (ops[e.id].inv_c[k] == e.core) begin
                 ops[e.id].ep[k] = 1;
                 ops[e.id].ep_cyc[k] = cycle;
+                // a notice chained before the head was active counts as arrived
+                foreach (chain[ops[e.id].line_idx][n]) begin
+                  int w = chain[ops[e.id].line_idx][n];
+                  if (w != e.id && ops[w].st == S_CHAINED && int'(ops[w].core) == e.core &&
+                      (ops[w].kind == K_EVICT || ops[w].kind == K_WB)) begin
+                    ops[e.id].arr[k] = 1;
+                  end
+                end
               end
             end
           end
