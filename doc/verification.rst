@@ -706,10 +706,29 @@ Pointer-mode tests
      - APB accesses while the control block is not built.
      -
      - Every access ends with PSLVERR in one cycle.
+   * - ``top_hot_set``, ``top_hot_set_2``
+     - Cores 0 to 23 send ReadShared, ReadUnique and stores to 32 lines of one
+       directory set beside random traffic of the other cores, with delays
+       and backpressure.
+     -
+     - No request or notice open over 2,000 cycles, some requests retried,
+       the other cores at 80% or more of their undisturbed rate, drained.
 
-No top-level test yet drives a burst of requests to one directory set and
-checks that no request waits over 2,000 cycles. The blocked-set skip of the
-granted-request buffer is tested by ``ing_hot_sets`` alone.
+In ``top_hot_set`` (seed 1) and ``top_hot_set_2`` (seed 2) the other 40 cores
+run the random traffic of ``top_random`` on 512 lines of other sets, twice
+from the same seed. In the first run the hot cores are idle. In the second
+each hot core issues a request with probability 0.1 per cycle while it has
+fewer than four open, to 32 lines that share set index bits [14:4], half of
+the requests to four of those lines. A request is a ReadShared, a ReadUnique
+or a ReadUnique followed by a store, or a load or store hit where the copy
+allows it. Hot cores hold at most four lines and also evict a random line
+with probability 0.01 per cycle. Twice as many lines as ways force conflict
+back-invalidations. Each run measures the completed requests of the other
+cores per 1,000 cycles over a window of 20,000 cycles after 2,000 cycles of
+warm-up, and drains. The two runs use different lines of the same layout, so
+that neither starts with lines left in the caches by the other. The
+blocked-set skip of the granted-request buffer is tested in isolation by
+``ing_hot_sets``.
 
 Reference directed tests
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -310,9 +310,11 @@ task automatic run_top_test();
     default: begin
       run_counted_test();
       run_mix_test();
+      run_hot_set_test();
     end
   endcase
 endtask
 
 `include "tests/lhn_counted_tests.svh"
 `include "tests/lhn_mix_tests.svh"
+`include "tests/lhn_hot_set_tests.svh"

@@ -20,7 +20,7 @@ TB_FILES = $(shell sed -e 's/\#.*//' $(RTL_LIST) 2>/dev/null) \
 	dv/tb/tb_top.sv
 
 $(BUILD)/sim/top/sim: dv/tests/lhn_top_tests.svh dv/tests/lhn_counted_tests.svh \
-	dv/tests/lhn_mix_tests.svh
+	dv/tests/lhn_mix_tests.svh dv/tests/lhn_hot_set_tests.svh
 
 TESTS += top_smoke
 top_smoke_TOP   := tb_top
@@ -98,6 +98,18 @@ top_mix_$(1)_ARGS  := +test=mix +seed=$(1) +name=top_mix_$(1)
 endef
 
 $(foreach k,1 2 3 4,$(eval $(call top_mix,$(k))))
+
+# many cores on the lines of one directory set beside random traffic, on two seeds
+define top_hot_set
+TESTS += top_hot_set$(2)
+top_hot_set$(2)_TOP   := tb_top
+top_hot_set$(2)_BUILD := top
+top_hot_set$(2)_FILES = $$(TB_FILES)
+top_hot_set$(2)_ARGS  := +test=hot_set +seed=$(1) +name=top_hot_set$(2)
+endef
+
+$(eval $(call top_hot_set,1,))
+$(eval $(call top_hot_set,2,_2))
 
 # directed protocol tests on the same build
 -include dv/ref/ref_tests.mk
