@@ -105,7 +105,10 @@ Trackers and credits
        the others. When every buffered resend is blocked, a new request of
        another set issues ahead of them if the free trackers exceed the
        buffered resends. A new request is answered with ``RSPO_RETRY`` when
-       the free trackers do not exceed the buffered resends.
+       the free trackers do not exceed the buffered resends, or when it is a
+       read of the blocked set at the core queue head, so it does not hold up
+       new requests of other sets. Its resend is served once the set is no
+       longer blocked.
      - Built
    * - Order of ``RSPO_CREDIT_GRANT``
      - Every retried request gets one grant. Cores wait for grants in a list

@@ -545,12 +545,13 @@ granted-request buffer ahead of the head of the core queue.
 tracker for it and issues it. A granted resend (``granted`` set) goes straight
 into the granted-request buffer when it arrives, and its link credit is
 returned at once. A new request at the core queue head is presented when no
-buffered resend can be presented and ``trk_ing_core_free`` exceeds the number
-of buffered resends. It is answered with ``RSPO_RETRY``, and its requester is
-placed on the retry list, when the free trackers do not exceed the buffered
-resends. ``RSPO_CREDIT_GRANT`` goes to the next core on the retry list while
-the grants not yet issued to a tracker are fewer than ``GrantBufDepth``, so
-every resend finds a buffer entry. The retry list holds each waiting core
+buffered resend can be presented, ``trk_ing_core_free`` exceeds the number
+of buffered resends and its set is not blocked (see below). It is answered
+with ``RSPO_RETRY``, and its requester is placed on the retry list, when the
+free trackers do not exceed the buffered resends or when its set is blocked.
+``RSPO_CREDIT_GRANT`` goes to the next core on the retry list while the grants
+not yet issued to a tracker are fewer than ``GrantBufDepth``, so every resend
+finds a buffer entry. The retry list holds each waiting core
 once, with a count of its retried requests, and a core that still has retried
 requests after a grant goes back to the tail. An AMO request is answered with
 ``RSPO_ERROR`` until the atomic unit is built.
@@ -569,11 +570,22 @@ removed and the younger entries close up behind it.
 Each buffered resend carries a flag registered from the blocked set, which
 keeps the set compare out of the tracker unit's issue cycle. In the first
 cycle of a block the ingress can therefore still present a resend of the
-newly blocked set, and the tracker unit must refuse it, as it refuses a core
-queue head of that set. When every buffered resend is blocked, the core queue
-head is presented as described above, so new requests of other sets issue
-while resends of the blocked set wait. A new request needs more free trackers
-than there are buffered resends, so the resends keep trackers of their own.
+newly blocked set, and the tracker unit must refuse it. When every buffered
+resend is blocked, the core queue head is presented as described above, so new
+requests of other sets issue while resends of the blocked set wait. A new
+request needs more free trackers than there are buffered resends, so the
+resends keep trackers of their own.
+
+The core queue head is compared with the blocked set of the previous cycle,
+held in a register. A new ReadShared or ReadUnique of that set is not
+presented. It is answered with ``RSPO_RETRY`` and its core is placed on the
+retry list as when no tracker is free, and the requests behind it
+move up. Its resend later waits in the granted-request buffer until the set is
+no longer blocked. Without this rule a head of the blocked set would hold every
+new request behind it for the whole block. The tracker unit must still refuse
+a head of its blocked set in the first cycle of a block. A head that waits
+for the response path while its set is blocked can be presented once the block
+ends. An AMO head is answered with ``RSPO_ERROR`` whatever its set.
 
 A staged re-issue goes as soon as no operation of its set is between D1 and
 D4, and no new operation of its set can enter meanwhile, so a resend waits for

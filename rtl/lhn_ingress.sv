@@ -72,6 +72,9 @@ module lhn_ingress
   // head decode and tracker headroom
   logic                                         head_is_read;
   logic                                         head_is_refused;
+  logic                                         blocked_valid_q;
+  logic          [         SetW-1:0]            blocked_set_q;
+  logic                                         head_blocked;
   logic          [         SumW-1:0]            free_wide;
   logic          [         SumW-1:0]            buffered_wide;
   logic          [         SumW-1:0]            promised_wide;
@@ -349,6 +352,27 @@ module lhn_ingress
       ((core_head.op == REQ_READ_SHARED) || (core_head.op == REQ_READ_UNIQUE));
   assign head_is_refused = core_head_valid && !head_is_read;
 
+  // blocked set, registered as for the granted buffer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_valid_q <= 1'b0;
+    end else begin
+      blocked_valid_q <= trk_ing_blocked_set_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_ing_blocked_set_valid) begin
+      blocked_set_q <= trk_ing_blocked_set;
+    end
+  end
+
+  // A new read of the blocked set is retried rather than left at the head, where it
+  // would hold back every request behind it. Its resend waits in the granted buffer.
+  assign head_blocked = blocked_valid_q && (la_set(
+      core_head.addr[PaW-1:LineOffW]
+  ) == blocked_set_q);
+
   // tracker headroom
   // A new request needs a tracker beyond the resends already buffered, because those
   // go first.
@@ -359,7 +383,7 @@ module lhn_ingress
 
   // presentation, granted resends first
   assign present_buffer = grant_buf_valid;
-  assign present_head = !grant_buf_valid && head_is_read && new_has_tracker;
+  assign present_head = !grant_buf_valid && head_is_read && new_has_tracker && !head_blocked;
   assign ing_trk_core_valid = present_buffer || present_head;
   assign ing_trk_core_req = present_buffer ? grant_buf_head : core_head;
   assign core_taken = ing_trk_core_valid && trk_ing_core_ready;
@@ -476,7 +500,7 @@ module lhn_ingress
   assign grant_go = retry_list_valid && grant_room && core_rsp_allow;
 
   // refusals
-  assign head_retry = head_is_read && !new_has_tracker;
+  assign head_retry = head_is_read && (!new_has_tracker || head_blocked);
   assign head_answer = head_retry || head_is_refused;
   assign head_answer_go = head_answer && core_rsp_allow && !grant_go;
   assign retry_fire = head_answer_go && head_retry;

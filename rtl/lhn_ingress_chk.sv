@@ -52,6 +52,8 @@ module lhn_ingress_chk
     input logic                                        retry_fire,
     input logic                                        grant_go,
     input logic                                        head_answer_go,
+    input logic                                        head_issued,
+    input logic                                        head_blocked,
     input logic                                        rsp_push,
     input logic                                        rsp_push_ready,
     input logic          [       CoreW-1:0]            core_head_src,
@@ -299,6 +301,9 @@ module lhn_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     retry_list_valid |-> pending_q[retry_list_head] != '0);
 
+  blocked_head_retried :
+  assert property (@(posedge clk) disable iff (!rst_n) head_issued |-> !head_blocked);
+
   pending_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
     retry_fire |-> pending_q[core_head_src] != '1);
@@ -369,6 +374,8 @@ bind lhn_ingress lhn_ingress_chk #(
     .retry_fire           (retry_fire),
     .grant_go             (grant_go),
     .head_answer_go       (head_answer_go),
+    .head_issued          (head_issued),
+    .head_blocked         (head_blocked),
     .rsp_push             (rsp_push),
     .rsp_push_ready       (rsp_push_ready),
     .core_head_src        (core_head.src),

@@ -105,6 +105,8 @@ module tb_ing;
   int unsigned              block_pct;
   int unsigned              block_len;
   int unsigned              need_skip;
+  int unsigned              need_blocked_retry;
+  int unsigned              need_pass;
 
   // set blocked by the tracker model, this cycle and the one before
   bit                       block_valid;
@@ -114,6 +116,14 @@ module tb_ing;
   logic          [SetW-1:0] block_prev_set;
   longint                   resend_wait_max;
   int                       skip_cycles;
+
+  // new requests in arrival order, and reads retried at the head for a blocked set
+  int                       new_queue             [       $];
+  bit                       blocked_head          [NumCores] [NumTxn];
+  bit                       behind_valid;
+  logic          [SetW-1:0] behind_set;
+  int                       blocked_retry_count;
+  int                       pass_count;
 
   // core models
   txn_state_e               txn_state             [NumCores] [NumTxn];
@@ -252,6 +262,7 @@ module tb_ing;
     for (int c = 0; c < NumCores; c++) begin
       for (int t = 0; t < NumTxn; t++) begin
         txn_state[c][t] = TXN_IDLE;
+        blocked_head[c][t] = 1'b0;
       end
       retried[c].delete();
       model_pending[c] = 0;
@@ -262,6 +273,8 @@ module tb_ing;
       notice_free_at[c] = 0;
     end
     resend_queue.delete();
+    new_queue.delete();
+    behind_valid = 1'b0;
     model_list.delete();
     outstanding = 0;
     core_credits = 0;
@@ -310,6 +323,16 @@ module tb_ing;
     end
     return waiting;
   endfunction
+
+  task automatic leave_new_queue(int c, int t);
+    foreach (new_queue[i]) begin
+      if (new_queue[i] == c * NumTxn + t) begin
+        new_queue.delete(i);
+        return;
+      end
+    end
+    fail($sformatf("core %0d txn %0d left the core queue twice", c, t));
+  endtask
 
   // a notice from a core that has none outstanding
   task automatic send_notice();
@@ -384,9 +407,11 @@ module tb_ing;
       end else begin
         flit.op = chance(50) ? REQ_READ_SHARED : REQ_READ_UNIQUE;
       end
-      txn_req[c][t]   = flit;
+      txn_req[c][t] = flit;
       txn_state[c][t] = TXN_SENT;
-      txn_sent[c][t]  = cycle;
+      txn_sent[c][t] = cycle;
+      blocked_head[c][t] = 1'b0;
+      new_queue.push_back(c * NumTxn + t);
       outstanding++;
       new_count++;
       core_credits--;
@@ -615,6 +640,30 @@ module tb_ing;
       end
     end
 
+    // A new request of the set blocked in the previous cycle is never presented. The
+    // oldest is marked and normally retried, but it can still issue once the block ends
+    // if the response path was busy. The model queue lags the ingress by the responses
+    // in flight, so a marked entry may already have been retried.
+    if (!block_prev_valid || (behind_valid && behind_set != block_prev_set)) begin
+      behind_valid = 1'b0;
+    end
+    if (new_queue.size() != 0) begin
+      int c = new_queue[0] / NumTxn;
+      int t = new_queue[0] % NumTxn;
+      if (txn_sent[c][t] < cycle && txn_req[c][t].op != REQ_AMO && set_blocked(
+              txn_req[c][t].addr, block_prev_valid, block_prev_set
+          )) begin
+        blocked_head[c][t] = 1'b1;
+        behind_valid = 1'b1;
+        behind_set = block_prev_set;
+      end
+    end
+    if (ing_trk_core_valid && !ing_trk_core_req.granted && set_blocked(
+            ing_trk_core_req.addr, block_prev_valid, block_prev_set
+        )) begin
+      fail("new request of the blocked set presented");
+    end
+
     // core request issued to a tracker
     if (ing_trk_core_valid && trk_ing_core_ready) begin
       req_flit_t got = ing_trk_core_req;
@@ -635,6 +684,12 @@ module tb_ing;
       end
       if (set_blocked(got.addr, block_valid, block_set)) begin
         fail("testbench took a request of its blocked set");
+      end
+      if (!got.granted) begin
+        if (behind_valid) begin
+          pass_count++;
+        end
+        leave_new_queue(c, t);
       end
       if (got.granted && cycle - txn_sent[c][t] > resend_wait_max) begin
         resend_wait_max = cycle - txn_sent[c][t];
@@ -672,6 +727,10 @@ module tb_ing;
           if (no_retry != 0) begin
             fail("retry while trackers were free");
           end
+          if (blocked_head[c][t]) begin
+            blocked_retry_count++;
+          end
+          leave_new_queue(c, t);
           txn_state[c][t] = TXN_RETRIED;
           retried[c].push_back(t);
           if (model_pending[c] == 0) begin
@@ -707,6 +766,7 @@ module tb_ing;
           if (rsp.line != txn_req[c][t].addr[PaW-1:LineOffW]) begin
             fail("error line wrong");
           end
+          leave_new_queue(c, t);
           txn_state[c][t] = TXN_IDLE;
           outstanding--;
           error_count++;
@@ -872,6 +932,10 @@ module tb_ing;
     block_pct = arg_or("block=%d", 0);
     block_len = arg_or("block_len=%d", 8);
     need_skip = arg_or("need_skip=%d", 0);
+    need_blocked_retry = arg_or("need_blocked_retry=%d", 0);
+    need_pass = arg_or("need_pass=%d", 0);
+    blocked_retry_count = 0;
+    pass_count = 0;
     resend_wait_max = 0;
     skip_cycles = 0;
     buffer_peak = 0;
@@ -952,6 +1016,17 @@ module tb_ing;
              name, open_peak, mixed_cycles);
     $display("%s: resend wait peak %0d cycles, oldest resend passed over in %0d cycles", name,
              resend_wait_max, skip_cycles);
+    $display(
+        "%s: %0d reads retried at the head for a blocked set, %0d new requests issued past one",
+        name, blocked_retry_count, pass_count);
+    if (blocked_retry_count < int'(need_blocked_retry)) begin
+      fail($sformatf(
+           "%0d blocked-set retries, test needs %0d", blocked_retry_count, need_blocked_retry));
+    end
+    if (pass_count < int'(need_pass)) begin
+      fail($sformatf(
+           "%0d new requests issued past a blocked head, test needs %0d", pass_count, need_pass));
+    end
     if (resend_wait_max > 2000) begin
       fail($sformatf("a resend waited %0d cycles", resend_wait_max));
     end

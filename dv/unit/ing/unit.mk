@@ -59,6 +59,15 @@ ing_hot_sets_FILES := $(ING_FILES)
 ing_hot_sets_ARGS := +name=ing_hot_sets +seed=7 +trackers=6 +accept=70 +release=15 \
 	+hot_sets=4 +block=30 +block_len=12 +cycles=20000 +need_buffer=16 +need_skip=2000
 
+# ample trackers beside blocks on four hot sets: a new read of the blocked set is retried
+# at the queue head, and new requests of the other sets issue past it
+TESTS += ing_blocked_head
+ing_blocked_head_TOP := tb_ing
+ing_blocked_head_BUILD := ing_tb
+ing_blocked_head_FILES := $(ING_FILES)
+ing_blocked_head_ARGS := +name=ing_blocked_head +seed=9 +trackers=24 +accept=80 +release=20 \
+	+hot_sets=4 +block=30 +block_len=12 +cycles=20000 +need_blocked_retry=500 +need_pass=50
+
 # random lines with short blocks beside every other stimulus, reset in mid-traffic
 TESTS += ing_blocked_reset
 ing_blocked_reset_TOP := tb_ing
