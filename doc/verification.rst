@@ -121,6 +121,11 @@ broadcast slot reused before its delivery report has reached the home, a
 broadcast opcode in a named form and a named opcode in the broadcast form are
 errors.
 
+The mesh, the core models and the memory model reset with the slice, so every
+message in flight is dropped when ``rst_n`` falls. A core model can still take
+a message at the clock edge on which reset is asserted, and the global checker
+is therefore cleared at the following falling edge.
+
 The mesh returns ``mesh_cfg.out_credits`` credits per outbound channel after
 reset and one credit per accepted flit, held back at random with
 ``mesh_cfg.credit_bp_pct``. It counts the credits that the home returns and

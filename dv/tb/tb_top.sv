@@ -518,6 +518,10 @@ module tb_top;
   task automatic apply_reset(int cycles = 5);
     rst_n <= 1'b0;
     in_reset = 1'b1;
+
+    // clear the checker only after the edge that asserts reset, because a core model may still
+    // take a flit at that edge and close a notice that the cleared table no longer holds
+    @(negedge clk);
     lhn_tb_chk_pkg::gchk_reset();
     repeat (cycles) @(posedge clk);
 
