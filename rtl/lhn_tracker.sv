@@ -171,6 +171,7 @@ module lhn_tracker
   logic                                             op_wb_d2_q;
   logic                                             op_wb_d3_q;
   logic                                             op_hazard_d5_q;
+  logic                                             op_replay_d5_q;
   logic       [   SetW-1:0]                         op_set_d2_q;
   logic       [   SetW-1:0]                         op_set_d3_q;
   logic       [   SetW-1:0]                         op_set_d4_q;
@@ -192,6 +193,7 @@ module lhn_tracker
   logic                                             lock_move_valid;
   logic       [   TrkW-1:0]                         lock_move_trk;
   logic       [ NumTrk-1:0]                         state_finished;
+  logic       [ NumTrk-1:0]                         state_active;
   logic       [ NumTrk-1:0]                         state_bdone_pend;
   logic                                             replay_d5;
 
@@ -212,6 +214,8 @@ module lhn_tracker
   logic       [ NumTrk-1:0]                         notice_leave;
   logic                                             notice_ok_d4;
   logic                                             notice_resolve_d4;
+  logic                                             notice_judged_d4;
+  logic                                             lock_replay_d4;
   logic                                             lock_notice_d4;
   logic                                             lock_resolve_d4;
   logic                                             claim_fire;
@@ -439,6 +443,7 @@ module lhn_tracker
       op_wb_d2_q <= 1'b0;
       op_wb_d3_q <= 1'b0;
       op_hazard_d5_q <= 1'b0;
+      op_replay_d5_q <= 1'b0;
       op_set_d2_q <= '0;
       op_set_d3_q <= '0;
       op_set_d4_q <= '0;
@@ -465,10 +470,13 @@ module lhn_tracker
       op_wb_d2_q <= (trk_dir_issue_d1.op == OP_WRITEBACK);
       op_wb_d3_q <= op_wb_d2_q;
       op_hazard_d5_q <= op_valid_d4_q && dir_trk_hazard_d4;
+      op_replay_d5_q <= lock_replay_d4;
     end
   end
 
-  assign replay_d5 = dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_REPLAY);
+  // a notice kept off its chain in d4 is reported chained by the pipeline and replays
+  assign replay_d5 = dir_trk_disp_valid_d5 &&
+      ((dir_trk_disp_d5.disp == DISP_REPLAY) || op_replay_d5_q);
 
   // tracker pool registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -583,6 +591,7 @@ module lhn_tracker
       .pool_lock_line          (trk_line_q),
       .pool_lock_alloc         (trk_alloc),
       .state_lock_finished     (state_finished),
+      .state_lock_active       (state_active),
       .pool_lock_needs_compack (trk_needs_compack),
       .state_lock_bdone_pend   (state_bdone_pend),
       .pool_lock_issue_valid_d1(trk_dir_issue_valid_d1),
@@ -602,6 +611,8 @@ module lhn_tracker
       .lock_notice_leave       (notice_leave),
       .notice_lock_ok_d4       (notice_ok_d4),
       .notice_lock_resolve_d4  (notice_resolve_d4),
+      .notice_lock_judged_d4   (notice_judged_d4),
+      .lock_pool_replay_d4     (lock_replay_d4),
       .lock_state_notice_d4    (lock_notice_d4),
       .lock_state_resolve_d4   (lock_resolve_d4),
       .dir_trk_disp_valid_d5   (dir_trk_disp_valid_d5),
@@ -639,6 +650,7 @@ module lhn_tracker
       .pool_state_txn            (trk_txn_q),
       .pool_state_notice_chained (notice_chained),
       .state_lock_finished       (state_finished),
+      .state_lock_active         (state_active),
       .state_lock_bdone_pend     (state_bdone_pend),
       .dir_trk_disp_valid_d5     (dir_trk_disp_valid_d5),
       .dir_trk_disp_d5           (dir_trk_disp_d5),
@@ -726,6 +738,7 @@ module lhn_tracker
       .lock_notice_leave         (notice_leave),
       .notice_lock_ok_d4         (notice_ok_d4),
       .notice_lock_resolve_d4    (notice_resolve_d4),
+      .notice_lock_judged_d4     (notice_judged_d4),
       .notice_state_claim_fire   (claim_fire),
       .notice_state_claim_trk    (claim_trk),
       .notice_state_claim_arrive (claim_arrive),

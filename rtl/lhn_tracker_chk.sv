@@ -51,6 +51,7 @@ module lhn_tracker_chk
     // shadow pipeline
     input logic            op_valid_d5,
     input logic [TrkW-1:0] op_trk_d5,
+    input logic            op_notice_replay_d5,
 
     // ports
     input logic                                  dir_trk_disp_valid_d5,
@@ -274,7 +275,7 @@ module lhn_tracker_chk
 
   chained_is_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_CHAINED)) |->
+    (dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_CHAINED) && !op_notice_replay_d5) |->
         ((lk_valid[dir_trk_disp_d5.trk] && !lk_head[dir_trk_disp_d5.trk]) || lk_solo[dir_trk_disp_d5.trk]));
 
   finished_holds_lock :
@@ -393,6 +394,7 @@ bind lhn_tracker lhn_tracker_chk u_tracker_chk (
     .claim_trk            (u_notice.claim_trk_q),
     .op_valid_d5          (op_valid_d5_q),
     .op_trk_d5            (op_trk_d5_q),
+    .op_notice_replay_d5  (op_replay_d5_q),
     .dir_trk_disp_valid_d5(dir_trk_disp_valid_d5),
     .dir_trk_disp_d5      (dir_trk_disp_d5),
     .dir_trk_bi_claim_d4  (dir_trk_bi_claim_d4),

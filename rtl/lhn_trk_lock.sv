@@ -10,6 +10,7 @@ module lhn_trk_lock
     input logic [NumTrk-1:0][LaW-1:0] pool_lock_line,
     input logic [NumTrk-1:0]          pool_lock_alloc,
     input logic [NumTrk-1:0]          state_lock_finished,
+    input logic [NumTrk-1:0]          state_lock_active,
     input logic [NumTrk-1:0]          pool_lock_needs_compack,
     input logic [NumTrk-1:0]          state_lock_bdone_pend,
 
@@ -35,6 +36,8 @@ module lhn_trk_lock
     output logic [NumTrk-1:0] lock_notice_leave,
     input  logic              notice_lock_ok_d4,
     input  logic              notice_lock_resolve_d4,
+    input  logic              notice_lock_judged_d4,
+    output logic              lock_pool_replay_d4,
     output logic              lock_state_notice_d4,
     output logic              lock_state_resolve_d4,
 
@@ -128,6 +131,8 @@ module lhn_trk_lock
   logic [ NumTrk-1:0][ WayW-1:0] wake_way;
 
   logic                          commit;
+  logic                          notice_replay;
+  logic                          link;
   logic                          resolve;
   logic                          held;
   logic [NumLock-1:0]            link_sel;
@@ -302,6 +307,13 @@ module lhn_trk_lock
   assign trk_dir_lock_held_d4 = held && !pool_lock_op_owned_d4;
   assign commit = pool_lock_op_valid_d4 && !dir_trk_hazard_d4 && !pool_lock_op_owned_d4;
 
+  // A notice that its head did not judge in d3 is replayed while that head is a tracker
+  // not yet active, because the head never looks at notices chained before it was.
+  assign notice_replay = commit && held && pool_lock_op_notice_d4 && !notice_lock_judged_d4 &&
+      |(link_sel[NumTrk-1:0] & ~state_lock_active);
+  assign lock_pool_replay_d4 = notice_replay;
+  assign link = commit && !notice_replay;
+
   // a notice that its head answers neither links nor holds a lock entry
   assign lock_state_notice_d4 = commit && held && pool_lock_op_notice_d4 && notice_lock_ok_d4;
   assign resolve = lock_state_notice_d4 && notice_lock_resolve_d4;
@@ -463,7 +475,7 @@ module lhn_trk_lock
         end
 
         // a solo tracker is a tail, so its release wakes nobody
-        if (commit && (pool_lock_op_trk_d4 == TrkW'(t))) begin
+        if (link && (pool_lock_op_trk_d4 == TrkW'(t))) begin
           lk_valid_q[t] <= !resolve;
           lk_head_q[t] <= !held;
           lk_tail_q[t] <= (held && !resolve) ? (!pool_lock_op_notice_d4 || link_tail) : 1'b1;
@@ -472,7 +484,7 @@ module lhn_trk_lock
           lk_solo_q[t] <= resolve;
         end
 
-        if (commit && held && !resolve && link_sel[t]) begin
+        if (link && held && !resolve && link_sel[t]) begin
           lk_next_q[t] <= pool_lock_op_trk_d4;
           lk_tail_q[t] <= 1'b0;
         end
@@ -529,7 +541,7 @@ module lhn_trk_lock
           cmp_bdone_q[c] <= state_lock_bdone_pend[mv_trk_idx_q] && !bdone_moving;
         end
 
-        if (commit && held && !resolve && link_sel[NumTrk+c]) begin
+        if (link && held && !resolve && link_sel[NumTrk+c]) begin
           cmp_next_q[c] <= pool_lock_op_trk_d4;
           cmp_tail_q[c] <= 1'b0;
         end

@@ -39,6 +39,7 @@ module lhn_trk_notice
     input  logic [NumTrk-1:0] lock_notice_leave,
     output logic              notice_lock_ok_d4,
     output logic              notice_lock_resolve_d4,
+    output logic              notice_lock_judged_d4,
 
     // effects on the head
     output logic               notice_state_claim_fire,
@@ -110,6 +111,7 @@ module lhn_trk_notice
   head_t                        res_pick_d3;
   verdict_t                     res_verdict_d3;
   logic                         res_valid_q;
+  logic                         res_judged_q;
   logic          [    TrkW-1:0] res_trk_q;
   verdict_t                     res_verdict_q;
   logic          [   HtagW-1:0] res_htag_q;
@@ -313,12 +315,14 @@ module lhn_trk_notice
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       res_valid_q   <= 1'b0;
+      res_judged_q  <= 1'b0;
       res_trk_q     <= '0;
       res_verdict_q <= '0;
       res_htag_q    <= '0;
       res_slot_q    <= '0;
     end else begin
-      res_valid_q <= res_any_d3 && res_verdict_d3.take;
+      res_valid_q  <= res_any_d3 && res_verdict_d3.take;
+      res_judged_q <= res_any_d3;
       if (res_any_d3) begin
         res_trk_q     <= res_trk_d3;
         res_verdict_q <= res_verdict_d3;
@@ -331,6 +335,7 @@ module lhn_trk_notice
   // a head that releases or moves at this edge takes nothing
   assign notice_lock_ok_d4 = res_valid_q && !lock_notice_leave[res_trk_q];
   assign notice_lock_resolve_d4 = notice_lock_ok_d4 && res_verdict_q.take;
+  assign notice_lock_judged_d4 = res_judged_q && !lock_notice_leave[res_trk_q];
 
   assign notice_state_res_trk_d4 = res_trk_q;
   assign notice_state_res_arrive_d4 = res_verdict_q.arrive;

@@ -13,6 +13,7 @@ module lhn_trk_state
     input  logic [NumTrk-1:0][ TxnW-1:0] pool_state_txn,
     input  logic [NumTrk-1:0]            pool_state_notice_chained,
     output logic [NumTrk-1:0]            state_lock_finished,
+    output logic [NumTrk-1:0]            state_lock_active,
     output logic [NumTrk-1:0]            state_lock_bdone_pend,
 
     // dispositions from d5
@@ -271,6 +272,7 @@ module lhn_trk_state
   end
 
   assign state_lock_finished   = finished_raw & ~notice_state_hold;
+  assign state_lock_active     = active_q;
   assign state_lock_bdone_pend = bdone_pend_q;
 
   // absorb state

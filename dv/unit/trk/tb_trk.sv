@@ -302,6 +302,7 @@ module tb_trk;
   int                      note_pct;
   int                      claims;
   int                      resolves;
+  int                      notice_replays;
   int                      deferred_reads;
   int                      own_notices;
 
@@ -1222,8 +1223,19 @@ module tb_trk;
       end else if (trk_dir_lock_held_d4) begin
         if (chain[li].size() == 0) fail("held reported for a free line");
         d.disp = DISP_CHAINED;
-        // a notice whose head takes it is answered for that head instead of waiting
-        if (nmode && (ops[id].kind == K_EVICT || ops[id].kind == K_WB) && ops[chain[li][0]].st == S_ACTIVE) begin
+        // A notice meeting a head that is not yet active replays. Behind a head that is
+        // releasing, the woken follower can already be the head, so the unit decides.
+        if ((ops[id].kind == K_EVICT || ops[id].kind == K_WB) && ((ops[chain[li][0]].st == S_HEAD) ||
+            (op_done(
+                chain[li][0]
+            ) && (chain[li].size() > 1) && u_dut.lock_replay_d4))) begin
+          if (!u_dut.lock_replay_d4) fail("notice chained behind a head not yet active");
+          notice_replays++;
+        end else if (u_dut.lock_replay_d4) begin
+          fail("notice replayed behind an active head");
+        end else if (nmode && (ops[id].kind == K_EVICT || ops[id].kind == K_WB) &&
+                     ops[chain[li][0]].st == S_ACTIVE) begin
+          // a notice whose head takes it is answered for that head instead of waiting
           int h = chain[li][0];
           verdict_t v = judge_model(h, int'(ops[id].core), ops[id].kind == K_WB, cycle - 3);
           if (v.arrive >= 0) ops[h].arr[v.arrive] = 1;
@@ -1241,7 +1253,7 @@ module tb_trk;
           end
           mark_done(h);
         end
-        if (ops[id].st != S_RESOLVED) begin
+        if (ops[id].st != S_RESOLVED && !u_dut.lock_replay_d4) begin
           ops[id].st = S_CHAINED;
           ops[id].chained_once = 1;
           if (ops[id].kind == K_EVICT || ops[id].kind == K_WB) begin
@@ -1327,7 +1339,8 @@ module tb_trk;
       alloc_pend <= 1'b1;
       alloc_pend_cls <= CLS_EVICT;
       alloc_pend_req <= ing_trk_evict_req;
-      if (live_class(1) + (trk_dir_bi_avail ? 1 : 0) >= int'(ctrl_trk_quota.evict))
+      // a spare claimed this cycle is already counted as its back-invalidation
+      if (live_class(1) + ((trk_dir_bi_avail && !claim) ? 1 : 0) >= int'(ctrl_trk_quota.evict))
         fail("evict quota exceeded");
       if (nmode) begin
         if (!evq_v[offer_core]) fail("issue of an empty queue entry");
@@ -2302,6 +2315,63 @@ module tb_trk;
     settle();
   endtask
 
+  // An Evict from a full-ack sharer is sent around the release of the head ahead, so that
+  // it reaches d4 before, while and after the woken head turns active. The sharer holds
+  // its ack until the Evict is answered.
+  task automatic dir_woken_head();
+    plan_t pl;
+    int a, h;
+    for (int v = 0; v < 12; v++) begin
+      int li = 6 * LineTags + v;
+      pl = empty_plan();
+      pl.ans = ANS_GRANT;
+      pl.grant = GRANT_E;
+      start_scripted(li, K_RU, 2, pl, a);
+      wait_answer(a, "head ahead of the woken one");
+
+      manual_next  = 1;
+      req_busy[30] = 1;
+      push_core(li, K_RU, 30);
+      h = -1;
+      for (int w = 0; w < 100 && h < 0; w++) begin
+        @(posedge clk);
+        #1;
+        foreach (ops[k]) begin
+          if (ops[k].line_idx == li && ops[k].kind == K_RU && int'(ops[k].core) == 30 &&
+              ops[k].st == S_CHAINED) begin
+            h = k;
+          end
+        end
+      end
+      manual_next = 0;
+      if (h < 0) fail("woken head not chained");
+
+      pl = empty_plan();
+      pl.on = 1;
+      pl.bc = BC_FULL;
+      pl.full_n = 2;
+      pl.cap = 1;
+      pl.defer = 1;
+      pl.grant = GRANT_M;
+      next_plan = pl;
+      n_part(h, 25, P_FULL, 1, 0);
+      n_part(h, 26, P_FULL, 0, 0);
+      add_core_event(cycle + v, E_NOTICE, h, 0, 25, 0, 1);
+      n_compack(a);
+      for (int w = 0; w < 100 && ops[h].st != S_ACTIVE; w++) @(posedge clk);
+      if (ops[h].st != S_ACTIVE) fail("woken head not active");
+      if (next_plan.on) fail("plan not used");
+      n_report(h);
+      n_ack(h, 26, 0, 0);
+      wait_answered(25, "Evict around the wake of its head");
+      n_ack(h, 25, 0, 0);
+      wait_read(h, "full-ack ReadUnique of a woken head");
+      n_compack(h);
+      n_bdone(h);
+      settle();
+    end
+  endtask
+
   task automatic run_notice_directed();
     delay_max = 10;
     note_pct  = 0;
@@ -2312,6 +2382,7 @@ module tb_trk;
     dir_own_notices();
     dir_report_order();
     dir_bi_headroom();
+    dir_woken_head();
     drain();
   endtask
 
@@ -2437,8 +2508,8 @@ module tb_trk;
     end
     $display("%s allocations %0d activations %0d cycles %0d", test_name, allocs, actives, cycle);
     if (nmode) begin
-      $display("%s claims %0d resolved at d4 %0d deferred reads %0d own notices %0d", test_name,
-               claims, resolves, deferred_reads, own_notices);
+      $display("%s claims %0d resolved at d4 %0d replayed %0d deferred reads %0d own notices %0d",
+               test_name, claims, resolves, notice_replays, deferred_reads, own_notices);
       if (mode == "bcast" && (claims == 0 || resolves == 0 || deferred_reads == 0 || own_notices == 0)) begin
         fail("random run did not reach every notice path");
       end
