@@ -16,7 +16,7 @@ TESTS :=
 
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/lhn.f 2>/dev/null)
 
-.PHONY: all ci lint elab test sim simbuild builds test-files protocol mutants synth clean
+.PHONY: all ci lint elab test sim simbuild builds test-files protocol mutants mutant-proofs synth clean
 
 all: lint elab test
 
@@ -91,6 +91,13 @@ test:
 # planted faults in copies of the source, from the table dv/mutants/mutants.tsv
 mutants:
 	JOBS=$(JOBS) dv/mutants/run.sh dv/mutants/mutants.tsv $(BUILD)/mutants
+
+# formal runs for surviving mutants, one sby file each, every run must end in its expected status
+mutant-proofs:
+	mkdir -p $(BUILD)/eqy
+	cd dv/mutants/eqy && ls *.sby | xargs -P $(JOBS) -I{} sh -c 'id=$$(basename {} .sby); \
+		TMPDIR=/tmp timeout 1800 sby -f -d $(abspath $(BUILD))/eqy/$$id {} > $(abspath $(BUILD))/eqy/$$id.log 2>&1; \
+		rc=$$?; echo "$$id $$(tail -1 $(abspath $(BUILD))/eqy/$$id.log | sed "s/.*DONE/DONE/")"; exit $$(( rc != 0 ))'
 
 clean:
 	rm -rf build

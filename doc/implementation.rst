@@ -293,3 +293,39 @@ text, replaces it with the new text, builds the row's test and runs it.
 row is killed or is a waived survivor. At most two rows may be waived. A
 survivor otherwise gets a new test, or is shown equivalent to the original
 with eqy or mcy and then waived with that reason.
+
+``make mutant-proofs`` runs the formal checks of survivors in
+``dv/mutants/eqy``, one SymbiYosys file per mutant, ``JOBS`` at a time. Each
+file reads the unmodified RTL and plants its fault in the Yosys netlist, so no
+faulty source is kept. The target fails if any run ends in a status other than
+the one its file expects or passes the 1800 s limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Check
+     - Result
+   * - m21, m24, m25
+     - Bounded check from reset, depth 4, on ``lhn_tracker`` with
+       ``lhn_tracker_reset_chk.sv`` bound in. Every reader of the changed
+       shadow flop is masked until the flop and its copies further down the
+       pipeline hold their normal values again, by the third clock edge after
+       any reset.
+     - Proved equivalent
+   * - m22
+     - Miter of ``lhn_ram_1r1w`` against the fault, with ``LHN_ASAP7`` defined
+       and the parameters of the read data buffer (192 by 256)
+     - Not equivalent, as expected by the file
+
+The depth-4 check is complete for the tracker claim, because that claim covers
+only the cycles before the third edge after a reset, the last of which is step
+3, and the check starts in reset with every flop that has no reset left free.
+
+For m22 the macro models in ``fakeregfile.sv`` hold their output while the
+read enable is low. A read
+followed by a cycle without a read, whose address falls in the same 128-entry
+row, then changes ``rd_data`` in the faulty copy only. ``lhn_mem_rd`` takes
+``rd_data`` only in the cycle after a read, so the fault cannot be seen at its
+ports, and the behavioral branch that the unit tests build does not contain
+the changed line.

@@ -1,0 +1,61 @@
+module lhn_tracker_reset_chk
+  import lhn_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic [NumTrk-1:0] notice_head_d3,
+    input logic [NumTrk-1:0] notice_open,
+    input logic              op_notice_d3,
+    input logic              op_valid_d4,
+    input logic              held
+);
+
+  logic [1:0] edges_q;
+
+  // clock edges since the last reset, saturating
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edges_q <= '0;
+    end else if (edges_q != 2'd3) begin
+      edges_q <= edges_q + 2'd1;
+    end
+  end
+
+  always_comb begin
+    if (edges_q == 2'd0) begin
+      assert (!(|(notice_head_d3 & notice_open)));
+    end
+    if (edges_q == 2'd1) begin
+      assert (!op_notice_d3);
+      assert (!op_valid_d4);
+    end
+    if (edges_q == 2'd2) begin
+      assert (!op_valid_d4);
+      assert (!held);
+    end
+  end
+
+  // the proof starts in reset
+  logic start_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    start_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (start_q) begin
+      assume (!rst_n);
+    end
+  end
+
+endmodule
+
+bind lhn_tracker lhn_tracker_reset_chk u_reset_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .notice_head_d3(notice_head_d3),
+    .notice_open   (notice_open),
+    .op_notice_d3  (op_notice_d3_q),
+    .op_valid_d4   (op_valid_d4_q),
+    .held          (u_lock.held)
+);

@@ -1,0 +1,24 @@
+[options]
+mode bmc
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang lhn_pkg.sv lhn_rr_arb.sv lhn_fifo.sv lhn_trk_lock.sv lhn_trk_notice.sv lhn_trk_state.sv lhn_tracker.sv lhn_tracker_reset_chk.sv --top lhn_tracker
+cd lhn_tracker
+select -assert-count 1 c:$driver$op_notice_d3_q
+connect -port $driver$op_notice_d3_q AD 1'1
+cd ..
+prep -top lhn_tracker
+
+[files]
+../../../rtl/lhn_pkg.sv
+../../../rtl/lhn_rr_arb.sv
+../../../rtl/lhn_fifo.sv
+../../../rtl/lhn_trk_lock.sv
+../../../rtl/lhn_trk_notice.sv
+../../../rtl/lhn_trk_state.sv
+../../../rtl/lhn_tracker.sv
+lhn_tracker_reset_chk.sv
