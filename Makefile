@@ -1,7 +1,7 @@
 BUILD ?= build
 SEEDS ?= 1
 JOBS ?= 2
-MUTANTS ?= 0
+MUTANTS ?= 1
 VERILATOR ?= verilator
 # a debug build may use SIM_OPT=-O0, which compiles several times faster and runs slower
 SIM_OPT ?= -O1
@@ -89,7 +89,7 @@ test:
 	JOBS=$(JOBS) dv/run_tests.sh $(BUILD) $(TESTS)
 
 # planted faults in copies of the source, from the table dv/mutants/mutants.tsv
-mutants:
+mutants: mutant-proofs
 	JOBS=$(JOBS) dv/mutants/run.sh dv/mutants/mutants.tsv $(BUILD)/mutants
 
 # formal runs for surviving mutants, one sby file each, every run must end in its expected status

@@ -59,14 +59,15 @@ printf '%s\n' "$rows" | awk -F'\t' -v out="$out" '
     result = "no verdict"
     if ((getline result < file) <= 0) result = "no verdict"
     close(file)
-    if (result == "survived" && $7 != "") { result = "survived, waived"; waived++ }
+    if (result == "survived" && $7 ~ /^equivalent: proved by /) result = "survived, proved"
+    else if (result == "survived" && $7 != "") { result = "survived, waived"; waived++ }
     count[result]++
     printf "%-8s %-20s %-26s %s:%s\n", $1, result, $6, $2, $3
   }
   END {
-    printf "mutants: %d killed, %d survived, %d waived, %d build error, %d not applied, %d time-out, %d no verdict\n",
-      count["killed"], count["survived"], count["survived, waived"], count["build error"],
+    printf "mutants: %d killed, %d survived, %d proved equivalent, %d waived, %d build error, %d not applied, %d time-out, %d no verdict\n",
+      count["killed"], count["survived"], count["survived, proved"], count["survived, waived"], count["build error"],
       count["not applied"], count["time-out"], count["no verdict"]
     if (waived > 2) print "FAIL more than two mutants waived"
-    exit (waived > 2 || count["killed"] != NR - count["survived, waived"])
+    exit (waived > 2 || count["killed"] != NR - count["survived, waived"] - count["survived, proved"])
   }'
