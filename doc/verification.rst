@@ -364,14 +364,11 @@ that a test makes on top of these.
 
 A test that fails and is not yet expected to pass is listed with its reason in
 ``dv/tests/known_failures.txt``. It still runs, but does not fail the suite.
-The file lists every test of the Counted broadcast and Full-ack mode tables,
-``top_cex_shortcut_counted``, ``top_cex_shortcut_unknown`` and ``top_mix_1`` to
-``top_mix_4``, with reasons written before counted and full-ack mode were
-built. In the first run of the top-level tests on the slice with both modes
-built, every test passed except ``top_owner_wb_late``, ``top_mix_1`` to
-``top_mix_4``, ``top_random_2``, ``top_random_3`` and ``top_reset``. Of these,
-``top_random_2``, ``top_random_3`` and ``top_reset`` are not listed and fail
-the suite.
+In the run of every top-level test on this build, every test passed except
+the four workload-mix seeds and the two hot-set seeds, which are listed there
+with their first failure. Three mix seeds fail only their mix figures (the
+write fraction and the broadcast fraction of writes), and the fourth also has
+requests that wait over 2,000 cycles on one line.
 
 Ordering races
 ~~~~~~~~~~~~~~

@@ -89,73 +89,72 @@ units, `doc/verification.rst` the testbench and the test plan, and
 
 ## Results
 
-Figures were measured with the make target named, on the build before counted
-broadcast and full-ack mode were added, and are to be remeasured on this
-build. Synthesis is run outside continuous integration.
+Figures were measured on this build with the make target named. Synthesis is
+run outside continuous integration.
 
-| Figure | Target | Measured (to be remeasured) | Make target |
+| Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Idle latency, request accepted to first snoop or ARVALID | 8 cycles or fewer | 7 cycles (read miss and snoop) | `make sim T=top_idle_latency` |
-| Read bandwidth on the data-out channel, 64 cores, 120-cycle memory | 0.45 lines per cycle or more | 0.473 lines per cycle (662 retries in the run) | `make sim T=top_read_bw` |
-| Protocol model, message level, one line | passes | 1,296,072 states, 68 s | `make protocol` |
-| Protocol model, message level, one line with liveness | passes | 446,684 states, 69 s | `make protocol` |
-| Protocol model, message level, two lines (three requests) | passes | 558,697 states, 51 s | `make protocol` |
-| Pipeline model, two sets of two lines | passes | 4,454,143 states, 114 s | `make protocol` |
-| Pipeline model, three sets with liveness | passes | 996,000 states, 55 s | `make protocol` |
-| Worst setup slack of data paths, slow corner, synthesized netlist without wires | 0 ps or more | +7.2 ps (346,278 cells, 40 directory macros) | `make synth` |
+| Read bandwidth on the data-out channel, 64 cores, 120-cycle memory | 0.45 lines per cycle or more | 0.475 lines per cycle (1,748 retries in the run) | `make sim T=top_read_bw` |
+| Broadcasts whose expected acks the checker confirmed, workload mix, seed 1 | thousands over the seeds | 791 counted and 42 full-ack (about 800 and 42 on each of seeds 2 to 4) | `make sim T=top_mix_1` |
+| Other cores' request rate with one directory set hammered, against an undisturbed run | 80% or more | 99.8% (231.5 against 231.8 requests per 1,000 cycles) | `make sim T=top_hot_set` |
+| Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_two_lines` 472,742 states and `pipe_two_lines` 4,454,143 states | `make protocol` |
+| Mutants, 30 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | see `doc/implementation.rst` | `make mutants` |
+| Worst setup slack of data paths, slow corner, synthesized netlist without wires | 0 ps or more | +7.2 ps on the pointer-mode build (346,278 cells); not rerun on this build | `make synth` |
+| Worst setup slack of `lhn_ingress` and `lhn_mem_if` alone, slow corner, no wires | 0 ps or more | +462 ps and +671 ps | `make synth SYN_TOP=lhn_ingress`, `SYN_TOP=lhn_mem_if` |
 
-The synthesis figure is from the tree before the last changes to the
-directory pipeline's slot handling and to the ingress, and before the APB
-ready signal was taken from a register. In that run the synchronized reset
-net reached `hn_apb_pready` and `hn_apb_pslverr` as a data path and failed
-setup by 83,835 ps, which the register now removes. The worst remaining path
-runs from the D4 tag check through hit and victim choice into the tracker's
-line lock, with no margin for wire delay.
-
-The model runs and their known-bad variants (each of which must find its named
-error) are described in `doc/protocol.rst`.
+The full-design synthesis figure is from the pointer-mode build, before the
+counted and full-ack logic was added. Its worst path then ran from the D4 tag
+check through hit and victim choice into the tracker's line lock, with no
+margin for wire delay. The model runs and their known-bad variants (each of
+which must find its named error) are described in `doc/protocol.rst`.
 
 ## Known issues
 
-The first run of the top-level tests with counted broadcast and full-ack mode
-built failed the tests below. Their causes are not yet found.
-`dv/tests/known_failures.txt` still lists the counted, full-ack and workload
-mix tests with reasons from before the two modes were built, most of which
-now pass.
+`dv/tests/known_failures.txt` lists the tests below, which run in `make test`
+but do not fail it.
 
-- `top_owner_wb_late` (3 errors). It replays the `msg_await_early` trace, an
-  owner's WriteBack reaching the home before its forward.
-- `top_mix_1` to `top_mix_4` (101 errors each), the workload mix with counted
-  and full-ack broadcasts.
-- `top_random_2` and `top_random_3` (101 and 102 errors), which passed before
-  the two modes were built.
-- `top_reset` (traffic did not drain after the reset), which passed before the
-  two modes were built.
+- `top_mix_1` to `top_mix_4`, the workload mix of the manycore coherence
+  report's synthetic workload. The generator reaches a write fraction of about
+  0.30 against 1/3 and a broadcast fraction of writes of about 0.05 against
+  0.1, outside the tenth allowed, although the mean of four sharers and the
+  read fraction are met. On `top_mix_4` requests to one line also wait over
+  2,000 cycles at a load with about 30,000 retries.
+- `top_hot_set` and `top_hot_set_2`. The other cores keep 99.8% of their
+  undisturbed rate, but requests to the hot lines wait just over 2,000 cycles,
+  because a new request of a blocked set is now retried and its resend can
+  find the set blocked again. The reference model also reports a
+  back-invalidation while the hot set has a free way (seed 1) and a
+  `comp_follows` disagreement on ReadUnique data to a hot line (seed 2). It is
+  not yet known whether the design or the model is wrong in these two.
 
 The following limits of this release are known.
 
 - The I/O bridge, the atomic unit, the control block and uncorrectable-error
   recovery are not built. `REQ_AMO` is answered with `RSPO_ERROR`, and every
-  APB access ends with PSLVERR.
+  APB access ends with PSLVERR. The domain mask is held at all 64 cores.
 - A hit whose sharer word has an uncorrectable error uses the uncorrected
   word, and a correctable error found by an operation that writes nothing is
-  neither written back nor counted. No test injects an uncorrectable error.
+  neither written back nor counted. No test injects an uncorrectable error,
+  and unknown entries are made only through the testbench's directory
+  backdoor.
 - The grant accounting of the ingress assumes that the core free count
   changes only through core allocations, which holds for the fixed default
   quotas of this release but not once quotas can be written.
-- No top-level test drives a burst of requests to one directory set and
-  checks that no request waits over 2,000 cycles. The granted-request buffer
-  now passes over resends of a set blocked by a staged re-issue, which
-  `ing_hot_sets` tests at the unit level.
 - With most requests retried, each line costs three request flits (first try,
   resend and eviction notice) on a channel of one flit per cycle, which caps
   the read bandwidth near 0.33 lines per cycle.
-- `top_random` offers 6 requests per 1,000 cycles per core. At twice that
-  load almost every request was retried and many waited over 2,000 cycles,
-  which is above the 60% load of the requirements. The figure for a way sweep
-  or a core leaving at 60% load is not measured, because neither is built.
-- The synthesized D4 path has no margin for wires. Layout (`make pnr`),
-  coverage and formal proofs are not run yet, and the mutant table has not
-  been drawn.
+- `top_random` offers 6 requests per 1,000 cycles per core. Load is not yet
+  defined as a fraction of the saturation rate, so no test runs at the 60%
+  load of the requirements, and the way-sweep and core-leave figures are not
+  measured, because neither is built.
+- The D4 path of the directory pipeline has no register split and no margin
+  for wires, and the full design has not been synthesized since counted and
+  full-ack mode were added. Layout (`make pnr`), coverage and formal proofs of
+  the protocol properties are not run.
+- The equivalence proofs of mutants m21, m24 and m25 check that the changed
+  reset value is never read before it is overwritten. The list of readers
+  that the proof covers was taken from the source by hand.
+- `make ci` takes longer than the ten-minute aim (see `doc/implementation.rst`).
 - A design assertion stops the simulation without a `RESULT` line. The run
   still counts as failed.
