@@ -395,9 +395,19 @@ sets no bit, because that notice later runs on its own.
 A notice from an ``inv_core`` core is answered by the head only after the
 core's ``evict_pending`` ack is in. An earlier answer would free an eviction
 buffer that the named snoop still needs. Until then a queued notice stays in
-the queue, and a tracked notice is chained directly behind the head and counts
-as arrived at once. It runs before any later request on the line and, finding
-its sender removed, is answered without a directory change.
+the queue. A tracked notice that reaches D4 first is taken by the head and
+counts as arrived, but it is parked on its own tracker, which answers
+``RSPO_EVICT_ACK`` or ``RSPO_WB_DONE`` with the head's home tag once the ack
+from that core to the head's tag is in.
+
+A tracked notice that reaches D4 while the head of its line is a tracker that
+has been issued or woken but is not yet active is not chained behind it,
+because the head could not judge it. It is replayed without the lock and
+issues again once no operation of its set is ahead, by which time the head is
+active and takes it by the rules below. A notice behind a finished head or a
+completion entry is chained as before. An ``evict_pending`` ack also searches,
+one cycle later, the trackers waiting on the head's line for a notice from
+the acking core, and a match counts as arrived.
 
 Resolution
 ~~~~~~~~~~
