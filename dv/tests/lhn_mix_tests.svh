@@ -28,11 +28,10 @@ int mix_frozen_set = -1;
 int mix_inflight_reads[MixLines];
 bit mix_touch[NumCores];
 
-// issue counts that steer the generator
-int unsigned mix_loads_issued;
-int unsigned mix_stores_issued;
+// issue counts and checker baselines that steer the generator
+int unsigned mix_loads_base;
+int unsigned mix_stores_base;
 int unsigned mix_wreq_issued;
-int unsigned mix_wreq_bcast_issued;
 longint mix_sharers_issued;
 
 // what the home saw
@@ -139,7 +138,7 @@ class mix_cores;
     int count;
     line_t line;
     for (int s = 0; s < MixSample; s++) begin
-      index = $urandom_range(MixLines - 1);
+      index = $urandom_range(5) == 0 ? mix_pick(1'b1) : $urandom_range(MixLines - 1);
       line  = mix_line(index);
       if (!mix_usable(c, index) || core_h[c].state_now(line) != ST_I) continue;
       count = $countones(lhn_tb_chk_pkg::holders(line) | mix_notices(line)) +
@@ -161,9 +160,13 @@ class mix_cores;
     int need;
     int others;
     line_t line;
+    int first;
+    int tries;
     need = wide ? MixNarrowFill : (mix_sharers_issued < 4 * longint'(mix_wreq_issued) ? 4 : 3);
-    for (int s = 0; s < MixSample; s++) begin
-      index = mix_pick(wide);
+    first = $urandom_range(MixLines / MixWideEvery - 1);
+    tries = wide ? MixLines / MixWideEvery : MixSample;
+    for (int s = 0; s < tries; s++) begin
+      index = wide ? MixWideEvery * ((first + s) % (MixLines / MixWideEvery)) : mix_pick(1'b0);
       line  = mix_line(index);
       if (!mix_usable(c, index)) continue;
       if (core_h[c].state_now(line) == ST_E || core_h[c].state_now(line) == ST_M) continue;
@@ -174,7 +177,6 @@ class mix_cores;
       mix_out_line[c].push_back(line);
       mix_out_read[c].push_back(1'b0);
       mix_wreq_issued++;
-      if (wide) mix_wreq_bcast_issued++;
       mix_sharers_issued += longint'(others);
       return 1'b1;
     end
@@ -204,25 +206,28 @@ class mix_cores;
     return 1'b0;
   endfunction
 
-  // stores are drawn a little more often while they lag their third of the references
+  // steer by the loads and stores the checker has seen and by the broadcasts the home has
+  // sent, because requests issued here can be lost to snoops before they complete
   static function void mix_reference(int c);
+    int unsigned loads;
+    int unsigned stores;
     int unsigned total;
     int store_permil;
     bit done;
-    total = mix_loads_issued + mix_stores_issued;
-    store_permil = 333 + 2 * (333 - (total == 0 ? 333 : int'(1000 * mix_stores_issued / total)));
+    loads = lhn_tb_chk_pkg::gchk_loads - mix_loads_base;
+    stores = lhn_tb_chk_pkg::gchk_stores - mix_stores_base;
+    total = loads + stores;
+    store_permil = 333 + 10 * (333 - (total == 0 ? 333 :
+        int'(1000 * longint'(stores) / longint'(total))));
     if (store_permil < 100) store_permil = 100;
     if (store_permil > 600) store_permil = 600;
     if ($urandom_range(999) < store_permil) begin
       done = 1'b0;
-      if (mix_wreq_bcast_issued * 10 < mix_wreq_issued + 1) done = mix_write_miss(c, 1'b1);
+      if (mix_ru_bcast * 10 < mix_ru_seen + 1) done = mix_write_miss(c, 1'b1);
       if (!done) done = mix_write_miss(c, 1'b0);
-      if (!done) done = mix_store_hit(c);
-      if (done) mix_stores_issued++;
-    end else begin
-      done = mix_read_miss(c);
-      if (!done) done = mix_load_hit(c);
-      if (done) mix_loads_issued++;
+      if (!done) void'(mix_store_hit(c));
+    end else if (!mix_read_miss(c)) begin
+      void'(mix_load_hit(c));
     end
   endfunction
 
@@ -302,7 +307,7 @@ task automatic test_mix();
   real sharers;
   real bcast;
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 120000;
-  if (!$value$plusargs("rate=%d", mix_rate_permil)) mix_rate_permil = 12;
+  if (!$value$plusargs("rate=%d", mix_rate_permil)) mix_rate_permil = 7;
   if (!$value$plusargs("unknown_every=%d", unknown_every)) unknown_every = 2000;
   mix_evict_per10k = 10;
   mix_frozen_set = -1;
@@ -311,6 +316,8 @@ task automatic test_mix();
   for (int c = 0; c < NumCores; c++) core_cfg[c].capacity = 24;
   loads  = lhn_tb_chk_pkg::gchk_loads;
   stores = lhn_tb_chk_pkg::gchk_stores;
+  mix_loads_base = loads;
+  mix_stores_base = stores;
   lhn_tb_chk_pkg::bcast_checks(counted_before, full_before);
   mix_measure = 1'b1;
   mix_on = 1'b1;
