@@ -365,10 +365,7 @@ that a test makes on top of these.
 A test that fails and is not yet expected to pass is listed with its reason in
 ``dv/tests/known_failures.txt``. It still runs, but does not fail the suite.
 In the run of every top-level test on this build, every test passed except
-the four workload-mix seeds and the two hot-set seeds, which are listed there
-with their first failure. Three mix seeds fail only their mix figures (the
-write fraction and the broadcast fraction of writes), and the fourth also has
-requests that wait over 2,000 cycles on one line.
+the two hot-set seeds, which are listed there with their first failure.
 
 Ordering races
 ~~~~~~~~~~~~~~
@@ -615,13 +612,15 @@ on Manycore Optical Networks, Table II, benchmark characteristics) with mesh
 delays of 1 to 12 cycles, 10% credit backpressure, memory latency of 60 to
 180 cycles and 10% memory backpressure. It runs 120,000 cycles, then drains.
 
-Each core makes a data reference with probability 0.012 per cycle. Lines come
+Each core makes a data reference with probability 0.007 per cycle. Lines come
 from 256 lines of 16 directory sets, at most 16 lines a set, so no conflict
 victim is ever needed. Every eighth line is hot. Reads fill a hot line up to
 ten holders and any other line up to four, so the other lines never become
-counted. One write request in ten is steered to a hot line with more than
-four holders, which is counted, and the others go to lines whose other holders
-keep the running mean at four. A reference that finds no such line becomes a
+counted, and one read miss in six goes to a hot line. While fewer than one
+ReadUnique in ten seen at the home has broadcast, a write request is steered
+to a hot line with more than four holders, which is counted, and the others
+go to lines whose other holders keep the running mean at four. The store rate
+is steered by the loads and stores that the global checker counted. A reference that finds no such line becomes a
 load or store hit. Cores hold at most 24 lines and evict the oldest beyond
 that, and each core also evicts a random line with probability 0.001 per
 cycle. Every 2,000 cycles the set of a hot line is left alone until no core

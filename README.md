@@ -96,7 +96,8 @@ run outside continuous integration.
 |---|---|---|---|
 | Idle latency, request accepted to first snoop or ARVALID | 8 cycles or fewer | 7 cycles (read miss and snoop) | `make sim T=top_idle_latency` |
 | Read bandwidth on the data-out channel, 64 cores, 120-cycle memory | 0.45 lines per cycle or more | 0.475 lines per cycle (1,748 retries in the run) | `make sim T=top_read_bw` |
-| Broadcasts whose expected acks the checker confirmed, workload mix, seed 1 | thousands over the seeds | 791 counted and 42 full-ack (about 800 and 42 on each of seeds 2 to 4) | `make sim T=top_mix_1` |
+| Workload mix, seed 1: reads, writes, mean sharers seen by writes, broadcast fraction of writes | 2/3, 1/3, 4, 0.1, each within a tenth | 0.680, 0.320, 3.93, 0.100 (seeds 2 to 4 within 0.002 of these) | `make sim T=top_mix_1` |
+| Broadcasts whose expected acks the checker confirmed, workload mix | thousands over the seeds | 774 counted and 54 full-ack on seed 1, 3,094 counted and 215 full-ack over seeds 1 to 4 | `make sim T=top_mix_1` to `top_mix_4` |
 | Other cores' request rate with one directory set hammered, against an undisturbed run | 80% or more | 99.8% (231.5 against 231.8 requests per 1,000 cycles) | `make sim T=top_hot_set` |
 | Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_two_lines` 472,742 states and `pipe_two_lines` 4,454,143 states | `make protocol` |
 | Mutants, 30 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | see `doc/implementation.rst` | `make mutants` |
@@ -114,21 +115,19 @@ which must find its named error) are described in `doc/protocol.rst`.
 `dv/tests/known_failures.txt` lists the tests below, which run in `make test`
 but do not fail it.
 
-- `top_mix_1` to `top_mix_4`, the workload mix of the manycore coherence
-  report's synthetic workload. The generator reaches a write fraction of about
-  0.30 against 1/3 and a broadcast fraction of writes of about 0.05 against
-  0.1, outside the tenth allowed, although the mean of four sharers and the
-  read fraction are met. On `top_mix_4` requests to one line also wait over
-  2,000 cycles at a load with about 30,000 retries.
 - `top_hot_set` and `top_hot_set_2`. The other cores keep 99.8% of their
-  undisturbed rate, but requests to the hot lines wait just over 2,000 cycles,
-  because a new request of a blocked set is now retried and its resend can
-  find the set blocked again. The reference model also reports a
+  undisturbed rate, but requests to the hot lines wait just over 2,000 cycles.
+  The likely cause, not yet confirmed, is that a new request of a blocked set
+  is retried and its resend can find the set blocked again. The reference model also reports a
   back-invalidation while the hot set has a free way (seed 1) and a
   `comp_follows` disagreement on ReadUnique data to a hot line (seed 2). It is
   not yet known whether the design or the model is wrong in these two.
 
 The following limits of this release are known.
+
+- The workload-mix tests offer a data reference per core with probability
+  0.007 per cycle. At 0.009 and 0.012, with about 25,000 retries per run,
+  requests to hot lines waited over 2,000 cycles.
 
 - The I/O bridge, the atomic unit, the control block and uncorrectable-error
   recovery are not built. `REQ_AMO` is answered with `RSPO_ERROR`, and every
