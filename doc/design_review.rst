@@ -352,3 +352,49 @@ fault found while the units were designed.
        SM included, whatever ``req_core`` names (P2).
      - The core model of every top-level test acks by state alone. No test
        has core 0 among the counted sharers of a back-invalidated entry.
+
+Findings of the top-level tests
+-------------------------------
+
+These rows record faults that the top-level tests found in the integrated
+design, and the fixes now in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - An owner's WriteBack reaches D4 before the owner's ack with
+       ``evict_pending`` to the head's SnpFwdUnique. It was chained behind
+       the head and answered only after the head released, while the head
+       waited for it, so the line hung.
+     - Serious
+     - The head takes the notice and parks it on its own tracker, which
+       answers once the sender's ack is in (N1).
+     - ``top_owner_wb_late``, ``trk_notice``
+   * - T2
+     - A notice reaches D4 while the head of its line has been issued or
+       woken but is not yet active. It was chained without being judged, so
+       a counted or full-ack head waited for an ack that the evicting core
+       never sends.
+     - Serious
+     - Such a notice is replayed without the lock and is judged once the
+       head is active. An ``evict_pending`` ack also finds a notice of its
+       core already waiting on the line.
+     - ``trk_notice`` (woken-head case), ``top_random_2``, ``top_mix_3``
+   * - T3
+     - While a re-issue waits for its set, new requests of that set are held,
+       and a core queue head of that set held every new request behind it.
+       With one set hammered the other cores fell to 45% of their request
+       rate.
+     - Serious
+     - A core queue head of the blocked set is answered with Retry, and its
+       resend waits in the granted-request buffer, which passes over resends
+       of the blocked set.
+     - ``ing_blocked_head``; ``top_hot_set`` measures 99.8% but fails on
+       hot-line requests waiting over 2,000 cycles
