@@ -50,13 +50,16 @@ check_one() {
   fi
 
   start=$(date +%s)
-  timeout "$limit" "$out/$name" > "$out/$name.log" 2>&1
+  # the limit is processor time per thread, so that runs beside the tests and mutants on a busy
+  # machine are not cut short; the wall clock is bounded at three times the limit
+  ( ulimit -t $((limit * run_threads)); timeout $((3 * limit)) "$out/$name" ) > "$out/$name.log" 2>&1
   rc=$?
+  [ "$rc" -eq 137 ] || [ "$rc" -eq 152 ] && rc=124
   seconds=$(( $(date +%s) - start ))
   states=$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .*/\1/p' "$out/$name.log" | tail -1)
 
   if [ "$rc" -eq 124 ]; then
-    echo "FAIL $name: time-out after ${limit} s"
+    echo "FAIL $name: time-out after ${limit} s of processor time per thread"
     status=1
   elif [ "$expect" = pass ]; then
     if [ "$rc" -eq 0 ] && grep -q "No error found" "$out/$name.log"; then
