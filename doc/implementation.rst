@@ -329,3 +329,34 @@ row, then changes ``rd_data`` in the faulty copy only. ``lhn_mem_rd`` takes
 ``rd_data`` only in the cycle after a read, so the fault cannot be seen at its
 ports, and the behavioral branch that the unit tests build does not contain
 the changed line.
+
+The run of ``make mutants`` on this build, with the table as committed, gave
+the following result. m01, m09 and m17 were first run against the first test
+whose build holds their file (``trk_rand``, ``mem_rd`` and ``trk_rand``) and
+survived. Their rows now name ``trk_quota``, ``mem_wr`` and ``trk_bcast``,
+which exercise those lines, and for m01 the tracker checker gained the
+assertion that an issue is made only while snoop issue has room.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Mutants
+   * - killed
+     - 26 (m01 to m20, m23, m26 to m30)
+   * - survived, proved equivalent
+     - 3 (m21, m24, m25)
+   * - survived, waived
+     - 1 (m22, the macro mapping that only synthesis compiles)
+
+Run time of continuous integration
+----------------------------------
+
+``.ci/run`` on a clean clone of this build, on the eight-core machine, took 27
+minutes, against the aim of ten. The tests took about 11 minutes of that, the
+mutants (whose builds run one compile job each, and one of which builds the
+top-level testbench) and the protocol models each about 25 minutes beside
+them. The run failed once because ``pipe_two_lines`` passed five minutes of
+wall-clock time on the loaded machine, so the model limit now counts
+processor time per thread.
+

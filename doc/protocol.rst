@@ -325,7 +325,7 @@ Meeting requests
 Model checking
 --------------
 
-The protocol is checked with the rumur model checker on two Murphi models, one of the messages and one of the directory pipeline. ``make protocol`` generates each configuration from the model's constants, compiles the verifier with ``cc -O2 -mcx16 -pthread``, runs it on two threads with a limit of five minutes, and fails on any error, time-out or unexpected result. ``dv/protocol/run.sh`` also takes a build directory and run names, to repeat single runs.
+The protocol is checked with the rumur model checker on two Murphi models, one of the messages and one of the directory pipeline. ``make protocol`` generates each configuration from the model's constants, compiles the verifier with ``cc -O2 -mcx16 -pthread``, runs it on two threads with a limit of five minutes of processor time per thread (and fifteen minutes of wall-clock time, so that a busy machine does not cut a run short), and fails on any error, time-out or unexpected result. ``dv/protocol/run.sh`` also takes a build directory and run names, to repeat single runs.
 
 The message-level model has three cores, one sharer pointer (so counted mode starts at two holders) and one-bit data. It contains the core states and transitions above with one notice per core, the home actions for pointer, counted and unknown modes, named snoops, the line lock, RSPI_COMP_ACK at any time, eviction notices with their answers, back-invalidations at any time (way sweep), the domain-exit sequencer for one core followed by that core's join, and uncorrectable errors that make any entry unknown at any time. A broadcast is dispatched with its transaction and sent later by snoop issue, when the line's broadcast slot is free and no join is in progress. The destination mask and the full-ack count are taken when it is sent, and the mesh's delivery report frees the slot. The active transaction resolves a queued notice at any time, by the rules under `Notices during a transaction`_, and a completion entry resolves none. Messages are unordered: each sits in its own slot and any slot may be delivered next, and a second message of one kind to one core and line while the first is in flight is an error.
 
