@@ -100,7 +100,7 @@ run outside continuous integration.
 | Broadcasts whose expected acks the checker confirmed, workload mix | thousands over the seeds | 774 counted and 54 full-ack on seed 1, 3,094 counted and 215 full-ack over seeds 1 to 4 | `make sim T=top_mix_1` to `top_mix_4` |
 | Other cores' request rate with one directory set hammered, against an undisturbed run | 80% or more | 99.8% (231.5 against 231.8 requests per 1,000 cycles) | `make sim T=top_hot_set` |
 | Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_two_lines` 472,742 states and `pipe_two_lines` 4,454,143 states | `make protocol` |
-| Mutants, 30 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | see `doc/implementation.rst` | `make mutants` |
+| Mutants, 30 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 26 killed, 3 proved equivalent, 1 waived (`doc/implementation.rst`) | `make mutants` |
 | Worst setup slack of data paths, slow corner, synthesized netlist without wires | 0 ps or more | +7.2 ps on the pointer-mode build (346,278 cells); not rerun on this build | `make synth` |
 | Worst setup slack of `lhn_ingress` and `lhn_mem_if` alone, slow corner, no wires | 0 ps or more | +462 ps and +671 ps | `make synth SYN_TOP=lhn_ingress`, `SYN_TOP=lhn_mem_if` |
 
@@ -154,6 +154,7 @@ The following limits of this release are known.
 - The equivalence proofs of mutants m21, m24 and m25 check that the changed
   reset value is never read before it is overwritten. The list of readers
   that the proof covers was taken from the source by hand.
-- `make ci` takes longer than the ten-minute aim (see `doc/implementation.rst`).
+- `.ci/run` took 16.5 minutes on a clean clone, against the ten-minute aim
+  (`doc/implementation.rst`).
 - A design assertion stops the simulation without a `RESULT` line. The run
   still counts as failed.
