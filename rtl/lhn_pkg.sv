@@ -311,6 +311,18 @@ package lhn_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // tracker number of a one-hot tracker vector
+  function automatic logic [TrkW-1:0] trk_index(input logic [NumTrk-1:0] onehot);
+    logic [TrkW-1:0] index;
+    index = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      if (onehot[i]) begin
+        index = index | TrkW'(i);
+      end
+    end
+    return index;
+  endfunction
+
   // operations carried by the directory pipeline
   typedef enum logic [3:0] {
     OP_READ_SHARED = 4'd0,

@@ -233,17 +233,6 @@ module lhn_tracker
   logic       [   WdbW-1:0]                         res_slot_d4;
   logic       [ NumTrk-1:0]                         notice_hold;
 
-  function automatic logic [TrkW-1:0] trk_index(input logic [NumTrk-1:0] onehot);
-    logic [TrkW-1:0] index;
-    index = '0;
-    for (int i = 0; i < NumTrk; i++) begin
-      if (onehot[i]) begin
-        index = index | TrkW'(i);
-      end
-    end
-    return index;
-  endfunction
-
   function automatic logic [QuotaW-1:0] owed(input logic [QuotaW-1:0] used,
                                              input logic [QuotaW-1:0] reserve);
     return (used < reserve) ? (reserve - used) : '0;

@@ -162,17 +162,6 @@ module lhn_trk_lock
   logic                          disp_way_rec;
   logic                          bi_claim_valid;
 
-  function automatic logic [TrkW-1:0] trk_index(input logic [NumTrk-1:0] onehot);
-    logic [TrkW-1:0] index;
-    index = '0;
-    for (int i = 0; i < NumTrk; i++) begin
-      if (onehot[i]) begin
-        index = index | TrkW'(i);
-      end
-    end
-    return index;
-  endfunction
-
   function automatic logic [CmpW-1:0] cmp_index(input logic [NumCmp-1:0] onehot);
     logic [CmpW-1:0] index;
     index = '0;

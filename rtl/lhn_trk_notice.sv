@@ -117,17 +117,6 @@ module lhn_trk_notice
   logic          [   HtagW-1:0] res_htag_q;
   logic          [    WdbW-1:0] res_slot_q;
 
-  function automatic logic [TrkW-1:0] trk_index(input logic [NumTrk-1:0] onehot);
-    logic [TrkW-1:0] index;
-    index = '0;
-    for (int i = 0; i < NumTrk; i++) begin
-      if (onehot[i]) begin
-        index = index | TrkW'(i);
-      end
-    end
-    return index;
-  endfunction
-
   function automatic head_t head_of(
       input logic [NumTrk-1:0] onehot, input logic [NumTrk-1:0][LaW-1:0] line,
       input logic [NumTrk-1:0] gen, input bcast_e [NumTrk-1:0] bcast,
