@@ -89,6 +89,14 @@ package lhn_pkg;
   // amo
   localparam int unsigned AmoDataW = 64;
 
+  // i/o bridge line operations in flight
+  localparam int unsigned NumIoOps = 32;
+  localparam int unsigned IoTagW = 5;
+
+  // directory error counts of one pass, up to two codewords in each of 16 ways
+  localparam int unsigned EccPassW = 6;
+  localparam int unsigned EntryBitW = 7;
+
   // pipeline slack that downstream queues keep for operations already issued
   localparam int unsigned PipeSlack = 6;
 
@@ -332,7 +340,10 @@ package lhn_pkg;
     OP_WRITEBACK   = 4'd4,
     OP_IO_READ     = 4'd5,
     OP_IO_WRITE    = 4'd6,
-    OP_BACK_INV    = 4'd7
+    OP_BACK_INV    = 4'd7,
+    OP_SWEEP       = 4'd8,
+    OP_SCAN        = 4'd9,
+    OP_MARK_CLEAR  = 4'd10
   } dir_op_e;
 
   typedef struct packed {
@@ -455,6 +466,60 @@ package lhn_pkg;
     logic [QuotaW-1:0] io;
     logic [QuotaW-1:0] core;
   } quota_t;
+
+  // walks of the back-invalidation engine, started by the control block
+  typedef enum logic [1:0] {
+    WALK_SWEEP = 2'd0,
+    WALK_SCAN  = 2'd1,
+    WALK_CLEAR = 2'd2
+  } walk_e;
+
+  typedef struct packed {
+    walk_e            kind;
+    logic [CoreW-1:0] core;
+    logic [SetW-1:0]  set;
+  } walk_cmd_t;
+
+  // directory errors found by one pass that writes its row
+  typedef enum logic {
+    ECC_WORD_TAG = 1'b0,
+    ECC_WORD_SHR = 1'b1
+  } ecc_word_e;
+
+  typedef struct packed {
+    logic [EccPassW-1:0]  corr;
+    logic [EccPassW-1:0]  uncorr;
+    logic                 log_valid;
+    logic [SetW-1:0]      set;
+    logic [WayW-1:0]      way;
+    ecc_word_e            word;
+    logic                 marker;
+    logic [TagCheckW-1:0] syndrome;
+  } ecc_report_t;
+
+  // error injection into the next row written
+  typedef struct packed {
+    logic [WayW-1:0]      way;
+    logic                 two;
+    logic [EntryBitW-1:0] bit1;
+    logic [EntryBitW-1:0] bit0;
+  } ecc_inject_t;
+
+  // i/o bridge line operation to the trackers
+  typedef struct packed {
+    logic              write;
+    logic [LaW-1:0]    line;
+    logic              full;
+    logic [WdbW-1:0]   slot;
+    logic [IoTagW-1:0] tag;
+  } io_req_t;
+
+  // read data to the i/o bridge
+  typedef struct packed {
+    logic [IoTagW-1:0] tag;
+    logic              beat;
+    logic [BeatW-1:0]  data;
+  } io_rdat_t;
 
   /* verilator lint_on UNUSEDPARAM */
 
