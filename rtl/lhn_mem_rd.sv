@@ -94,7 +94,10 @@ module lhn_mem_rd
   mem_rd_disp_t                                defer_head;
   logic                                        defer_pop;
   logic                                        disp_valid;
+  // read data goes to the mesh only until the atomic unit and the i/o bridge are wired
+  /* verilator lint_off UNUSEDSIGNAL */
   mem_rd_disp_t                                disp;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                        defer_push_valid;
   logic                                        defer_push_ready;
 

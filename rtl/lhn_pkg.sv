@@ -319,6 +319,11 @@ package lhn_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // an unknown-tag marker is an invalid way whose sharer word reads unknown
+  function automatic logic entry_is_marker(input dir_entry_t entry);
+    return !entry.tag.valid && (entry.shr.mode == MODE_UNKNOWN);
+  endfunction
+
   // tracker number of a one-hot tracker vector
   function automatic logic [TrkW-1:0] trk_index(input logic [NumTrk-1:0] onehot);
     logic [TrkW-1:0] index;
@@ -355,6 +360,9 @@ package lhn_pkg;
     logic [CoreW-1:0] req_core;
     logic [TxnW-1:0]  req_txn;
     logic             lock_owned;
+    logic             slot_valid;
+    logic [WdbW-1:0]  slot;
+    logic             full;
   } dir_issue_t;
 
   // broadcast form of the invalidation part of a dispatch
@@ -417,16 +425,34 @@ package lhn_pkg;
     logic [WdbW-1:0]     slot;
   } snp_disp_t;
 
+  // where read data goes
+  typedef enum logic [1:0] {
+    RD_DEST_MESH = 2'd0,
+    RD_DEST_AMO  = 2'd1,
+    RD_DEST_IO   = 2'd2
+  } rd_dest_e;
+
   // memory read dispatch
   typedef struct packed {
-    logic [TrkW-1:0]  trk;
-    logic [HtagW-1:0] htag;
-    logic [LaW-1:0]   line;
-    logic [CoreW-1:0] req_core;
-    logic [TxnW-1:0]  req_txn;
-    grant_e           state;
-    logic             comp_follows;
+    rd_dest_e          dest;
+    logic [IoTagW-1:0] io_tag;
+    logic [TrkW-1:0]   trk;
+    logic [HtagW-1:0]  htag;
+    logic [LaW-1:0]    line;
+    logic [CoreW-1:0]  req_core;
+    logic [TxnW-1:0]   req_txn;
+    grant_e            state;
+    logic              comp_follows;
   } mem_rd_disp_t;
+
+  // a write data buffer line read out to the atomic unit or the i/o bridge
+  typedef struct packed {
+    logic [WdbW-1:0]   slot;
+    logic [TrkW-1:0]   trk;
+    rd_dest_e          dest;
+    logic [IoTagW-1:0] io_tag;
+    logic              release_slot;
+  } mem_fetch_t;
 
   // memory write request from a tracker
   typedef struct packed {
