@@ -23,4 +23,6 @@ rtl/lhn_rsp_collect.sv
 rtl/lhn_mem_rd.sv
 rtl/lhn_mem_wr.sv
 rtl/lhn_mem_if.sv
+rtl/lhn_ctrl_seq.sv
+rtl/lhn_ctrl.sv
 rtl/lhn_top.sv

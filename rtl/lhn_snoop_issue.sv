@@ -14,6 +14,8 @@ module lhn_snoop_issue
 
     // control
     input  logic [NumCores-1:0] ctrl_snp_domain_mask,
+    input  logic                ctrl_snp_bcast_hold,
+    output logic                snp_ctrl_bcast_idle,
     output logic [NumCores-1:0] snp_ctrl_bcast_pending,
     output logic [NumCores-1:0] snp_ctrl_named_pending,
 
@@ -186,12 +188,17 @@ module lhn_snoop_issue
   assign cand_disp[SRC_BI] = bi_snp_disp;
   assign cand_fwd_done[SRC_BI] = bi_fwd_done_q;
 
-  // a source whose next flit is a broadcast stands aside while every slot is busy
+  // a source whose next flit is a broadcast stands aside while every slot is busy or
+  // broadcasts are held for a join
+  logic bcast_open;
+
+  assign bcast_open = bslot_avail && !ctrl_snp_bcast_hold;
+
   always_comb begin
     for (int i = 0; i < NumSources; i++) begin
       cand_fwd_next[i] = cand_disp[i].fwd_valid && !cand_fwd_done[i];
       cand_bcast_next[i] = !cand_fwd_next[i] && (cand_disp[i].bcast != BC_NONE);
-      cand_req[i] = cand_valid[i] && (!cand_bcast_next[i] || bslot_avail);
+      cand_req[i] = cand_valid[i] && (!cand_bcast_next[i] || bcast_open);
     end
   end
 
@@ -363,6 +370,8 @@ module lhn_snoop_issue
     end
   end
 
+  assign snp_ctrl_bcast_idle = (bslot_busy_q == '0) && !bcast_send;
+
   always_comb begin
     snp_ctrl_bcast_pending = '0;
     for (int s = 0; s < NumBcastSlots; s++) begin
@@ -461,9 +470,10 @@ module lhn_snoop_issue
     end
   end
 
+  // a named snoop is pending from the cycle its flit is at the port
   always_comb begin
     for (int i = 0; i < NumCores; i++) begin
-      snp_ctrl_named_pending[i] = (outstanding_q[i] != '0);
+      snp_ctrl_named_pending[i] = (outstanding_q[i] != '0) || outstanding_inc[i];
     end
   end
 

@@ -24,6 +24,10 @@ module lhn_snoop_issue_chk
     input snp_disp_t                                       bi_snp_disp,
     input logic                                            snp_bi_ready,
     input logic      [     NumCores-1:0]                   ctrl_snp_domain_mask,
+    input logic                                            ctrl_snp_bcast_hold,
+    input logic                                            snp_ctrl_bcast_idle,
+    input logic      [     NumCores-1:0]                   snp_ctrl_bcast_pending,
+    input logic      [     NumCores-1:0]                   snp_ctrl_named_pending,
     input logic                                            bcast_send,
     input snp_disp_t                                       sel_disp,
     input logic      [NumBcastSlots-1:0]                   bslot_busy_q,
@@ -231,6 +235,26 @@ module lhn_snoop_issue_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     snp_trk_bdone_valid |-> (snp_trk_bdone_htag == bdone_htag_q));
 
+  // join hold and the control block's view of snoops in flight
+  bcast_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_snp_bcast_hold |-> !bcast_send);
+
+  bcast_idle_no_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_ctrl_bcast_idle |-> ((slot_out_q == '0) && !port_bcast));
+
+  bcast_idle_no_send :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_ctrl_bcast_idle |=> !port_bcast);
+
+  bcast_pending_at_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_bcast |-> ((hn_mesh_snp_flit.dest & ~snp_ctrl_bcast_pending) == '0));
+
+  named_pending_at_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (hn_mesh_snp_valid && !port_bcast) |->
+      ((hn_mesh_snp_flit.dest & ~snp_ctrl_named_pending) == '0));
+
   // outstanding named snoops
   for (genvar core = 0; core < NumCores; core++) begin : g_core
     outstanding_no_underflow :
@@ -249,35 +273,39 @@ endmodule
 bind lhn_snoop_issue lhn_snoop_issue_chk #(
     .OutstandingW(OutstandingW)
 ) u_snoop_issue_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .dir_snp_valid_d5    (dir_snp_valid_d5),
-    .dir_snp_disp_d5     (dir_snp_disp_d5),
-    .disp_push_valid     (disp_push_valid),
-    .disp_push_ready     (disp_push_ready),
-    .dir_bypass          (dir_bypass),
-    .dir_consume         (dir_consume),
-    .sel_last            (sel_last),
-    .send                (send),
-    .credit_q            (credit_q),
-    .mesh_hn_snp_credit  (mesh_hn_snp_credit),
-    .hn_mesh_snp_valid   (hn_mesh_snp_valid),
-    .hn_mesh_snp_flit    (hn_mesh_snp_flit),
-    .bi_snp_valid        (bi_snp_valid),
-    .bi_snp_disp         (bi_snp_disp),
-    .snp_bi_ready        (snp_bi_ready),
-    .ctrl_snp_domain_mask(ctrl_snp_domain_mask),
-    .bcast_send          (bcast_send),
-    .sel_disp            (sel_disp),
-    .bslot_busy_q        (bslot_busy_q),
-    .rsp_snp_bdone_valid (rsp_snp_bdone_valid),
-    .rsp_snp_bdone_slot  (rsp_snp_bdone_slot),
-    .snp_trk_bcast_valid (snp_trk_bcast_valid),
-    .snp_trk_bcast_htag  (snp_trk_bcast_htag),
-    .snp_trk_bcast_acks  (snp_trk_bcast_acks),
-    .snp_trk_bdone_valid (snp_trk_bdone_valid),
-    .snp_trk_bdone_htag  (snp_trk_bdone_htag),
-    .outstanding_inc     (outstanding_inc),
-    .outstanding_dec     (outstanding_dec),
-    .outstanding_q       (outstanding_q)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .dir_snp_valid_d5      (dir_snp_valid_d5),
+    .dir_snp_disp_d5       (dir_snp_disp_d5),
+    .disp_push_valid       (disp_push_valid),
+    .disp_push_ready       (disp_push_ready),
+    .dir_bypass            (dir_bypass),
+    .dir_consume           (dir_consume),
+    .sel_last              (sel_last),
+    .send                  (send),
+    .credit_q              (credit_q),
+    .mesh_hn_snp_credit    (mesh_hn_snp_credit),
+    .hn_mesh_snp_valid     (hn_mesh_snp_valid),
+    .hn_mesh_snp_flit      (hn_mesh_snp_flit),
+    .bi_snp_valid          (bi_snp_valid),
+    .bi_snp_disp           (bi_snp_disp),
+    .snp_bi_ready          (snp_bi_ready),
+    .ctrl_snp_domain_mask  (ctrl_snp_domain_mask),
+    .ctrl_snp_bcast_hold   (ctrl_snp_bcast_hold),
+    .snp_ctrl_bcast_idle   (snp_ctrl_bcast_idle),
+    .snp_ctrl_bcast_pending(snp_ctrl_bcast_pending),
+    .snp_ctrl_named_pending(snp_ctrl_named_pending),
+    .bcast_send            (bcast_send),
+    .sel_disp              (sel_disp),
+    .bslot_busy_q          (bslot_busy_q),
+    .rsp_snp_bdone_valid   (rsp_snp_bdone_valid),
+    .rsp_snp_bdone_slot    (rsp_snp_bdone_slot),
+    .snp_trk_bcast_valid   (snp_trk_bcast_valid),
+    .snp_trk_bcast_htag    (snp_trk_bcast_htag),
+    .snp_trk_bcast_acks    (snp_trk_bcast_acks),
+    .snp_trk_bdone_valid   (snp_trk_bdone_valid),
+    .snp_trk_bdone_htag    (snp_trk_bdone_htag),
+    .outstanding_inc       (outstanding_inc),
+    .outstanding_dec       (outstanding_dec),
+    .outstanding_q         (outstanding_q)
 );

@@ -73,7 +73,7 @@ module lhn_top
     input  logic                mem_hn_rlast,
     output logic                hn_mem_rready,
 
-    // the i/o bridge and the control block are not built, so their inputs are unused
+    // the i/o bridge is not built, so its inputs are unused
     /* verilator lint_off UNUSEDSIGNAL */
 
     // i/o slave, write address
@@ -114,6 +114,7 @@ module lhn_top
     output logic [         1:0] hn_io_rresp,
     output logic                hn_io_rlast,
     input  logic                io_hn_rready,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // apb
     input  logic                apb_hn_psel,
@@ -126,11 +127,9 @@ module lhn_top
     output logic                hn_apb_pslverr,
 
     output logic hn_irq
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic                                  rst_sync_n;
-  logic                                  apb_ready_q;
 
   // ingress to trackers
   logic                                  ing_trk_core_valid;
@@ -204,11 +203,9 @@ module lhn_top
   logic          [   HtagW-1:0]          snp_trk_bdone_htag;
   logic                                  rsp_snp_bdone_valid;
   logic          [  BslotW-1:0]          rsp_snp_bdone_slot;
-  // read by the domain-exit sequencer of the control block, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic          [NumCores-1:0]          snp_ctrl_bcast_pending;
   logic          [NumCores-1:0]          snp_ctrl_named_pending;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  snp_ctrl_bcast_idle;
 
   // response collection
   logic                                  rsp_trk_ack_valid;
@@ -237,16 +234,38 @@ module lhn_top
   dat_flit_t                             mem_out_dat_flit;
   logic                                  out_mem_dat_ready;
 
-  // settings held at their reset values until the control block is built
+  // control block
   quota_t                                ctrl_trk_quota;
   logic          [ DirWays-1:0]          ctrl_dir_retired_ways;
   logic          [NumCores-1:0]          ctrl_snp_domain_mask;
+  logic                                  ctrl_snp_bcast_hold;
+  logic                                  ing_ctrl_core_busy;
+  logic                                  trk_ctrl_core_busy;
+  quota_t                                trk_ctrl_usage;
+  logic                                  bi_ctrl_walk_ready;
+  logic                                  bi_ctrl_walk_done;
+  logic                                  dir_ctrl_ecc_valid;
+  ecc_report_t                           dir_ctrl_ecc;
+  logic                                  dir_ctrl_inject_done;
+  // read by units whose ports are wired at merge
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [NumCores-1:0]          ctrl_ing_refuse;
+  logic          [   CoreW-1:0]          ctrl_query_core;
+  logic                                  ctrl_bi_walk_valid;
+  walk_cmd_t                             ctrl_bi_walk;
+  logic                                  ctrl_dir_inject_valid;
+  ecc_inject_t                           ctrl_dir_inject;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ctrl_trk_quota.core = QuotaCoreDefault;
-  assign ctrl_trk_quota.io = QuotaIoDefault;
-  assign ctrl_trk_quota.evict = QuotaEvictDefault;
-  assign ctrl_dir_retired_ways = '0;
-  assign ctrl_snp_domain_mask = '1;
+  // driven here until the unit's port is wired
+  assign ing_ctrl_core_busy = 1'b0;
+  assign trk_ctrl_core_busy = 1'b0;
+  assign trk_ctrl_usage = '0;
+  assign bi_ctrl_walk_ready = 1'b0;
+  assign bi_ctrl_walk_done = 1'b0;
+  assign dir_ctrl_ecc_valid = 1'b0;
+  assign dir_ctrl_ecc = '0;
+  assign dir_ctrl_inject_done = 1'b0;
 
   lhn_rst_sync u_rst_sync (
       .clk       (clk),
@@ -392,6 +411,8 @@ module lhn_top
       .rsp_snp_ack_src       (rsp_snp_ack_src),
       .rsp_snp_ack_htag      (rsp_snp_ack_htag),
       .ctrl_snp_domain_mask  (ctrl_snp_domain_mask),
+      .ctrl_snp_bcast_hold   (ctrl_snp_bcast_hold),
+      .snp_ctrl_bcast_idle   (snp_ctrl_bcast_idle),
       .rsp_snp_bdone_valid   (rsp_snp_bdone_valid),
       .rsp_snp_bdone_slot    (rsp_snp_bdone_slot),
       .snp_trk_bcast_valid   (snp_trk_bcast_valid),
@@ -517,18 +538,40 @@ module lhn_top
   assign hn_io_rresp = '0;
   assign hn_io_rlast = 1'b0;
 
-  // control block not built: every apb access completes with an error once out of reset
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      apb_ready_q <= 1'b0;
-    end else begin
-      apb_ready_q <= 1'b1;
-    end
-  end
-
-  assign hn_apb_prdata = '0;
-  assign hn_apb_pready = apb_ready_q;
-  assign hn_apb_pslverr = apb_ready_q;
-  assign hn_irq = 1'b0;
+  lhn_ctrl u_ctrl (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .apb_hn_psel           (apb_hn_psel),
+      .apb_hn_penable        (apb_hn_penable),
+      .apb_hn_pwrite         (apb_hn_pwrite),
+      .apb_hn_paddr          (apb_hn_paddr),
+      .apb_hn_pwdata         (apb_hn_pwdata),
+      .hn_apb_prdata         (hn_apb_prdata),
+      .hn_apb_pready         (hn_apb_pready),
+      .hn_apb_pslverr        (hn_apb_pslverr),
+      .ctrl_irq              (hn_irq),
+      .dir_init_done         (dir_init_done),
+      .ctrl_dir_retired_ways (ctrl_dir_retired_ways),
+      .dir_ctrl_ecc_valid    (dir_ctrl_ecc_valid),
+      .dir_ctrl_ecc          (dir_ctrl_ecc),
+      .ctrl_dir_inject_valid (ctrl_dir_inject_valid),
+      .ctrl_dir_inject       (ctrl_dir_inject),
+      .dir_ctrl_inject_done  (dir_ctrl_inject_done),
+      .ctrl_trk_quota        (ctrl_trk_quota),
+      .trk_ctrl_usage        (trk_ctrl_usage),
+      .ctrl_ing_refuse       (ctrl_ing_refuse),
+      .ctrl_query_core       (ctrl_query_core),
+      .ing_ctrl_core_busy    (ing_ctrl_core_busy),
+      .trk_ctrl_core_busy    (trk_ctrl_core_busy),
+      .ctrl_snp_domain_mask  (ctrl_snp_domain_mask),
+      .ctrl_snp_bcast_hold   (ctrl_snp_bcast_hold),
+      .snp_ctrl_bcast_idle   (snp_ctrl_bcast_idle),
+      .snp_ctrl_named_pending(snp_ctrl_named_pending),
+      .snp_ctrl_bcast_pending(snp_ctrl_bcast_pending),
+      .ctrl_bi_walk_valid    (ctrl_bi_walk_valid),
+      .ctrl_bi_walk          (ctrl_bi_walk),
+      .bi_ctrl_walk_ready    (bi_ctrl_walk_ready),
+      .bi_ctrl_walk_done     (bi_ctrl_walk_done)
+  );
 
 endmodule

@@ -48,6 +48,8 @@ module tb_shr_snp;
   snp_disp_t                bi_snp_disp;
   logic                     snp_bi_ready;
   logic      [NumCores-1:0] ctrl_snp_domain_mask;
+  logic                     ctrl_snp_bcast_hold;
+  logic                     snp_ctrl_bcast_idle;
   logic      [NumCores-1:0] snp_ctrl_bcast_pending;
   logic      [NumCores-1:0] snp_ctrl_named_pending;
   logic                     rsp_snp_ack_valid;
@@ -84,6 +86,8 @@ module tb_shr_snp;
       .bi_snp_disp           (bi_snp_disp),
       .snp_bi_ready          (snp_bi_ready),
       .ctrl_snp_domain_mask  (ctrl_snp_domain_mask),
+      .ctrl_snp_bcast_hold   (ctrl_snp_bcast_hold),
+      .snp_ctrl_bcast_idle   (snp_ctrl_bcast_idle),
       .snp_ctrl_bcast_pending(snp_ctrl_bcast_pending),
       .snp_ctrl_named_pending(snp_ctrl_named_pending),
       .rsp_snp_ack_valid     (rsp_snp_ack_valid),
@@ -175,6 +179,16 @@ module tb_shr_snp;
   int unsigned                mask_mode;
   logic        [NumCores-1:0] mask_force;
   bit                         mask_forced;
+
+  // broadcast hold as the unit saw it in the previous cycle, and the idle flag it gave
+  bit                         hold_prev;
+  int unsigned                hold_pct;
+  bit                         hold_forced;
+  bit                         idle_prev;
+  bit                         slots_busy_prev;
+  int unsigned                hold_cycles;
+  int unsigned                held_named_flits;
+  int unsigned                idle_cycles;
 
   // whether each ack in flight to the unit answers a named snoop
   bit                         outstanding_ack_named  [            $];
@@ -457,15 +471,35 @@ module tb_shr_snp;
     end
   endtask
 
+  // a named snoop is pending from the cycle its flit is at the port until its ack is seen
   task automatic check_named();
+    logic [NumCores-1:0] at_port;
+    at_port = '0;
+    if (hn_mesh_snp_valid && hn_mesh_snp_flit.op != SNP_BCAST_COUNTED &&
+        hn_mesh_snp_flit.op != SNP_BCAST_FULL) begin
+      at_port = hn_mesh_snp_flit.dest;
+    end
     for (int i = 0; i < NumCores; i++) begin
       if (int'(u_dut.outstanding_q[i]) != outstanding_model[i]) begin
         finish_fail($sformatf("outstanding count of core %0d", i));
       end
-      if (snp_ctrl_named_pending[i] != (outstanding_model[i] != 0)) begin
+      if (snp_ctrl_named_pending[i] != (outstanding_model[i] != 0 || at_port[i])) begin
         finish_fail($sformatf("named pending of core %0d", i));
       end
     end
+  endtask
+
+  // no broadcast leaves while held, and idle means no slot held and none sent in that cycle
+  task automatic check_hold(input snp_flit_t f, input bit valid);
+    bit bcast_at_port;
+    bcast_at_port = valid && (f.op == SNP_BCAST_COUNTED || f.op == SNP_BCAST_FULL);
+    if (hold_prev && bcast_at_port) finish_fail("broadcast sent while held");
+    if (hold_prev && valid && !bcast_at_port) held_named_flits++;
+    if (hold_prev) hold_cycles++;
+    if (idle_prev != (!slots_busy_prev && !bcast_at_port)) begin
+      finish_fail($sformatf("broadcast idle %0d, expected %0d", idle_prev, !idle_prev));
+    end
+    if (idle_prev) idle_cycles++;
   endtask
 
   // next response: the first due event in list order, so reports overtake each other
@@ -501,6 +535,10 @@ module tb_shr_snp;
       mesh_hn_snp_credit <= 1'b0;
       ctrl_snp_domain_mask <= '1;
       mask_prev = '1;
+      ctrl_snp_bcast_hold <= 1'b0;
+      hold_prev = 0;
+      idle_prev = 1;
+      slots_busy_prev = 0;
       foreach (issue_pipe[i]) issue_pipe[i] = -1;
     end else begin
       cycle++;
@@ -511,8 +549,11 @@ module tb_shr_snp;
       if (!snp_trk_ready) ready_low++;
 
       // flit at the port, then the slots and pending mask it leaves
+      check_hold(hn_mesh_snp_flit, hn_mesh_snp_valid);
       if (hn_mesh_snp_valid) port_flit(hn_mesh_snp_flit);
       check_bcast_pending();
+      idle_prev = snp_ctrl_bcast_idle;
+      slots_busy_prev = (slots_in_use != 0);
       if (slots_in_use == NumBcastSlots) slots_full_cycles++;
       if (u_dut.bi_fwd_done_q && bi_snp_valid && bi_snp_disp.bcast != BC_NONE && !snp_bi_ready) begin
         bi_split_cycles++;
@@ -551,6 +592,16 @@ module tb_shr_snp;
         bi_dispatches++;
       end
       if (snp_bi_ready && bi_snp_valid) bi_in_flight--;
+
+      // broadcast hold for the next cycle
+      hold_prev = ctrl_snp_bcast_hold;
+      if (hold_forced) begin
+        ctrl_snp_bcast_hold <= 1'b1;
+      end else if (hold_pct != 0 && $urandom_range(999) < hold_pct) begin
+        ctrl_snp_bcast_hold <= !ctrl_snp_bcast_hold;
+      end else if (hold_pct == 0) begin
+        ctrl_snp_bcast_hold <= 1'b0;
+      end
 
       // domain mask for the next cycle
       mask_prev = ctrl_snp_domain_mask;
@@ -707,6 +758,11 @@ module tb_shr_snp;
     bdone_release = -1;
     mask_mode = 0;
     mask_forced = 0;
+    hold_pct = 0;
+    hold_forced = 0;
+    hold_cycles = 0;
+    held_named_flits = 0;
+    idle_cycles = 0;
     directed_d5_cycle = 0;
     directed_first_cycle = 0;
     slots_in_use = 0;
@@ -772,6 +828,26 @@ module tb_shr_snp;
     wait_quiet();
     mask_forced = 0;
     repeat (2) @(posedge clk);
+
+    // a held broadcast waits while a victim's named snoop goes out, and goes once released
+    hold_forced = 1;
+    repeat (2) @(posedge clk);
+    bcast_base = bcast_flits_seen;
+    d = plain_disp(alloc_trk());
+    d.bcast = BC_FULL;
+    send_dir(d);
+    d = plain_disp(alloc_trk());
+    d.fwd_valid = 1'b1;
+    d.fwd_op = SNP_TO_HOME;
+    d.fwd_core = 6'd21;
+    send_bi(d);
+    repeat (30) @(posedge clk);
+    if (bcast_flits_seen != bcast_base) finish_fail("broadcast sent while held");
+    if (bi_expected.size() != 0) finish_fail("victim snoop held behind a held broadcast");
+    if (snp_ctrl_bcast_idle != 1'b1) finish_fail("not idle with broadcasts held and no slot");
+    hold_forced = 0;
+    wait_quiet();
+    if (bcast_flits_seen != bcast_base + 1) finish_fail("held broadcast not sent after release");
 
     // slot exhaustion: ten broadcasts with no delivery report
     bdone_hold = 1;
@@ -852,8 +928,10 @@ module tb_shr_snp;
       bdone_max  = (phase % 2 == 1) ? 120 : 40;
       bcast_pct  = (phase % 2 == 1) ? 8 : 30;
       mask_mode  = phase % 3;
+      hold_pct   = (phase % 2 == 0) ? 30 : 0;
       repeat (Cycles / 6) @(posedge clk);
     end
+    hold_pct   = 0;
     traffic_on = 0;
     credit_pct = 100;
     repeat (100) @(posedge clk);
@@ -866,6 +944,8 @@ module tb_shr_snp;
     $display("%0d and %0d cycles with a pipeline or victim forward sent and its broadcast waiting",
              dir_split_cycles, bi_split_cycles);
     $display("%0d cycles with snp_trk_ready low", ready_low);
+    $display("%0d cycles with broadcasts held, %0d named flits sent meanwhile, %0d idle cycles",
+             hold_cycles, held_named_flits, idle_cycles);
     if (dir_expected.size() != 0 || bi_expected.size() != 0) finish_fail("flits missing");
     if (events.size() != 0) finish_fail("responses still pending");
     foreach (outstanding_model[i]) begin
@@ -878,6 +958,7 @@ module tb_shr_snp;
     if (slots_full_cycles == 0) finish_fail("broadcast slots never ran out");
     if (dir_split_cycles == 0 || bi_split_cycles == 0) finish_fail("split dispatches not seen");
     if (dir_dispatches < 1000 || bi_dispatches < 1000) finish_fail("too little traffic");
+    if (hold_cycles < 1000 || held_named_flits < 100) finish_fail("too little traffic under hold");
     if (bcast_counted_seen < 500 || bcast_full_seen < 100 || bcast_excl_seen < 200) begin
       finish_fail("too few broadcasts");
     end
