@@ -48,20 +48,20 @@ Control registers against traffic
      - The mask bit is cleared only after the core's named snoops have been
        answered, and ``DONE`` is set only after every broadcast that included
        the core has been reported delivered.
-     - Not built
+     - Built
    * - ``DOMAIN_CTL`` join while a broadcast is in flight
      - New broadcasts wait, the mask bit is set after the last delivery
        report, and the waiting broadcasts then use the new mask. A full-ack
        broadcast takes its mask and its ack count in the same cycle.
-     - Not built
+     - Built
    * - Leave scan and way sweep requested together
      - The back-invalidation engine runs one walk at a time, in the order in
        which the writes were accepted.
-     - Not built
+     - Built
    * - Second ``DOMAIN_CTL`` write or a second retiring ``WAY_RETIRE`` write
        while the first operation runs
      - Refused with ``hn_apb_pslverr``.
-     - Not built
+     - Built
    * - ``ECC_CTL`` marker clear against requests to the same set
      - The clear is one directory pass, ordered against the requests by the
        set hazard. A request ordered before it is served as an unknown entry,
@@ -74,15 +74,15 @@ Control registers against traffic
    * - Status event and W1C write to the same ``IRQ_STS`` or ``ECC_LOG.VALID``
        bit in one cycle
      - The bit stays set, and ``ECC_LOG`` holds the new error.
-     - Not built
+     - Built
    * - Error count and W1C write to the same ``ECC_STS`` field in one cycle
      - The field is cleared and the new errors are counted, so it reads the
        number counted in that cycle.
-     - Not built
+     - Built
    * - Register writes during the directory clear after reset
      - Accepted. Domain operations, sweeps and marker clears start when the
        clear has finished.
-     - Not built
+     - Built
 
 Trackers and credits
 ~~~~~~~~~~~~~~~~~~~~

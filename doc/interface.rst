@@ -332,13 +332,15 @@ a write to it awaits BRESP. A non-OKAY response is not expected and is ignored.
 AXI4 I/O slave and APB
 ----------------------
 
-The I/O bridge, the atomic unit and the control block are not built in this
+The I/O bridge and the atomic unit are not built in this
 release. The I/O slave accepts no transfer (every ready and valid is held low).
-While the block is out of reset every APB access completes in one cycle with
-``hn_apb_pslverr`` set and ``hn_apb_prdata`` zero, and while it is in reset
-``hn_apb_pready`` is low. ``hn_irq`` is held low. ``REQ_AMO`` is answered with
-``RSPO_ERROR``. The register map that the control block will implement is
-given under Control registers.
+``REQ_AMO`` is answered with ``RSPO_ERROR``.
+
+The ``apb_hn_*`` and ``hn_apb_*`` ports are an APB slave with 12-bit addresses
+and 32-bit data, without ``PPROT`` and ``PSTRB``. Every access completes in its
+first access cycle, with ``hn_apb_pslverr`` asserted when it is refused. The
+registers, the refusal rules and ``hn_irq`` are given under Control
+registers.
 
 Idle latency
 ------------

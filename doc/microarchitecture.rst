@@ -645,6 +645,13 @@ dispatch behind it waits too, because the queue is in order. A dispatch whose
 named snoop has gone out stays at the head of its source until its broadcast
 has been sent. A broadcast flit is sent even when its mask is empty.
 
+While ``ctrl_snp_bcast_hold`` is high no broadcast flit is registered. A
+source whose next flit is a broadcast then stands aside exactly as it does
+when every slot is held, so named snoops and invalidations of other dispatches
+still go out. ``snp_ctrl_bcast_idle`` is high in a cycle in which no slot is
+held and no broadcast flit is being registered. With the hold high, the flag
+stays high from the first cycle in which the last slot is free.
+
 ``snp_trk_bcast_valid`` is asserted in the cycle after a broadcast flit is
 presented at the port, with the dispatch's home tag. For ``SNP_BCAST_FULL``
 ``snp_trk_bcast_acks`` is the population of the flit's ``dest``, so the count
@@ -661,7 +668,9 @@ Snoops in flight
 ~~~~~~~~~~~~~~~~
 
 The unit counts, per core, the named snoops sent to it and not yet acked. A
-named snoop is counted from the cycle after its flit is at the port. Acks to
+named snoop is counted from the cycle after its flit is at the port, and it is
+already shown in ``snp_ctrl_named_pending`` in the cycle its flit is at the
+port. Acks to
 broadcasts must not lower these counts, and the response flit does not say
 which snoop an ack answers. The unit therefore records, per tracker, whether
 its dispatch broadcast and which core got its named snoop, when the first flit
@@ -671,7 +680,8 @@ on every core of a broadcasting dispatch getting either the named snoop or the
 broadcast, never both, which the exclusion of the named owner guarantees.
 
 For the domain-exit sequencer the unit provides ``snp_ctrl_named_pending``
-(bit ``c`` set while a named snoop to core ``c`` is unacked) and
+(bit ``c`` set from the cycle a named snoop to core ``c`` is at the port until
+its ack is seen) and
 ``snp_ctrl_bcast_pending`` (bit ``c`` set while a broadcast whose mask
 contains core ``c`` has not been reported delivered). A broadcast registered
 in cycle ``t`` took the mask of cycle ``t`` and appears in
@@ -749,13 +759,175 @@ Output arbitration
 alternates between the ingress and the trackers. Data-out carries the memory
 interface's beats.
 
+Control block
+-------------
+
+``lhn_ctrl`` holds the register map and answers the APB slave. Its
+sequencer, ``lhn_ctrl_seq``, runs domain leaves and joins and queues the walks
+of the back-invalidation engine. Both are reset by the synchronized reset of
+the slice.
+
+APB slave
+~~~~~~~~~
+
+``hn_apb_pready`` is a flop that is cleared in reset and set at the first edge
+after it. Address decode, refusal, write data checks and the read multiplexer
+are combinational in the access cycle, from ``apb_hn_paddr``,
+``apb_hn_pwdata`` and register state to ``hn_apb_prdata`` and
+``hn_apb_pslverr``. A write updates its register at the edge that ends the
+access cycle. The write checks that need state read the domain mask (the core's
+bit and whether any other bit is set), ``WAY_RETIRE`` and the busy flags of
+the sequencer.
+
+Domain sequencer
+~~~~~~~~~~~~~~~~
+
+The sequencer holds ``ctrl_snp_domain_mask``, ``ctrl_ing_refuse``,
+``ctrl_snp_bcast_hold`` and ``ctrl_query_core`` in flops. An accepted
+``DOMAIN_CTL`` write sets ``ctrl_query_core`` to its core and starts one of the
+two sequences below. ``DOMAIN_STS.BUSY`` is high from the cycle after the write
+until ``DONE`` is set, and ``IRQ_STS.DOMAIN_DONE`` is set with ``DONE``.
+
+.. list-table:: Leave of core ``c``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Action and exit
+   * - Write accepted
+     - ``ctrl_ing_refuse[c]`` is set and a scan of ``c`` is queued as a walk,
+       both in the cycle after the write.
+   * - Quiet
+     - Waits for ``dir_init_done``. The busy signals are ignored for three
+       cycles after ``ctrl_query_core`` has changed, then
+       ``ing_ctrl_core_busy`` and ``trk_ctrl_core_busy`` must both be low in
+       four consecutive cycles.
+   * - Walk
+     - The queued scan starts when it reaches the head of the walk queue.
+       Exits on ``bi_ctrl_walk_done`` of the scan.
+   * - Named
+     - Waits until ``snp_ctrl_named_pending[c]`` is low, and clears mask bit
+       ``c`` in that cycle, so the bit is clear from the next cycle.
+   * - Broadcast
+     - Waits until ``snp_ctrl_bcast_pending[c]`` is low, at the earliest in
+       the first cycle with the bit clear, then sets ``DONE``.
+
+A broadcast registered in the cycle the mask bit is cleared carries the old
+mask, and it is in ``snp_ctrl_bcast_pending`` from the next cycle, which is
+the first cycle the Broadcast state samples.
+
+The busy signals of the ingress and the trackers can each lag the query core
+and the state they report by up to three cycles, by different amounts. A
+request that moves from the ingress queue to a tracker can then read low on
+both for as many cycles as the two lags differ, and the four quiet cycles in a
+row cover that gap.
+
+.. list-table:: Join of core ``c``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Action and exit
+   * - Write accepted
+     - ``ctrl_snp_bcast_hold`` is high from the cycle after the write.
+   * - Hold
+     - Waits for ``dir_init_done`` and ``snp_ctrl_bcast_idle``, then sets mask
+       bit ``c`` and clears ``ctrl_ing_refuse[c]`` in the same cycle.
+   * - Drop
+     - One cycle later the hold falls and ``DONE`` is set.
+
+Walk queue
+~~~~~~~~~~
+
+A leave, a ``WAY_RETIRE`` write that sets a bit that was clear, and an
+``ECC_CTL`` write with ``CLEAR`` each push one ``walk_cmd_t`` into a queue of
+four entries in the cycle after the write. The queue never holds more than
+three, because a second walk of each kind is refused while the first is busy.
+The head is moved into the ``ctrl_bi_walk`` flop once ``dir_init_done`` is
+high and no walk is offered or running, and a scan at the head waits there
+until its leave has reached the Walk state, so later walks wait behind it.
+``ctrl_bi_walk_valid`` is held until ``bi_ctrl_walk_ready``, and the walk
+counts as running until ``bi_ctrl_walk_done``. The done pulse of a sweep clears
+``WAY_STS.BUSY`` and sets ``IRQ_STS.SWEEP_DONE``, and that of a marker clear
+clears ``ECC_CTL.BUSY``.
+
+Errors, injection and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dir_ctrl_ecc_valid`` and ``dir_ctrl_ecc`` are registered on entry, so a
+report is counted, logged and raises ``IRQ_STS.ECC_UNCORR`` in the cycle after
+it is presented. A W1C write of ``ECC_STS`` or ``ECC_LOG.VALID`` in that cycle
+meets the report as the concurrency rules give. Each counter adds the report's
+count to the old value, or to zero when its field is cleared in the same
+cycle, and saturates at 0xFFFF.
+
+``ctrl_dir_inject_valid`` is ``ECC_INJECT.ARM`` and ``ctrl_dir_inject`` its
+fields, both from flops. ``dir_ctrl_inject_done`` clears ``ARM`` at the edge
+that ends its cycle, unless a write to ``ECC_INJECT`` is accepted in that
+cycle, in which case the write decides.
+
+``hn_irq`` is a flop loaded with the OR of ``IRQ_STS`` and ``IRQ_EN``, so it
+follows them by one cycle.
+
+.. list-table:: Control block signals
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Signal
+     - Direction
+     - Timing
+   * - ``ctrl_dir_retired_ways``
+     - out
+     - Flop, from the cycle after the accepted ``WAY_RETIRE`` write.
+   * - ``ctrl_trk_quota``
+     - out
+     - Flops, from the cycle after the accepted ``TRK_QUOTA`` write. Reset to
+       the default quotas.
+   * - ``trk_ctrl_usage``
+     - in
+     - Read into ``hn_apb_prdata`` in the access cycle, not registered.
+   * - ``ctrl_ing_refuse``
+     - out
+     - Flops. Set in the cycle after an accepted leave, cleared in the cycle
+       a join sets the mask bit.
+   * - ``ctrl_query_core``
+     - out
+     - Flop, the core of the last accepted ``DOMAIN_CTL`` write.
+   * - ``ing_ctrl_core_busy``, ``trk_ctrl_core_busy``
+     - in
+     - Each may lag ``ctrl_query_core`` and its state by up to three cycles.
+   * - ``ctrl_snp_domain_mask``, ``ctrl_snp_bcast_hold``
+     - out
+     - Flops.
+   * - ``snp_ctrl_bcast_idle``, ``snp_ctrl_named_pending``,
+       ``snp_ctrl_bcast_pending``
+     - in
+     - Used in the cycle they are presented.
+   * - ``ctrl_bi_walk_valid``, ``ctrl_bi_walk``
+     - out
+     - Flops, held until ``bi_ctrl_walk_ready``. One walk at a time.
+   * - ``bi_ctrl_walk_done``
+     - in
+     - One-cycle pulse, taken only while a walk runs.
+   * - ``dir_ctrl_ecc_valid``, ``dir_ctrl_ecc``
+     - in
+     - Registered on entry and applied one cycle later.
+   * - ``ctrl_dir_inject_valid``, ``ctrl_dir_inject``
+     - out
+     - Flops. Valid from the cycle after the ``ARM`` write, low from the
+       cycle after ``dir_ctrl_inject_done``.
+   * - ``dir_ctrl_inject_done``
+     - in
+     - One-cycle pulse.
+   * - ``dir_init_done``
+     - in
+     - Level. Walks and the quiet and hold states wait for it.
+
 Signals for broadcasts and notices
 ----------------------------------
 
 The signals below connect the units for counted and full-ack broadcasts,
-notice claims and blocked sets. ``ctrl_snp_domain_mask`` is all ones while the
-control block is not built. ``snp_ctrl_named_pending`` and
-``snp_ctrl_bcast_pending`` are not read until it is.
+notice claims and blocked sets.
 
 .. list-table::
    :header-rows: 1
@@ -845,7 +1017,18 @@ control block is not built. ``snp_ctrl_named_pending`` and
      - snoop issue
      - control
      - ``NumCores``
-     - Cores with a named snoop not yet acked.
+     - Cores with a named snoop at the port or not yet acked.
+   * - ``ctrl_snp_bcast_hold``
+     - control
+     - snoop issue
+     - 1
+     - No broadcast flit is registered while high.
+   * - ``snp_ctrl_bcast_idle``
+     - snoop issue
+     - control
+     - 1
+     - No broadcast slot is held and no broadcast flit is registered in this
+       cycle.
    * - ``trk_mem_rd_valid``, ``trk_mem_rd``
      - trackers
      - memory interface
@@ -898,6 +1081,24 @@ and notice logic, beside the handshake and FIFO checks of every unit.
        and, for a full-ack broadcast, the population of its mask. The delivery
        report to the trackers follows the mesh's report by one cycle with the
        slot's tag.
+   * - ``lhn_snoop_issue_chk``
+     - No broadcast is registered while held. While idle no slot is held and
+       no broadcast reaches the port in the next cycle. Every core of a flit
+       at the port is shown pending, named or broadcast by the flit's kind.
+   * - ``lhn_ctrl_chk``
+     - ``hn_apb_pready`` is low in reset and high from the second cycle after
+       it, an access phase follows a setup phase, ``hn_apb_prdata`` and
+       ``hn_apb_pslverr`` are zero outside an access phase, writes and
+       refused accesses read zero, and unaligned accesses are refused.
+       ``hn_irq`` follows ``IRQ_STS`` and ``IRQ_EN`` by one cycle, and an
+       injection report disarms the injection.
+   * - ``lhn_ctrl_seq_chk``
+     - A mask bit falls only for a refused core whose named-pending bit was
+       low, rises only while the hold is high and broadcasts are idle, and
+       at most one bit changes per cycle. The mask is never empty. A leave
+       sets ``DONE`` only with the core's broadcast-pending bit low. Walks
+       start one at a time, in the order their writes were accepted, only
+       after ``dir_init_done``, and a scan only of a refused core.
    * - ``lhn_snoop_issue_chk``
      - In every dispatch ``bcast`` is a defined value, a named core is the
        excluded core of its broadcast, a full-ack broadcast has no exclusion,

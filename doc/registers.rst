@@ -1,14 +1,13 @@
 Control registers
 -----------------
 
-The control block is not built in this release, and its register map below is
-the specification from which it is to be built and verified.
-
 Software reaches the control block through an APB slave with 32-bit data
 (``ApbDataW``) and a 12-bit byte address (``ApbAddrW``). Every register is one
 32-bit word at a word-aligned offset. ``hn_apb_pready`` is low while the block
-is in reset and high at all other times, so every access outside reset
-completes in its first access cycle. A write takes effect at the rising edge
+is in reset and in the first cycle after it, and high at all other times. An
+access needs a setup cycle before its access cycle, so every access outside
+reset completes in its first access cycle, including one whose setup cycle is
+the first cycle after reset. A write takes effect at the rising edge
 that ends its access cycle, and "the cycle after the write" below is the first
 cycle after that edge. A read returns the state at the start of its access
 cycle.

@@ -30,20 +30,24 @@ module lhn_ctrl_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q        <= 1'b0;
-      setup_q       <= 1'b0;
-      enable_q      <= 1'b0;
       irq_pending_q <= 1'b0;
     end else begin
       live_q        <= 1'b1;
-      setup_q       <= apb_hn_psel && !apb_hn_penable;
-      enable_q      <= apb_hn_penable;
       irq_pending_q <= ((irq_sts_q & irq_en_q) != '0);
     end
   end
 
+  // the bus is sampled in reset too, because a master may set up an access while the
+  // slice is still held by its reset synchronizer
+  always_ff @(posedge clk) begin
+    setup_q  <= apb_hn_psel && !apb_hn_penable;
+    enable_q <= apb_hn_penable;
+  end
+
   // handshake: ready from the second cycle out of reset, one access cycle, quiet outside it
+  // ready is checked from the second edge in reset, because flops start at random values
   apb_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !hn_apb_pready);
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !hn_apb_pready);
 
   apb_ready_out_of_reset :
   assert property (@(posedge clk) disable iff (!rst_n) live_q |-> hn_apb_pready);

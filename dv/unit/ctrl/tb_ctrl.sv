@@ -195,6 +195,7 @@ module tb_ctrl;
     named_prev = '0;
     irq_prev = 0;
     inject_in_access = 0;
+    acc_seen.delete();
   endfunction
 
   // Every process below runs at the rising edge and sees the values of the cycle that ends,
@@ -216,6 +217,7 @@ module tb_ctrl;
       reset_cycle  = cycle;
     end else begin
       observe(t);
+      if (random_on) model_cycle(t);
 
       // directory clear
       dir_init_done <= (cycle >= reset_cycle + init_cycles);
@@ -308,6 +310,17 @@ module tb_ctrl;
   // next cycle is its access cycle and must complete it, and the task returns in the
   // cycle after that. Error reports set before an access last for its setup cycle, and
   // an injection report can be given in its access cycle.
+  typedef struct {
+    bit                  write;
+    logic [ApbAddrW-1:0] addr;
+    logic [ApbDataW-1:0] wdata;
+    logic [ApbDataW-1:0] rdata;
+    bit                  err;
+    int unsigned         cycle;
+  } access_t;
+
+  bit                         random_on;
+  access_t                    acc_seen         [$];
   int unsigned                access_cycle;
   bit                         last_err;
   logic        [ApbDataW-1:0] last_rdata;
@@ -326,10 +339,12 @@ module tb_ctrl;
     paddr   = addr;
     pwdata  = wdata;
     @(negedge clk);
-    penable   = 1'b1;
-    ecc_valid = 1'b0;
-    if (inject_in_access) inject_done = 1'b1;
-    inject_in_access = 0;
+    penable = 1'b1;
+    if (!random_on) begin
+      ecc_valid = 1'b0;
+      if (inject_in_access) inject_done = 1'b1;
+      inject_in_access = 0;
+    end
     #1;
     access_cycle = cycle;
     if (!pready) fail($sformatf("PREADY low in the access cycle of %h", addr));
@@ -341,12 +356,13 @@ module tb_ctrl;
     acc_quota = quota;
     acc_retired = retired_ways;
     acc_inject_valid = inject_valid;
+    acc_seen.push_back('{write, addr, wdata, last_rdata, last_err, access_cycle});
     if (write && prdata != '0) fail($sformatf("write to %h returned data %h", addr, prdata));
     if (last_err && prdata != '0) fail($sformatf("refused access to %h returned data", addr));
     @(negedge clk);
-    psel        = 1'b0;
-    penable     = 1'b0;
-    inject_done = 1'b0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    if (!random_on) inject_done = 1'b0;
   endtask
 
   task automatic wr(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data);
@@ -1022,6 +1038,310 @@ module tb_ctrl;
     if (inject_valid) fail("injection not disarmed by a write");
   endtask
 
+  // ------------------------------------------------------------------
+  // random accesses and reports against a model of the register map
+
+  logic        [DirWays-1:0] m_retired;
+  bit                        m_sweep_busy;
+  bit                        m_clear_busy;
+  logic        [   SetW-1:0] m_clear_set;
+  logic        [        7:0] m_quota      [3];
+  logic        [       15:0] m_corr;
+  logic        [       15:0] m_uncorr;
+  bit                        m_log_valid;
+  logic        [       31:0] m_log;
+  bit                        m_arm;
+  logic        [       31:0] m_inject;
+  logic        [        2:0] m_irq_sts;
+  logic        [        2:0] m_irq_en;
+  bit                        m_irq;
+  bit                        m_rep_valid;
+  ecc_report_t               m_rep;
+  walk_e                     m_walks      [$];
+  int unsigned               m_reads;
+  int unsigned               m_refused;
+  int unsigned               m_collisions;
+  int unsigned               m_sweeps;
+  bit                        report_hot;
+
+  function automatic void model_reset();
+    m_retired = '0;
+    m_sweep_busy = 0;
+    m_clear_busy = 0;
+    m_clear_set = '0;
+    m_quota = '{8'd64, 8'd16, 8'd16};
+    m_corr = '0;
+    m_uncorr = '0;
+    m_log_valid = 0;
+    m_log = '0;
+    m_arm = 0;
+    m_inject = '0;
+    m_irq_sts = '0;
+    m_irq_en = '0;
+    m_irq = 0;
+    m_rep_valid = 0;
+    m_walks.delete();
+  endfunction
+
+  // refusal and read data of an access, from the state at the start of its access cycle
+  function automatic void model_access(input access_t a, output bit err, output logic [31:0] rdata);
+    logic [31:0] d;
+    logic [ 7:0] reserve[3];
+    reserve = '{8'd8, 8'd2, 8'd8};
+    d = a.wdata;
+    err = 0;
+    rdata = '0;
+    if (a.addr[1:0] != 0 || !in_map(a.addr)) begin
+      err = 1;
+      return;
+    end
+    if (a.write) begin
+      case (a.addr)
+        DomainSts, DomainMaskLo, DomainMaskHi, WaySts, TrkQuotaSts, TrkUsage: err = 1;
+        DomainCtl: err = 1;
+        WayRetire: err = (d[15:0] == 16'hFFFF) || (((d[15:0] & ~m_retired) != 0) && m_sweep_busy);
+        TrkQuota: err = (d[9:8] == 2'd3) || (d[7:0] > 8'd96) || (d[7:0] < reserve[d[9:8]]);
+        EccCtl: err = d[31] && m_clear_busy;
+        EccInject:
+        err = d[31] && ((d[6:0] >= 7'd80) || (d[15] && ((d[14:8] >= 7'd80) || (d[14:8] == d[6:0]))));
+        default: err = 0;
+      endcase
+      return;
+    end
+    case (a.addr)
+      DomainMaskLo, DomainMaskHi: rdata = '1;
+      WayRetire: rdata = 32'(m_retired);
+      WaySts: rdata = m_sweep_busy ? 32'h2 : 32'h1;
+      TrkQuotaSts: rdata = {8'h0, m_quota[2], m_quota[1], m_quota[0]};
+      TrkUsage: rdata = {8'h0, 1'b0, usage.evict, 1'b0, usage.io, 1'b0, usage.core};
+      EccSts: rdata = {m_uncorr, m_corr};
+      EccLog: rdata = m_log_valid ? (m_log | LogValid) : m_log;
+      EccCtl: rdata = (m_clear_busy ? CtlBusy : 32'h0) | 32'(m_clear_set);
+      EccInject: rdata = m_arm ? (m_inject | InjArm) : m_inject;
+      IrqSts: rdata = 32'(m_irq_sts);
+      IrqEn: rdata = 32'(m_irq_en);
+      default: rdata = '0;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] saturate(input logic [16:0] sum);
+    return sum[16] ? 16'hFFFF : sum[15:0];
+  endfunction
+
+  // one cycle of the model: outputs of cycle t, then every event of t applied at its end
+  task automatic model_cycle(input int t);
+    access_t        a;
+    bit             acc;
+    bit             err;
+    logic    [31:0] rdata;
+    bit             ok;
+    logic    [31:0] d;
+    bit             corr_clear;
+    bit             uncorr_clear;
+    bit             log_clear;
+    bit             log_take;
+    logic    [ 2:0] irq_set;
+    logic    [ 2:0] irq_clear;
+    bit             irq_next;
+    walk_e          done_kind;
+
+    if (irq != m_irq) fail($sformatf("hn_irq %0d, model %0d", irq, m_irq));
+    if (retired_ways != m_retired) fail("retired ways output");
+    if ({1'b0, quota.core} != m_quota[0] || {1'b0, quota.io} != m_quota[1] ||
+        {1'b0, quota.evict} != m_quota[2]) begin
+      fail("quota outputs");
+    end
+    if (inject_valid != m_arm) fail("injection valid output");
+    if (m_arm && ({inject.way, inject.two, inject.bit1, 1'b0, inject.bit0} != m_inject[19:0])) begin
+      fail("injection fields");
+    end
+
+    // the access of this cycle against the model
+    acc = 0;
+    ok  = 0;
+    d   = '0;
+    if (psel && penable) begin
+      if (acc_seen.size() == 0) fail("access not recorded");
+      a = acc_seen[$];
+      if (a.cycle != t) fail("access cycle");
+      acc = 1;
+      model_access(a, err, rdata);
+      checks++;
+      if (a.err != err || a.rdata != rdata) begin
+        fail($sformatf(
+             "%s %h data %h: error %0d data %h, model error %0d data %h",
+             a.write ? "write" : "read",
+             a.addr,
+             a.wdata,
+             a.err,
+             a.rdata,
+             err,
+             rdata
+             ));
+      end
+      if (err) m_refused++;
+      if (!a.write) m_reads++;
+      ok = a.write && !err;
+      d  = a.wdata;
+    end
+
+    // clears and sets meeting in this cycle
+    corr_clear = ok && a.addr == EccSts && d[15:0] != 0;
+    uncorr_clear = ok && a.addr == EccSts && d[31:16] != 0;
+    log_clear = ok && a.addr == EccLog && d[31];
+    irq_clear = (ok && a.addr == IrqSts) ? d[2:0] : 3'b0;
+    irq_set = '0;
+    irq_next = ((m_irq_sts & m_irq_en) != 0);
+    if ((corr_clear || uncorr_clear || log_clear || irq_clear != 0) && m_rep_valid) m_collisions++;
+
+    // error report presented in the cycle before
+    log_take = m_rep_valid && m_rep.log_valid && (!m_log_valid || log_clear);
+    m_corr =
+        saturate({1'b0, corr_clear ? 16'h0 : m_corr} + (m_rep_valid ? 17'(m_rep.corr) : 17'h0));
+    m_uncorr = saturate({1'b0, uncorr_clear ? 16'h0 : m_uncorr} +
+                        (m_rep_valid ? 17'(m_rep.uncorr) : 17'h0));
+    if (log_take) begin
+      m_log = (32'(m_rep.syndrome) << 24) | (32'(m_rep.marker) << 17) | (32'(m_rep.word) << 16) |
+          (32'(m_rep.way) << 12) | 32'(m_rep.set);
+    end
+    m_log_valid = log_take || (m_log_valid && !log_clear);
+    if (m_rep_valid && m_rep.uncorr != 0) irq_set[0] = 1;
+    m_rep_valid = ecc_valid;
+    m_rep = ecc;
+
+    // walks finished in this cycle
+    if (walk_done) begin
+      if (m_walks.size() == 0) fail("walk done without a walk");
+      done_kind = m_walks.pop_front();
+      if (done_kind == WALK_SWEEP) begin
+        m_sweep_busy = 0;
+        irq_set[2]   = 1;
+        m_sweeps++;
+      end else begin
+        m_clear_busy = 0;
+      end
+    end
+
+    // injection report, unless a write to the register is accepted in the same cycle
+    if (inject_done && !(ok && a.addr == EccInject)) m_arm = 0;
+
+    // accepted writes
+    if (ok) begin
+      case (a.addr)
+        WayRetire: begin
+          if ((d[15:0] & ~m_retired) != 0) begin
+            m_sweep_busy = 1;
+            m_walks.push_back(WALK_SWEEP);
+          end
+          m_retired = d[15:0];
+        end
+        TrkQuota: m_quota[d[9:8]] = d[7:0];
+        EccCtl: begin
+          m_clear_set = d[10:0];
+          if (d[31]) begin
+            m_clear_busy = 1;
+            m_walks.push_back(WALK_CLEAR);
+          end
+        end
+        EccInject: begin
+          m_arm = d[31];
+          m_inject = d & 32'h000F_FF7F;
+        end
+        IrqEn: m_irq_en = d[2:0];
+        default: ;
+      endcase
+    end
+    m_irq_sts = (m_irq_sts & ~irq_clear) | irq_set;
+    m_irq = irq_next;
+  endtask
+
+  // random data with the fields that decide refusals near their limits
+  function automatic logic [31:0] random_wdata(input logic [ApbAddrW-1:0] addr);
+    logic [31:0] d;
+    d = $urandom;
+    case (addr)
+      WayRetire: begin
+        case ($urandom_range(
+            3
+        ))
+          0: d[15:0] = 16'hFFFF;
+          1: d[15:0] = m_retired & 16'($urandom);
+          2: d[15:0] = m_retired | (16'h1 << $urandom_range(15));
+          default: ;
+        endcase
+      end
+      TrkQuota: begin
+        d[9:8] = 2'($urandom_range(3));
+        d[7:0] = ($urandom_range(3) == 0) ? 8'($urandom) : 8'($urandom_range(100));
+      end
+      EccSts, IrqSts: if ($urandom_range(1) == 0) d = d & (32'h1 << $urandom_range(31));
+      EccLog: d[31] = ($urandom_range(3) != 0);
+      EccCtl: d[31] = ($urandom_range(2) == 0);
+      EccInject: begin
+        d[6:0]  = 7'($urandom_range(85));
+        d[14:8] = ($urandom_range(3) == 0) ? d[6:0] : 7'($urandom_range(85));
+      end
+      DomainCtl: d[7:6] = ($urandom_range(1) == 0) ? 2'd0 : 2'd3;
+      default: ;
+    endcase
+    return d;
+  endfunction
+
+  // reports and injection pulses in random cycles
+  always @(negedge clk) begin
+    if (random_on) begin
+      ecc_valid = ($urandom_range(99) < (report_hot ? 60 : 8));
+      ecc.corr = EccPassW'(($urandom_range(3) == 0) ? $urandom_range(63) : $urandom_range(2));
+      ecc.uncorr = EccPassW'(($urandom_range(2) == 0) ? $urandom_range(2) : 0);
+      ecc.log_valid = (ecc.uncorr != 0) && ($urandom_range(3) != 0);
+      ecc.set = SetW'($urandom);
+      ecc.way = WayW'($urandom);
+      ecc.word = ecc_word_e'($urandom_range(1));
+      ecc.marker = $urandom_range(1);
+      ecc.syndrome = TagCheckW'($urandom);
+      inject_done = ($urandom_range(99) < 5);
+      usage.core = QuotaW'($urandom_range(96));
+      usage.io = QuotaW'($urandom_range(96));
+      usage.evict = QuotaW'($urandom_range(96));
+    end
+  end
+
+  task automatic test_random();
+    logic        [ApbAddrW-1:0] addr;
+    int unsigned                pick;
+    apply_reset(30);
+    walk_ready_pct = 40;
+    walk_len_min   = 1;
+    walk_len_max   = 40;
+    model_reset();
+    m_reads = 0;
+    m_refused = 0;
+    m_collisions = 0;
+    m_sweeps = 0;
+    report_hot = 0;
+    random_on = 1;
+    for (int n = 0; n < 20000; n++) begin
+      if (n % 2000 == 0) report_hot = !report_hot;
+      pick = $urandom_range(99);
+      if (pick < 80) begin
+        addr = reg_addr[$urandom_range(NumRegs-1)];
+      end else if (pick < 90) begin
+        addr = reg_addr[$urandom_range(NumRegs-1)] + ApbAddrW'($urandom_range(3));
+      end else begin
+        addr = ApbAddrW'($urandom_range(1023) * 4);
+      end
+      apb($urandom_range(1), addr, random_wdata(addr));
+      if ($urandom_range(3) == 0) idle($urandom_range(3));
+    end
+    random_on   = 0;
+    ecc_valid   = 1'b0;
+    inject_done = 1'b0;
+    idle(2);
+    $display("%0d reads, %0d refused, %0d clears meeting a report, %0d sweeps", m_reads, m_refused,
+             m_collisions, m_sweeps);
+    if (m_collisions < 100 || m_sweeps < 100 || m_refused < 2000) fail("too few cases");
+  endtask
+
   initial begin
     psel = 1'b0;
     penable = 1'b0;
@@ -1029,6 +1349,8 @@ module tb_ctrl;
     paddr = '0;
     pwdata = '0;
     usage = '0;
+    random_on = 0;
+    report_hot = 0;
     ecc = '0;
     ecc_valid = 1'b0;
     inject_done = 1'b0;
@@ -1051,6 +1373,7 @@ module tb_ctrl;
       "domain": test_domain();
       "walk": test_walk();
       "ecc": test_ecc();
+      "random": test_random();
       default: fail($sformatf("unknown test %s", test));
     endcase
     $display("%0d checks in %0d cycles", checks, cycle);

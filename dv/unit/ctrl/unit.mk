@@ -30,3 +30,10 @@ ctrl_ecc_TOP := tb_ctrl
 ctrl_ecc_BUILD := ctrl_tb
 ctrl_ecc_FILES := $(CTRL_FILES)
 ctrl_ecc_ARGS := +name=ctrl_ecc +test=ecc +seed=4
+
+# random accesses, error reports, injection reports and walk ends against a model of the map
+TESTS += ctrl_random
+ctrl_random_TOP := tb_ctrl
+ctrl_random_BUILD := ctrl_tb
+ctrl_random_FILES := $(CTRL_FILES)
+ctrl_random_ARGS := +name=ctrl_random +test=random +seed=5
