@@ -923,6 +923,23 @@ follows them by one cycle.
      - in
      - Level. Walks and the quiet and hold states wait for it.
 
+.. list-table:: Timing of ``lhn_ctrl`` alone, slow corner, no wires (``make synth SYN_TOP=lhn_ctrl``)
+   :header-rows: 1
+
+   * - Path
+     - Slack
+   * - APB address and write data to ``hn_apb_pslverr``, the worst path of the unit
+     - +528 ps
+   * - APB address to ``hn_apb_prdata``
+     - +670 ps
+   * - APB inputs into the register flops
+     - +841 ps
+   * - Flop to flop
+     - +1,161 ps
+
+The unit has about 2,900 cells. Inputs and outputs are given 20% of the
+period each outside the unit, as in every unit's run.
+
 Signals for broadcasts and notices
 ----------------------------------
 
