@@ -650,7 +650,9 @@ source whose next flit is a broadcast then stands aside exactly as it does
 when every slot is held, so named snoops and invalidations of other dispatches
 still go out. ``snp_ctrl_bcast_idle`` is high in a cycle in which no slot is
 held and no broadcast flit is being registered. With the hold high, the flag
-stays high from the first cycle in which the last slot is free.
+stays high from the first cycle in which the last slot is free. The flag is
+combinational from the arbitration of its cycle and ends at the mask flops of
+the control block.
 
 ``snp_trk_bcast_valid`` is asserted in the cycle after a broadcast flit is
 presented at the port, with the dispatch's home tag. For ``SNP_BCAST_FULL``
@@ -695,12 +697,14 @@ cycle on. Named snoops still in the dispatch queue are not yet counted.
 
    * - Path
      - Slack
-   * - Mask population into ``snp_trk_bcast_acks`` (arrival 1,131 ps)
-     - +737 ps
-   * - Ack sorting into the per-core counts
-     - +534 ps
    * - ``bi_snp_valid`` to ``snp_bi_ready``, the worst path of the unit
-     - +335 ps
+     - +409 ps
+   * - Arbitration into ``snp_ctrl_bcast_idle``
+     - +414 ps
+   * - Ack sorting into the per-core counts
+     - +473 ps
+   * - Flop to flop, into the flit register
+     - +672 ps
 
 The unit has about 25,000 cells.
 

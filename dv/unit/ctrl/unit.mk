@@ -37,3 +37,12 @@ ctrl_random_TOP := tb_ctrl
 ctrl_random_BUILD := ctrl_tb
 ctrl_random_FILES := $(CTRL_FILES)
 ctrl_random_ARGS := +name=ctrl_random +test=random +seed=5
+
+# the control block with the real snoop issue: cores leave and join while named snoops and
+# broadcasts are in flight
+TESTS += ctrl_snp
+ctrl_snp_TOP := tb_ctrl_snp
+ctrl_snp_FILES := rtl/lhn_pkg.sv rtl/lhn_fifo.sv rtl/lhn_rr_arb.sv rtl/lhn_ctrl_seq.sv \
+	rtl/lhn_ctrl.sv rtl/lhn_snoop_issue.sv rtl/lhn_ctrl_chk.sv rtl/lhn_ctrl_seq_chk.sv \
+	rtl/lhn_snoop_issue_chk.sv dv/unit/ctrl/tb_ctrl_snp.sv
+ctrl_snp_ARGS := +name=ctrl_snp +seed=6
