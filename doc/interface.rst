@@ -208,8 +208,8 @@ A broadcast (``SNP_BCAST_COUNTED`` or ``SNP_BCAST_FULL``, form
 ``DEST_BROADCAST``) is one flit. For a counted broadcast ``dest`` is the domain
 mask less the owner of the counted entry, when the entry has an owner. For a
 full-ack broadcast it is the whole domain mask. The mask is taken in the cycle
-the flit is registered, and is all 64 cores while the control block is not
-built. The mesh delivers one copy to each core in ``dest``. Once every copy has
+the flit is registered, and it holds all 64 cores after reset. No broadcast is
+sent while a core joins. The mesh delivers one copy to each core in ``dest``. Once every copy has
 been accepted it sends one ``RSPI_BCAST_DONE`` with the flit's ``bslot`` to the
 home. It does so for every broadcast flit, including one whose ``dest`` is
 empty. The home has at most ``NumBcastSlots`` (8) broadcasts in flight and uses
