@@ -101,8 +101,8 @@ module lhn_ctrl
   // fields of written data
   typedef struct packed {
     logic [23:0] reserved;
-    domain_op_e  op;
-    logic [5:0]  core;
+    domain_op_e op;
+    logic [CoreW-1:0] core;
   } domain_ctl_t;
 
   typedef struct packed {
