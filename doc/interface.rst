@@ -208,8 +208,8 @@ A broadcast (``SNP_BCAST_COUNTED`` or ``SNP_BCAST_FULL``, form
 ``DEST_BROADCAST``) is one flit. For a counted broadcast ``dest`` is the domain
 mask less the owner of the counted entry, when the entry has an owner. For a
 full-ack broadcast it is the whole domain mask. The mask is taken in the cycle
-the flit is registered, and is all 64 cores while the control block is not
-built. The mesh delivers one copy to each core in ``dest``. Once every copy has
+the flit is registered, and it holds all 64 cores after reset. No broadcast is
+sent while a core joins. The mesh delivers one copy to each core in ``dest``. Once every copy has
 been accepted it sends one ``RSPI_BCAST_DONE`` with the flit's ``bslot`` to the
 home. It does so for every broadcast flit, including one whose ``dest`` is
 empty. The home has at most ``NumBcastSlots`` (8) broadcasts in flight and uses
@@ -332,13 +332,15 @@ a write to it awaits BRESP. A non-OKAY response is not expected and is ignored.
 AXI4 I/O slave and APB
 ----------------------
 
-The I/O bridge, the atomic unit and the control block are not built in this
+The I/O bridge and the atomic unit are not built in this
 release. The I/O slave accepts no transfer (every ready and valid is held low).
-While the block is out of reset every APB access completes in one cycle with
-``hn_apb_pslverr`` set and ``hn_apb_prdata`` zero, and while it is in reset
-``hn_apb_pready`` is low. ``hn_irq`` is held low. ``REQ_AMO`` is answered with
-``RSPO_ERROR``. The register map that the control block will implement is
-given under Control registers.
+``REQ_AMO`` is answered with ``RSPO_ERROR``.
+
+The ``apb_hn_*`` and ``hn_apb_*`` ports are an APB slave with 12-bit addresses
+and 32-bit data, without ``PPROT`` and ``PSTRB``. Every access completes in its
+first access cycle, with ``hn_apb_pslverr`` asserted when it is refused. The
+registers, the refusal rules and ``hn_irq`` are given under Control
+registers.
 
 Idle latency
 ------------
