@@ -9,8 +9,10 @@ rtl/lhn_secded_dec.sv
 rtl/lhn_dir_ecc.sv
 rtl/lhn_dir_bank.sv
 rtl/lhn_dir_victim.sv
+rtl/lhn_bi_walk_match.sv
 rtl/lhn_sharer_enc.sv
 rtl/lhn_dir_pipe.sv
+rtl/lhn_bi_walk.sv
 rtl/lhn_bi_engine.sv
 rtl/lhn_snoop_issue.sv
 rtl/lhn_ingress.sv
@@ -18,6 +20,7 @@ rtl/lhn_out_arb.sv
 rtl/lhn_trk_notice.sv
 rtl/lhn_trk_lock.sv
 rtl/lhn_trk_state.sv
+rtl/lhn_trk_walk.sv
 rtl/lhn_tracker.sv
 rtl/lhn_rsp_collect.sv
 rtl/lhn_mem_rd.sv

@@ -7,7 +7,26 @@ module lhn_bi_engine
     input  snp_disp_t dir_bi_snp_d5,
     output logic      bi_snp_valid,
     output snp_disp_t bi_snp_disp,
-    input  logic      snp_bi_ready
+    input  logic      snp_bi_ready,
+
+    // walks
+    input  logic      ctrl_bi_walk_valid,
+    input  walk_cmd_t ctrl_bi_walk,
+    output logic      bi_ctrl_walk_ready,
+    output logic      bi_ctrl_walk_done,
+
+    // passes
+    output logic                    bi_trk_walk_valid,
+    output dir_issue_t              bi_trk_walk,
+    input  logic                    trk_bi_walk_ready,
+    input  logic                    dir_bi_walk_valid_d5,
+    input  logic                    dir_bi_walk_replay_d5,
+    input  logic       [  SetW-1:0] dir_bi_walk_set_d5,
+    input  logic       [    WayW:0] dir_bi_walk_left_d5,
+    input  logic                    trk_bi_walk_room,
+    input  logic       [QuotaW-1:0] trk_bi_walk_held,
+    input  logic                    trk_bi_walk_busy,
+    input  logic                    mesh_hn_rsp_valid
 );
 
   localparam int unsigned VictimDepth = 16;
@@ -100,5 +119,26 @@ module lhn_bi_engine
   end
 
   assign victim_pop = offer_taken && source_grant[SRC_VICTIM];
+
+  // sweeps, scans and marker clears
+  lhn_bi_walk u_walk (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctrl_bi_walk_valid   (ctrl_bi_walk_valid),
+      .ctrl_bi_walk         (ctrl_bi_walk),
+      .bi_ctrl_walk_ready   (bi_ctrl_walk_ready),
+      .bi_ctrl_walk_done    (bi_ctrl_walk_done),
+      .bi_trk_walk_valid    (bi_trk_walk_valid),
+      .bi_trk_walk          (bi_trk_walk),
+      .trk_bi_walk_ready    (trk_bi_walk_ready),
+      .dir_bi_walk_valid_d5 (dir_bi_walk_valid_d5),
+      .dir_bi_walk_replay_d5(dir_bi_walk_replay_d5),
+      .dir_bi_walk_set_d5   (dir_bi_walk_set_d5),
+      .dir_bi_walk_left_d5  (dir_bi_walk_left_d5),
+      .trk_bi_walk_room     (trk_bi_walk_room),
+      .trk_bi_walk_held     (trk_bi_walk_held),
+      .trk_bi_walk_busy     (trk_bi_walk_busy),
+      .mesh_hn_rsp_valid    (mesh_hn_rsp_valid)
+  );
 
 endmodule

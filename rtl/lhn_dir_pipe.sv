@@ -15,14 +15,21 @@ module lhn_dir_pipe
     input logic                     trk_dir_bi_avail,
     input logic       [  HtagW-1:0] trk_dir_bi_htag,
 
+    // walk passes
+    input logic               trk_dir_pass_valid_d1,
+    input logic [DirWays-1:0] trk_dir_walk_ways_d2,
+    input logic               trk_dir_walk_room,
+
     // write data buffer offer
     input logic            mem_dir_wdb_avail,
     input logic [WdbW-1:0] mem_dir_wdb_slot,
 
     // d4 to the trackers
-    output logic           dir_trk_hazard_d4,
-    output logic           dir_trk_bi_claim_d4,
-    output logic [LaW-1:0] dir_trk_bi_line_d4,
+    output logic            dir_trk_hazard_d4,
+    output logic            dir_trk_bi_claim_d4,
+    output logic            dir_trk_bi_queue_d4,
+    output logic [ LaW-1:0] dir_trk_bi_line_d4,
+    output logic [WayW-1:0] dir_trk_bi_way_d4,
 
     // d5 dispositions
     output logic          dir_trk_disp_valid_d5,
@@ -37,7 +44,13 @@ module lhn_dir_pipe
     output snp_disp_t    dir_bi_snp_d5,
     output logic         dir_mem_rd_valid_d5,
     output mem_rd_disp_t dir_mem_rd_d5,
-    output logic         dir_mem_wdb_take_d5
+    output logic         dir_mem_wdb_take_d5,
+
+    // walk pass results
+    output logic            dir_bi_walk_valid_d5,
+    output logic            dir_bi_walk_replay_d5,
+    output logic [SetW-1:0] dir_bi_walk_set_d5,
+    output logic [  WayW:0] dir_bi_walk_left_d5
 );
 
   localparam int unsigned HoldersW = CountW + 1;
@@ -58,6 +71,7 @@ module lhn_dir_pipe
   logic         [    RowW-1:0]               init_row_q;
 
   // d1
+  logic                                      issue_valid_d1;
   logic         [    SetW-1:0]               set_d1;
   logic         [   BankW-1:0]               bank_d1;
   logic         [    RowW-1:0]               row_d1;
@@ -78,17 +92,20 @@ module lhn_dir_pipe
 
   // d2
   logic                                      valid_d2;
+  logic                                      pass_d2;
   logic                                      hazard_d2;
   dir_issue_t                                issue_d2;
   logic         [    SetW-1:0]               set_d2;
 
   // d3
   logic                                      valid_d3;
+  logic                                      pass_d3;
   logic                                      hazard_d3;
   dir_issue_t                                issue_d3;
   logic         [    SetW-1:0]               set_d3;
   dir_row_t                                  row_d3;
   logic         [ DirWays-1:0]               locked_d3;
+  logic         [ DirWays-1:0]               walk_ways_d3;
   dir_row_t                                  row_fixed_d3;
   dir_tag_t     [ DirWays-1:0]               tag_d3;
   dir_shr_t     [ DirWays-1:0]               shr_d3;
@@ -103,6 +120,7 @@ module lhn_dir_pipe
 
   // d4
   logic                                      valid_d4;
+  logic                                      pass_d4;
   logic                                      hazard_d4;
   dir_issue_t                                issue_d4;
   logic         [    SetW-1:0]               set_d4;
@@ -113,6 +131,7 @@ module lhn_dir_pipe
   dir_code_t                                 victim_code_d4;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [ DirWays-1:0]               locked_d4;
+  logic         [ DirWays-1:0]               walk_ways_d4;
   logic         [ DirWays-1:0]               hit_d4;
   logic         [ DirWays-1:0]               occupied_d4;
   logic         [ DirWays-1:0]               owner_d4;
@@ -127,6 +146,22 @@ module lhn_dir_pipe
   logic         [    WayW-1:0]               victim_way_d4;
   logic                                      victim_valid_d4;
   logic                                      victim_owner_d4;
+  logic         [    WayW-1:0]               bi_way_d4;
+  dir_issue_t                                enc_issue_d4;
+  logic                                      enc_hit_d4;
+  dir_shr_t                                  enc_shr_d4;
+  logic                                      walk_bi_d4;
+  logic                                      walk_bi_write_d4;
+  logic                                      pass_ok_d4;
+  logic                                      pass_found_d4;
+  logic         [    WayW-1:0]               pass_way_d4;
+  logic                                      pass_locked_d4;
+  logic         [      WayW:0]               pass_left_d4;
+  logic                                      pass_hit_match_d4;
+  logic                                      pass_slot_d4;
+  logic                                      pass_start_d4;
+  logic                                      pass_claim_d4;
+  logic                                      pass_queue_d4;
   logic                                      op_entry_write_d4;
   logic                                      op_entry_keep_d4;
   logic                                      op_alloc_d4;
@@ -162,6 +197,9 @@ module lhn_dir_pipe
 
   // d5
   logic                                      valid_d5;
+  logic                                      pass_d5;
+  logic                                      pass_replay_d5;
+  logic         [      WayW:0]               pass_left_d5;
   disp_e                                     disp_d5;
   // only the tracker number and line of the d5 operation are used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -238,6 +276,7 @@ module lhn_dir_pipe
   assign dir_init_done = init_done_q;
 
   // d1 set hazard and port conflict
+  assign issue_valid_d1 = trk_dir_issue_valid_d1 || trk_dir_pass_valid_d1;
   assign set_d1 = la_set(trk_dir_issue_d1.line);
   assign bank_d1 = set_bank(set_d1);
   assign row_d1 = set_row(set_d1);
@@ -255,7 +294,7 @@ module lhn_dir_pipe
 
   always_comb begin
     for (int unsigned bank = 0; bank < DirBanks; bank++) begin
-      bank_lookup_valid[bank] = trk_dir_issue_valid_d1 && !replay_d1 && (bank_d1 == BankW'(bank));
+      bank_lookup_valid[bank] = issue_valid_d1 && !replay_d1 && (bank_d1 == BankW'(bank));
       bank_post_valid[bank]   = post_valid_d5 && (post_bank_d5 == BankW'(bank));
     end
   end
@@ -282,17 +321,19 @@ module lhn_dir_pipe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_d2  <= 1'b0;
+      pass_d2   <= 1'b0;
       hazard_d2 <= 1'b0;
     end else begin
-      valid_d2 <= trk_dir_issue_valid_d1;
-      if (trk_dir_issue_valid_d1) begin
+      valid_d2 <= issue_valid_d1;
+      pass_d2  <= trk_dir_pass_valid_d1;
+      if (issue_valid_d1) begin
         hazard_d2 <= replay_d1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (trk_dir_issue_valid_d1) begin
+    if (issue_valid_d1) begin
       issue_d2 <= trk_dir_issue_d1;
     end
   end
@@ -303,9 +344,11 @@ module lhn_dir_pipe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_d3  <= 1'b0;
+      pass_d3   <= 1'b0;
       hazard_d3 <= 1'b0;
     end else begin
       valid_d3 <= valid_d2;
+      pass_d3  <= pass_d2;
       if (valid_d2) begin
         hazard_d3 <= hazard_d2;
       end
@@ -314,8 +357,9 @@ module lhn_dir_pipe
 
   always_ff @(posedge clk) begin
     if (valid_d2) begin
-      issue_d3  <= issue_d2;
+      issue_d3 <= issue_d2;
       locked_d3 <= trk_dir_locked_ways_d2;
+      walk_ways_d3 <= trk_dir_walk_ways_d2;
     end
     if (valid_d2 && !hazard_d2) begin
       row_d3 <= bank_read_data[set_bank(set_d2)];
@@ -358,9 +402,11 @@ module lhn_dir_pipe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_d4  <= 1'b0;
+      pass_d4   <= 1'b0;
       hazard_d4 <= 1'b0;
     end else begin
       valid_d4 <= valid_d3;
+      pass_d4  <= pass_d3;
       if (valid_d3) begin
         hazard_d4 <= hazard_d3;
       end
@@ -369,8 +415,9 @@ module lhn_dir_pipe
 
   always_ff @(posedge clk) begin
     if (valid_d3) begin
-      issue_d4  <= issue_d3;
+      issue_d4 <= issue_d3;
       locked_d4 <= locked_d3;
+      walk_ways_d4 <= walk_ways_d3;
     end
     if (valid_d3 && !hazard_d3) begin
       row_d4 <= row_fixed_d3;
@@ -414,14 +461,52 @@ module lhn_dir_pipe
       .victim_valid(victim_valid_d4)
   );
 
-  assign victim_code_d4  = row_code_d4[victim_way_d4];
-  assign victim_owner_d4 = owner_d4[victim_way_d4];
+  // walk passes and their queued back-invalidations
+  lhn_bi_walk_match u_walk_match (
+      .clk          (clk),
+      .load_d3      (valid_d3 && !hazard_d3),
+      .op_d3        (issue_d3.op),
+      .core_d3      (issue_d3.req_core),
+      .tag_d3       (tag_d3),
+      .shr_d3       (shr_d3),
+      .tag_bad_d3   (tag_bad_d3),
+      .op_d4        (issue_d4.op),
+      .retired_d4   (ctrl_dir_retired_ways),
+      .locked_d4    (locked_d4),
+      .walk_ways_d4 (walk_ways_d4),
+      .hit_d4       (hit_d4),
+      .found_d4     (pass_found_d4),
+      .way_d4       (pass_way_d4),
+      .way_locked_d4(pass_locked_d4),
+      .left_d4      (pass_left_d4),
+      .hit_match_d4 (pass_hit_match_d4)
+  );
+
+  assign bi_way_d4 = pass_d4 ? pass_way_d4 : victim_way_d4;
+  assign victim_code_d4 = row_code_d4[bi_way_d4];
+  assign victim_owner_d4 = owner_d4[bi_way_d4];
+
+  // a queued back-invalidation reaches the encoder as one, and only while its entry matches
+  assign walk_bi_d4 = !pass_d4 && ((issue_d4.op == OP_SWEEP) || (issue_d4.op == OP_SCAN));
+
+  always_comb begin
+    enc_issue_d4 = issue_d4;
+    enc_hit_d4   = hit_any_d4;
+    enc_shr_d4   = hit_shr_d4;
+    if (walk_bi_d4) begin
+      enc_issue_d4.op = OP_BACK_INV;
+      enc_hit_d4 = hit_any_d4 && pass_hit_match_d4;
+      if (!enc_hit_d4) begin
+        enc_shr_d4 = '0;
+      end
+    end
+  end
 
   // d4 sharer encoding of the operation
   lhn_sharer_enc u_enc_op (
-      .issue       (issue_d4),
-      .hit         (hit_any_d4),
-      .shr         (hit_shr_d4),
+      .issue       (enc_issue_d4),
+      .hit         (enc_hit_d4),
+      .shr         (enc_shr_d4),
       .unknown_tag (unknown_tag_d4),
       .slot        (mem_dir_wdb_slot),
       .entry_write (op_entry_write_d4),
@@ -469,14 +554,26 @@ module lhn_dir_pipe
     end
   end
 
-  assign active_d4 = valid_d4 && (disp_d4 == DISP_ACTIVE);
-  assign write_d4 = active_d4 && (op_alloc_d4 || op_entry_write_d4);
-  assign way_d4 = op_alloc_d4 ? victim_way_d4 : hit_way_d4;
+  assign active_d4 = valid_d4 && !pass_d4 && (disp_d4 == DISP_ACTIVE);
+  assign walk_bi_write_d4 = walk_bi_d4 && enc_hit_d4;
+  assign write_d4 = (active_d4 && (walk_bi_d4 ? walk_bi_write_d4 : (op_alloc_d4 || op_entry_write_d4))) ||
+      pass_claim_d4;
+  assign way_d4 = pass_d4 ? pass_way_d4 : op_alloc_d4 ? victim_way_d4 : hit_way_d4;
+
+  // A pass starts at most one back-invalidation, on the one spare tracker. An unlocked way
+  // is claimed and invalidated as a conflict victim is, and a locked way gets the tracker
+  // queued behind its line, because the holder may keep the line for a long time.
+  assign pass_ok_d4 = valid_d4 && pass_d4 && !hazard_d4;
+  assign pass_slot_d4 = !pass_locked_d4 && victim_owner_d4;
+  assign pass_start_d4 = pass_ok_d4 && pass_found_d4 && trk_dir_bi_avail && trk_dir_walk_room &&
+      !(pass_slot_d4 && !slot_free_d4);
+  assign pass_claim_d4 = pass_start_d4 && !pass_locked_d4;
+  assign pass_queue_d4 = pass_start_d4 && pass_locked_d4;
 
   // new entry, zero when invalidated
   always_comb begin
     entry_d4 = '0;
-    if (op_alloc_d4 || op_entry_keep_d4) begin
+    if (!pass_d4 && !walk_bi_d4 && (op_alloc_d4 || op_entry_keep_d4)) begin
       entry_d4.tag.valid = 1'b1;
       entry_d4.tag.tag = la_tag(issue_d4.line);
       entry_d4.shr = op_shr_next_d4;
@@ -484,8 +581,10 @@ module lhn_dir_pipe
   end
 
   assign dir_trk_hazard_d4 = valid_d4 && hazard_d4;
-  assign dir_trk_bi_claim_d4 = active_d4 && needs_bi_d4;
+  assign dir_trk_bi_claim_d4 = (active_d4 && needs_bi_d4) || pass_claim_d4;
+  assign dir_trk_bi_queue_d4 = pass_queue_d4;
   assign dir_trk_bi_line_d4 = la_from(victim_code_d4.tag_word.data.tag, set_d4);
+  assign dir_trk_bi_way_d4 = pass_way_d4;
 
   // Recovery from an uncorrectable codeword is not built. The codeword is
   // only flagged here, its tag way is kept out of hit and victim choice and
@@ -496,6 +595,7 @@ module lhn_dir_pipe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_d5 <= 1'b0;
+      pass_d5 <= 1'b0;
       active_d5 <= 1'b0;
       write_d5 <= 1'b0;
       take_d5 <= 1'b0;
@@ -503,10 +603,12 @@ module lhn_dir_pipe
       disp_d5 <= DISP_REPLAY;
     end else begin
       valid_d5 <= valid_d4;
+      pass_d5 <= pass_d4;
       active_d5 <= active_d4;
       write_d5 <= write_d4;
-      take_d5 <= active_d4 && (op_need_slot_d4 || victim_slot_d4);
-      bi_d5 <= active_d4 && needs_bi_d4;
+      take_d5 <= (active_d4 && (op_need_slot_d4 || victim_slot_d4)) ||
+          (pass_claim_d4 && pass_slot_d4);
+      bi_d5 <= (active_d4 && needs_bi_d4) || pass_claim_d4;
       if (valid_d4) begin
         disp_d5 <= disp_d4;
       end
@@ -540,12 +642,19 @@ module lhn_dir_pipe
       inv_valid_d5 <= op_inv_valid_d4;
       inv_core_d5 <= op_inv_core_d4;
     end
-    if (active_d4 && needs_bi_d4) begin
-      victim_way_d5 <= victim_way_d4;
+    if (pass_claim_d4) begin
+      slot_d5 <= mem_dir_wdb_slot;
+    end
+    if ((active_d4 && needs_bi_d4) || pass_claim_d4) begin
+      victim_way_d5 <= bi_way_d4;
       victim_line_d5 <= dir_trk_bi_line_d4;
       victim_shr_d5 <= victim_code_d4.shr_word.data;
-      victim_slot_d5 <= victim_slot_d4;
+      victim_slot_d5 <= pass_d4 ? pass_slot_d4 : victim_slot_d4;
       bi_htag_d5 <= trk_dir_bi_htag;
+    end
+    if (valid_d4 && pass_d4) begin
+      pass_replay_d5 <= hazard_d4;
+      pass_left_d5   <= pass_left_d4 - (WayW + 1)'(pass_start_d4);
     end
   end
 
@@ -652,7 +761,13 @@ module lhn_dir_pipe
     end
   end
 
-  assign dir_trk_disp_valid_d5 = valid_d5;
+  assign dir_trk_disp_valid_d5 = valid_d5 && !pass_d5;
+
+  // pass results to the back-invalidation engine
+  assign dir_bi_walk_valid_d5  = valid_d5 && pass_d5;
+  assign dir_bi_walk_replay_d5 = pass_replay_d5;
+  assign dir_bi_walk_set_d5    = set_d5;
+  assign dir_bi_walk_left_d5   = pass_left_d5;
 
   always_comb begin
     dir_trk_bi_d5 = '0;

@@ -171,7 +171,9 @@ module lhn_top
   logic                                  dir_init_done;
   logic                                  dir_trk_hazard_d4;
   logic                                  dir_trk_bi_claim_d4;
+  logic                                  dir_trk_bi_queue_d4;
   logic          [     LaW-1:0]          dir_trk_bi_line_d4;
+  logic          [    WayW-1:0]          dir_trk_bi_way_d4;
   logic                                  dir_trk_disp_valid_d5;
   dir_trk_disp_t                         dir_trk_disp_d5;
   logic                                  dir_trk_bi_valid_d5;
@@ -187,6 +189,21 @@ module lhn_top
   logic                                  dir_mem_wdb_take_d5;
   logic                                  mem_dir_wdb_avail;
   logic          [    WdbW-1:0]          mem_dir_wdb_slot;
+
+  // walk passes
+  logic                                  bi_trk_walk_valid;
+  dir_issue_t                            bi_trk_walk;
+  logic                                  trk_bi_walk_ready;
+  logic                                  trk_dir_pass_valid_d1;
+  logic          [ DirWays-1:0]          trk_dir_walk_ways_d2;
+  logic                                  trk_dir_walk_room;
+  logic                                  trk_bi_walk_room;
+  logic          [  QuotaW-1:0]          trk_bi_walk_held;
+  logic                                  trk_bi_walk_busy;
+  logic                                  dir_bi_walk_valid_d5;
+  logic                                  dir_bi_walk_replay_d5;
+  logic          [    SetW-1:0]          dir_bi_walk_set_d5;
+  logic          [      WayW:0]          dir_bi_walk_left_d5;
 
   // back-invalidation engine to snoop issue
   logic                                  bi_snp_valid;
@@ -247,6 +264,17 @@ module lhn_top
   assign ctrl_trk_quota.evict = QuotaEvictDefault;
   assign ctrl_dir_retired_ways = '0;
   assign ctrl_snp_domain_mask = '1;
+
+  // driven here until the unit's port is wired
+  logic      ctrl_bi_walk_valid;
+  walk_cmd_t ctrl_bi_walk;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      bi_ctrl_walk_ready;
+  logic      bi_ctrl_walk_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ctrl_bi_walk_valid = 1'b0;
+  assign ctrl_bi_walk = '0;
 
   lhn_rst_sync u_rst_sync (
       .clk       (clk),
@@ -315,7 +343,18 @@ module lhn_top
       .trk_dir_bi_htag          (trk_dir_bi_htag),
       .dir_trk_hazard_d4        (dir_trk_hazard_d4),
       .dir_trk_bi_claim_d4      (dir_trk_bi_claim_d4),
+      .dir_trk_bi_queue_d4      (dir_trk_bi_queue_d4),
       .dir_trk_bi_line_d4       (dir_trk_bi_line_d4),
+      .dir_trk_bi_way_d4        (dir_trk_bi_way_d4),
+      .bi_trk_walk_valid        (bi_trk_walk_valid),
+      .bi_trk_walk              (bi_trk_walk),
+      .trk_bi_walk_ready        (trk_bi_walk_ready),
+      .trk_dir_pass_valid_d1    (trk_dir_pass_valid_d1),
+      .trk_dir_walk_ways_d2     (trk_dir_walk_ways_d2),
+      .trk_dir_walk_room        (trk_dir_walk_room),
+      .trk_bi_walk_room         (trk_bi_walk_room),
+      .trk_bi_walk_held         (trk_bi_walk_held),
+      .trk_bi_walk_busy         (trk_bi_walk_busy),
       .dir_trk_disp_valid_d5    (dir_trk_disp_valid_d5),
       .dir_trk_disp_d5          (dir_trk_disp_d5),
       .dir_trk_bi_valid_d5      (dir_trk_bi_valid_d5),
@@ -351,11 +390,16 @@ module lhn_top
       .trk_dir_lock_held_d4  (trk_dir_lock_held_d4),
       .trk_dir_bi_avail      (trk_dir_bi_avail),
       .trk_dir_bi_htag       (trk_dir_bi_htag),
+      .trk_dir_pass_valid_d1 (trk_dir_pass_valid_d1),
+      .trk_dir_walk_ways_d2  (trk_dir_walk_ways_d2),
+      .trk_dir_walk_room     (trk_dir_walk_room),
       .mem_dir_wdb_avail     (mem_dir_wdb_avail),
       .mem_dir_wdb_slot      (mem_dir_wdb_slot),
       .dir_trk_hazard_d4     (dir_trk_hazard_d4),
       .dir_trk_bi_claim_d4   (dir_trk_bi_claim_d4),
+      .dir_trk_bi_queue_d4   (dir_trk_bi_queue_d4),
       .dir_trk_bi_line_d4    (dir_trk_bi_line_d4),
+      .dir_trk_bi_way_d4     (dir_trk_bi_way_d4),
       .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
       .dir_trk_disp_d5       (dir_trk_disp_d5),
       .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
@@ -366,17 +410,36 @@ module lhn_top
       .dir_bi_snp_d5         (dir_bi_snp_d5),
       .dir_mem_rd_valid_d5   (dir_mem_rd_valid_d5),
       .dir_mem_rd_d5         (dir_mem_rd_d5),
-      .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5)
+      .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5),
+      .dir_bi_walk_valid_d5  (dir_bi_walk_valid_d5),
+      .dir_bi_walk_replay_d5 (dir_bi_walk_replay_d5),
+      .dir_bi_walk_set_d5    (dir_bi_walk_set_d5),
+      .dir_bi_walk_left_d5   (dir_bi_walk_left_d5)
   );
 
   lhn_bi_engine u_bi_engine (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .dir_bi_valid_d5(dir_bi_valid_d5),
-      .dir_bi_snp_d5  (dir_bi_snp_d5),
-      .bi_snp_valid   (bi_snp_valid),
-      .bi_snp_disp    (bi_snp_disp),
-      .snp_bi_ready   (snp_bi_ready)
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .dir_bi_valid_d5      (dir_bi_valid_d5),
+      .dir_bi_snp_d5        (dir_bi_snp_d5),
+      .bi_snp_valid         (bi_snp_valid),
+      .bi_snp_disp          (bi_snp_disp),
+      .snp_bi_ready         (snp_bi_ready),
+      .ctrl_bi_walk_valid   (ctrl_bi_walk_valid),
+      .ctrl_bi_walk         (ctrl_bi_walk),
+      .bi_ctrl_walk_ready   (bi_ctrl_walk_ready),
+      .bi_ctrl_walk_done    (bi_ctrl_walk_done),
+      .bi_trk_walk_valid    (bi_trk_walk_valid),
+      .bi_trk_walk          (bi_trk_walk),
+      .trk_bi_walk_ready    (trk_bi_walk_ready),
+      .dir_bi_walk_valid_d5 (dir_bi_walk_valid_d5),
+      .dir_bi_walk_replay_d5(dir_bi_walk_replay_d5),
+      .dir_bi_walk_set_d5   (dir_bi_walk_set_d5),
+      .dir_bi_walk_left_d5  (dir_bi_walk_left_d5),
+      .trk_bi_walk_room     (trk_bi_walk_room),
+      .trk_bi_walk_held     (trk_bi_walk_held),
+      .trk_bi_walk_busy     (trk_bi_walk_busy),
+      .mesh_hn_rsp_valid    (mesh_hn_rsp_valid)
   );
 
   lhn_snoop_issue u_snoop_issue (

@@ -38,11 +38,24 @@ module lhn_tracker
     output logic          [  HtagW-1:0] trk_dir_bi_htag,
     input  logic                        dir_trk_hazard_d4,
     input  logic                        dir_trk_bi_claim_d4,
+    input  logic                        dir_trk_bi_queue_d4,
     input  logic          [    LaW-1:0] dir_trk_bi_line_d4,
+    input  logic          [   WayW-1:0] dir_trk_bi_way_d4,
     input  logic                        dir_trk_disp_valid_d5,
     input  dir_trk_disp_t               dir_trk_disp_d5,
     input  logic                        dir_trk_bi_valid_d5,
     input  dir_trk_disp_t               dir_trk_bi_d5,
+
+    // walk passes from the back-invalidation engine
+    input  logic                     bi_trk_walk_valid,
+    input  dir_issue_t               bi_trk_walk,
+    output logic                     trk_bi_walk_ready,
+    output logic                     trk_dir_pass_valid_d1,
+    output logic       [DirWays-1:0] trk_dir_walk_ways_d2,
+    output logic                     trk_dir_walk_room,
+    output logic                     trk_bi_walk_room,
+    output logic       [ QuotaW-1:0] trk_bi_walk_held,
+    output logic                     trk_bi_walk_busy,
 
     // response collection
     input logic                 rsp_trk_ack_valid,
@@ -181,6 +194,21 @@ module lhn_tracker
   logic                                             evict_stage_set;
   logic                                             op_notice_d1;
 
+  // walk passes
+  logic       [        4:2]                         walk_pass;
+  logic       [        4:1]                         ahead_valid;
+  logic                                             walk_cand;
+  logic                                             walk_conflict;
+  logic                                             walk_turn_q;
+  logic                                             walk_first;
+  logic                                             req_cand;
+  logic                                             pick_walk;
+  logic                                             walk_queue;
+  dir_op_e                                          walk_queue_op;
+  logic       [  CoreW-1:0]                         walk_queue_core;
+  logic                                             lock_cmp_rel_valid;
+  logic       [  HtagW-1:0]                         lock_cmp_rel_htag;
+
   // lock and state
   logic       [ NumTrk-1:0]                         lock_head;
   logic       [ NumTrk-1:0]                         lock_waiting;
@@ -282,12 +310,18 @@ module lhn_tracker
 
   // a re-issue waits until no operation of its set is ahead of it, because back-to-back
   // re-issues of one set would replay each other on the set hazard forever
+  assign ahead_valid = {
+    op_valid_d4_q || walk_pass[4],
+    op_valid_d3_q || walk_pass[3],
+    op_valid_d2_q || walk_pass[2],
+    trk_dir_issue_valid_d1 || trk_dir_pass_valid_d1
+  };
   assign stage_set = la_set(stage_issue_q.line);
-  assign stage_conflict = stage_valid_q && ((trk_dir_issue_valid_d1 && (la_set(
+  assign stage_conflict = stage_valid_q && ((ahead_valid[1] && (la_set(
       trk_dir_issue_d1.line
-  ) == stage_set)) || (op_valid_d2_q && (op_set_d2_q == stage_set)) ||
-      (op_valid_d3_q && (op_set_d3_q == stage_set)) ||
-      (op_valid_d4_q && (op_set_d4_q == stage_set)));
+  ) == stage_set)) || (ahead_valid[2] && (op_set_d2_q == stage_set)) ||
+      (ahead_valid[3] && (op_set_d3_q == stage_set)) ||
+      (ahead_valid[4] && (op_set_d4_q == stage_set)));
 
   // new requests of that set wait behind it, so it cannot starve
   assign core_stage_set = stage_valid_q && (la_set(
@@ -301,10 +335,39 @@ module lhn_tracker
       ing_trk_evict_req.addr[PaW-1:LineOffW]
   ) == stage_set);
 
-  assign pick_evict = issue_en && evict_cand &&
+  // walk passes take turns with requests, and a pass waits while its set is ahead
+  assign walk_conflict = (ahead_valid[1] && (la_set(
+      trk_dir_issue_d1.line
+  ) == la_set(
+      bi_trk_walk.line
+  ))) || (ahead_valid[2] && (op_set_d2_q == la_set(
+      bi_trk_walk.line
+  ))) || (ahead_valid[3] && (op_set_d3_q == la_set(
+      bi_trk_walk.line
+  ))) || (ahead_valid[4] && (op_set_d4_q == la_set(
+      bi_trk_walk.line
+  )));
+  assign walk_cand = bi_trk_walk_valid && !walk_conflict;
+  assign walk_first = walk_cand && walk_turn_q;
+  assign req_cand = core_cand || evict_cand || (stage_valid_q && !stage_conflict);
+  assign pick_walk = issue_en && walk_cand && (walk_turn_q || !req_cand);
+  assign trk_bi_walk_ready = pick_walk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_turn_q <= 1'b0;
+    end else if (pick_walk) begin
+      walk_turn_q <= 1'b0;
+    end else if (walk_cand && (pick_core || pick_stage || pick_evict)) begin
+      walk_turn_q <= 1'b1;
+    end
+  end
+
+  assign pick_evict = issue_en && evict_cand && !walk_first &&
       ((notice_wait_q == NoticeTurn) || ((!stage_valid_q || stage_conflict) && !core_cand));
-  assign pick_stage = issue_en && stage_valid_q && !stage_conflict && !pick_evict;
-  assign pick_core = issue_en && core_cand && (!stage_valid_q || stage_conflict) && !pick_evict;
+  assign pick_stage = issue_en && stage_valid_q && !stage_conflict && !pick_evict && !walk_first;
+  assign pick_core = issue_en && core_cand && (!stage_valid_q || stage_conflict) && !pick_evict &&
+      !walk_first;
   assign alloc_now = pick_core || pick_evict;
 
   assign trk_ing_core_ready = pick_core;
@@ -329,7 +392,7 @@ module lhn_tracker
       notice_wait_q <= '0;
     end else if (pick_evict) begin
       notice_wait_q <= '0;
-    end else if (issue_en && evict_cand && (notice_wait_q != NoticeTurn)) begin
+    end else if (issue_en && evict_cand && !walk_first && (notice_wait_q != NoticeTurn)) begin
       notice_wait_q <= notice_wait_q + 1'b1;
     end
   end
@@ -390,10 +453,14 @@ module lhn_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_dir_issue_valid_d1 <= 1'b0;
+      trk_dir_pass_valid_d1 <= 1'b0;
       trk_dir_issue_d1 <= '0;
     end else begin
       trk_dir_issue_valid_d1 <= pick_stage || alloc_now;
-      if (pick_stage) begin
+      trk_dir_pass_valid_d1  <= pick_walk;
+      if (pick_walk) begin
+        trk_dir_issue_d1 <= bi_trk_walk;
+      end else if (pick_stage) begin
         trk_dir_issue_d1 <= stage_issue_q;
       end else if (alloc_now) begin
         trk_dir_issue_d1.trk <= alloc_low_idx;
@@ -494,6 +561,11 @@ module lhn_tracker
           trk_reissue_q[t] <= 1'b1;
           trk_reissue_owned_q[t] <= 1'b1;
         end
+        // a queued back-invalidation issues to find its line's chain
+        if (walk_queue && (spare_trk_q == TrkW'(t))) begin
+          trk_reissue_q[t] <= 1'b1;
+          trk_reissue_owned_q[t] <= 1'b0;
+        end
       end
     end
   end
@@ -519,8 +591,12 @@ module lhn_tracker
           trk_core_q[t] <= '0;
           trk_txn_q[t]  <= '0;
         end
-        if (dir_trk_bi_claim_d4 && (spare_trk_q == TrkW'(t))) begin
+        if ((dir_trk_bi_claim_d4 || walk_queue) && (spare_trk_q == TrkW'(t))) begin
           trk_line_q[t] <= dir_trk_bi_line_d4;
+        end
+        if (walk_queue && (spare_trk_q == TrkW'(t))) begin
+          trk_op_q[t]   <= walk_queue_op;
+          trk_core_q[t] <= walk_queue_core;
         end
       end
     end
@@ -542,7 +618,7 @@ module lhn_tracker
     end else if (spare_fill) begin
       spare_valid_q <= 1'b1;
       spare_trk_q   <= alloc_high_idx;
-    end else if (dir_trk_bi_claim_d4) begin
+    end else if (dir_trk_bi_claim_d4 || walk_queue) begin
       spare_valid_q <= 1'b0;
     end
   end
@@ -583,7 +659,7 @@ module lhn_tracker
       .state_lock_active       (state_active),
       .pool_lock_needs_compack (trk_needs_compack),
       .state_lock_bdone_pend   (state_bdone_pend),
-      .pool_lock_issue_valid_d1(trk_dir_issue_valid_d1),
+      .pool_lock_issue_valid_d1(trk_dir_issue_valid_d1 || trk_dir_pass_valid_d1),
       .pool_lock_issue_trk_d1  (trk_dir_issue_d1.trk),
       .pool_lock_issue_line_d1 (trk_dir_issue_d1.line),
       .pool_lock_issue_owned_d1(trk_dir_issue_d1.lock_owned),
@@ -619,7 +695,41 @@ module lhn_tracker
       .lock_pool_rel_trk       (lock_rel_trk),
       .lock_pool_move_valid    (lock_move_valid),
       .lock_pool_move_trk      (lock_move_trk),
-      .lock_pool_free          (lock_free)
+      .lock_pool_free          (lock_free),
+      .lock_pool_cmp_rel_valid (lock_cmp_rel_valid),
+      .lock_pool_cmp_rel_htag  (lock_cmp_rel_htag)
+  );
+
+  lhn_trk_walk u_walk (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ctrl_trk_quota          (ctrl_trk_quota),
+      .pool_walk_used_evict    (used_evict_q),
+      .pool_walk_issue_valid_d1(trk_dir_issue_valid_d1 || trk_dir_pass_valid_d1),
+      .pool_walk_pass_valid_d1 (trk_dir_pass_valid_d1),
+      .pool_walk_issue_d1      (trk_dir_issue_d1),
+      .pool_walk_line          (trk_line_q),
+      .pool_walk_gen           (trk_gen_q),
+      .pool_walk_spare_trk     (spare_trk_q),
+      .dir_trk_bi_claim_d4     (dir_trk_bi_claim_d4),
+      .dir_trk_bi_queue_d4     (dir_trk_bi_queue_d4),
+      .dir_trk_bi_way_d4       (dir_trk_bi_way_d4),
+      .lock_walk_free          (lock_free),
+      .lock_walk_rel_valid     (lock_rel_valid),
+      .lock_walk_rel_trk       (lock_rel_trk),
+      .lock_walk_move_valid    (lock_move_valid),
+      .lock_walk_move_trk      (lock_move_trk),
+      .lock_walk_cmp_rel_valid (lock_cmp_rel_valid),
+      .lock_walk_cmp_rel_htag  (lock_cmp_rel_htag),
+      .walk_pool_pass          (walk_pass),
+      .walk_pool_queue         (walk_queue),
+      .walk_pool_queue_op      (walk_queue_op),
+      .walk_pool_queue_core    (walk_queue_core),
+      .trk_dir_walk_ways_d2    (trk_dir_walk_ways_d2),
+      .trk_dir_walk_room       (trk_dir_walk_room),
+      .trk_bi_walk_room        (trk_bi_walk_room),
+      .trk_bi_walk_held        (trk_bi_walk_held),
+      .trk_bi_walk_busy        (trk_bi_walk_busy)
   );
 
   always_comb begin

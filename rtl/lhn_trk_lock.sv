@@ -64,7 +64,9 @@ module lhn_trk_lock
     output logic [  TrkW-1:0] lock_pool_rel_trk,
     output logic              lock_pool_move_valid,
     output logic [  TrkW-1:0] lock_pool_move_trk,
-    output logic [NumTrk-1:0] lock_pool_free
+    output logic [NumTrk-1:0] lock_pool_free,
+    output logic              lock_pool_cmp_rel_valid,
+    output logic [ HtagW-1:0] lock_pool_cmp_rel_htag
 );
 
   // tracker lock entries
@@ -575,5 +577,7 @@ module lhn_trk_lock
   assign lock_pool_move_valid = mv_fire_q;
   assign lock_pool_move_trk = mv_trk_idx_q;
   assign lock_pool_free = rel_trk_oh_q | mv_trk_oh_q;
+  assign lock_pool_cmp_rel_valid = rel_cmp_fire_q;
+  assign lock_pool_cmp_rel_htag = cmp_htag_q[rel_cmp_idx_q];
 
 endmodule

@@ -37,6 +37,15 @@ module tb_dir_pipe;
   logic                        dir_mem_rd_valid_d5;
   mem_rd_disp_t                dir_mem_rd_d5;
   logic                        dir_mem_wdb_take_d5;
+  logic                        trk_dir_pass_valid_d1;
+  logic          [DirWays-1:0] trk_dir_walk_ways_d2;
+  logic                        trk_dir_walk_room;
+  logic                        dir_trk_bi_queue_d4;
+  logic          [   WayW-1:0] dir_trk_bi_way_d4;
+  logic                        dir_bi_walk_valid_d5;
+  logic                        dir_bi_walk_replay_d5;
+  logic          [   SetW-1:0] dir_bi_walk_set_d5;
+  logic          [     WayW:0] dir_bi_walk_left_d5;
 
   lhn_dir_pipe u_dut (
       .clk                   (clk),
@@ -64,7 +73,16 @@ module tb_dir_pipe;
       .dir_bi_snp_d5         (dir_bi_snp_d5),
       .dir_mem_rd_valid_d5   (dir_mem_rd_valid_d5),
       .dir_mem_rd_d5         (dir_mem_rd_d5),
-      .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5)
+      .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5),
+      .trk_dir_pass_valid_d1 (trk_dir_pass_valid_d1),
+      .trk_dir_walk_ways_d2  (trk_dir_walk_ways_d2),
+      .trk_dir_walk_room     (trk_dir_walk_room),
+      .dir_trk_bi_queue_d4   (dir_trk_bi_queue_d4),
+      .dir_trk_bi_way_d4     (dir_trk_bi_way_d4),
+      .dir_bi_walk_valid_d5  (dir_bi_walk_valid_d5),
+      .dir_bi_walk_replay_d5 (dir_bi_walk_replay_d5),
+      .dir_bi_walk_set_d5    (dir_bi_walk_set_d5),
+      .dir_bi_walk_left_d5   (dir_bi_walk_left_d5)
   );
 
   initial clk = 1'b0;
@@ -94,6 +112,10 @@ module tb_dir_pipe;
     logic [WdbW-1:0]    slot;
     logic               hit;
     logic               marked;
+    logic               pass;
+    logic [DirWays-1:0] walk_ways;
+    logic               queue;
+    logic [WayW:0]      left;
   } model_op_t;
 
   // model state
@@ -146,6 +168,16 @@ module tb_dir_pipe;
   int unsigned                 n_unknown_written;
   int unsigned                 n_bcast_disp       [       3];
   int unsigned                 n_bcast_victims    [       3];
+  int unsigned                 n_passes           [       2];
+  int unsigned                 n_pass_claims      [       2];
+  int unsigned                 n_pass_queues      [       2];
+  int unsigned                 n_pass_left;
+  int unsigned                 n_pass_replays;
+  int unsigned                 n_pass_no_room;
+  int unsigned                 n_pass_skipped;
+  int unsigned                 n_walk_bi_match;
+  int unsigned                 n_walk_bi_stale;
+  int unsigned                 n_retired_changes;
 
   // backdoor to the behavioural macros
   event                        inject_event;
@@ -222,6 +254,10 @@ module tb_dir_pipe;
     op.take = 1'b0;
     op.hit = 1'b0;
     op.marked = 1'b0;
+    op.pass = 1'b0;
+    op.walk_ways = '0;
+    op.queue = 1'b0;
+    op.left = '0;
     return op;
   endfunction
 
@@ -268,7 +304,46 @@ module tb_dir_pipe;
     issue.req_core = CoreW'($urandom_range(7));
     issue.req_txn = TxnW'($urandom());
     issue.lock_owned = 1'($urandom());
+    // a back-invalidation queued by a pass carries the kind of its walk
+    if ($urandom_range(19) == 0) begin
+      issue.op  = ($urandom_range(1) == 0) ? OP_SWEEP : OP_SCAN;
+      issue.cls = CLS_EVICT;
+    end
     return issue;
+  endfunction
+
+  function automatic dir_issue_t random_pass();
+    dir_issue_t issue;
+    issue = '0;
+    issue.op = ($urandom_range(1) == 0) ? OP_SWEEP : OP_SCAN;
+    issue.cls = CLS_EVICT;
+    issue.line = la_from('0, set_pool[$urandom_range(NumSets-1)]);
+    issue.req_core = CoreW'($urandom_range(7));
+    return issue;
+  endfunction
+
+  // the entry names the core in a pointer, or as owner of a counted entry
+  function automatic logic entry_names(input dir_shr_t shr, input logic [CoreW-1:0] core);
+    if (shr.mode == MODE_POINTER) begin
+      for (int i = 0; i < int'(NumPtrs); i++) begin
+        if (int'(shr.count) > i && shr.ptr[i] == core) return 1'b1;
+      end
+      return 1'b0;
+    end
+    if (shr.mode == MODE_COUNTED) return (shr.state != DST_S) && (shr.ptr[0] == core);
+    return 1'b0;
+  endfunction
+
+  // ways a sweep or scan acts on, with the retired mask of this cycle
+  function automatic logic [DirWays-1:0] walk_matches(
+      input dir_issue_t issue, input logic [SetW-1:0] set, input logic [DirWays-1:0] bad_ways);
+    logic [DirWays-1:0] match;
+    for (int w = 0; w < int'(DirWays); w++) begin
+      match[w] = golden[set][w].tag.valid && !bad_ways[w] &&
+          ((issue.op == OP_SWEEP && ctrl_dir_retired_ways[w]) ||
+           (issue.op == OP_SCAN && entry_names(golden[set][w].shr, issue.req_core)));
+    end
+    return match;
   endfunction
 
   task automatic inject_error();
@@ -347,8 +422,16 @@ module tb_dir_pipe;
     op = stage[5];
     post_valid = op.valid && op.write;
     post_row = '0;
-    if (dir_trk_disp_valid_d5 !== op.valid) mismatch("disposition valid");
-    if (op.valid) begin
+    if (dir_trk_disp_valid_d5 !== (op.valid && !op.pass)) mismatch("disposition valid");
+    if (dir_bi_walk_valid_d5 !== (op.valid && op.pass)) mismatch("pass result valid");
+    if (op.valid && op.pass) begin
+      if (dir_bi_walk_replay_d5 !== op.hazard) mismatch("pass replay");
+      if (dir_bi_walk_set_d5 !== op_set(op)) mismatch("pass set");
+      if (!op.hazard && dir_bi_walk_left_d5 !== op.left) begin
+        mismatch($sformatf("pass left %0d expected %0d", dir_bi_walk_left_d5, op.left));
+      end
+    end
+    if (op.valid && !op.pass) begin
       expected = '0;
       expected.trk = op.issue.trk;
       expected.disp = op.disp;
@@ -391,7 +474,7 @@ module tb_dir_pipe;
     if (dir_mem_rd_valid_d5 !== (op.valid && op.active && op.enc.mem_read))
       mismatch("mem read valid");
     if (dir_mem_rd_valid_d5 && dir_mem_rd_d5 !== op.enc.mem_rd) mismatch("mem read dispatch");
-    if (dir_mem_wdb_take_d5 !== (op.valid && op.active && op.take)) mismatch("slot take");
+    if (dir_mem_wdb_take_d5 !== (op.valid && op.take)) mismatch("slot take");
 
     // back-invalidation of the victim
     victim_issue = '0;
@@ -470,10 +553,16 @@ module tb_dir_pipe;
     logic resource_replay;
     logic [DirWays-1:0] bad_ways;
     logic weighed;
+    logic [DirWays-1:0] cand;
+    logic [DirWays-1:0] free;
+    logic [DirWays-1:0] held;
+    int pick;
+    logic pick_slot;
     op = stage[4];
     if (dir_trk_hazard_d4 !== (op.valid && op.hazard)) mismatch("hazard");
     if (!op.valid) begin
       if (dir_trk_bi_claim_d4 !== 1'b0) mismatch("claim without an operation");
+      if (dir_trk_bi_queue_d4 !== 1'b0) mismatch("queue without an operation");
       return;
     end
     set = op_set(op);
@@ -485,6 +574,7 @@ module tb_dir_pipe;
     op.snap_corrected = 1'b0;
     if (op.hazard) begin
       op.disp = DISP_REPLAY;
+      if (op.pass) n_pass_replays++;
     end else begin
       // the row read must be the model directory, after correction
       hit_way  = -1;
@@ -531,7 +621,22 @@ module tb_dir_pipe;
       op.hit = (hit_way >= 0);
       op.marked = (bad_ways != '0);
       op.slot = mem_dir_wdb_slot;
-      op.enc = enc_double(op.issue, hit_way >= 0, hit_shr, op.marked, mem_dir_wdb_slot);
+      if (!op.pass && (op.issue.op == OP_SWEEP || op.issue.op == OP_SCAN)) begin
+        // a queued back-invalidation acts only on a hit that still matches
+        dir_issue_t bi_issue;
+        logic still;
+        bi_issue = op.issue;
+        bi_issue.op = OP_BACK_INV;
+        still = (hit_way >= 0) && walk_matches(op.issue, set, bad_ways) [hit_way];
+        op.enc = enc_double(bi_issue, still, still ? hit_shr : '0, op.marked, mem_dir_wdb_slot);
+        op.enc.entry_write = still;
+        if (!trk_dir_lock_held_d4) begin
+          if (still) n_walk_bi_match++;
+          else n_walk_bi_stale++;
+        end
+      end else begin
+        op.enc = enc_double(op.issue, hit_way >= 0, hit_shr, op.marked, mem_dir_wdb_slot);
+      end
       victim = ref_victim(valid_ways, op.locked, ctrl_dir_retired_ways | bad_ways, holders,
                           victim_start);
       weighed = 1'b0;
@@ -540,10 +645,54 @@ module tb_dir_pipe;
             golden[set][w].shr.mode != MODE_POINTER)
           weighed = 1'b1;
       end
+      if (op.pass) begin
+        cand = walk_matches(op.issue, set, bad_ways) & ~op.walk_ways;
+        free = cand & ~op.locked;
+        held = cand & op.locked;
+        pick = -1;
+        for (int w = int'(DirWays) - 1; w >= 0; w--) if (held[w]) pick = w;
+        for (int w = int'(DirWays) - 1; w >= 0; w--) if (free[w]) pick = w;
+        op.left = '0;
+        for (int w = 0; w < int'(DirWays); w++) op.left += (WayW + 1)'(cand[w]);
+        pick_slot = (pick >= 0) && !op.locked[pick] &&
+            (golden[set][pick].shr.state != DST_S || golden[set][pick].shr.mode == MODE_UNKNOWN);
+        slot_free = mem_dir_wdb_avail && !(stage[5].valid && stage[5].take);
+        n_passes[op.issue.op==OP_SCAN]++;
+        if (pick < 0) begin
+          n_pass_skipped++;
+        end else if (!trk_dir_bi_avail || !trk_dir_walk_room || (pick_slot && !slot_free)) begin
+          n_pass_no_room++;
+        end else begin
+          op.left--;
+          if (op.locked[pick]) begin
+            op.queue = 1'b1;
+            n_pass_queues[op.issue.op==OP_SCAN]++;
+          end else begin
+            op.claim = 1'b1;
+            op.write = 1'b1;
+            op.take = pick_slot;
+            op.victim_slot = pick_slot;
+            op.entry = '0;
+            op.victim_shr = golden[set][pick].shr;
+            op.bi_htag = trk_dir_bi_htag;
+            n_pass_claims[op.issue.op==OP_SCAN]++;
+          end
+          op.way = WayW'(pick);
+          op.victim_way = WayW'(pick);
+          op.victim_line = la_from(golden[set][pick].tag.tag, set);
+        end
+        if (op.left != 0) n_pass_left++;
+        if (dir_trk_bi_claim_d4 !== op.claim) mismatch("pass claim");
+        if (dir_trk_bi_queue_d4 !== op.queue) mismatch("pass queue");
+        if ((op.claim || op.queue) && dir_trk_bi_line_d4 !== op.victim_line) mismatch("pass line");
+        if ((op.claim || op.queue) && dir_trk_bi_way_d4 !== op.victim_way) mismatch("pass way");
+        stage[4] = op;
+        return;
+      end
       needs_bi = op.enc.alloc && victim >= 0 && valid_ways[victim];
       op.victim_slot = needs_bi && (golden[set][victim].shr.state != DST_S ||
                                     golden[set][victim].shr.mode == MODE_UNKNOWN);
-      slot_free = mem_dir_wdb_avail && !(stage[5].valid && stage[5].active && stage[5].take);
+      slot_free = mem_dir_wdb_avail && !(stage[5].valid && stage[5].take);
       resource_replay = 1'b0;
       if (op.enc.alloc && victim < 0) begin
         resource_replay = 1'b1;
@@ -588,6 +737,7 @@ module tb_dir_pipe;
       end
     end
     if (dir_trk_bi_claim_d4 !== op.claim) mismatch("back-invalidation claim");
+    if (dir_trk_bi_queue_d4 !== 1'b0) mismatch("queue from an operation");
     if (op.claim && dir_trk_bi_line_d4 !== op.victim_line) mismatch("victim line");
     stage[4] = op;
   endtask
@@ -600,7 +750,8 @@ module tb_dir_pipe;
     logic [RowW-1:0] row;
     logic [BankW-1:0] post_bank;
     op = empty_op();
-    op.valid = trk_dir_issue_valid_d1;
+    op.valid = trk_dir_issue_valid_d1 || trk_dir_pass_valid_d1;
+    op.pass = trk_dir_pass_valid_d1;
     op.issue = trk_dir_issue_d1;
     set = la_set(op.issue.line);
     bank = set_bank(set);
@@ -695,6 +846,12 @@ module tb_dir_pipe;
     rst_n = 1'b0;
     ctrl_dir_retired_ways = '0;
     trk_dir_issue_valid_d1 = 1'b0;
+    trk_dir_pass_valid_d1 = 1'b0;
+    trk_dir_walk_ways_d2 = '0;
+    trk_dir_walk_room = 1'b0;
+    n_passes = '{0, 0};
+    n_pass_claims = '{0, 0};
+    n_pass_queues = '{0, 0};
     trk_dir_issue_d1 = '0;
     trk_dir_locked_ways_d2 = '0;
     trk_dir_lock_held_d4 = 1'b0;
@@ -724,11 +881,26 @@ module tb_dir_pipe;
       draining = (cycle >= Cycles);
       if (!draining && $urandom_range(39) == 0) inject_error();
       if (!draining && $urandom_range(499) == 0) inject_double_error();
-      if ($urandom_range(299) == 0) begin
+      // retired ways change while passes are in flight
+      if ($urandom_range(
+              299
+          ) == 0 || (stage[3].valid && stage[3].pass && $urandom_range(
+              29
+          ) == 0)) begin
         ctrl_dir_retired_ways = ($urandom_range(1) == 0) ? '0 : sparse_mask(6);
+        n_retired_changes++;
       end
       trk_dir_issue_valid_d1 = !draining && ($urandom_range(99) < 85);
+      trk_dir_pass_valid_d1 = 1'b0;
       trk_dir_issue_d1 = random_issue();
+      if (trk_dir_issue_valid_d1 && $urandom_range(7) == 0) begin
+        trk_dir_issue_valid_d1 = 1'b0;
+        trk_dir_pass_valid_d1 = 1'b1;
+        trk_dir_issue_d1 = random_pass();
+      end
+      trk_dir_walk_ways_d2 = ($urandom_range(3) == 0) ? sparse_mask(8) : '0;
+      stage[2].walk_ways = trk_dir_walk_ways_d2;
+      trk_dir_walk_room = ($urandom_range(9) != 0);
       trk_dir_locked_ways_d2 = ($urandom_range(24) == 0) ? '1 : sparse_mask(5);
       // now and then only counted and unknown ways are left for the victim
       if (stage[2].valid && $urandom_range(5) == 0) begin
@@ -787,7 +959,21 @@ module tb_dir_pipe;
              n_double_injected, n_marked_ops, n_marked_pulls);
     $display("counted rows %0d, unknown rows %0d, victims weighed %0d, broadcasts %p, victims %p",
              n_counted_written, n_unknown_written, n_weighed, n_bcast_disp, n_bcast_victims);
+    $display("passes %p claims %p queues %p left %0d replays %0d no room %0d nothing %0d",
+             n_passes, n_pass_claims, n_pass_queues, n_pass_left, n_pass_replays, n_pass_no_room,
+             n_pass_skipped);
+    $display("queued back-invalidations matching %0d stale %0d, retired mask changes %0d",
+             n_walk_bi_match, n_walk_bi_stale, n_retired_changes);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
+    for (int kind = 0; kind < 2; kind++) begin
+      if (n_passes[kind] == 0 || n_pass_claims[kind] == 0 || n_pass_queues[kind] == 0) begin
+        fail("a sweep or scan pass case was never exercised");
+      end
+    end
+    if (n_pass_left == 0 || n_pass_replays == 0 || n_pass_no_room == 0 || n_pass_skipped == 0 ||
+        n_walk_bi_match == 0 || n_walk_bi_stale == 0) begin
+      fail("a walk case was never exercised");
+    end
     if (n_double_injected == 0 || n_marked_pulls == 0 || n_counted_written == 0 ||
         n_unknown_written == 0 || n_weighed == 0 || n_bcast_disp[BC_COUNTED] == 0 ||
         n_bcast_disp[BC_FULL] == 0 || n_bcast_victims[BC_COUNTED] == 0 ||

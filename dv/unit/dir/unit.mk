@@ -1,7 +1,7 @@
 DIR_SECDED_RTL := rtl/lhn_pkg.sv rtl/lhn_secded_enc.sv rtl/lhn_secded_dec.sv
 DIR_PIPE_RTL := rtl/lhn_pkg.sv rtl/lhn_ram_sp.sv rtl/lhn_secded_enc.sv rtl/lhn_secded_dec.sv \
-	rtl/lhn_dir_ecc.sv rtl/lhn_dir_bank.sv rtl/lhn_dir_victim.sv rtl/lhn_dir_pipe.sv \
-	rtl/lhn_dir_pipe_chk.sv
+	rtl/lhn_dir_ecc.sv rtl/lhn_dir_bank.sv rtl/lhn_dir_victim.sv rtl/lhn_bi_walk_match.sv \
+	rtl/lhn_dir_pipe.sv rtl/lhn_dir_pipe_chk.sv rtl/lhn_bi_walk_pipe_chk.sv
 
 TESTS += dir_secded
 dir_secded_TOP   := tb_dir_secded
@@ -16,9 +16,9 @@ dir_victim_ARGS  := +seed=1
 
 TESTS += dir_pipe
 dir_pipe_TOP   := tb_dir_pipe
-dir_pipe_FILES := $(filter-out rtl/lhn_dir_pipe.sv rtl/lhn_dir_pipe_chk.sv,$(DIR_PIPE_RTL)) \
+dir_pipe_FILES := $(filter-out rtl/lhn_dir_pipe.sv rtl/lhn_dir_pipe_chk.sv rtl/lhn_bi_walk_pipe_chk.sv,$(DIR_PIPE_RTL)) \
 	dv/unit/dir/tb_dir_pkg.sv dv/unit/dir/tb_sharer_enc_double.sv rtl/lhn_dir_pipe.sv \
-	rtl/lhn_dir_pipe_chk.sv dv/unit/dir/tb_dir_pipe.sv
+	rtl/lhn_dir_pipe_chk.sv rtl/lhn_bi_walk_pipe_chk.sv dv/unit/dir/tb_dir_pipe.sv
 dir_pipe_ARGS  := +seed=1 +mode=spread
 
 TESTS += dir_pipe_bank

@@ -65,13 +65,29 @@ module tb_shr_snp;
   logic                     mesh_hn_snp_credit;
 
   lhn_bi_engine u_bi_engine (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .dir_bi_valid_d5(dir_bi_valid_d5),
-      .dir_bi_snp_d5  (dir_bi_snp_d5),
-      .bi_snp_valid   (bi_snp_valid),
-      .bi_snp_disp    (bi_snp_disp),
-      .snp_bi_ready   (snp_bi_ready)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .dir_bi_valid_d5      (dir_bi_valid_d5),
+      .dir_bi_snp_d5        (dir_bi_snp_d5),
+      .bi_snp_valid         (bi_snp_valid),
+      .bi_snp_disp          (bi_snp_disp),
+      .snp_bi_ready         (snp_bi_ready),
+      // no walk runs here
+      .ctrl_bi_walk_valid   (1'b0),
+      .ctrl_bi_walk         ('0),
+      .bi_ctrl_walk_ready   (),
+      .bi_ctrl_walk_done    (),
+      .bi_trk_walk_valid    (),
+      .bi_trk_walk          (),
+      .trk_bi_walk_ready    (1'b0),
+      .dir_bi_walk_valid_d5 (1'b0),
+      .dir_bi_walk_replay_d5(1'b0),
+      .dir_bi_walk_set_d5   ('0),
+      .dir_bi_walk_left_d5  ('0),
+      .trk_bi_walk_room     (1'b0),
+      .trk_bi_walk_held     ('0),
+      .trk_bi_walk_busy     (1'b0),
+      .mesh_hn_rsp_valid    (1'b0)
   );
 
   lhn_snoop_issue u_dut (

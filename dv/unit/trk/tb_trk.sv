@@ -142,6 +142,16 @@ module tb_trk;
   logic          [   HtagW-1:0]          trk_dir_bi_htag;
   logic                                  dir_trk_hazard_d4;
   logic                                  dir_trk_bi_claim_d4;
+  // no walk runs in this testbench, so its outputs are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  trk_bi_walk_ready;
+  logic                                  trk_dir_pass_valid_d1;
+  logic          [ DirWays-1:0]          trk_dir_walk_ways_d2;
+  logic                                  trk_dir_walk_room;
+  logic                                  trk_bi_walk_room;
+  logic          [  QuotaW-1:0]          trk_bi_walk_held;
+  logic                                  trk_bi_walk_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [     LaW-1:0]          dir_trk_bi_line_d4;
   logic                                  dir_trk_disp_valid_d5;
   dir_trk_disp_t                         dir_trk_disp_d5;
@@ -213,6 +223,17 @@ module tb_trk;
       .dir_trk_hazard_d4     (dir_trk_hazard_d4),
       .dir_trk_bi_claim_d4   (dir_trk_bi_claim_d4),
       .dir_trk_bi_line_d4    (dir_trk_bi_line_d4),
+      .dir_trk_bi_queue_d4   (1'b0),
+      .dir_trk_bi_way_d4     ('0),
+      .bi_trk_walk_valid     (1'b0),
+      .bi_trk_walk           ('0),
+      .trk_bi_walk_ready     (trk_bi_walk_ready),
+      .trk_dir_pass_valid_d1 (trk_dir_pass_valid_d1),
+      .trk_dir_walk_ways_d2  (trk_dir_walk_ways_d2),
+      .trk_dir_walk_room     (trk_dir_walk_room),
+      .trk_bi_walk_room      (trk_bi_walk_room),
+      .trk_bi_walk_held      (trk_bi_walk_held),
+      .trk_bi_walk_busy      (trk_bi_walk_busy),
       .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
       .dir_trk_disp_d5       (dir_trk_disp_d5),
       .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
