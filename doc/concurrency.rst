@@ -29,11 +29,11 @@ Control registers against traffic
    * - ``WAY_RETIRE`` write while an allocation to that way is in the pipeline
      - An allocation chosen before the cycle after the write stands, and the
        sweep back-invalidates it. No later allocation chooses the way.
-     - Not built
+     - Built
    * - ``WAY_RETIRE`` write that re-enables a way during a sweep
      - The sweep leaves the way alone in every set that it visits after the
        write.
-     - Not built
+     - Built
    * - ``DOMAIN_CTL`` leave while the core has requests queued
      - A core-class request of the core that has no tracker by the cycle after
        the write is answered with ``RSPO_ERROR``, and the core is removed from
@@ -134,7 +134,7 @@ Trackers and credits
      - The back-invalidation engine takes turns round-robin with requests, and
        starts a back-invalidation only while the eviction class and the
        response-in channel have room to spare.
-     - Not built
+     - Built
    * - Two operations on different lines of one set
      - The later is replayed while the earlier is in the pipeline or its row
        write is posted, so a replayed operation can be overtaken. The order is
@@ -143,7 +143,7 @@ Trackers and credits
    * - Notices and back-invalidations for eviction-class trackers
      - Back-invalidations never take the last ``EvictKeepFromBi`` trackers of
        the eviction quota, and sweeps and leave scans hold at most half of it.
-     - Built (sweeps and scans not built)
+     - Built
    * - Finished trackers when every completion entry is taken
      - A finished tracker keeps its line lock and its tracker until an entry
        frees. The order is free.

@@ -697,10 +697,182 @@ The unit has about 25,000 cells.
 Back-invalidation engine
 ------------------------
 
-The engine passes back-invalidations of counted and unknown victims through
+``lhn_bi_engine`` has two parts. The victim queue takes the snoop dispatch of
+every conflict victim from D5 (``dir_bi_snp_d5``) and offers it to snoop issue
 unchanged. An offer that snoop issue has partly sent (the named snoop) is held
 until the broadcast has gone too, which can take as long as every broadcast
-slot stays held.
+slot stays held. The walker (``lhn_bi_walk``) runs the walks that the control
+block starts. A walk is a sequence of directory passes, one per set visit, and
+a pass starts at most one back-invalidation.
+
+Walks
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - Walk
+     - Pass
+     - Work
+   * - ``WALK_SWEEP``
+     - ``OP_SWEEP``
+     - Visits all 2048 sets. Back-invalidates every valid entry in a way that
+       is retired when the pass reaches D4. The mask is read live, so a way
+       re-enabled during the sweep is left alone in the sets visited after it.
+   * - ``WALK_SCAN``
+     - ``OP_SCAN``
+     - Visits all 2048 sets. Back-invalidates every valid entry that names
+       ``core``, as a pointer of a pointer-mode entry or as the owner of a
+       counted entry. Unknown entries and counted sharers are not matched.
+   * - ``WALK_CLEAR``
+     - ``OP_MARK_CLEAR``
+     - One pass on ``set``. What the pass changes in D4 belongs to the
+       directory error handling. The walker repeats a replayed pass.
+
+``bi_ctrl_walk_ready`` is high while no walk runs, and a walk is taken in the
+cycle that ``ctrl_bi_walk_valid`` and ready are both high. ``bi_ctrl_walk_done``
+is a one-cycle pulse, registered, in the cycle after the end condition holds,
+and ready rises in the same cycle. A sweep or scan ends when every set has
+had a final pass, no pass is in flight and no back-invalidation that the walk
+started is held by a tracker or a completion entry (``trk_bi_walk_busy`` low).
+A back-invalidation that broadcast stays in its completion entry until its
+delivery report, so done also covers the report. A marker clear ends with its
+first pass that is not replayed.
+
+Passes
+~~~~~~
+
+A pass is a ``dir_issue_t`` with ``line`` set to ``la_from('0, set)``,
+``op`` set by the walk, ``req_core`` set to the scan core, class
+``CLS_EVICT`` and ``lock_owned`` low. The walker holds it in a register
+(``bi_trk_walk_valid``, ``bi_trk_walk``) until the tracker unit takes it
+(``trk_bi_walk_ready``). The tracker unit has a third issue source in D0 for
+passes. A pass waits while an operation of its set is in D1 to D4, and passes
+and requests (new core requests, notices and re-issues together) take turns
+when both are ready: after a pass, requests go first, and after a request
+issued while a pass was waiting, the pass goes first. A pass is issued on
+``trk_dir_pass_valid_d1`` beside ``trk_dir_issue_d1`` and never on
+``trk_dir_issue_valid_d1``, so it reaches neither the line lock nor the
+tracker dispositions. It takes part in the set hazard like any operation.
+
+In D3 every way is matched against the walk (valid tag that is not
+uncorrectable, and for a scan an entry that names the core). In D4 the
+retired mask is applied for a sweep, and ways that already have a queued
+back-invalidation of a walk (``trk_dir_walk_ways_d2``) are removed. The lowest
+unlocked matching way is chosen, or else the lowest locked one. A pass starts a
+back-invalidation for it when the spare back-invalidation tracker is
+available, the walk has room (``trk_dir_walk_room``), and a write data buffer
+line is free if the way has an owner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Chosen way
+     - D4 and D5
+   * - Unlocked
+     - Handled as a conflict victim. The spare claims the line in D4
+       (``dir_trk_bi_claim_d4``), the row is written with the way invalid, and
+       D5 sends the victim disposition (``dir_trk_bi_d5``) and the snoop
+       dispatch to the victim queue.
+   * - Locked
+     - The spare is queued behind the line (``dir_trk_bi_queue_d4``,
+       ``dir_trk_bi_line_d4``, ``dir_trk_bi_way_d4``). Nothing is written.
+
+The result is reported in D5 on ``dir_bi_walk_valid_d5`` with the set,
+``dir_bi_walk_replay_d5`` (set hazard) and ``dir_bi_walk_left_d5``, the number
+of matching ways not covered by a queued back-invalidation, less the one just
+started. A set is final when its pass was not replayed and left nothing. The
+walker keeps up to eight sets open (passes in flight and sets waiting for a
+revisit), revisits first and otherwise issues the next set.
+
+Queued back-invalidations
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A queued back-invalidation takes the spare tracker with the line, the walk's
+opcode (``OP_SWEEP`` or ``OP_SCAN``) and the scan core, and sets it for
+re-issue without the lock. It then issues like any request. In D4 the lock
+search links it at the tail of the line's chain, or makes it the head when the
+line has been released. When it runs as head, the pipeline presents it to the
+sharer encoder as ``OP_BACK_INV``, with a hit only if the line still hits in a
+way that matches its walk (still retired, or still naming the core). A match is
+invalidated like a victim and its row is written. Otherwise it finishes
+without a directory change, a snoop or an answer. Because it waits in the
+chain, it never runs ahead of the transaction that held the line, and a hot
+line cannot hold up the walk, which goes on to the next set.
+
+Accounting and pacing
+~~~~~~~~~~~~~~~~~~~~~
+
+``lhn_trk_walk`` in the tracker unit marks every tracker that a pass claimed or
+queued. It counts the marked trackers (``trk_bi_walk_held``), follows a marked
+tracker into its completion entry by home tag, and reports
+``trk_bi_walk_busy`` while any is left. ``trk_dir_walk_room`` and
+``trk_bi_walk_room`` are high while the held count is below half the eviction
+quota and the eviction class, counting the spare, leaves at least
+``EvictKeepFromBi`` trackers of the quota to notices.
+
+The walker starts a sweep or scan pass only while ``trk_bi_walk_room`` is high
+and the held count is below the response-in limit. The limit is computed from
+the response-in flits (``mesh_hn_rsp_valid``) of the last complete window of
+64 cycles since reset, B:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Value
+   * - Spare flits
+     - 64 - 8 - B, and zero when B is 56 or more
+   * - Limit
+     - Spare flits divided by 4 (shifted), and at least 1
+   * - Examples
+     - B = 0 gives 14 (the half quota of 8 then applies), B = 45 (0.7 flits per
+       cycle) gives 2, B = 56 or more gives 1
+
+A walk back-invalidation adds about 0.05 response-in flits per cycle on
+average (eight of them add about 0.42), and the rule allows one for every
+0.0625 flits per cycle of spare capacity beyond a margin of 8 flits per window.
+At 0.7 flits per cycle of other traffic the walk is held to two concurrent
+back-invalidations, so response-in stays near 0.8. One back-invalidation is
+always allowed so that a walk finishes at any load. Passes over sets with
+nothing to do are paced by the same rule, because the walker cannot tell them
+apart before D4. A marker clear is not paced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``ctrl_bi_walk_valid``, ``ctrl_bi_walk``
+     - in
+     - Walk command (``walk_cmd_t``).
+   * - ``bi_ctrl_walk_ready``
+     - out
+     - No walk runs.
+   * - ``bi_ctrl_walk_done``
+     - out
+     - One-cycle pulse at the end of the walk.
+   * - ``bi_trk_walk_valid``, ``bi_trk_walk``
+     - out
+     - Pass offered to D0, held until taken.
+   * - ``trk_bi_walk_ready``
+     - in
+     - Pass taken in D0 this cycle.
+   * - ``dir_bi_walk_valid_d5``, ``_replay_d5``, ``_set_d5``, ``_left_d5``
+     - in
+     - Pass result.
+   * - ``trk_bi_walk_room``, ``trk_bi_walk_held``, ``trk_bi_walk_busy``
+     - in
+     - Eviction-class room, walk trackers held, walk trackers or completion
+       entries left.
+   * - ``mesh_hn_rsp_valid``
+     - in
+     - Response-in flits, counted for the pacing window.
 
 Response collection
 -------------------
