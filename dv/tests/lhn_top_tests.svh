@@ -311,6 +311,7 @@ task automatic run_top_test();
       run_counted_test();
       run_mix_test();
       run_hot_set_test();
+      run_walk_test();
     end
   endcase
 endtask
@@ -318,3 +319,4 @@ endtask
 `include "tests/lhn_counted_tests.svh"
 `include "tests/lhn_mix_tests.svh"
 `include "tests/lhn_hot_set_tests.svh"
+`include "tests/lhn_walk_tests.svh"

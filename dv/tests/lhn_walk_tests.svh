@@ -1,0 +1,218 @@
+// way-retirement sweep under random traffic
+//
+// The control block is not in this testbench's build yet, so the test retires ways and starts
+// the sweep by forcing the retired-way mask and the engine's walk command port by hierarchical
+// reference. The APB-driven tests of the register chapter replace this once it is merged.
+
+localparam line_t WalkBase = 42'h3_0000;
+localparam int unsigned WalkLines = 1024;
+localparam logic [DirWays-1:0] WalkRetired = 16'h00ff;
+localparam int unsigned WalkRateFloorPct = 80;
+localparam int WalkHotLines = 4;
+localparam int WalkHotFirst = NumCores - 8;
+localparam int unsigned WalkHotPermil = 20;
+
+int unsigned walk_claims;
+int unsigned walk_queues;
+int unsigned walk_passes;
+bit walk_hot_on;
+
+// a few lines kept busy by their own cores, so that their entries are held when swept
+function automatic line_t walk_hot_line(int index);
+  return WalkBase + line_t'(WalkLines) + line_t'(index * 16);
+endfunction
+
+class walk_hot;
+  static function void step(int c);
+    line_t line;
+    core_state_e state;
+    if ($urandom_range(999) >= WalkHotPermil) return;
+    if (core_h[c].pend.num() != 0) return;
+    line = walk_hot_line($urandom_range(WalkHotLines - 1));
+    if (!core_h[c].can_issue(line)) return;
+    state = core_h[c].state_now(line);
+    if (state == ST_E || state == ST_M) core_h[c].do_store(line);
+    else if (state == ST_I && $urandom_range(1) == 0)
+      void'(core_h[c].issue(line, PEND_READ_SHARED, 1'b0));
+    else void'(core_h[c].issue(line, PEND_READ_UNIQUE, 1'b1));
+  endfunction
+endclass
+
+for (genvar g = WalkHotFirst; g < NumCores; g++) begin : g_walk_hot
+  always @(posedge clk) if (rst_n && walk_hot_on) walk_hot::step(g);
+end
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (u_dut.u_dir_pipe.pass_claim_d4) walk_claims++;
+    if (u_dut.u_dir_pipe.pass_queue_d4) walk_queues++;
+    if (u_dut.u_dir_pipe.dir_bi_walk_valid_d5) walk_passes++;
+  end
+end
+
+// valid entries of the retired ways, read from the directory RAM
+function automatic int walk_left_in(logic [DirWays-1:0] retired);
+  logic [DirRowW-1:0] row;
+  dir_code_t code;
+  int n;
+  n = 0;
+  for (int s = 0; s < int'(DirSets); s++) begin
+    row = dir_row_read(SetW'(s));
+    for (int w = 0; w < int'(DirWays); w++) begin
+      code = row[w*EntryW+:EntryW];
+      if (retired[w] && code.tag_word.data.valid) n++;
+    end
+  end
+  return n;
+endfunction
+
+// requests completed per 1000 cycles over a window, and the oldest wait seen in it
+task automatic walk_window(int unsigned window, output real done_per_kcycle, output longint worst);
+  int done_start;
+  longint start;
+  longint age;
+  done_start = sum(core_done);
+  worst = 0;
+  start = cyc;
+  while (cyc - start < longint'(window)) begin
+    repeat (64) @(posedge clk);
+    age = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      foreach (core_h[c].pend[line])
+        if (cyc - core_h[c].pend[line].issued > age) age = cyc - core_h[c].pend[line].issued;
+    end
+    if (age > worst) worst = age;
+  end
+  done_per_kcycle = 1000.0 * real'(sum(core_done) - done_start) / real'(cyc - start);
+endtask
+
+task automatic test_walk_sweep();
+  int unsigned rate;
+  int unsigned window;
+  int unsigned limit;
+  int left_before;
+  int left_after;
+  longint start;
+  longint sweep_cycles;
+  longint quiet_worst;
+  longint sweep_worst;
+  longint age;
+  int done_start;
+  real quiet_rate;
+  real sweep_rate;
+  bit changed;
+  walk_cmd_t cmd;
+  logic [DirWays-1:0] retired;
+  logic [DirWays-1:0] retired_later;
+  logic [DirWays-1:0] hot_ways;
+  dir_peek_t peek;
+  if (!$value$plusargs("rate=%d", rate)) rate = 5;
+  if (!$value$plusargs("window=%d", window)) window = 20000;
+  stress_setup();
+  start_traffic();
+  random_setup(WalkBase, WalkLines, rate);
+  for (int c = 0; c < NumCores; c++) core_cfg[c].capacity = 16;
+  for (int c = WalkHotFirst; c < NumCores; c++) core_cfg[c].random_on = 1'b0;
+  walk_hot_on = 1'b1;
+
+  // fill the directory, then measure the traffic alone
+  repeat (window) @(posedge clk);
+  walk_window(window, quiet_rate, quiet_worst);
+
+  // retire half the ways and those of the busy lines, and sweep them while the traffic runs
+  hot_ways = '0;
+  for (int i = 0; i < WalkHotLines; i++) begin
+    peek = dir_peek(walk_hot_line(i));
+    if (peek.found) hot_ways[peek.way] = 1'b1;
+  end
+  retired = WalkRetired | hot_ways;
+  retired_later = retired;
+  for (int w = 0; w < int'(DirWays); w++) begin
+    if (WalkRetired[w] && !hot_ways[w]) begin
+      retired_later[w] = 1'b0;
+      break;
+    end
+  end
+  if (hot_ways == '0) tb_error("walk_sweep: no busy line has an entry");
+  $display("walk_sweep: retired ways %h, later %h", retired, retired_later);
+  force u_dut.ctrl_dir_retired_ways = retired;
+  @(posedge clk);
+  left_before = walk_left_in(retired);
+  while (!u_dut.bi_ctrl_walk_ready) @(posedge clk);
+  cmd = '0;
+  cmd.kind = WALK_SWEEP;
+  force u_dut.ctrl_bi_walk = cmd;
+  force u_dut.ctrl_bi_walk_valid = 1'b1;
+  @(posedge clk);
+  release u_dut.ctrl_bi_walk_valid;
+  release u_dut.ctrl_bi_walk;
+  start = cyc;
+  done_start = sum(core_done);
+  sweep_worst = 0;
+  changed = 1'b0;
+  limit = 200000;
+  while (!u_dut.bi_ctrl_walk_done) begin
+    @(posedge clk);
+    if (cyc - start > longint'(limit)) begin
+      tb_error("walk_sweep: the sweep did not finish");
+      break;
+    end
+
+    // one way is taken back into use halfway, and later sets leave it alone
+    if (!changed && walk_passes > DirSets / 2) begin
+      force u_dut.ctrl_dir_retired_ways = retired_later;
+      changed = 1'b1;
+    end
+    if ((cyc - start) % 64 == 0) begin
+      age = 0;
+      for (int c = 0; c < NumCores; c++) begin
+        foreach (core_h[c].pend[line])
+          if (cyc - core_h[c].pend[line].issued > age) age = cyc - core_h[c].pend[line].issued;
+      end
+      if (age > sweep_worst) sweep_worst = age;
+    end
+  end
+  sweep_cycles = cyc - start;
+  sweep_rate = 1000.0 * real'(sum(core_done) - done_start) / real'(sweep_cycles);
+  left_after = walk_left_in(retired_later);
+
+  $display("walk_sweep: %0d entries in retired ways before, %0d after, %0d passes in %0d cycles",
+           left_before, left_after, walk_passes, sweep_cycles);
+  $display("walk_sweep: %0d back-invalidations claimed, %0d queued behind a held line",
+           walk_claims, walk_queues);
+  $display("walk_sweep: %0.1f requests per 1000 cycles undisturbed, %0.1f during the sweep (%0.1f%%)",
+           quiet_rate, sweep_rate, quiet_rate == 0.0 ? 0.0 : 100.0 * sweep_rate / quiet_rate);
+  $display("walk_sweep: oldest wait %0d cycles undisturbed, %0d during the sweep", quiet_worst,
+           sweep_worst);
+  if (left_before == 0) tb_error("walk_sweep: the retired ways held no entry");
+  if (left_after != 0)
+    tb_error($sformatf("walk_sweep: %0d entries left in retired ways after the sweep", left_after));
+  if (walk_claims == 0 || walk_queues == 0)
+    tb_error("walk_sweep: no held entry was queued, or no free entry claimed");
+  if (walk_passes < DirSets) tb_error("walk_sweep: fewer passes than sets");
+  if (quiet_rate == 0.0) tb_error("walk_sweep: no request completed in the undisturbed run");
+  if (sweep_rate < quiet_rate * real'(WalkRateFloorPct) / 100.0)
+    tb_error($sformatf("walk_sweep: %0.1f requests per 1000 cycles, below %0d%% of %0.1f",
+                       sweep_rate, WalkRateFloorPct, quiet_rate));
+  if (sweep_worst > longint'(LatencyLimit))
+    tb_error($sformatf("walk_sweep: a request waited %0d cycles", sweep_worst));
+
+  // the retired ways stay empty under the traffic that follows
+  repeat (window / 4) @(posedge clk);
+  walk_hot_on = 1'b0;
+  stop_random();
+  wait_quiet(40000);
+  left_after = walk_left_in(retired_later);
+  if (left_after != 0)
+    tb_error($sformatf("walk_sweep: %0d entries allocated in retired ways", left_after));
+  release u_dut.ctrl_dir_retired_ways;
+  finish_test(40000);
+endtask
+
+task automatic run_walk_test();
+  if (test_name == "walk_sweep") begin
+    claim_test();
+    max_cycles = 400000;
+    fork test_walk_sweep(); join
+  end
+endtask
