@@ -278,22 +278,9 @@ module lhn_top
   assign ing_ctrl_core_busy = 1'b0;
   assign trk_ctrl_core_busy = 1'b0;
   assign trk_ctrl_usage = '0;
-  assign bi_ctrl_walk_ready = 1'b0;
-  assign bi_ctrl_walk_done = 1'b0;
   assign dir_ctrl_ecc_valid = 1'b0;
   assign dir_ctrl_ecc = '0;
   assign dir_ctrl_inject_done = 1'b0;
-
-  // driven here until the unit's port is wired
-  logic      ctrl_bi_walk_valid;
-  walk_cmd_t ctrl_bi_walk;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      bi_ctrl_walk_ready;
-  logic      bi_ctrl_walk_done;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign ctrl_bi_walk_valid = 1'b0;
-  assign ctrl_bi_walk = '0;
 
   lhn_rst_sync u_rst_sync (
       .clk       (clk),
