@@ -66,11 +66,12 @@ Control registers against traffic
      - The clear is one directory pass, ordered against the requests by the
        set hazard. A request ordered before it is served as an unknown entry,
        and one ordered after it is served normally. The order is free.
-     - Not built
+     - Built (the clear pass; the ``ECC_CTL`` register and its walk are not
+       built)
    * - ``ECC_INJECT`` write in the cycle of a row write
      - The row posted in the cycle of the write is not changed. The next row
        posted is.
-     - Not built
+     - Built (the row change; the ``ECC_INJECT`` register is not built)
    * - Status event and W1C write to the same ``IRQ_STS`` or ``ECC_LOG.VALID``
        bit in one cycle
      - The bit stays set, and ``ECC_LOG`` holds the new error.

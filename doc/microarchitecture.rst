@@ -175,13 +175,10 @@ pointer-mode table states for a listed requester. A counted entry in
 ``DST_EM`` is treated as ``DST_O``, except that a forward from it records
 ``GRANT_E``.
 
-A way whose tag word has an uncorrectable error is kept out of hit and victim
-choice and written back unchanged. The pipeline registers in D3 whether any
-way of the set has such a tag word and passes it to the encoder as
-``unknown_tag``. A WriteBack that misses in such a set is answered
-``ANS_WB_PULL`` with a write data buffer slot, because the line may be the one
-whose tag was lost. Every other miss in such a set is served as an ordinary
-miss, because unknown-tag markers are not built.
+A miss in a set that holds an unknown-tag marker is presented to the encoder
+as a hit on an unknown entry, as described under Directory errors, so it is
+served with a full-ack broadcast and a WriteBack that misses there is answered
+``ANS_WB_PULL``. The encoder's ``unknown_tag`` input carries the same flag.
 
 Expected acks
 ~~~~~~~~~~~~~
@@ -215,7 +212,8 @@ Victim choice
 ~~~~~~~~~~~~~
 
 Victim choice takes an invalid way first, and otherwise the unlocked,
-unretired way with the fewest holders, ties broken round-robin. The weight of
+unretired way with the fewest holders, ties broken round-robin. A locked way
+is never taken, even when it is invalid, and a marker counts as retired. The weight of
 each way is formed in D3 from its corrected sharer word and registered for the
 compare-and-select tree in D4.
 
@@ -694,6 +692,184 @@ cycle on. Named snoops still in the dispatch queue are not yet counted.
 
 The unit has about 25,000 cells.
 
+Directory errors
+----------------
+
+Every entry is two SECDED codewords, the tag word and the sharer word, with
+the Hsiao code and the entry bit layout given for ``ECC_INJECT`` in the
+registers chapter. D3 decodes all 32 codewords of the row read. A codeword
+with a single-bit error is corrected. A codeword with an uncorrectable error is
+repaired in D3 as the table below gives, and the repaired row is registered
+for D4, so hit select, victim choice and the encoder only ever see corrected
+or repaired entries. The flags of each codeword (corrected, uncorrectable) and
+its syndrome are registered with the row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Codeword found uncorrectable
+     - Entry written back
+   * - Sharer word, tag word readable
+     - The tag word as read (corrected if it had one error) and a sharer word
+       of unknown mode (state, count and pointers zero) with fresh check bits.
+       A valid entry is then served as unknown until its next access heals
+       it. An invalid way becomes a marker, because it may have been one.
+   * - Tag word, way held by a tracker or completion entry
+     - The tag rebuilt from the held line, valid, with an unknown sharer word
+       and fresh check bits in both codewords.
+   * - Tag word, way not held
+     - An unknown-tag marker: tag word all zero and an unknown sharer word
+       with fresh check bits.
+
+Every pass that becomes active writes its row if any codeword of the row was
+corrected or repaired, even when the operation itself changes no entry (an
+eviction notice from a core that is not listed, a miss that does not
+allocate, a back-invalidation). The row written is the repaired row with the
+operation's own entry re-encoded in its way, so a correction is written back
+in the same pass that found it. A pass that is replayed or joins a wait chain
+writes nothing and reports nothing, and the next pass of the set that becomes
+active finds the same errors. Every codeword is therefore counted once.
+
+Markers
+~~~~~~~
+
+A marker is an invalid way whose sharer word reads ``MODE_UNKNOWN``. It never
+hits, because its tag is invalid, and it never allocates, because victim
+choice treats it as retired. A set holds a marker when any way read clean or
+corrected is a marker, or when the pass makes one. A miss in such a set is
+encoded as a hit on an unknown entry, so a ReadShared or ReadUnique sends the
+full-ack broadcast with data capture and reads memory after the acks, a
+WriteBack is pulled and an eviction notice is answered without a change. A
+miss that the encoder gives an entry to keep (ReadShared, ReadUnique) still
+allocates a way, because no core holds the line after the full-ack broadcast.
+
+``OP_MARK_CLEAR`` is one pass on the set carried in its line. When it becomes
+active, every way that was read as a marker is written as an all-zero invalid
+way and every other way is written as read, corrected. A marker made by the
+clear pass itself from a new tag error is kept and logged. A clear of a set
+with no marker and no error writes nothing.
+
+Held lines
+~~~~~~~~~~
+
+The tag rebuild needs the line held in each way of the set. Beside the
+locked-way mask, the line-lock unit forms in D1 the held-way mask and the tag
+of the held line of each way (``trk_dir_held_ways_d2``,
+``trk_dir_held_tags_d2``), from every lock entry of the set whose recorded way
+is known to hold its line or to be invalid. That is the case when the pass
+that recorded the way hit in it or allocated it, which the pipeline reports
+with the disposition as ``dir_trk_way_line_d5``. A successor woken by a
+release and a completion entry inherit the flag with the way. The mask
+includes the operation's own tracker, unlike the locked-way mask, so an
+operation that owns its lock hits its own rebuilt entry.
+
+The held tag of a way is the OR of the tags of the entries that name it. It is
+exact because no two lines of one set name the same way: a locked way never
+allocates, even when it is invalid, and every other pass of the set is
+replayed by the set hazard between D1 and D4. In D2 the 16 held tags are
+encoded, and D3 compares them with the operation's tag, so a hit on a rebuilt
+way costs no more logic in D3 than a hit on a clean way. The held-tag search
+is a 128-entry AND-OR of 31 bits for each of the 16 ways, in the same cycle
+and from the same set compare as the locked-way mask.
+
+Error report
+~~~~~~~~~~~~
+
+A pass that writes its row and found an error reports it to the control block
+in the cycle after D5. The counts are population counts of the 32 flags,
+formed in D5 from registered flags. The log fields name the lowest way with an
+uncorrectable codeword, the tag word before the sharer word of that way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Field of ``ecc_report_t``
+     - Value
+   * - ``corr``
+     - Codewords corrected in the pass (0 to 32).
+   * - ``uncorr``
+     - Codewords found uncorrectable in the pass (0 to 32).
+   * - ``log_valid``
+     - ``uncorr`` is not zero, so the remaining fields hold an error.
+   * - ``set``, ``way``, ``word``
+     - Set of the pass, lowest way with an uncorrectable codeword, and
+       ``ECC_WORD_TAG`` if that way's tag word is uncorrectable, otherwise
+       ``ECC_WORD_SHR``.
+   * - ``marker``
+     - The logged way was written as a marker. It is 0 for a rebuilt tag and
+       for a sharer word error in a valid entry. It is 1 for a sharer word
+       error in an invalid way, which is also left as a marker.
+   * - ``syndrome``
+     - Check bits recomputed from the stored data, XORed with the stored check
+       bits, of the logged codeword.
+
+Injection
+~~~~~~~~~
+
+While ``ctrl_dir_inject_valid`` is high, the next row posted in D5 is changed:
+the chosen entry bits of the chosen way are inverted after the check bits of
+the new entry have been computed and the other ways selected.
+``dir_ctrl_inject_done`` is high in exactly that cycle, and the control block
+lowers ``ctrl_dir_inject_valid`` at its end, so one arm changes one row. Rows
+of the directory clear after reset never pass through D5 and are never
+changed. A bit number of 80 or more selects no bit. The row written by an
+injection is the only row that may carry a codeword that is not clean.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 16 32
+
+   * - Signal
+     - From
+     - To
+     - Type
+     - Meaning
+   * - ``trk_dir_held_ways_d2``
+     - trackers
+     - directory pipeline
+     - ``DirWays``
+     - Ways of the D2 operation's set that hold a locked line, from a flop.
+   * - ``trk_dir_held_tags_d2``
+     - trackers
+     - directory pipeline
+     - ``DirWays`` x ``TagW``
+     - Tag of the line held in each of those ways, from a flop.
+   * - ``dir_trk_way_line_d5``
+     - directory pipeline
+     - trackers
+     - 1
+     - With the D5 disposition: its way holds the operation's line, or is
+       invalid, after the pass.
+   * - ``dir_ctrl_ecc_valid``, ``dir_ctrl_ecc``
+     - directory pipeline
+     - control
+     - 1, ``ecc_report_t``
+     - Error report of the pass in D5, from flops one cycle after D5.
+   * - ``ctrl_dir_inject_valid``, ``ctrl_dir_inject``
+     - control
+     - directory pipeline
+     - 1, ``ecc_inject_t``
+     - ``ECC_INJECT.ARM`` and its fields, used combinationally in D5.
+   * - ``dir_ctrl_inject_done``
+     - directory pipeline
+     - control
+     - 1
+     - The row posted in this cycle was changed.
+
+Timing
+~~~~~~
+
+D3 keeps its work of one decode and one tag compare per way. The repair is a
+three-way select per codeword, driven by the uncorrectable flags, and runs
+beside the tag compare, whose 31-bit compare after the correction is the
+longer path. The flags, syndromes and the repaired row are registered for D4.
+D4 adds a 16-bit OR (any error), a priority select of the logged way and a
+two-way select in front of the encoder for a miss in a marked set. The
+population counts of the report are in D5, beside the row build, and are
+registered before they leave the unit.
+
 Back-invalidation engine
 ------------------------
 
@@ -886,6 +1062,11 @@ and notice logic, beside the handshake and FIFO checks of every unit.
        it, a full-ack broadcast excludes nobody, and a broadcast has no
        multicast mask. A counted entry written to the directory holds no
        pointer but the owner's.
+   * - ``lhn_dir_pipe_chk``
+     - No hit selects a marker. An allocation or a victim claim never selects a
+       marker or a locked way. Every codeword of a row written is clean unless
+       injection changed the row, injection happens only with a row write, and
+       an error report follows a row write.
    * - ``lhn_snoop_issue_chk``
      - A broadcast flit uses a slot not held by another broadcast, at most
        ``NumBcastSlots`` broadcasts are outstanding, a delivery report names an

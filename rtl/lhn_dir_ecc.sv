@@ -1,22 +1,21 @@
 module lhn_dir_ecc
   import lhn_pkg::*;
 (
-    input  dir_row_t               row_in,
-    output dir_row_t               row_fixed,
-    output dir_tag_t [DirWays-1:0] way_tag,
-    output dir_shr_t [DirWays-1:0] way_shr,
-    output logic     [DirWays-1:0] way_corrected,
-    output logic     [DirWays-1:0] tag_uncorrectable,
-    output logic     [DirWays-1:0] shr_uncorrectable
+    input  dir_row_t                              row_in,
+    output dir_row_t                              row_fixed,
+    output dir_tag_t [DirWays-1:0]                way_tag,
+    output dir_shr_t [DirWays-1:0]                way_shr,
+    output logic     [DirWays-1:0]                tag_corrected,
+    output logic     [DirWays-1:0]                shr_corrected,
+    output logic     [DirWays-1:0]                tag_uncorrectable,
+    output logic     [DirWays-1:0]                shr_uncorrectable,
+    output logic     [DirWays-1:0][TagCheckW-1:0] tag_syndrome,
+    output logic     [DirWays-1:0][ShrCheckW-1:0] shr_syndrome
 );
 
   for (genvar way = 0; way < DirWays; way++) begin : g_way
-    dir_code_t                 code_in;
-    dir_code_t                 code_out;
-    logic      [TagCheckW-1:0] tag_syndrome;
-    logic      [ShrCheckW-1:0] shr_syndrome;
-    logic                      tag_corrected;
-    logic                      shr_corrected;
+    dir_code_t code_in;
+    dir_code_t code_out;
 
     assign code_in = row_in[way];
 
@@ -28,8 +27,8 @@ module lhn_dir_ecc
         .check_in     (code_in.tag_word.check),
         .data_out     (code_out.tag_word.data),
         .check_out    (code_out.tag_word.check),
-        .syndrome     (tag_syndrome),
-        .corrected    (tag_corrected),
+        .syndrome     (tag_syndrome[way]),
+        .corrected    (tag_corrected[way]),
         .uncorrectable(tag_uncorrectable[way])
     );
 
@@ -41,21 +40,14 @@ module lhn_dir_ecc
         .check_in     (code_in.shr_word.check),
         .data_out     (code_out.shr_word.data),
         .check_out    (code_out.shr_word.check),
-        .syndrome     (shr_syndrome),
-        .corrected    (shr_corrected),
+        .syndrome     (shr_syndrome[way]),
+        .corrected    (shr_corrected[way]),
         .uncorrectable(shr_uncorrectable[way])
     );
 
-    // syndromes are not logged in this release
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_syndrome;
-    assign unused_syndrome = ^{tag_syndrome, shr_syndrome};
-    /* verilator lint_on UNUSEDSIGNAL */
-
     assign row_fixed[way] = code_out;
-    assign way_tag[way] = code_out.tag_word.data;
-    assign way_shr[way] = code_out.shr_word.data;
-    assign way_corrected[way] = tag_corrected || shr_corrected;
+    assign way_tag[way]   = code_out.tag_word.data;
+    assign way_shr[way]   = code_out.shr_word.data;
   end
 
 endmodule

@@ -8,12 +8,14 @@ module lhn_dir_pipe
     input  logic [DirWays-1:0] ctrl_dir_retired_ways,
 
     // issue and lock from the trackers
-    input logic                     trk_dir_issue_valid_d1,
-    input dir_issue_t               trk_dir_issue_d1,
-    input logic       [DirWays-1:0] trk_dir_locked_ways_d2,
-    input logic                     trk_dir_lock_held_d4,
-    input logic                     trk_dir_bi_avail,
-    input logic       [  HtagW-1:0] trk_dir_bi_htag,
+    input logic                               trk_dir_issue_valid_d1,
+    input dir_issue_t                         trk_dir_issue_d1,
+    input logic       [DirWays-1:0]           trk_dir_locked_ways_d2,
+    input logic       [DirWays-1:0]           trk_dir_held_ways_d2,
+    input logic       [DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2,
+    input logic                               trk_dir_lock_held_d4,
+    input logic                               trk_dir_bi_avail,
+    input logic       [  HtagW-1:0]           trk_dir_bi_htag,
 
     // write data buffer offer
     input logic            mem_dir_wdb_avail,
@@ -27,6 +29,7 @@ module lhn_dir_pipe
     // d5 dispositions
     output logic          dir_trk_disp_valid_d5,
     output dir_trk_disp_t dir_trk_disp_d5,
+    output logic          dir_trk_way_line_d5,
     output logic          dir_trk_bi_valid_d5,
     output dir_trk_disp_t dir_trk_bi_d5,
 
@@ -37,11 +40,81 @@ module lhn_dir_pipe
     output snp_disp_t    dir_bi_snp_d5,
     output logic         dir_mem_rd_valid_d5,
     output mem_rd_disp_t dir_mem_rd_d5,
-    output logic         dir_mem_wdb_take_d5
+    output logic         dir_mem_wdb_take_d5,
+
+    // directory errors
+    output logic        dir_ctrl_ecc_valid,
+    output ecc_report_t dir_ctrl_ecc,
+    input  logic        ctrl_dir_inject_valid,
+    input  ecc_inject_t ctrl_dir_inject,
+    output logic        dir_ctrl_inject_done
 );
 
   localparam int unsigned HoldersW = CountW + 1;
   localparam logic [HoldersW-1:0] HoldersUnknown = HoldersW'(NumCores);
+  localparam int unsigned ErrorW = 2 * DirWays;
+
+  // sharer word of an entry that lost its sharer information
+  function automatic dir_shr_t unknown_shr();
+    dir_shr_t shr;
+    shr = '0;
+    shr.mode = MODE_UNKNOWN;
+    return shr;
+  endfunction
+
+  localparam dir_shr_t UnknownShr = unknown_shr();
+
+  // error detection and repair, d2 and d3
+  dir_tag_word_t [DirWays-1:0] held_word_d2;
+  logic [DirWays-1:0] held_hit_d2;
+  logic [DirWays-1:0] held_d3;
+  dir_tag_word_t [DirWays-1:0] held_word_d3;
+  logic [DirWays-1:0] held_hit_d3;
+  dir_row_t row_repaired_d3;
+  logic [DirWays-1:0] tag_corr_d3;
+  logic [DirWays-1:0] shr_corr_d3;
+  logic [DirWays-1:0][TagCheckW-1:0] tag_syn_d3;
+  logic [DirWays-1:0][ShrCheckW-1:0] shr_syn_d3;
+  logic [DirWays-1:0] rebuild_d3;
+  logic [DirWays-1:0] new_marker_d3;
+  logic [DirWays-1:0] shr_fix_d3;
+  logic [DirWays-1:0] old_marker_d3;
+  logic [DirWays-1:0] marker_d3;
+
+  // error flags, markers and row write, d4
+  logic [DirWays-1:0] tag_corr_d4;
+  logic [DirWays-1:0] shr_corr_d4;
+  logic [DirWays-1:0][TagCheckW-1:0] tag_syn_d4;
+  logic [DirWays-1:0][ShrCheckW-1:0] shr_syn_d4;
+  logic [DirWays-1:0] old_marker_d4;
+  logic [DirWays-1:0] marker_d4;
+  dir_shr_t hit_row_shr_d4;
+  logic marked_miss_d4;
+  logic alloc_d4;
+  logic entry_write_d4;
+  logic errors_d4;
+  logic [DirWays-1:0] clear_d4;
+  logic way_line_d4;
+  logic [DirWays-1:0] log_ways_d4;
+  logic [WayW-1:0] log_way_d4;
+  ecc_word_e log_word_d4;
+  logic [TagCheckW-1:0] log_syndrome_d4;
+
+  // error report, injection and row write, d5
+  logic entry_write_d5;
+  logic way_line_d5;
+  logic [ErrorW-1:0] corr_flags_d5;
+  logic [ErrorW-1:0] uncorr_flags_d5;
+  logic [WayW-1:0] log_way_d5;
+  ecc_word_e log_word_d5;
+  logic log_marker_d5;
+  logic [TagCheckW-1:0] log_syndrome_d5;
+  logic [EccPassW-1:0] corr_count_d5;
+  logic [EccPassW-1:0] uncorr_count_d5;
+  dir_row_t post_base_d5;
+  dir_row_t inject_mask_d5;
+  logic ecc_valid_q;
+  ecc_report_t ecc_q;
 
   // victim weight: pointers, or counted sharers plus the owner, or every core
   function automatic logic [HoldersW-1:0] holders_of(input dir_mode_e mode, input dir_state_e state,
@@ -92,7 +165,6 @@ module lhn_dir_pipe
   dir_row_t                                  row_fixed_d3;
   dir_tag_t     [ DirWays-1:0]               tag_d3;
   dir_shr_t     [ DirWays-1:0]               shr_d3;
-  logic         [ DirWays-1:0]               corrected_d3;
   logic         [ DirWays-1:0]               tag_bad_d3;
   logic         [ DirWays-1:0]               shr_bad_d3;
   logic         [ DirWays-1:0]               hit_d3;
@@ -155,10 +227,6 @@ module lhn_dir_pipe
   logic                                      write_d4;
   logic         [    WayW-1:0]               way_d4;
   dir_entry_t                                entry_d4;
-  // no error log or unknown mode in this release, so nothing reads this yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                      ecc_uncorrectable_d4;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // d5
   logic                                      valid_d5;
@@ -299,6 +367,21 @@ module lhn_dir_pipe
 
   assign set_d2 = la_set(issue_d2.line);
 
+  // d2 held lines re-encoded for a tag rebuild
+  for (genvar way = 0; way < DirWays; way++) begin : g_held
+    assign held_word_d2[way].data.valid = 1'b1;
+    assign held_word_d2[way].data.tag = trk_dir_held_tags_d2[way];
+    assign held_hit_d2[way] = (trk_dir_held_tags_d2[way] == la_tag(issue_d2.line));
+
+    lhn_secded_enc #(
+        .DataW (TagDataW),
+        .CheckW(TagCheckW)
+    ) u_held_enc (
+        .data (held_word_d2[way].data),
+        .check(held_word_d2[way].check)
+    );
+  end
+
   // d2 to d3, through the bank mux
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,8 +397,11 @@ module lhn_dir_pipe
 
   always_ff @(posedge clk) begin
     if (valid_d2) begin
-      issue_d3  <= issue_d2;
+      issue_d3 <= issue_d2;
       locked_d3 <= trk_dir_locked_ways_d2;
+      held_d3 <= trk_dir_held_ways_d2;
+      held_word_d3 <= held_word_d2;
+      held_hit_d3 <= held_hit_d2 & trk_dir_held_ways_d2;
     end
     if (valid_d2 && !hazard_d2) begin
       row_d3 <= bank_read_data[set_bank(set_d2)];
@@ -330,29 +416,62 @@ module lhn_dir_pipe
       .row_fixed        (row_fixed_d3),
       .way_tag          (tag_d3),
       .way_shr          (shr_d3),
-      .way_corrected    (corrected_d3),
+      .tag_corrected    (tag_corr_d3),
+      .shr_corrected    (shr_corr_d3),
       .tag_uncorrectable(tag_bad_d3),
-      .shr_uncorrectable(shr_bad_d3)
+      .shr_uncorrectable(shr_bad_d3),
+      .tag_syndrome     (tag_syn_d3),
+      .shr_syndrome     (shr_syn_d3)
+  );
+
+  // d3 repair of uncorrectable codewords
+  logic [ShrCheckW-1:0] unknown_shr_check;
+
+  lhn_secded_enc #(
+      .DataW (ShrDataW),
+      .CheckW(ShrCheckW)
+  ) u_unknown_enc (
+      .data (UnknownShr),
+      .check(unknown_shr_check)
   );
 
   always_comb begin
     for (int unsigned way = 0; way < DirWays; way++) begin
-      hit_d3[way] = tag_d3[way].valid && !tag_bad_d3[way] &&
-          (tag_d3[way].tag == la_tag(issue_d3.line));
-      occupied_d3[way] = tag_d3[way].valid || tag_bad_d3[way];
-      owner_d3[way] = (shr_d3[way].state != DST_S) || (shr_d3[way].mode == MODE_UNKNOWN);
-      holders_d3[way] = holders_of(shr_d3[way].mode, shr_d3[way].state, shr_d3[way].count);
+      rebuild_d3[way] = tag_bad_d3[way] && held_d3[way];
+      new_marker_d3[way] = tag_bad_d3[way] && !held_d3[way];
+      shr_fix_d3[way] = shr_bad_d3[way] && !tag_bad_d3[way];
+      old_marker_d3[way] = !tag_bad_d3[way] && !shr_bad_d3[way] &&
+          entry_is_marker({tag_d3[way], shr_d3[way]});
+      marker_d3[way] = old_marker_d3[way] || new_marker_d3[way] ||
+          (shr_fix_d3[way] && !tag_d3[way].valid);
+
+      row_repaired_d3[way] = row_fixed_d3[way];
+      if (rebuild_d3[way]) begin
+        row_repaired_d3[way][EntryW-1:ShrWordW] = held_word_d3[way];
+      end else if (new_marker_d3[way]) begin
+        row_repaired_d3[way][EntryW-1:ShrWordW] = '0;
+      end
+      if (tag_bad_d3[way] || shr_bad_d3[way]) begin
+        row_repaired_d3[way][ShrWordW-1:0] = {unknown_shr_check, UnknownShr};
+      end
     end
   end
 
-  // a way whose tag cannot be read may hold any line of the set
-  assign unknown_tag_d3 = |tag_bad_d3;
+  always_comb begin
+    for (int unsigned way = 0; way < DirWays; way++) begin
+      hit_d3[way] = (tag_d3[way].valid && !tag_bad_d3[way] &&
+                     (tag_d3[way].tag == la_tag(issue_d3.line))) ||
+          (rebuild_d3[way] && held_hit_d3[way]);
+      occupied_d3[way] = (tag_d3[way].valid && !tag_bad_d3[way]) || rebuild_d3[way];
+      owner_d3[way] = (shr_d3[way].state != DST_S) || (shr_d3[way].mode == MODE_UNKNOWN) ||
+          tag_bad_d3[way] || shr_bad_d3[way];
+      holders_d3[way] = (tag_bad_d3[way] || shr_bad_d3[way]) ? HoldersUnknown :
+          holders_of(shr_d3[way].mode, shr_d3[way].state, shr_d3[way].count);
+    end
+  end
 
-  // corrections are written back only by an operation that writes its row
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_corrected_d3;
-  assign unused_corrected_d3 = |corrected_d3;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // a marker may stand for any line of the set
+  assign unknown_tag_d3 = |marker_d3;
 
   // d3 to d4
   always_ff @(posedge clk or negedge rst_n) begin
@@ -373,12 +492,18 @@ module lhn_dir_pipe
       locked_d4 <= locked_d3;
     end
     if (valid_d3 && !hazard_d3) begin
-      row_d4 <= row_fixed_d3;
+      row_d4 <= row_repaired_d3;
       hit_d4 <= hit_d3;
       occupied_d4 <= occupied_d3;
       owner_d4 <= owner_d3;
       tag_bad_d4 <= tag_bad_d3;
       shr_bad_d4 <= shr_bad_d3;
+      tag_corr_d4 <= tag_corr_d3;
+      shr_corr_d4 <= shr_corr_d3;
+      tag_syn_d4 <= tag_syn_d3;
+      shr_syn_d4 <= shr_syn_d3;
+      old_marker_d4 <= old_marker_d3;
+      marker_d4 <= marker_d3;
       holders_d4 <= holders_d3;
       unknown_tag_d4 <= unknown_tag_d3;
     end
@@ -391,12 +516,20 @@ module lhn_dir_pipe
   always_comb begin
     hit_any_d4 = |hit_d4;
     hit_way_d4 = '0;
-    hit_shr_d4 = '0;
+    hit_row_shr_d4 = '0;
     for (int unsigned way = 0; way < DirWays; way++) begin
       hit_way_d4 = hit_way_d4 | (WayW'(way) & {WayW{hit_d4[way]}});
-      hit_shr_d4 = hit_shr_d4 | (row_code_d4[way].shr_word.data & {ShrDataW{hit_d4[way]}});
+      hit_row_shr_d4 = hit_row_shr_d4 | (row_code_d4[way].shr_word.data & {ShrDataW{hit_d4[way]}});
     end
   end
+
+  // A miss in a set with a marker is encoded as a hit on an unknown entry, so
+  // it broadcasts with full acks. It still allocates where the encoding keeps
+  // an entry, because no core holds the line after the broadcast.
+  assign marked_miss_d4 = !hit_any_d4 && unknown_tag_d4;
+  assign hit_shr_d4 = marked_miss_d4 ? UnknownShr : hit_row_shr_d4;
+  assign alloc_d4 = marked_miss_d4 ? (op_entry_write_d4 && op_entry_keep_d4) : op_alloc_d4;
+  assign entry_write_d4 = alloc_d4 || op_entry_write_d4;
 
   // d4 victim
   lhn_dir_victim #(
@@ -404,11 +537,11 @@ module lhn_dir_pipe
   ) u_victim (
       .clk         (clk),
       .rst_n       (rst_n),
-      .way_valid   (occupied_d4),
+      .way_valid   (occupied_d4 | locked_d4),
       .way_locked  (locked_d4),
-      .way_retired (ctrl_dir_retired_ways | tag_bad_d4),
+      .way_retired (ctrl_dir_retired_ways | marker_d4),
       .way_holders (holders_d4),
-      .advance     (active_d4 && op_alloc_d4),
+      .advance     (active_d4 && alloc_d4),
       .found       (victim_found_d4),
       .way         (victim_way_d4),
       .victim_valid(victim_valid_d4)
@@ -420,7 +553,7 @@ module lhn_dir_pipe
   // d4 sharer encoding of the operation
   lhn_sharer_enc u_enc_op (
       .issue       (issue_d4),
-      .hit         (hit_any_d4),
+      .hit         (hit_any_d4 || marked_miss_d4),
       .shr         (hit_shr_d4),
       .unknown_tag (unknown_tag_d4),
       .slot        (mem_dir_wdb_slot),
@@ -449,10 +582,10 @@ module lhn_dir_pipe
   // operation takes in this cycle is not free for the d4 operation.
   assign slot_free_d4 = mem_dir_wdb_avail && !take_d5;
 
-  assign needs_bi_d4 = op_alloc_d4 && victim_valid_d4;
+  assign needs_bi_d4 = alloc_d4 && victim_valid_d4;
   assign victim_slot_d4 = needs_bi_d4 && victim_owner_d4;
 
-  assign resource_replay_d4 = (op_alloc_d4 && !victim_found_d4) ||
+  assign resource_replay_d4 = (alloc_d4 && !victim_found_d4) ||
                               (needs_bi_d4 && !trk_dir_bi_avail) ||
                               (op_need_slot_d4 && victim_slot_d4) ||
                               ((op_need_slot_d4 || victim_slot_d4) && !slot_free_d4);
@@ -470,13 +603,26 @@ module lhn_dir_pipe
   end
 
   assign active_d4 = valid_d4 && (disp_d4 == DISP_ACTIVE);
-  assign write_d4 = active_d4 && (op_alloc_d4 || op_entry_write_d4);
-  assign way_d4 = op_alloc_d4 ? victim_way_d4 : hit_way_d4;
+  assign way_d4 = alloc_d4 ? victim_way_d4 : hit_way_d4;
+
+  // every active pass writes back the corrections and repairs it found
+  assign errors_d4 = |{tag_corr_d4, shr_corr_d4, tag_bad_d4, shr_bad_d4};
+
+  always_comb begin
+    for (int unsigned way = 0; way < DirWays; way++) begin
+      clear_d4[way] = (issue_d4.op == OP_MARK_CLEAR) && old_marker_d4[way];
+    end
+  end
+
+  assign write_d4 = active_d4 && (entry_write_d4 || errors_d4 || (|clear_d4));
+
+  // the recorded way holds the line, or is invalid, after this pass
+  assign way_line_d4 = !hazard_d4 && (hit_any_d4 || (active_d4 && alloc_d4));
 
   // new entry, zero when invalidated
   always_comb begin
     entry_d4 = '0;
-    if (op_alloc_d4 || op_entry_keep_d4) begin
+    if (alloc_d4 || op_entry_keep_d4) begin
       entry_d4.tag.valid = 1'b1;
       entry_d4.tag.tag = la_tag(issue_d4.line);
       entry_d4.shr = op_shr_next_d4;
@@ -487,10 +633,20 @@ module lhn_dir_pipe
   assign dir_trk_bi_claim_d4 = active_d4 && needs_bi_d4;
   assign dir_trk_bi_line_d4 = la_from(victim_code_d4.tag_word.data.tag, set_d4);
 
-  // Recovery from an uncorrectable codeword is not built. The codeword is
-  // only flagged here, its tag way is kept out of hit and victim choice and
-  // written back unchanged, and a WriteBack that misses in its set is pulled.
-  assign ecc_uncorrectable_d4 = valid_d4 && !hazard_d4 && (|{tag_bad_d4, shr_bad_d4});
+  // error log: lowest way, tag word before sharer word
+  assign log_ways_d4 = tag_bad_d4 | shr_bad_d4;
+
+  always_comb begin
+    log_way_d4 = '0;
+    for (int way = DirWays - 1; way >= 0; way--) begin
+      if (log_ways_d4[way]) begin
+        log_way_d4 = WayW'(way);
+      end
+    end
+  end
+
+  assign log_word_d4 = tag_bad_d4[log_way_d4] ? ECC_WORD_TAG : ECC_WORD_SHR;
+  assign log_syndrome_d4 = tag_bad_d4[log_way_d4] ? tag_syn_d4[log_way_d4] : shr_syn_d4[log_way_d4];
 
   // d4 to d5
   always_ff @(posedge clk or negedge rst_n) begin
@@ -498,6 +654,8 @@ module lhn_dir_pipe
       valid_d5 <= 1'b0;
       active_d5 <= 1'b0;
       write_d5 <= 1'b0;
+      entry_write_d5 <= 1'b0;
+      way_line_d5 <= 1'b0;
       take_d5 <= 1'b0;
       bi_d5 <= 1'b0;
       disp_d5 <= DISP_REPLAY;
@@ -505,6 +663,8 @@ module lhn_dir_pipe
       valid_d5 <= valid_d4;
       active_d5 <= active_d4;
       write_d5 <= write_d4;
+      entry_write_d5 <= write_d4 && entry_write_d4;
+      way_line_d5 <= valid_d4 && way_line_d4;
       take_d5 <= active_d4 && (op_need_slot_d4 || victim_slot_d4);
       bi_d5 <= active_d4 && needs_bi_d4;
       if (valid_d4) begin
@@ -520,7 +680,15 @@ module lhn_dir_pipe
     end
     if (write_d4) begin
       entry_d5 <= entry_d4;
-      row_d5   <= row_d4;
+      for (int unsigned way = 0; way < DirWays; way++) begin
+        row_d5[way] <= clear_d4[way] ? '0 : row_d4[way];
+      end
+      corr_flags_d5 <= {shr_corr_d4, tag_corr_d4};
+      uncorr_flags_d5 <= {shr_bad_d4, tag_bad_d4};
+      log_way_d5 <= log_way_d4;
+      log_word_d5 <= log_word_d4;
+      log_marker_d5 <= marker_d4[log_way_d4];
+      log_syndrome_d5 <= log_syndrome_d4;
     end
     if (active_d4) begin
       snp_valid_d5 <= op_snp_valid_d4;
@@ -573,13 +741,59 @@ module lhn_dir_pipe
 
   always_comb begin
     for (int unsigned way = 0; way < DirWays; way++) begin
-      post_data_d5[way] = (way_d5 == WayW'(way)) ? post_code_d5 : row_d5[way];
+      post_base_d5[way] = (entry_write_d5 && (way_d5 == WayW'(way))) ? post_code_d5 : row_d5[way];
     end
   end
 
+  // Injection inverts entry bits after the check bits are computed. A bit
+  // number past the entry selects nothing.
+  always_comb begin
+    inject_mask_d5 = '0;
+    for (int unsigned bit_index = 0; bit_index < EntryW; bit_index++) begin
+      inject_mask_d5[ctrl_dir_inject.way][bit_index] =
+          (ctrl_dir_inject.bit0 == EntryBitW'(bit_index)) ||
+          (ctrl_dir_inject.two && (ctrl_dir_inject.bit1 == EntryBitW'(bit_index)));
+    end
+  end
+
+  assign dir_ctrl_inject_done = ctrl_dir_inject_valid && post_valid_d5;
+  assign post_data_d5 = dir_ctrl_inject_done ? (post_base_d5 ^ inject_mask_d5) : post_base_d5;
+
   assign post_valid_d5 = write_d5;
-  assign post_bank_d5  = set_bank(set_d5);
-  assign post_row_d5   = set_row(set_d5);
+  assign post_bank_d5 = set_bank(set_d5);
+  assign post_row_d5 = set_row(set_d5);
+
+  // error report, one cycle after the row write
+  always_comb begin
+    corr_count_d5   = '0;
+    uncorr_count_d5 = '0;
+    for (int unsigned word = 0; word < ErrorW; word++) begin
+      corr_count_d5   = corr_count_d5 + EccPassW'(corr_flags_d5[word]);
+      uncorr_count_d5 = uncorr_count_d5 + EccPassW'(uncorr_flags_d5[word]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_valid_q <= 1'b0;
+      ecc_q <= '0;
+    end else begin
+      ecc_valid_q <= write_d5 && ((corr_flags_d5 != '0) || (uncorr_flags_d5 != '0));
+      if (write_d5) begin
+        ecc_q.corr <= corr_count_d5;
+        ecc_q.uncorr <= uncorr_count_d5;
+        ecc_q.log_valid <= (uncorr_flags_d5 != '0);
+        ecc_q.set <= set_d5;
+        ecc_q.way <= log_way_d5;
+        ecc_q.word <= log_word_d5;
+        ecc_q.marker <= log_marker_d5;
+        ecc_q.syndrome <= log_syndrome_d5;
+      end
+    end
+  end
+
+  assign dir_ctrl_ecc_valid = ecc_valid_q;
+  assign dir_ctrl_ecc = ecc_q;
 
   // d5 sharer encoding of the victim
   always_comb begin
@@ -653,6 +867,7 @@ module lhn_dir_pipe
   end
 
   assign dir_trk_disp_valid_d5 = valid_d5;
+  assign dir_trk_way_line_d5   = way_line_d5;
 
   always_comb begin
     dir_trk_bi_d5 = '0;

@@ -46,7 +46,20 @@ module lhn_dir_pipe_chk
     input logic                                   dir_bi_valid_d5,
     input snp_disp_t                              dir_bi_snp_d5,
     input logic                                   dir_mem_rd_valid_d5,
-    input logic                                   dir_mem_wdb_take_d5
+    input logic                                   dir_mem_wdb_take_d5,
+    input logic                                   active_d4,
+    input logic                                   alloc_d4,
+    input logic          [ DirWays-1:0]           marker_d4,
+    input logic          [ DirWays-1:0]           locked_d4,
+    input logic          [    WayW-1:0]           victim_way_d4,
+    input logic                                   dir_trk_bi_claim_d4,
+    input dir_row_t                               post_data_d5,
+    input logic                                   dir_ctrl_inject_done,
+    input logic                                   dir_ctrl_ecc_valid,
+    input logic          [ DirWays-1:0]           held_d3,
+    input dir_tag_word_t [ DirWays-1:0]           held_word_d3,
+    input dir_tag_t      [ DirWays-1:0]           tag_d3,
+    input logic          [ DirWays-1:0]           tag_bad_d3
 );
 
   logic [3:0]           writer_valid;
@@ -235,6 +248,65 @@ module lhn_dir_pipe_chk
       ((entry_d5.shr.ptr[NumPtrs-1:1] == '0) &&
        ((entry_d5.shr.state != DST_S) || (entry_d5.shr.ptr[0] == '0))));
 
+
+  // markers never hit and never allocate, nor does a locked way
+  a_hit_not_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_d4 && !hazard_d4) |-> ((hit_d4 & marker_d4) == '0));
+
+  a_marker_not_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((active_d4 && alloc_d4) || dir_trk_bi_claim_d4) |->
+      (!marker_d4[victim_way_d4] && !locked_d4[victim_way_d4]));
+
+  // a held way holds its line or is invalid, which makes the tag rebuild exact
+  for (genvar way = 0; way < DirWays; way++) begin : g_held
+    a_held_way_holds_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (valid_d3 && !hazard_d3 && held_d3[way] && !tag_bad_d3[way] && tag_d3[way].valid) |->
+        (tag_d3[way].tag == held_word_d3[way].data.tag));
+  end
+
+  // every codeword written is clean, except where injection changed it
+  logic [DirWays-1:0] written_clean;
+
+  for (genvar way = 0; way < DirWays; way++) begin : g_written
+    dir_code_t                 code;
+    logic      [TagCheckW-1:0] tag_check;
+    logic      [ShrCheckW-1:0] shr_check;
+
+    assign code = post_data_d5[way];
+
+    lhn_secded_enc #(
+        .DataW (TagDataW),
+        .CheckW(TagCheckW)
+    ) u_tag_enc (
+        .data (code.tag_word.data),
+        .check(tag_check)
+    );
+
+    lhn_secded_enc #(
+        .DataW (ShrDataW),
+        .CheckW(ShrCheckW)
+    ) u_shr_enc (
+        .data (code.shr_word.data),
+        .check(shr_check)
+    );
+
+    assign written_clean[way] = (tag_check == code.tag_word.check) &&
+        (shr_check == code.shr_word.check);
+  end
+
+  a_row_written_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (post_valid_d5 && !dir_ctrl_inject_done) |-> (written_clean == '1));
+
+  a_inject_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_ctrl_inject_done |-> post_valid_d5);
+
+  a_report_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_ctrl_ecc_valid |-> $past(post_valid_d5));
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
@@ -281,5 +353,18 @@ bind lhn_dir_pipe lhn_dir_pipe_chk u_lhn_dir_pipe_chk (
     .dir_bi_valid_d5       (dir_bi_valid_d5),
     .dir_bi_snp_d5         (dir_bi_snp_d5),
     .dir_mem_rd_valid_d5   (dir_mem_rd_valid_d5),
-    .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5)
+    .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5),
+    .active_d4             (active_d4),
+    .alloc_d4              (alloc_d4),
+    .marker_d4             (marker_d4),
+    .locked_d4             (locked_d4),
+    .victim_way_d4         (victim_way_d4),
+    .dir_trk_bi_claim_d4   (dir_trk_bi_claim_d4),
+    .post_data_d5          (post_data_d5),
+    .dir_ctrl_inject_done  (dir_ctrl_inject_done),
+    .dir_ctrl_ecc_valid    (dir_ctrl_ecc_valid),
+    .held_d3               (held_d3),
+    .held_word_d3          (held_word_d3),
+    .tag_d3                (tag_d3),
+    .tag_bad_d3            (tag_bad_d3)
 );

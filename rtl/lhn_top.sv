@@ -163,6 +163,7 @@ module lhn_top
   logic                                  trk_dir_issue_valid_d1;
   dir_issue_t                            trk_dir_issue_d1;
   logic          [ DirWays-1:0]          trk_dir_locked_ways_d2;
+  logic          [ DirWays-1:0]          trk_dir_held_ways_d2;
   logic                                  trk_dir_lock_held_d4;
   logic                                  trk_dir_bi_avail;
   logic          [   HtagW-1:0]          trk_dir_bi_htag;
@@ -174,6 +175,7 @@ module lhn_top
   logic          [     LaW-1:0]          dir_trk_bi_line_d4;
   logic                                  dir_trk_disp_valid_d5;
   dir_trk_disp_t                         dir_trk_disp_d5;
+  logic                                  dir_trk_way_line_d5;
   logic                                  dir_trk_bi_valid_d5;
   dir_trk_disp_t                         dir_trk_bi_d5;
 
@@ -187,6 +189,16 @@ module lhn_top
   logic                                  dir_mem_wdb_take_d5;
   logic                                  mem_dir_wdb_avail;
   logic          [    WdbW-1:0]          mem_dir_wdb_slot;
+
+  // directory errors to and from the control block
+  // read by the control block's error counters and log
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  dir_ctrl_ecc_valid;
+  ecc_report_t                           dir_ctrl_ecc;
+  logic                                  dir_ctrl_inject_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  ctrl_dir_inject_valid;
+  ecc_inject_t                           ctrl_dir_inject;
 
   // back-invalidation engine to snoop issue
   logic                                  bi_snp_valid;
@@ -248,6 +260,10 @@ module lhn_top
   assign ctrl_dir_retired_ways = '0;
   assign ctrl_snp_domain_mask = '1;
 
+  // driven here until the unit's port is wired
+  assign ctrl_dir_inject_valid = 1'b0;
+  assign ctrl_dir_inject = '0;
+
   lhn_rst_sync u_rst_sync (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -281,6 +297,9 @@ module lhn_top
       .out_ing_rsp_ready        (out_ing_rsp_ready)
   );
 
+  // held lines by way, trackers to directory pipeline
+  logic [DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2;
+
   lhn_tracker u_tracker (
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
@@ -310,6 +329,8 @@ module lhn_top
       .trk_dir_issue_valid_d1   (trk_dir_issue_valid_d1),
       .trk_dir_issue_d1         (trk_dir_issue_d1),
       .trk_dir_locked_ways_d2   (trk_dir_locked_ways_d2),
+      .trk_dir_held_ways_d2     (trk_dir_held_ways_d2),
+      .trk_dir_held_tags_d2     (trk_dir_held_tags_d2),
       .trk_dir_lock_held_d4     (trk_dir_lock_held_d4),
       .trk_dir_bi_avail         (trk_dir_bi_avail),
       .trk_dir_bi_htag          (trk_dir_bi_htag),
@@ -318,6 +339,7 @@ module lhn_top
       .dir_trk_bi_line_d4       (dir_trk_bi_line_d4),
       .dir_trk_disp_valid_d5    (dir_trk_disp_valid_d5),
       .dir_trk_disp_d5          (dir_trk_disp_d5),
+      .dir_trk_way_line_d5      (dir_trk_way_line_d5),
       .dir_trk_bi_valid_d5      (dir_trk_bi_valid_d5),
       .dir_trk_bi_d5            (dir_trk_bi_d5),
       .rsp_trk_ack_valid        (rsp_trk_ack_valid),
@@ -348,6 +370,8 @@ module lhn_top
       .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
       .trk_dir_issue_d1      (trk_dir_issue_d1),
       .trk_dir_locked_ways_d2(trk_dir_locked_ways_d2),
+      .trk_dir_held_ways_d2  (trk_dir_held_ways_d2),
+      .trk_dir_held_tags_d2  (trk_dir_held_tags_d2),
       .trk_dir_lock_held_d4  (trk_dir_lock_held_d4),
       .trk_dir_bi_avail      (trk_dir_bi_avail),
       .trk_dir_bi_htag       (trk_dir_bi_htag),
@@ -358,6 +382,7 @@ module lhn_top
       .dir_trk_bi_line_d4    (dir_trk_bi_line_d4),
       .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
       .dir_trk_disp_d5       (dir_trk_disp_d5),
+      .dir_trk_way_line_d5   (dir_trk_way_line_d5),
       .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
       .dir_trk_bi_d5         (dir_trk_bi_d5),
       .dir_snp_valid_d5      (dir_snp_valid_d5),
@@ -366,7 +391,12 @@ module lhn_top
       .dir_bi_snp_d5         (dir_bi_snp_d5),
       .dir_mem_rd_valid_d5   (dir_mem_rd_valid_d5),
       .dir_mem_rd_d5         (dir_mem_rd_d5),
-      .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5)
+      .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5),
+      .dir_ctrl_ecc_valid    (dir_ctrl_ecc_valid),
+      .dir_ctrl_ecc          (dir_ctrl_ecc),
+      .ctrl_dir_inject_valid (ctrl_dir_inject_valid),
+      .ctrl_dir_inject       (ctrl_dir_inject),
+      .dir_ctrl_inject_done  (dir_ctrl_inject_done)
   );
 
   lhn_bi_engine u_bi_engine (

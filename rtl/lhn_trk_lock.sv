@@ -15,11 +15,13 @@ module lhn_trk_lock
     input logic [NumTrk-1:0]          state_lock_bdone_pend,
 
     // search in d1
-    input  logic               pool_lock_issue_valid_d1,
-    input  logic [   TrkW-1:0] pool_lock_issue_trk_d1,
-    input  logic [    LaW-1:0] pool_lock_issue_line_d1,
-    input  logic               pool_lock_issue_owned_d1,
-    output logic [DirWays-1:0] trk_dir_locked_ways_d2,
+    input  logic                         pool_lock_issue_valid_d1,
+    input  logic [   TrkW-1:0]           pool_lock_issue_trk_d1,
+    input  logic [    LaW-1:0]           pool_lock_issue_line_d1,
+    input  logic                         pool_lock_issue_owned_d1,
+    output logic [DirWays-1:0]           trk_dir_locked_ways_d2,
+    output logic [DirWays-1:0]           trk_dir_held_ways_d2,
+    output logic [DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2,
 
     // commit after d4
     input  logic            pool_lock_op_valid_d4,
@@ -48,6 +50,7 @@ module lhn_trk_lock
     input dir_trk_disp_t dir_trk_disp_d5,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic          pool_lock_op_hazard_d5,
+    input logic          dir_trk_way_line_d5,
 
     // completion acknowledgements
     input logic             rsp_trk_compack_valid,
@@ -74,6 +77,7 @@ module lhn_trk_lock
   logic [ NumTrk-1:0][ TrkW-1:0] lk_next_q;
   logic [ NumTrk-1:0]            lk_way_known_q;
   logic [ NumTrk-1:0][ WayW-1:0] lk_way_q;
+  logic [ NumTrk-1:0]            lk_way_line_q;
   logic [ NumTrk-1:0]            lk_compack_q;
   logic [ NumTrk-1:0]            lk_solo_q;
   logic [ NumTrk-1:0][      1:0] lk_cmp_holds_q;
@@ -86,6 +90,7 @@ module lhn_trk_lock
   logic [ NumCmp-1:0][HtagW-1:0] cmp_htag_q;
   logic [ NumCmp-1:0]            cmp_way_known_q;
   logic [ NumCmp-1:0][ WayW-1:0] cmp_way_q;
+  logic [ NumCmp-1:0]            cmp_way_line_q;
   logic [ NumCmp-1:0]            cmp_compack_q;
   logic [ NumCmp-1:0]            cmp_bdone_q;
 
@@ -116,6 +121,8 @@ module lhn_trk_lock
   logic [NumLock-1:0]            own_d4;
   logic [NumLock-1:0]            others_d4;
   logic [DirWays-1:0]            locked_ways_d1;
+  logic [DirWays-1:0]            held_ways_d1;
+  logic [DirWays-1:0][ TagW-1:0] held_tags_d1;
 
   // view of the entries after this edge's releases, moves and wakes
   logic [NumLock-1:0]            view_head;
@@ -129,6 +136,7 @@ module lhn_trk_lock
   logic [ NumTrk-1:0]            wake;
   logic [ NumTrk-1:0]            wake_way_known;
   logic [ NumTrk-1:0][ WayW-1:0] wake_way;
+  logic [ NumTrk-1:0]            wake_way_line;
 
   logic                          commit;
   logic                          notice_replay;
@@ -187,16 +195,19 @@ module lhn_trk_lock
     wake = '0;
     wake_way_known = '0;
     wake_way = '0;
+    wake_way_line = '0;
     for (int t = 0; t < NumTrk; t++) begin
       if (wake_trk_valid && (wake_trk_idx == TrkW'(t))) begin
         wake[t] = 1'b1;
         wake_way_known[t] = lk_way_known_q[rel_trk_idx_q];
         wake_way[t] = lk_way_q[rel_trk_idx_q];
+        wake_way_line[t] = lk_way_line_q[rel_trk_idx_q];
       end
       if (wake_cmp_valid && (wake_cmp_idx == TrkW'(t))) begin
         wake[t] = 1'b1;
         wake_way_known[t] = cmp_way_known_q[rel_cmp_idx_q];
         wake_way[t] = cmp_way_q[rel_cmp_idx_q];
+        wake_way_line[t] = cmp_way_line_q[rel_cmp_idx_q];
       end
     end
   end
@@ -275,11 +286,47 @@ module lhn_trk_lock
     end
   end
 
+  // Held lines by way, for the tag rebuild of an uncorrectable tag word. Only a
+  // way known to hold its line, or to be invalid, is listed, and a locked way never
+  // allocates, so no two lines of the set name the same way.
+  always_comb begin
+    held_ways_d1 = '0;
+    held_tags_d1 = '0;
+    for (int t = 0; t < NumTrk; t++) begin
+      if (lk_valid_q[t] && lk_way_known_q[t] && lk_way_line_q[t] && (la_set(
+              pool_lock_line[t]
+          ) == la_set(
+              pool_lock_issue_line_d1
+          ))) begin
+        held_ways_d1[lk_way_q[t]] = 1'b1;
+        held_tags_d1[lk_way_q[t]] = held_tags_d1[lk_way_q[t]] | la_tag(pool_lock_line[t]);
+      end
+    end
+    for (int c = 0; c < NumCmp; c++) begin
+      if (cmp_valid_q[c] && cmp_way_known_q[c] && cmp_way_line_q[c] && (la_set(
+              cmp_line_q[c]
+          ) == la_set(
+              pool_lock_issue_line_d1
+          ))) begin
+        held_ways_d1[cmp_way_q[c]] = 1'b1;
+        held_tags_d1[cmp_way_q[c]] = held_tags_d1[cmp_way_q[c]] | la_tag(cmp_line_q[c]);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_dir_locked_ways_d2 <= '0;
+      trk_dir_held_ways_d2   <= '0;
     end else begin
       trk_dir_locked_ways_d2 <= pool_lock_issue_valid_d1 ? locked_ways_d1 : '0;
+      trk_dir_held_ways_d2   <= pool_lock_issue_valid_d1 ? held_ways_d1 : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pool_lock_issue_valid_d1) begin
+      trk_dir_held_tags_d2 <= held_tags_d1;
     end
   end
 
@@ -440,6 +487,7 @@ module lhn_trk_lock
       lk_next_q <= '0;
       lk_way_known_q <= '0;
       lk_way_q <= '0;
+      lk_way_line_q <= '0;
       lk_compack_q <= '0;
       lk_solo_q <= '0;
     end else begin
@@ -461,6 +509,7 @@ module lhn_trk_lock
           lk_head_q[t] <= 1'b1;
           lk_way_known_q[t] <= wake_way_known[t];
           lk_way_q[t] <= wake_way[t];
+          lk_way_line_q[t] <= wake_way_line[t];
         end
 
         // a solo tracker is a tail, so its release wakes nobody
@@ -489,6 +538,7 @@ module lhn_trk_lock
         if (disp_way_rec && (dir_trk_disp_d5.trk == TrkW'(t))) begin
           lk_way_known_q[t] <= 1'b1;
           lk_way_q[t] <= dir_trk_disp_d5.way;
+          lk_way_line_q[t] <= dir_trk_way_line_d5;
         end
 
         if (compack_live && !compack_moving && (compack_trk == TrkW'(t))) begin
@@ -508,6 +558,7 @@ module lhn_trk_lock
       cmp_htag_q <= '0;
       cmp_way_known_q <= '0;
       cmp_way_q <= '0;
+      cmp_way_line_q <= '0;
       cmp_compack_q <= '0;
       cmp_bdone_q <= '0;
     end else begin
@@ -525,6 +576,7 @@ module lhn_trk_lock
           cmp_htag_q[c] <= {pool_lock_gen[mv_trk_idx_q], mv_trk_idx_q};
           cmp_way_known_q[c] <= lk_way_known_q[mv_trk_idx_q];
           cmp_way_q[c] <= lk_way_q[mv_trk_idx_q];
+          cmp_way_line_q[c] <= lk_way_line_q[mv_trk_idx_q];
           cmp_compack_q[c] <= lk_compack_q[mv_trk_idx_q] || compack_moving ||
               !pool_lock_needs_compack[mv_trk_idx_q];
           cmp_bdone_q[c] <= state_lock_bdone_pend[mv_trk_idx_q] && !bdone_moving;

@@ -28,6 +28,7 @@ module tb_dir_pipe;
   logic          [    LaW-1:0] dir_trk_bi_line_d4;
   logic                        dir_trk_disp_valid_d5;
   dir_trk_disp_t               dir_trk_disp_d5;
+  logic                        dir_trk_way_line_d5;
   logic                        dir_trk_bi_valid_d5;
   dir_trk_disp_t               dir_trk_bi_d5;
   logic                        dir_snp_valid_d5;
@@ -37,6 +38,9 @@ module tb_dir_pipe;
   logic                        dir_mem_rd_valid_d5;
   mem_rd_disp_t                dir_mem_rd_d5;
   logic                        dir_mem_wdb_take_d5;
+  logic                        dir_ctrl_ecc_valid;
+  ecc_report_t                 dir_ctrl_ecc;
+  logic                        dir_ctrl_inject_done;
 
   lhn_dir_pipe u_dut (
       .clk                   (clk),
@@ -46,6 +50,8 @@ module tb_dir_pipe;
       .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
       .trk_dir_issue_d1      (trk_dir_issue_d1),
       .trk_dir_locked_ways_d2(trk_dir_locked_ways_d2),
+      .trk_dir_held_ways_d2  ('0),
+      .trk_dir_held_tags_d2  ('0),
       .trk_dir_lock_held_d4  (trk_dir_lock_held_d4),
       .trk_dir_bi_avail      (trk_dir_bi_avail),
       .trk_dir_bi_htag       (trk_dir_bi_htag),
@@ -56,6 +62,7 @@ module tb_dir_pipe;
       .dir_trk_bi_line_d4    (dir_trk_bi_line_d4),
       .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
       .dir_trk_disp_d5       (dir_trk_disp_d5),
+      .dir_trk_way_line_d5   (dir_trk_way_line_d5),
       .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
       .dir_trk_bi_d5         (dir_trk_bi_d5),
       .dir_snp_valid_d5      (dir_snp_valid_d5),
@@ -64,7 +71,12 @@ module tb_dir_pipe;
       .dir_bi_snp_d5         (dir_bi_snp_d5),
       .dir_mem_rd_valid_d5   (dir_mem_rd_valid_d5),
       .dir_mem_rd_d5         (dir_mem_rd_d5),
-      .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5)
+      .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5),
+      .dir_ctrl_ecc_valid    (dir_ctrl_ecc_valid),
+      .dir_ctrl_ecc          (dir_ctrl_ecc),
+      .ctrl_dir_inject_valid (1'b0),
+      .ctrl_dir_inject       ('0),
+      .dir_ctrl_inject_done  (dir_ctrl_inject_done)
   );
 
   initial clk = 1'b0;
@@ -94,6 +106,10 @@ module tb_dir_pipe;
     logic [WdbW-1:0]    slot;
     logic               hit;
     logic               marked;
+    logic [DirWays-1:0] bad_ways;
+    int                 corr;
+    int                 uncorr;
+    int                 log_way;
   } model_op_t;
 
   // model state
@@ -108,6 +124,9 @@ module tb_dir_pipe;
   dir_row_t                    slot_data          [DirBanks];
   model_op_t                   stage              [     2:5];
   int                          victim_start;
+  logic                        report_due;
+  ecc_report_t                 report_expected;
+  int unsigned                 n_reports;
 
   // stimulus pools
   logic          [   TagW-1:0] tag_pool           [ NumTags];
@@ -222,6 +241,10 @@ module tb_dir_pipe;
     op.take = 1'b0;
     op.hit = 1'b0;
     op.marked = 1'b0;
+    op.bad_ways = '0;
+    op.corr = 0;
+    op.uncorr = 0;
+    op.log_way = 0;
     return op;
   endfunction
 
@@ -435,9 +458,52 @@ module tb_dir_pipe;
     end
 
     // row write, checked against the whole set re-encoded from the model
+    if (dir_trk_way_line_d5 !== (op.valid && !op.hazard && (op.hit || (op.active && op.enc.alloc))))
+      mismatch("way holds line flag");
+
+    // error report of the previous row write
+    if (dir_ctrl_ecc_valid !== report_due) mismatch("error report valid");
+    if (report_due && ({dir_ctrl_ecc.corr, dir_ctrl_ecc.uncorr, dir_ctrl_ecc.log_valid,
+                        dir_ctrl_ecc.set} !== {report_expected.corr, report_expected.uncorr,
+                        report_expected.log_valid, report_expected.set} ||
+                       (report_expected.log_valid && dir_ctrl_ecc !== report_expected))) begin
+      mismatch($sformatf("error report %p expected %p", dir_ctrl_ecc, report_expected));
+    end
+    report_due = post_valid && (op.corr + op.uncorr > 0);
+    if (report_due && trace) begin
+      $display("%0t report expected: set %h op %s corr %0d uncorr %0d dut corr flags %b", $time,
+               op_set(op), op.issue.op.name(), op.corr, op.uncorr, u_dut.corr_flags_d5);
+    end
+    if (report_due) begin
+      n_reports++;
+      report_expected = '0;
+      report_expected.corr = EccPassW'(op.corr);
+      report_expected.uncorr = EccPassW'(op.uncorr);
+      report_expected.log_valid = (op.uncorr > 0);
+      report_expected.set = op_set(op);
+      if (op.uncorr > 0) begin
+        dir_code_t code;
+        logic [RefMaxCodeW-1:0] word;
+        code = op.snap[op.log_way];
+        word = RefMaxCodeW'({code.tag_word.check, code.tag_word.data});
+        report_expected.way = WayW'(op.log_way);
+        report_expected.word = ECC_WORD_TAG;
+        report_expected.marker = 1'b1;
+        report_expected.syndrome = ref_syndrome(tag_ref, word);
+      end
+    end
+
     if (u_dut.post_valid_d5 !== post_valid) mismatch("row write valid");
     if (post_valid) begin
-      golden[op_set(op)][op.way] = op.entry;
+      // uncorrectable tag words of ways that no tracker holds become markers
+      for (int w = 0; w < int'(DirWays); w++) begin
+        if (op.bad_ways[w]) begin
+          golden[op_set(op)][w] = '0;
+          golden[op_set(op)][w].shr.mode = MODE_UNKNOWN;
+          bad_tag[op_set(op)][w] = 1'b0;
+        end
+      end
+      if (op.enc.alloc || op.enc.entry_write) golden[op_set(op)][op.way] = op.entry;
       post_row = encode_row(op_set(op));
       if (u_dut.post_data_d5 !== post_row) begin
         for (int w = 0; w < int'(DirWays); w++) begin
@@ -469,6 +535,7 @@ module tb_dir_pipe;
     logic slot_free;
     logic resource_replay;
     logic [DirWays-1:0] bad_ways;
+    logic [DirWays-1:0] markers;
     logic weighed;
     op = stage[4];
     if (dir_trk_hazard_d4 !== (op.valid && op.hazard)) mismatch("hazard");
@@ -489,6 +556,10 @@ module tb_dir_pipe;
       // the row read must be the model directory, after correction
       hit_way  = -1;
       bad_ways = '0;
+      markers  = '0;
+      op.corr  = 0;
+      op.uncorr = 0;
+      op.log_way = -1;
       for (int w = 0; w < int'(DirWays); w++) begin
         logic [RefMaxCodeW-1:0] word;
         logic [RefMaxCodeW-1:0] fixed;
@@ -504,13 +575,19 @@ module tb_dir_pipe;
           mismatch($sformatf("stale or bad tag read, set %0h way %0d", set, w));
         end
         if (status == 1) op.snap_corrected = 1'b1;
+        if (status == 1) op.corr++;
+        if (status == 2) op.uncorr++;
+        if (status == 2 && op.log_way < 0) op.log_way = w;
         word   = RefMaxCodeW'({code.shr_word.check, code.shr_word.data});
         status = ref_decode(shr_ref, word, fixed);
         if (status == 2 || fixed[ShrDataW-1:0] !== golden[set][w].shr) begin
           mismatch($sformatf("stale or bad sharer read, set %0h way %0d", set, w));
         end
         if (status == 1) op.snap_corrected = 1'b1;
-        valid_ways[w] = golden[set][w].tag.valid || bad_ways[w];
+        if (status == 1) op.corr++;
+        markers[w] = bad_ways[w] || (!bad_tag[set][w] && entry_is_marker(golden[set][w]));
+        // a locked way never allocates, even when invalid
+        valid_ways[w] = (golden[set][w].tag.valid && !bad_ways[w]) || op.locked[w];
         holders[w] = ref_holders(golden[set][w].shr);
         if (!bad_ways[w] && golden[set][w].tag.valid && golden[set][w].tag.tag == la_tag(
                 op.issue.line
@@ -520,7 +597,7 @@ module tb_dir_pipe;
       end
       // victim weight of every readable way
       for (int w = 0; w < int'(DirWays); w++) begin
-        if (golden[set][w].tag.valid && !bad_ways[w] &&
+        if (golden[set][w].tag.valid && !bad_ways[w] && !bad_tag[set][w] &&
             int'(u_dut.holders_d4[w]) != holders[w]) begin
           mismatch(
               $sformatf(
@@ -529,14 +606,24 @@ module tb_dir_pipe;
       end
       hit_shr = (hit_way >= 0) ? golden[set][hit_way].shr : '0;
       op.hit = (hit_way >= 0);
-      op.marked = (bad_ways != '0);
+      op.marked = (markers != '0);
+      op.bad_ways = bad_ways;
       op.slot = mem_dir_wdb_slot;
-      op.enc = enc_double(op.issue, hit_way >= 0, hit_shr, op.marked, mem_dir_wdb_slot);
-      victim = ref_victim(valid_ways, op.locked, ctrl_dir_retired_ways | bad_ways, holders,
+      // a miss in a marked set is served as an unknown entry, and allocates
+      // where the encoding keeps an entry
+      if (!op.hit && op.marked) begin
+        hit_shr = '0;
+        hit_shr.mode = MODE_UNKNOWN;
+        op.enc = enc_double(op.issue, 1'b1, hit_shr, 1'b1, mem_dir_wdb_slot);
+        op.enc.alloc = op.enc.entry_write && op.enc.entry_keep;
+      end else begin
+        op.enc = enc_double(op.issue, op.hit, hit_shr, op.marked, mem_dir_wdb_slot);
+      end
+      victim = ref_victim(valid_ways, op.locked, ctrl_dir_retired_ways | markers, holders,
                           victim_start);
       weighed = 1'b0;
       for (int w = 0; w < int'(DirWays); w++) begin
-        if (valid_ways[w] && !bad_ways[w] && !op.locked[w] && !ctrl_dir_retired_ways[w] &&
+        if (valid_ways[w] && !markers[w] && !op.locked[w] && !ctrl_dir_retired_ways[w] &&
             golden[set][w].shr.mode != MODE_POINTER)
           weighed = 1'b1;
       end
@@ -565,7 +652,7 @@ module tb_dir_pipe;
         op.disp   = DISP_ACTIVE;
         op.active = 1'b1;
         n_active++;
-        op.write = op.enc.alloc || op.enc.entry_write;
+        op.write = op.enc.alloc || op.enc.entry_write || op.corr > 0 || op.uncorr > 0;
         op.way   = op.enc.alloc ? WayW'(victim) : WayW'((hit_way >= 0) ? hit_way : 0);
         op.entry = '0;
         if (op.enc.alloc || op.enc.entry_keep) begin
@@ -681,6 +768,9 @@ module tb_dir_pipe;
     inject_two = 1'b0;
     for (int s = 2; s <= 5; s++) stage[s] = empty_op();
     victim_start = 0;
+    report_due = 1'b0;
+    report_expected = '0;
+    n_reports = 0;
     for (int t = 0; t < int'(NumTags); t++) tag_pool[t] = TagW'($urandom());
 
     // bank mode puts most sets in bank 0 so that its posted slot is busy
@@ -723,7 +813,8 @@ module tb_dir_pipe;
       @(negedge clk);
       draining = (cycle >= Cycles);
       if (!draining && $urandom_range(39) == 0) inject_error();
-      if (!draining && $urandom_range(499) == 0) inject_double_error();
+      // one injection a cycle, because the backdoor event fires once per time step
+      else if (!draining && $urandom_range(499) == 0) inject_double_error();
       if ($urandom_range(299) == 0) begin
         ctrl_dir_retired_ways = ($urandom_range(1) == 0) ? '0 : sparse_mask(6);
       end
@@ -787,6 +878,7 @@ module tb_dir_pipe;
              n_double_injected, n_marked_ops, n_marked_pulls);
     $display("counted rows %0d, unknown rows %0d, victims weighed %0d, broadcasts %p, victims %p",
              n_counted_written, n_unknown_written, n_weighed, n_bcast_disp, n_bcast_victims);
+    $display("error reports %0d", n_reports);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
     if (n_double_injected == 0 || n_marked_pulls == 0 || n_counted_written == 0 ||
         n_unknown_written == 0 || n_weighed == 0 || n_bcast_disp[BC_COUNTED] == 0 ||

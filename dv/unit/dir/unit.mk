@@ -26,3 +26,10 @@ dir_pipe_bank_TOP   := tb_dir_pipe
 dir_pipe_bank_FILES := $(dir_pipe_FILES)
 dir_pipe_bank_ARGS  := +seed=2 +mode=bank
 dir_pipe_bank_BUILD := dir_pipe
+
+TESTS += dir_ecc
+dir_ecc_TOP   := tb_dir_ecc
+dir_ecc_FILES := $(filter-out rtl/lhn_dir_pipe.sv rtl/lhn_dir_pipe_chk.sv,$(DIR_PIPE_RTL)) \
+	rtl/lhn_sharer_enc.sv dv/unit/dir/tb_dir_pkg.sv rtl/lhn_dir_pipe.sv rtl/lhn_dir_pipe_chk.sv \
+	dv/unit/dir/tb_dir_ecc.sv
+dir_ecc_ARGS  := +seed=1

@@ -215,6 +215,7 @@ module tb_trk;
       .dir_trk_bi_line_d4    (dir_trk_bi_line_d4),
       .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
       .dir_trk_disp_d5       (dir_trk_disp_d5),
+      .dir_trk_way_line_d5   (1'b0),
       .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
       .dir_trk_bi_d5         (dir_trk_bi_d5),
       .rsp_trk_ack_valid     (rsp_trk_ack_valid),
