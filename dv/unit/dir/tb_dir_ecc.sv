@@ -84,34 +84,34 @@ module tb_dir_ecc;
 
   // what one pass did, sampled mid-cycle
   typedef struct {
-    logic          disp_seen;
-    dir_trk_disp_t disp;
-    logic          way_line;
-    logic          snp_valid;
-    snp_disp_t     snp;
-    logic          mem_rd_valid;
-    logic          claim;
+    logic           disp_seen;
+    dir_trk_disp_t  disp;
+    logic           way_line;
+    logic           snp_valid;
+    snp_disp_t      snp;
+    logic           mem_rd_valid;
+    logic           claim;
     logic [LaW-1:0] claim_line;
-    int            writes;
-    dir_row_t      written;
-    int            reports;
-    ecc_report_t   report;
-    int            injections;
+    int             writes;
+    dir_row_t       written;
+    int             reports;
+    ecc_report_t    report;
+    int             injections;
   } seen_t;
 
-  seen_t       seen;
-  ref_code_t   tag_ref;
-  ref_code_t   shr_ref;
-  int unsigned errors;
-  int unsigned checks;
-  string       test_name;
+  seen_t                     seen;
+  ref_code_t                 tag_ref;
+  ref_code_t                 shr_ref;
+  int unsigned               errors;
+  int unsigned               checks;
+  string                     test_name;
 
   // backdoor to the behavioural macros
-  event        put_event;
-  event        get_event;
-  logic [BankW-1:0] door_bank;
-  logic [RowW-1:0] door_row;
-  logic [DirRowW-1:0] door_data;
+  event                      put_event;
+  event                      get_event;
+  logic        [  BankW-1:0] door_bank;
+  logic        [   RowW-1:0] door_row;
+  logic        [DirRowW-1:0] door_data;
 
   for (genvar bank = 0; bank < DirBanks; bank++) begin : g_door_bank
     for (genvar macro = 0; macro < NumMacros; macro++) begin : g_door_macro
@@ -230,7 +230,8 @@ module tb_dir_ecc;
   endfunction
 
   // syndrome of one codeword of a stored entry
-  function automatic logic [TagCheckW-1:0] syndrome_of(input dir_code_t code, input ecc_word_e word);
+  function automatic logic [TagCheckW-1:0] syndrome_of(input dir_code_t code,
+                                                       input ecc_word_e word);
     if (word == ECC_WORD_TAG) begin
       return ref_syndrome(tag_ref, RefMaxCodeW'({code.tag_word.check, code.tag_word.data}));
     end
@@ -294,22 +295,22 @@ module tb_dir_ecc;
 
   task automatic expect_report(input int corr, input int uncorr);
     expect_true(seen.reports == 1, $sformatf("one report, seen %0d", seen.reports));
-    expect_true(seen.report.corr == EccPassW'(corr),
-                $sformatf("corrected %0d, expected %0d", seen.report.corr, corr));
-    expect_true(seen.report.uncorr == EccPassW'(uncorr),
-                $sformatf("uncorrectable %0d, expected %0d", seen.report.uncorr, uncorr));
+    expect_true(seen.report.corr == EccPassW'(corr), $sformatf(
+                "corrected %0d, expected %0d", seen.report.corr, corr));
+    expect_true(seen.report.uncorr == EccPassW'(uncorr), $sformatf(
+                "uncorrectable %0d, expected %0d", seen.report.uncorr, uncorr));
     expect_true(seen.report.log_valid == (uncorr > 0), "log valid");
   endtask
 
   task automatic expect_log(input logic [SetW-1:0] set, input int way, input ecc_word_e word,
                             input logic marker, input logic [TagCheckW-1:0] syndrome);
     expect_true(seen.report.set == set, "log set");
-    expect_true(seen.report.way == WayW'(way),
-                $sformatf("log way %0d, expected %0d", seen.report.way, way));
+    expect_true(seen.report.way == WayW'(way), $sformatf(
+                "log way %0d, expected %0d", seen.report.way, way));
     expect_true(seen.report.word == word, "log word");
     expect_true(seen.report.marker == marker, "log marker");
-    expect_true(seen.report.syndrome == syndrome,
-                $sformatf("log syndrome %h, expected %h", seen.report.syndrome, syndrome));
+    expect_true(seen.report.syndrome == syndrome, $sformatf(
+                "log syndrome %h, expected %h", seen.report.syndrome, syndrome));
   endtask
 
   task automatic expect_row(input logic [SetW-1:0] set, input dir_row_t expected,
@@ -431,7 +432,7 @@ module tb_dir_ecc;
     run_pass(make_issue(OP_READ_SHARED, line_of(500, set), 9));
     expect_true(seen.disp.disp == DISP_CHAINED, "chained");
     expect_true(seen.writes == 0 && seen.reports == 0, "chained pass silent");
-    trk_dir_lock_held_d4 = 1'b0;
+    trk_dir_lock_held_d4   = 1'b0;
     trk_dir_locked_ways_d2 = '1;
     run_pass(make_issue(OP_READ_SHARED, line_of(501, set), 9));
     expect_true(seen.disp.disp == DISP_REPLAY, "replayed without a victim");
@@ -646,10 +647,10 @@ module tb_dir_ecc;
   // injection into the next row written
   task automatic arm(input int way, input int bit0, input logic two, input int bit1);
     @(negedge clk);
-    ctrl_dir_inject.way = WayW'(way);
-    ctrl_dir_inject.bit0 = EntryBitW'(bit0);
-    ctrl_dir_inject.two = two;
-    ctrl_dir_inject.bit1 = EntryBitW'(bit1);
+    ctrl_dir_inject.way   = WayW'(way);
+    ctrl_dir_inject.bit0  = EntryBitW'(bit0);
+    ctrl_dir_inject.two   = two;
+    ctrl_dir_inject.bit1  = EntryBitW'(bit1);
     ctrl_dir_inject_valid = 1'b1;
   endtask
 

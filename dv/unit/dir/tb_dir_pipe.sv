@@ -11,36 +11,38 @@ module tb_dir_pipe;
   localparam int unsigned NumTags = 22;
   localparam int unsigned NumSets = 10;
 
-  logic                        clk;
-  logic                        rst_n;
-  logic                        dir_init_done;
-  logic          [DirWays-1:0] ctrl_dir_retired_ways;
-  logic                        trk_dir_issue_valid_d1;
-  dir_issue_t                  trk_dir_issue_d1;
-  logic          [DirWays-1:0] trk_dir_locked_ways_d2;
-  logic                        trk_dir_lock_held_d4;
-  logic                        trk_dir_bi_avail;
-  logic          [  HtagW-1:0] trk_dir_bi_htag;
-  logic                        mem_dir_wdb_avail;
-  logic          [   WdbW-1:0] mem_dir_wdb_slot;
-  logic                        dir_trk_hazard_d4;
-  logic                        dir_trk_bi_claim_d4;
-  logic          [    LaW-1:0] dir_trk_bi_line_d4;
-  logic                        dir_trk_disp_valid_d5;
-  dir_trk_disp_t               dir_trk_disp_d5;
-  logic                        dir_trk_way_line_d5;
-  logic                        dir_trk_bi_valid_d5;
-  dir_trk_disp_t               dir_trk_bi_d5;
-  logic                        dir_snp_valid_d5;
-  snp_disp_t                   dir_snp_disp_d5;
-  logic                        dir_bi_valid_d5;
-  snp_disp_t                   dir_bi_snp_d5;
-  logic                        dir_mem_rd_valid_d5;
-  mem_rd_disp_t                dir_mem_rd_d5;
-  logic                        dir_mem_wdb_take_d5;
-  logic                        dir_ctrl_ecc_valid;
-  ecc_report_t                 dir_ctrl_ecc;
-  logic                        dir_ctrl_inject_done;
+  logic                                  clk;
+  logic                                  rst_n;
+  logic                                  dir_init_done;
+  logic          [DirWays-1:0]           ctrl_dir_retired_ways;
+  logic                                  trk_dir_issue_valid_d1;
+  dir_issue_t                            trk_dir_issue_d1;
+  logic          [DirWays-1:0]           trk_dir_locked_ways_d2;
+  logic          [DirWays-1:0]           trk_dir_held_ways_d2;
+  logic          [DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2;
+  logic                                  trk_dir_lock_held_d4;
+  logic                                  trk_dir_bi_avail;
+  logic          [  HtagW-1:0]           trk_dir_bi_htag;
+  logic                                  mem_dir_wdb_avail;
+  logic          [   WdbW-1:0]           mem_dir_wdb_slot;
+  logic                                  dir_trk_hazard_d4;
+  logic                                  dir_trk_bi_claim_d4;
+  logic          [    LaW-1:0]           dir_trk_bi_line_d4;
+  logic                                  dir_trk_disp_valid_d5;
+  dir_trk_disp_t                         dir_trk_disp_d5;
+  logic                                  dir_trk_way_line_d5;
+  logic                                  dir_trk_bi_valid_d5;
+  dir_trk_disp_t                         dir_trk_bi_d5;
+  logic                                  dir_snp_valid_d5;
+  snp_disp_t                             dir_snp_disp_d5;
+  logic                                  dir_bi_valid_d5;
+  snp_disp_t                             dir_bi_snp_d5;
+  logic                                  dir_mem_rd_valid_d5;
+  mem_rd_disp_t                          dir_mem_rd_d5;
+  logic                                  dir_mem_wdb_take_d5;
+  logic                                  dir_ctrl_ecc_valid;
+  ecc_report_t                           dir_ctrl_ecc;
+  logic                                  dir_ctrl_inject_done;
 
   lhn_dir_pipe u_dut (
       .clk                   (clk),
@@ -50,8 +52,8 @@ module tb_dir_pipe;
       .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
       .trk_dir_issue_d1      (trk_dir_issue_d1),
       .trk_dir_locked_ways_d2(trk_dir_locked_ways_d2),
-      .trk_dir_held_ways_d2  ('0),
-      .trk_dir_held_tags_d2  ('0),
+      .trk_dir_held_ways_d2  (trk_dir_held_ways_d2),
+      .trk_dir_held_tags_d2  (trk_dir_held_tags_d2),
       .trk_dir_lock_held_d4  (trk_dir_lock_held_d4),
       .trk_dir_bi_avail      (trk_dir_bi_avail),
       .trk_dir_bi_htag       (trk_dir_bi_htag),
@@ -84,32 +86,34 @@ module tb_dir_pipe;
 
   // one operation as the model sees it
   typedef struct {
-    logic               valid;
-    dir_issue_t         issue;
-    logic               hazard;
-    dir_row_t           snap;
-    logic               snap_corrected;
-    logic [DirWays-1:0] locked;
-    disp_e              disp;
-    logic               active;
-    logic               write;
-    logic [WayW-1:0]    way;
-    dir_entry_t         entry;
-    enc_out_t           enc;
-    logic               claim;
-    logic [WayW-1:0]    victim_way;
-    logic [LaW-1:0]     victim_line;
-    dir_shr_t           victim_shr;
-    logic               victim_slot;
-    logic [HtagW-1:0]   bi_htag;
-    logic               take;
-    logic [WdbW-1:0]    slot;
-    logic               hit;
-    logic               marked;
-    logic [DirWays-1:0] bad_ways;
-    int                 corr;
-    int                 uncorr;
-    int                 log_way;
+    logic                         valid;
+    dir_issue_t                   issue;
+    logic                         hazard;
+    dir_row_t                     snap;
+    logic                         snap_corrected;
+    logic [DirWays-1:0]           locked;
+    logic [DirWays-1:0]           held;
+    logic [DirWays-1:0][TagW-1:0] held_tags;
+    disp_e                        disp;
+    logic                         active;
+    logic                         write;
+    logic [WayW-1:0]              way;
+    dir_entry_t                   entry;
+    enc_out_t                     enc;
+    logic                         claim;
+    logic [WayW-1:0]              victim_way;
+    logic [LaW-1:0]               victim_line;
+    dir_shr_t                     victim_shr;
+    logic                         victim_slot;
+    logic [HtagW-1:0]             bi_htag;
+    logic                         take;
+    logic [WdbW-1:0]              slot;
+    logic                         hit;
+    logic                         marked;
+    logic [DirWays-1:0]           bad_ways;
+    int                           corr;
+    int                           uncorr;
+    int                           log_way;
   } model_op_t;
 
   // model state
@@ -127,6 +131,8 @@ module tb_dir_pipe;
   logic                        report_due;
   ecc_report_t                 report_expected;
   int unsigned                 n_reports;
+  int unsigned                 n_rebuilt;
+  int unsigned                 n_rebuilt_hits;
 
   // stimulus pools
   logic          [   TagW-1:0] tag_pool           [ NumTags];
@@ -226,6 +232,8 @@ module tb_dir_pipe;
     op.snap = '0;
     op.snap_corrected = 1'b0;
     op.locked = '0;
+    op.held = '0;
+    op.held_tags = '0;
     op.disp = DISP_REPLAY;
     op.active = 1'b0;
     op.write = 1'b0;
@@ -488,18 +496,23 @@ module tb_dir_pipe;
         word = RefMaxCodeW'({code.tag_word.check, code.tag_word.data});
         report_expected.way = WayW'(op.log_way);
         report_expected.word = ECC_WORD_TAG;
-        report_expected.marker = 1'b1;
+        report_expected.marker = !op.held[op.log_way];
         report_expected.syndrome = ref_syndrome(tag_ref, word);
       end
     end
 
     if (u_dut.post_valid_d5 !== post_valid) mismatch("row write valid");
     if (post_valid) begin
-      // uncorrectable tag words of ways that no tracker holds become markers
+      // uncorrectable tag words are rebuilt from a held line or become markers
       for (int w = 0; w < int'(DirWays); w++) begin
         if (op.bad_ways[w]) begin
           golden[op_set(op)][w] = '0;
           golden[op_set(op)][w].shr.mode = MODE_UNKNOWN;
+          if (op.held[w]) begin
+            golden[op_set(op)][w].tag.valid = 1'b1;
+            golden[op_set(op)][w].tag.tag   = op.held_tags[w];
+            n_rebuilt++;
+          end
           bad_tag[op_set(op)][w] = 1'b0;
         end
       end
@@ -554,10 +567,10 @@ module tb_dir_pipe;
       op.disp = DISP_REPLAY;
     end else begin
       // the row read must be the model directory, after correction
-      hit_way  = -1;
+      hit_way = -1;
       bad_ways = '0;
-      markers  = '0;
-      op.corr  = 0;
+      markers = '0;
+      op.corr = 0;
       op.uncorr = 0;
       op.log_way = -1;
       for (int w = 0; w < int'(DirWays); w++) begin
@@ -585,14 +598,20 @@ module tb_dir_pipe;
         end
         if (status == 1) op.snap_corrected = 1'b1;
         if (status == 1) op.corr++;
-        markers[w] = bad_ways[w] || (!bad_tag[set][w] && entry_is_marker(golden[set][w]));
+        markers[w] = (bad_ways[w] && !op.held[w]) ||
+            (!bad_tag[set][w] && entry_is_marker(golden[set][w]));
         // a locked way never allocates, even when invalid
-        valid_ways[w] = (golden[set][w].tag.valid && !bad_ways[w]) || op.locked[w];
-        holders[w] = ref_holders(golden[set][w].shr);
+        valid_ways[w] = (golden[set][w].tag.valid && !bad_ways[w]) ||
+            (bad_ways[w] && op.held[w]) || op.locked[w];
+        holders[w] = bad_ways[w] ? 64 : ref_holders(golden[set][w].shr);
         if (!bad_ways[w] && golden[set][w].tag.valid && golden[set][w].tag.tag == la_tag(
                 op.issue.line
             )) begin
           hit_way = w;
+        end
+        if (bad_ways[w] && op.held[w] && op.held_tags[w] == la_tag(op.issue.line)) begin
+          hit_way = w;
+          n_rebuilt_hits++;
         end
       end
       // victim weight of every readable way
@@ -605,6 +624,10 @@ module tb_dir_pipe;
         end
       end
       hit_shr = (hit_way >= 0) ? golden[set][hit_way].shr : '0;
+      if (hit_way >= 0 && bad_ways[hit_way]) begin
+        hit_shr = '0;
+        hit_shr.mode = MODE_UNKNOWN;
+      end
       op.hit = (hit_way >= 0);
       op.marked = (markers != '0);
       op.bad_ways = bad_ways;
@@ -619,8 +642,8 @@ module tb_dir_pipe;
       end else begin
         op.enc = enc_double(op.issue, op.hit, hit_shr, op.marked, mem_dir_wdb_slot);
       end
-      victim = ref_victim(valid_ways, op.locked, ctrl_dir_retired_ways | markers, holders,
-                          victim_start);
+      victim =
+          ref_victim(valid_ways, op.locked, ctrl_dir_retired_ways | markers, holders, victim_start);
       weighed = 1'b0;
       for (int w = 0; w < int'(DirWays); w++) begin
         if (valid_ways[w] && !markers[w] && !op.locked[w] && !ctrl_dir_retired_ways[w] &&
@@ -629,7 +652,8 @@ module tb_dir_pipe;
       end
       needs_bi = op.enc.alloc && victim >= 0 && valid_ways[victim];
       op.victim_slot = needs_bi && (golden[set][victim].shr.state != DST_S ||
-                                    golden[set][victim].shr.mode == MODE_UNKNOWN);
+                                    golden[set][victim].shr.mode == MODE_UNKNOWN ||
+                                    bad_ways[victim]);
       slot_free = mem_dir_wdb_avail && !(stage[5].valid && stage[5].active && stage[5].take);
       resource_replay = 1'b0;
       if (op.enc.alloc && victim < 0) begin
@@ -771,6 +795,8 @@ module tb_dir_pipe;
     report_due = 1'b0;
     report_expected = '0;
     n_reports = 0;
+    n_rebuilt = 0;
+    n_rebuilt_hits = 0;
     for (int t = 0; t < int'(NumTags); t++) tag_pool[t] = TagW'($urandom());
 
     // bank mode puts most sets in bank 0 so that its posted slot is busy
@@ -828,6 +854,22 @@ module tb_dir_pipe;
               golden[op_set(stage[2])][w].shr.mode == MODE_POINTER;
         end
       end
+      // held lines: a valid way's own tag, or any tag for an invalid way, and
+      // a held way is locked as the line-lock unit would report it
+      trk_dir_held_ways_d2 = '0;
+      trk_dir_held_tags_d2 = '0;
+      if (stage[2].valid) begin
+        for (int w = 0; w < int'(DirWays); w++) begin
+          if ($urandom_range(3) == 0) begin
+            trk_dir_held_ways_d2[w] = 1'b1;
+            trk_dir_held_tags_d2[w] = golden[op_set(stage[2])][w].tag.valid ?
+                golden[op_set(stage[2])][w].tag.tag : TagW'($urandom());
+          end
+        end
+      end
+      trk_dir_locked_ways_d2 = trk_dir_locked_ways_d2 | trk_dir_held_ways_d2;
+      stage[2].held = trk_dir_held_ways_d2;
+      stage[2].held_tags = trk_dir_held_tags_d2;
       stage[2].locked = trk_dir_locked_ways_d2;
       trk_dir_lock_held_d4 = ($urandom_range(9) == 0);
       trk_dir_bi_avail = ($urandom_range(99) < 85);
@@ -878,9 +920,10 @@ module tb_dir_pipe;
              n_double_injected, n_marked_ops, n_marked_pulls);
     $display("counted rows %0d, unknown rows %0d, victims weighed %0d, broadcasts %p, victims %p",
              n_counted_written, n_unknown_written, n_weighed, n_bcast_disp, n_bcast_victims);
-    $display("error reports %0d", n_reports);
+    $display("error reports %0d, tags rebuilt %0d, hits on rebuilt ways %0d", n_reports, n_rebuilt,
+             n_rebuilt_hits);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
-    if (n_double_injected == 0 || n_marked_pulls == 0 || n_counted_written == 0 ||
+    if (n_double_injected == 0 || n_marked_pulls == 0 || n_rebuilt == 0 || n_counted_written == 0 ||
         n_unknown_written == 0 || n_weighed == 0 || n_bcast_disp[BC_COUNTED] == 0 ||
         n_bcast_disp[BC_FULL] == 0 || n_bcast_victims[BC_COUNTED] == 0 ||
         n_bcast_victims[BC_FULL] == 0) begin
