@@ -29,14 +29,15 @@ pass is replayed, which means that its tracker requests issue again.
    * - c2
      - D1
      - Bank address presented to the macros. Set hazard check. Line-lock
-       search over all trackers and completion entries. Locked-way mask.
+       search over all trackers and completion entries. Locked-way mask and
+       held-line tags.
    * - c3
      - D2
      - Macro output registered through the bank mux.
    * - c4
      - D3
-     - SECDED correction of 32 codewords, tag compare, victim weights and
-       the unknown-tag flag.
+     - SECDED correction and repair of 32 codewords, tag compare, victim
+       weights and the marker flag.
    * - c5
      - D4
      - Lock result applied. Hit or victim choice and sharer encoding.
@@ -212,8 +213,8 @@ Victim choice
 ~~~~~~~~~~~~~
 
 Victim choice takes an invalid way first, and otherwise the unlocked,
-unretired way with the fewest holders, ties broken round-robin. A locked way
-is never taken, even when it is invalid, and a marker counts as retired. The weight of
+unretired way with the fewest holders, ties broken round-robin. A marker
+counts as retired. The weight of
 each way is formed in D3 from its corrected sharer word and registered for the
 compare-and-select tree in D4.
 
@@ -764,14 +765,21 @@ release and a completion entry inherit the flag with the way. The mask
 includes the operation's own tracker, unlike the locked-way mask, so an
 operation that owns its lock hits its own rebuilt entry.
 
-The held tag of a way is the OR of the tags of the entries that name it. It is
-exact because no two lines of one set name the same way: a locked way never
-allocates, even when it is invalid, and every other pass of the set is
-replayed by the set hazard between D1 and D4. In D2 the 16 held tags are
-encoded, and D3 compares them with the operation's tag, so a hit on a rebuilt
-way costs no more logic in D3 than a hit on a clean way. The held-tag search
-is a 128-entry AND-OR of 31 bits for each of the 16 ways, in the same cycle
-and from the same set compare as the locked-way mask.
+The held tag of a way is the OR of the tags of the entries that name it with
+a known line, and it is exact because at most one entry of the set does. An
+invalid way can be allocated while a lock entry still names it, so when a
+disposition records a line in a way, every other lock entry of that set and
+way loses its known line in the same edge (a second set compare of all 128
+entries, against the D5 disposition). Every other pass of the set is replayed
+by the set hazard between D1 and D4, so the held tags seen in D1 still hold in
+D4. The assertion ``a_held_way_holds_line`` checks in every test that a held
+way read with a clean valid tag holds exactly the held line.
+
+In D2 the 16 held tags are encoded, and D2 also compares them with the
+operation's tag, so a hit on a rebuilt way costs no more logic in D3 than a
+hit on a clean way. The held-tag search is a 128-entry AND-OR of 31 bits for
+each of the 16 ways, in the same cycle and from the same set compare as the
+locked-way mask.
 
 Error report
 ~~~~~~~~~~~~
@@ -1063,8 +1071,9 @@ and notice logic, beside the handshake and FIFO checks of every unit.
        multicast mask. A counted entry written to the directory holds no
        pointer but the owner's.
    * - ``lhn_dir_pipe_chk``
-     - No hit selects a marker. An allocation or a victim claim never selects a
-       marker or a locked way. Every codeword of a row written is clean unless
+     - No hit selects a marker, and no allocation or victim claim selects a
+       marker. A held way read with a clean valid tag holds the held line.
+       Every codeword of a row written is clean unless
        injection changed the row, injection happens only with a row write, and
        an error report follows a row write.
    * - ``lhn_snoop_issue_chk``

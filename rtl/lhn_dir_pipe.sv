@@ -537,7 +537,7 @@ module lhn_dir_pipe
   ) u_victim (
       .clk         (clk),
       .rst_n       (rst_n),
-      .way_valid   (occupied_d4 | locked_d4),
+      .way_valid   (occupied_d4),
       .way_locked  (locked_d4),
       .way_retired (ctrl_dir_retired_ways | marker_d4),
       .way_holders (holders_d4),

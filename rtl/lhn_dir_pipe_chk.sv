@@ -50,7 +50,6 @@ module lhn_dir_pipe_chk
     input logic                                   active_d4,
     input logic                                   alloc_d4,
     input logic          [ DirWays-1:0]           marker_d4,
-    input logic          [ DirWays-1:0]           locked_d4,
     input logic          [    WayW-1:0]           victim_way_d4,
     input logic                                   dir_trk_bi_claim_d4,
     input dir_row_t                               post_data_d5,
@@ -249,7 +248,7 @@ module lhn_dir_pipe_chk
        ((entry_d5.shr.state != DST_S) || (entry_d5.shr.ptr[0] == '0))));
 
 
-  // markers never hit and never allocate, nor does a locked way
+  // markers never hit and never allocate
   a_hit_not_marker :
   assert property (@(posedge clk) disable iff (!rst_n)
     (valid_d4 && !hazard_d4) |-> ((hit_d4 & marker_d4) == '0));
@@ -257,7 +256,7 @@ module lhn_dir_pipe_chk
   a_marker_not_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((active_d4 && alloc_d4) || dir_trk_bi_claim_d4) |->
-      (!marker_d4[victim_way_d4] && !locked_d4[victim_way_d4]));
+      !marker_d4[victim_way_d4]);
 
   // a held way holds its line or is invalid, which makes the tag rebuild exact
   for (genvar way = 0; way < DirWays; way++) begin : g_held
@@ -357,7 +356,6 @@ bind lhn_dir_pipe lhn_dir_pipe_chk u_lhn_dir_pipe_chk (
     .active_d4             (active_d4),
     .alloc_d4              (alloc_d4),
     .marker_d4             (marker_d4),
-    .locked_d4             (locked_d4),
     .victim_way_d4         (victim_way_d4),
     .dir_trk_bi_claim_d4   (dir_trk_bi_claim_d4),
     .post_data_d5          (post_data_d5),

@@ -45,7 +45,7 @@ module lhn_trk_lock
 
     // way recorded from d5
     input logic          dir_trk_disp_valid_d5,
-    // only the tracker, disposition and way are read here
+    // only the tracker, disposition, set and way are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input dir_trk_disp_t dir_trk_disp_d5,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -168,6 +168,8 @@ module lhn_trk_lock
   logic [    LaW-1:0]            mv_pick_line;
 
   logic                          disp_way_rec;
+  logic                          line_rec;
+  logic [NumLock-1:0]            way_line_stale;
   logic                          bi_claim_valid;
 
   function automatic logic [CmpW-1:0] cmp_index(input logic [NumCmp-1:0] onehot);
@@ -201,13 +203,14 @@ module lhn_trk_lock
         wake[t] = 1'b1;
         wake_way_known[t] = lk_way_known_q[rel_trk_idx_q];
         wake_way[t] = lk_way_q[rel_trk_idx_q];
-        wake_way_line[t] = lk_way_line_q[rel_trk_idx_q];
+        wake_way_line[t] = lk_way_line_q[rel_trk_idx_q] && !way_line_stale[rel_trk_idx_q];
       end
       if (wake_cmp_valid && (wake_cmp_idx == TrkW'(t))) begin
         wake[t] = 1'b1;
         wake_way_known[t] = cmp_way_known_q[rel_cmp_idx_q];
         wake_way[t] = cmp_way_q[rel_cmp_idx_q];
-        wake_way_line[t] = cmp_way_line_q[rel_cmp_idx_q];
+        wake_way_line[t] = cmp_way_line_q[rel_cmp_idx_q] &&
+            !way_line_stale[NumTrk+int'(rel_cmp_idx_q)];
       end
     end
   end
@@ -287,8 +290,7 @@ module lhn_trk_lock
   end
 
   // Held lines by way, for the tag rebuild of an uncorrectable tag word. Only a
-  // way known to hold its line, or to be invalid, is listed, and a locked way never
-  // allocates, so no two lines of the set name the same way.
+  // way known to hold its line, or to be invalid, is listed.
   always_comb begin
     held_ways_d1 = '0;
     held_tags_d1 = '0;
@@ -377,6 +379,23 @@ module lhn_trk_lock
   assign disp_way_rec = dir_trk_disp_valid_d5 && !pool_lock_op_hazard_d5 &&
       ((dir_trk_disp_d5.disp == DISP_ACTIVE) ||
        ((dir_trk_disp_d5.disp == DISP_REPLAY) && lk_head_q[dir_trk_disp_d5.trk]));
+
+  // A line recorded in a way leaves no other entry of the set naming that way
+  // with a known line. An invalid way that a lock entry still names can be
+  // allocated to another line, and the older entry's tag is then stale.
+  assign line_rec = disp_way_rec && dir_trk_way_line_d5;
+
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      way_line_stale[t] = line_rec && lk_valid_q[t] && lk_way_known_q[t] &&
+          (la_set(pool_lock_line[t]) == dir_trk_disp_d5.set) &&
+          (lk_way_q[t] == dir_trk_disp_d5.way) && (dir_trk_disp_d5.trk != TrkW'(t));
+    end
+    for (int c = 0; c < NumCmp; c++) begin
+      way_line_stale[NumTrk+c] = line_rec && cmp_valid_q[c] && cmp_way_known_q[c] &&
+          (la_set(cmp_line_q[c]) == dir_trk_disp_d5.set) && (cmp_way_q[c] == dir_trk_disp_d5.way);
+    end
+  end
 
   // completion acknowledgements
   assign compack_trk = rsp_trk_compack_htag[TrkW-1:0];
@@ -497,6 +516,10 @@ module lhn_trk_lock
           lk_way_known_q[t] <= 1'b0;
         end
 
+        if (way_line_stale[t]) begin
+          lk_way_line_q[t] <= 1'b0;
+        end
+
         if (rel_trk_oh_q[t] || mv_trk_oh_q[t]) begin
           lk_valid_q[t] <= 1'b0;
           lk_head_q[t] <= 1'b0;
@@ -568,6 +591,10 @@ module lhn_trk_lock
           cmp_compack_q[c] <= 1'b0;
         end
 
+        if (way_line_stale[NumTrk+c]) begin
+          cmp_way_line_q[c] <= 1'b0;
+        end
+
         if (mv_cmp_oh_q[c]) begin
           cmp_valid_q[c] <= 1'b1;
           cmp_line_q[c] <= pool_lock_line[mv_trk_idx_q];
@@ -576,7 +603,7 @@ module lhn_trk_lock
           cmp_htag_q[c] <= {pool_lock_gen[mv_trk_idx_q], mv_trk_idx_q};
           cmp_way_known_q[c] <= lk_way_known_q[mv_trk_idx_q];
           cmp_way_q[c] <= lk_way_q[mv_trk_idx_q];
-          cmp_way_line_q[c] <= lk_way_line_q[mv_trk_idx_q];
+          cmp_way_line_q[c] <= lk_way_line_q[mv_trk_idx_q] && !way_line_stale[mv_trk_idx_q];
           cmp_compack_q[c] <= lk_compack_q[mv_trk_idx_q] || compack_moving ||
               !pool_lock_needs_compack[mv_trk_idx_q];
           cmp_bdone_q[c] <= state_lock_bdone_pend[mv_trk_idx_q] && !bdone_moving;

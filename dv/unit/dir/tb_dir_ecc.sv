@@ -423,8 +423,9 @@ module tb_dir_ecc;
     // chained and replayed passes write nothing and count nothing
     start_case("correctable on chained and replayed passes");
     set = case_set(5);
-    fill_empty(entries);
-    entries[0] = pointer_entry(TagW'(500), DST_S, 1, 5);
+    for (int w = 0; w < int'(DirWays); w++) begin
+      entries[w] = pointer_entry(TagW'(500 + 4 * w), DST_S, 1, 5);
+    end
     row = encode_row(entries);
     row[0] = flip(row[0], 30);
     put_row(set, row);

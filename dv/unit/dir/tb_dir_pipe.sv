@@ -600,9 +600,7 @@ module tb_dir_pipe;
         if (status == 1) op.corr++;
         markers[w] = (bad_ways[w] && !op.held[w]) ||
             (!bad_tag[set][w] && entry_is_marker(golden[set][w]));
-        // a locked way never allocates, even when invalid
-        valid_ways[w] = (golden[set][w].tag.valid && !bad_ways[w]) ||
-            (bad_ways[w] && op.held[w]) || op.locked[w];
+        valid_ways[w] = (golden[set][w].tag.valid && !bad_ways[w]) || (bad_ways[w] && op.held[w]);
         holders[w] = bad_ways[w] ? 64 : ref_holders(golden[set][w].shr);
         if (!bad_ways[w] && golden[set][w].tag.valid && golden[set][w].tag.tag == la_tag(
                 op.issue.line
