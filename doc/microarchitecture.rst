@@ -698,8 +698,8 @@ Directory errors
 
 Every entry is two SECDED codewords, the tag word and the sharer word, with
 the Hsiao code and the entry bit layout given for ``ECC_INJECT`` in the
-registers chapter. D3 decodes all 32 codewords of the row read. A codeword
-with a single-bit error is corrected. A codeword with an uncorrectable error is
+registers chapter. In D3, ``lhn_dir_ecc`` decodes all 32 codewords of the row
+read. A codeword with a single-bit error is corrected. A codeword with an uncorrectable error is
 repaired in D3 as the table below gives, and the repaired row is registered
 for D4, so hit select, victim choice and the encoder only ever see corrected
 or repaired entries. The flags of each codeword (corrected, uncorrectable) and
@@ -785,7 +785,7 @@ Error report
 ~~~~~~~~~~~~
 
 A pass that writes its row and found an error reports it to the control block
-in the cycle after D5. The counts are population counts of the 32 flags,
+in the cycle after D5, from ``lhn_dir_ecc_log``. The counts are population counts of the 32 flags,
 formed in D5 from registered flags. The log fields name the lowest way with an
 uncorrectable codeword, the tag word before the sharer word of that way.
 

@@ -7,6 +7,7 @@ rtl/lhn_ram_1r1w.sv
 rtl/lhn_secded_enc.sv
 rtl/lhn_secded_dec.sv
 rtl/lhn_dir_ecc.sv
+rtl/lhn_dir_ecc_log.sv
 rtl/lhn_dir_bank.sv
 rtl/lhn_dir_victim.sv
 rtl/lhn_sharer_enc.sv

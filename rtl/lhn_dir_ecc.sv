@@ -1,21 +1,40 @@
 module lhn_dir_ecc
   import lhn_pkg::*;
 (
-    input  dir_row_t                              row_in,
-    output dir_row_t                              row_fixed,
-    output dir_tag_t [DirWays-1:0]                way_tag,
-    output dir_shr_t [DirWays-1:0]                way_shr,
-    output logic     [DirWays-1:0]                tag_corrected,
-    output logic     [DirWays-1:0]                shr_corrected,
-    output logic     [DirWays-1:0]                tag_uncorrectable,
-    output logic     [DirWays-1:0]                shr_uncorrectable,
-    output logic     [DirWays-1:0][TagCheckW-1:0] tag_syndrome,
-    output logic     [DirWays-1:0][ShrCheckW-1:0] shr_syndrome
+    input  dir_row_t                                   row_in,
+    input  logic          [DirWays-1:0]                held,
+    input  dir_tag_word_t [DirWays-1:0]                held_word,
+    output dir_row_t                                   row_repaired,
+    output dir_tag_t      [DirWays-1:0]                way_tag,
+    output dir_shr_t      [DirWays-1:0]                way_shr,
+    output logic          [DirWays-1:0]                tag_corrected,
+    output logic          [DirWays-1:0]                shr_corrected,
+    output logic          [DirWays-1:0]                tag_uncorrectable,
+    output logic          [DirWays-1:0]                shr_uncorrectable,
+    output logic          [DirWays-1:0][TagCheckW-1:0] tag_syndrome,
+    output logic          [DirWays-1:0][ShrCheckW-1:0] shr_syndrome,
+    output logic          [DirWays-1:0]                tag_rebuilt,
+    output logic          [DirWays-1:0]                marker_read,
+    output logic          [DirWays-1:0]                marker
 );
+
+  localparam dir_shr_t UnknownShr = '{state: DST_S, mode: MODE_UNKNOWN, count: '0, ptr: '0};
+
+  logic [ShrCheckW-1:0] unknown_check;
+
+  lhn_secded_enc #(
+      .DataW (ShrDataW),
+      .CheckW(ShrCheckW)
+  ) u_unknown_enc (
+      .data (UnknownShr),
+      .check(unknown_check)
+  );
 
   for (genvar way = 0; way < DirWays; way++) begin : g_way
     dir_code_t code_in;
     dir_code_t code_out;
+    logic      new_marker;
+    logic      shr_lost;
 
     assign code_in = row_in[way];
 
@@ -45,9 +64,31 @@ module lhn_dir_ecc
         .uncorrectable(shr_uncorrectable[way])
     );
 
-    assign row_fixed[way] = code_out;
-    assign way_tag[way]   = code_out.tag_word.data;
-    assign way_shr[way]   = code_out.shr_word.data;
+    assign way_tag[way] = code_out.tag_word.data;
+    assign way_shr[way] = code_out.shr_word.data;
+
+    // repair of uncorrectable codewords
+    assign tag_rebuilt[way] = tag_uncorrectable[way] && held[way];
+    assign new_marker = tag_uncorrectable[way] && !held[way];
+    assign shr_lost = tag_uncorrectable[way] || shr_uncorrectable[way];
+
+    assign marker_read[way] = !shr_lost && entry_is_marker({way_tag[way], way_shr[way]});
+
+    // an invalid way whose sharer word is lost may have been a marker, so it stays one
+    assign marker[way] = marker_read[way] || new_marker ||
+        (shr_uncorrectable[way] && !tag_uncorrectable[way] && !way_tag[way].valid);
+
+    always_comb begin
+      row_repaired[way] = code_out;
+      if (tag_rebuilt[way]) begin
+        row_repaired[way][EntryW-1:ShrWordW] = held_word[way];
+      end else if (new_marker) begin
+        row_repaired[way][EntryW-1:ShrWordW] = '0;
+      end
+      if (shr_lost) begin
+        row_repaired[way][ShrWordW-1:0] = {unknown_check, UnknownShr};
+      end
+    end
   end
 
 endmodule

@@ -52,33 +52,18 @@ module lhn_dir_pipe
 
   localparam int unsigned HoldersW = CountW + 1;
   localparam logic [HoldersW-1:0] HoldersUnknown = HoldersW'(NumCores);
-  localparam int unsigned ErrorW = 2 * DirWays;
+  localparam dir_shr_t UnknownShr = '{state: DST_S, mode: MODE_UNKNOWN, count: '0, ptr: '0};
 
-  // sharer word of an entry that lost its sharer information
-  function automatic dir_shr_t unknown_shr();
-    dir_shr_t shr;
-    shr = '0;
-    shr.mode = MODE_UNKNOWN;
-    return shr;
-  endfunction
-
-  localparam dir_shr_t UnknownShr = unknown_shr();
-
-  // error detection and repair, d2 and d3
+  // held lines and errors, d2 and d3
   dir_tag_word_t [DirWays-1:0] held_word_d2;
   logic [DirWays-1:0] held_hit_d2;
   logic [DirWays-1:0] held_d3;
   dir_tag_word_t [DirWays-1:0] held_word_d3;
   logic [DirWays-1:0] held_hit_d3;
-  dir_row_t row_repaired_d3;
   logic [DirWays-1:0] tag_corr_d3;
   logic [DirWays-1:0] shr_corr_d3;
   logic [DirWays-1:0][TagCheckW-1:0] tag_syn_d3;
   logic [DirWays-1:0][ShrCheckW-1:0] shr_syn_d3;
-  logic [DirWays-1:0] rebuild_d3;
-  logic [DirWays-1:0] new_marker_d3;
-  logic [DirWays-1:0] shr_fix_d3;
-  logic [DirWays-1:0] old_marker_d3;
   logic [DirWays-1:0] marker_d3;
 
   // error flags, markers and row write, d4
@@ -86,7 +71,7 @@ module lhn_dir_pipe
   logic [DirWays-1:0] shr_corr_d4;
   logic [DirWays-1:0][TagCheckW-1:0] tag_syn_d4;
   logic [DirWays-1:0][ShrCheckW-1:0] shr_syn_d4;
-  logic [DirWays-1:0] old_marker_d4;
+  logic [DirWays-1:0] marker_read_d4;
   logic [DirWays-1:0] marker_d4;
   dir_shr_t hit_row_shr_d4;
   logic marked_miss_d4;
@@ -95,26 +80,12 @@ module lhn_dir_pipe
   logic errors_d4;
   logic [DirWays-1:0] clear_d4;
   logic way_line_d4;
-  logic [DirWays-1:0] log_ways_d4;
-  logic [WayW-1:0] log_way_d4;
-  ecc_word_e log_word_d4;
-  logic [TagCheckW-1:0] log_syndrome_d4;
 
-  // error report, injection and row write, d5
+  // injection and row write, d5
   logic entry_write_d5;
   logic way_line_d5;
-  logic [ErrorW-1:0] corr_flags_d5;
-  logic [ErrorW-1:0] uncorr_flags_d5;
-  logic [WayW-1:0] log_way_d5;
-  ecc_word_e log_word_d5;
-  logic log_marker_d5;
-  logic [TagCheckW-1:0] log_syndrome_d5;
-  logic [EccPassW-1:0] corr_count_d5;
-  logic [EccPassW-1:0] uncorr_count_d5;
   dir_row_t post_base_d5;
   dir_row_t inject_mask_d5;
-  logic ecc_valid_q;
-  ecc_report_t ecc_q;
 
   // victim weight: pointers, or counted sharers plus the owner, or every core
   function automatic logic [HoldersW-1:0] holders_of(input dir_mode_e mode, input dir_state_e state,
@@ -162,7 +133,9 @@ module lhn_dir_pipe
   logic         [    SetW-1:0]               set_d3;
   dir_row_t                                  row_d3;
   logic         [ DirWays-1:0]               locked_d3;
-  dir_row_t                                  row_fixed_d3;
+  dir_row_t                                  row_repaired_d3;
+  logic         [ DirWays-1:0]               rebuilt_d3;
+  logic         [ DirWays-1:0]               marker_read_d3;
   dir_tag_t     [ DirWays-1:0]               tag_d3;
   dir_shr_t     [ DirWays-1:0]               shr_d3;
   logic         [ DirWays-1:0]               tag_bad_d3;
@@ -413,7 +386,9 @@ module lhn_dir_pipe
   // d3 correction and tag compare
   lhn_dir_ecc u_ecc (
       .row_in           (row_d3),
-      .row_fixed        (row_fixed_d3),
+      .held             (held_d3),
+      .held_word        (held_word_d3),
+      .row_repaired     (row_repaired_d3),
       .way_tag          (tag_d3),
       .way_shr          (shr_d3),
       .tag_corrected    (tag_corr_d3),
@@ -421,48 +396,18 @@ module lhn_dir_pipe
       .tag_uncorrectable(tag_bad_d3),
       .shr_uncorrectable(shr_bad_d3),
       .tag_syndrome     (tag_syn_d3),
-      .shr_syndrome     (shr_syn_d3)
+      .shr_syndrome     (shr_syn_d3),
+      .tag_rebuilt      (rebuilt_d3),
+      .marker_read      (marker_read_d3),
+      .marker           (marker_d3)
   );
-
-  // d3 repair of uncorrectable codewords
-  logic [ShrCheckW-1:0] unknown_shr_check;
-
-  lhn_secded_enc #(
-      .DataW (ShrDataW),
-      .CheckW(ShrCheckW)
-  ) u_unknown_enc (
-      .data (UnknownShr),
-      .check(unknown_shr_check)
-  );
-
-  always_comb begin
-    for (int unsigned way = 0; way < DirWays; way++) begin
-      rebuild_d3[way] = tag_bad_d3[way] && held_d3[way];
-      new_marker_d3[way] = tag_bad_d3[way] && !held_d3[way];
-      shr_fix_d3[way] = shr_bad_d3[way] && !tag_bad_d3[way];
-      old_marker_d3[way] = !tag_bad_d3[way] && !shr_bad_d3[way] &&
-          entry_is_marker({tag_d3[way], shr_d3[way]});
-      marker_d3[way] = old_marker_d3[way] || new_marker_d3[way] ||
-          (shr_fix_d3[way] && !tag_d3[way].valid);
-
-      row_repaired_d3[way] = row_fixed_d3[way];
-      if (rebuild_d3[way]) begin
-        row_repaired_d3[way][EntryW-1:ShrWordW] = held_word_d3[way];
-      end else if (new_marker_d3[way]) begin
-        row_repaired_d3[way][EntryW-1:ShrWordW] = '0;
-      end
-      if (tag_bad_d3[way] || shr_bad_d3[way]) begin
-        row_repaired_d3[way][ShrWordW-1:0] = {unknown_shr_check, UnknownShr};
-      end
-    end
-  end
 
   always_comb begin
     for (int unsigned way = 0; way < DirWays; way++) begin
       hit_d3[way] = (tag_d3[way].valid && !tag_bad_d3[way] &&
                      (tag_d3[way].tag == la_tag(issue_d3.line))) ||
-          (rebuild_d3[way] && held_hit_d3[way]);
-      occupied_d3[way] = (tag_d3[way].valid && !tag_bad_d3[way]) || rebuild_d3[way];
+          (rebuilt_d3[way] && held_hit_d3[way]);
+      occupied_d3[way] = (tag_d3[way].valid && !tag_bad_d3[way]) || rebuilt_d3[way];
       owner_d3[way] = (shr_d3[way].state != DST_S) || (shr_d3[way].mode == MODE_UNKNOWN) ||
           tag_bad_d3[way] || shr_bad_d3[way];
       holders_d3[way] = (tag_bad_d3[way] || shr_bad_d3[way]) ? HoldersUnknown :
@@ -502,7 +447,7 @@ module lhn_dir_pipe
       shr_corr_d4 <= shr_corr_d3;
       tag_syn_d4 <= tag_syn_d3;
       shr_syn_d4 <= shr_syn_d3;
-      old_marker_d4 <= old_marker_d3;
+      marker_read_d4 <= marker_read_d3;
       marker_d4 <= marker_d3;
       holders_d4 <= holders_d3;
       unknown_tag_d4 <= unknown_tag_d3;
@@ -610,7 +555,7 @@ module lhn_dir_pipe
 
   always_comb begin
     for (int unsigned way = 0; way < DirWays; way++) begin
-      clear_d4[way] = (issue_d4.op == OP_MARK_CLEAR) && old_marker_d4[way];
+      clear_d4[way] = (issue_d4.op == OP_MARK_CLEAR) && marker_read_d4[way];
     end
   end
 
@@ -629,24 +574,26 @@ module lhn_dir_pipe
     end
   end
 
-  assign dir_trk_hazard_d4 = valid_d4 && hazard_d4;
+  assign dir_trk_hazard_d4   = valid_d4 && hazard_d4;
   assign dir_trk_bi_claim_d4 = active_d4 && needs_bi_d4;
-  assign dir_trk_bi_line_d4 = la_from(victim_code_d4.tag_word.data.tag, set_d4);
+  assign dir_trk_bi_line_d4  = la_from(victim_code_d4.tag_word.data.tag, set_d4);
 
-  // error log: lowest way, tag word before sharer word
-  assign log_ways_d4 = tag_bad_d4 | shr_bad_d4;
-
-  always_comb begin
-    log_way_d4 = '0;
-    for (int way = DirWays - 1; way >= 0; way--) begin
-      if (log_ways_d4[way]) begin
-        log_way_d4 = WayW'(way);
-      end
-    end
-  end
-
-  assign log_word_d4 = tag_bad_d4[log_way_d4] ? ECC_WORD_TAG : ECC_WORD_SHR;
-  assign log_syndrome_d4 = tag_bad_d4[log_way_d4] ? tag_syn_d4[log_way_d4] : shr_syn_d4[log_way_d4];
+  // error report
+  lhn_dir_ecc_log u_ecc_log (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .write_d4            (write_d4),
+      .set_d4              (set_d4),
+      .tag_corrected_d4    (tag_corr_d4),
+      .shr_corrected_d4    (shr_corr_d4),
+      .tag_uncorrectable_d4(tag_bad_d4),
+      .shr_uncorrectable_d4(shr_bad_d4),
+      .tag_syndrome_d4     (tag_syn_d4),
+      .shr_syndrome_d4     (shr_syn_d4),
+      .marker_d4           (marker_d4),
+      .dir_ctrl_ecc_valid  (dir_ctrl_ecc_valid),
+      .dir_ctrl_ecc        (dir_ctrl_ecc)
+  );
 
   // d4 to d5
   always_ff @(posedge clk or negedge rst_n) begin
@@ -683,12 +630,6 @@ module lhn_dir_pipe
       for (int unsigned way = 0; way < DirWays; way++) begin
         row_d5[way] <= clear_d4[way] ? '0 : row_d4[way];
       end
-      corr_flags_d5 <= {shr_corr_d4, tag_corr_d4};
-      uncorr_flags_d5 <= {shr_bad_d4, tag_bad_d4};
-      log_way_d5 <= log_way_d4;
-      log_word_d5 <= log_word_d4;
-      log_marker_d5 <= marker_d4[log_way_d4];
-      log_syndrome_d5 <= log_syndrome_d4;
     end
     if (active_d4) begin
       snp_valid_d5 <= op_snp_valid_d4;
@@ -763,37 +704,6 @@ module lhn_dir_pipe
   assign post_bank_d5 = set_bank(set_d5);
   assign post_row_d5 = set_row(set_d5);
 
-  // error report, one cycle after the row write
-  always_comb begin
-    corr_count_d5   = '0;
-    uncorr_count_d5 = '0;
-    for (int unsigned word = 0; word < ErrorW; word++) begin
-      corr_count_d5   = corr_count_d5 + EccPassW'(corr_flags_d5[word]);
-      uncorr_count_d5 = uncorr_count_d5 + EccPassW'(uncorr_flags_d5[word]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_valid_q <= 1'b0;
-      ecc_q <= '0;
-    end else begin
-      ecc_valid_q <= write_d5 && ((corr_flags_d5 != '0) || (uncorr_flags_d5 != '0));
-      if (write_d5) begin
-        ecc_q.corr <= corr_count_d5;
-        ecc_q.uncorr <= uncorr_count_d5;
-        ecc_q.log_valid <= (uncorr_flags_d5 != '0);
-        ecc_q.set <= set_d5;
-        ecc_q.way <= log_way_d5;
-        ecc_q.word <= log_word_d5;
-        ecc_q.marker <= log_marker_d5;
-        ecc_q.syndrome <= log_syndrome_d5;
-      end
-    end
-  end
-
-  assign dir_ctrl_ecc_valid = ecc_valid_q;
-  assign dir_ctrl_ecc = ecc_q;
 
   // d5 sharer encoding of the victim
   always_comb begin

@@ -481,6 +481,23 @@ module tb_dir_ecc;
       expect_true(seen.reports == 0, "no second report");
     end
 
+    // an invalid way whose sharer word is lost stays a marker
+    start_case("uncorrectable sharer word of an invalid way");
+    set = case_set(17);
+    fill_empty(entries);
+    entries[8] = pointer_entry(TagW'(620), DST_S, 1, 2);
+    row = encode_row(entries);
+    row[7] = flip(row[7], 30);
+    row[7] = flip(row[7], 9);
+    put_row(set, row);
+    run_pass(make_issue(OP_EVICT, line_of(620, set), 40));
+    expect_report(0, 1);
+    expect_log(set, 7, ECC_WORD_SHR, 1'b1, syndrome_of(row[7], ECC_WORD_SHR));
+    get_row(set, row);
+    expect_true(row[7] === encode(marker_entry()), "way 7 is a marker");
+    run_pass(make_issue(OP_READ_SHARED, line_of(621, set), 41));
+    expect_true(seen.snp_valid && seen.snp.bcast == BC_FULL, "misses served as unknown");
+
     // the line's own read finds the error and is served as unknown at once
     start_case("uncorrectable sharer word on the line's own read");
     set = case_set(16);

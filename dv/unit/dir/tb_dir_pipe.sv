@@ -480,7 +480,7 @@ module tb_dir_pipe;
     report_due = post_valid && (op.corr + op.uncorr > 0);
     if (report_due && trace) begin
       $display("%0t report expected: set %h op %s corr %0d uncorr %0d dut corr flags %b", $time,
-               op_set(op), op.issue.op.name(), op.corr, op.uncorr, u_dut.corr_flags_d5);
+               op_set(op), op.issue.op.name(), op.corr, op.uncorr, u_dut.u_ecc_log.corr_flags_d5);
     end
     if (report_due) begin
       n_reports++;
