@@ -472,7 +472,13 @@ module lhn_dir_pipe
   // it broadcasts with full acks. It still allocates where the encoding keeps
   // an entry, because no core holds the line after the broadcast.
   assign marked_miss_d4 = !hit_any_d4 && unknown_tag_d4;
-  assign hit_shr_d4 = marked_miss_d4 ? UnknownShr : hit_row_shr_d4;
+
+  // The row select is zero when no way hits, so the unknown mode is ORed in
+  // rather than selected, which keeps the encoder input one gate deep.
+  always_comb begin
+    hit_shr_d4 = hit_row_shr_d4;
+    hit_shr_d4.mode = dir_mode_e'(hit_row_shr_d4.mode | (UnknownShr.mode & {2{marked_miss_d4}}));
+  end
   assign alloc_d4 = marked_miss_d4 ? (op_entry_write_d4 && op_entry_keep_d4) : op_alloc_d4;
   assign entry_write_d4 = alloc_d4 || op_entry_write_d4;
 
