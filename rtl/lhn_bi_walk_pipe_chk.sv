@@ -13,6 +13,8 @@ module lhn_bi_walk_pipe_chk
     input logic                     pass_d4,
     input logic                     active_d4,
     input logic                     write_d4,
+    input logic                     way_write_d4,
+    input logic                     errors_d4,
     input dir_issue_t               issue_d4,
     input logic       [   WayW-1:0] way_d4,
     input logic       [DirWays-1:0] hit_d4,
@@ -40,11 +42,11 @@ module lhn_bi_walk_pipe_chk
   pass_queues_locked_way :
   assert property (@(posedge clk) disable iff (!rst_n) pass_queue_d4 |-> locked_d4[pass_way_d4]);
 
-  // a sweep or scan pass writes its row only to invalidate the claimed way
+  // a sweep or scan pass writes its row only to invalidate the claimed way or to repair errors
   pass_writes_only_claim :
   assert property (@(posedge clk) disable iff (!rst_n)
     (valid_d4 && pass_d4 && (issue_d4.op != OP_MARK_CLEAR) && write_d4) |->
-      (pass_claim_d4 && (way_d4 == pass_way_d4)));
+      ((pass_claim_d4 && (way_d4 == pass_way_d4)) || errors_d4));
 
   pass_not_active :
   assert property (@(posedge clk) disable iff (!rst_n) (valid_d4 && pass_d4) |-> !active_d4);
@@ -52,12 +54,12 @@ module lhn_bi_walk_pipe_chk
   // a queued sweep back-invalidation removes only a hit in a retired way
   walk_bi_write_retired :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (active_d4 && walk_bi_d4 && write_d4 && (issue_d4.op == OP_SWEEP)) |->
+    (active_d4 && walk_bi_d4 && way_write_d4 && (issue_d4.op == OP_SWEEP)) |->
       (hit_d4[way_d4] && ctrl_dir_retired_ways[way_d4]));
 
   walk_bi_write_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (active_d4 && walk_bi_d4 && write_d4) |-> hit_d4[way_d4]);
+    (active_d4 && walk_bi_d4 && way_write_d4) |-> hit_d4[way_d4]);
 
   // pass results go to the engine only
   pass_result_alone :
@@ -79,6 +81,8 @@ bind lhn_dir_pipe lhn_bi_walk_pipe_chk u_bi_walk_pipe_chk (
     .pass_d4              (pass_d4),
     .active_d4            (active_d4),
     .write_d4             (write_d4),
+    .way_write_d4         (way_write_d4),
+    .errors_d4            (errors_d4),
     .issue_d4             (issue_d4),
     .way_d4               (way_d4),
     .hit_d4               (hit_d4),

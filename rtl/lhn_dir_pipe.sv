@@ -8,12 +8,14 @@ module lhn_dir_pipe
     input  logic [DirWays-1:0] ctrl_dir_retired_ways,
 
     // issue and lock from the trackers
-    input logic                     trk_dir_issue_valid_d1,
-    input dir_issue_t               trk_dir_issue_d1,
-    input logic       [DirWays-1:0] trk_dir_locked_ways_d2,
-    input logic                     trk_dir_lock_held_d4,
-    input logic                     trk_dir_bi_avail,
-    input logic       [  HtagW-1:0] trk_dir_bi_htag,
+    input logic                               trk_dir_issue_valid_d1,
+    input dir_issue_t                         trk_dir_issue_d1,
+    input logic       [DirWays-1:0]           trk_dir_locked_ways_d2,
+    input logic       [DirWays-1:0]           trk_dir_held_ways_d2,
+    input logic       [DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2,
+    input logic                               trk_dir_lock_held_d4,
+    input logic                               trk_dir_bi_avail,
+    input logic       [  HtagW-1:0]           trk_dir_bi_htag,
 
     // walk passes
     input logic               trk_dir_pass_valid_d1,
@@ -34,6 +36,7 @@ module lhn_dir_pipe
     // d5 dispositions
     output logic          dir_trk_disp_valid_d5,
     output dir_trk_disp_t dir_trk_disp_d5,
+    output logic          dir_trk_way_line_d5,
     output logic          dir_trk_bi_valid_d5,
     output dir_trk_disp_t dir_trk_bi_d5,
 
@@ -50,11 +53,53 @@ module lhn_dir_pipe
     output logic            dir_bi_walk_valid_d5,
     output logic            dir_bi_walk_replay_d5,
     output logic [SetW-1:0] dir_bi_walk_set_d5,
-    output logic [  WayW:0] dir_bi_walk_left_d5
+    output logic [  WayW:0] dir_bi_walk_left_d5,
+
+    // directory errors
+    output logic        dir_ctrl_ecc_valid,
+    output ecc_report_t dir_ctrl_ecc,
+    input  logic        ctrl_dir_inject_valid,
+    input  ecc_inject_t ctrl_dir_inject,
+    output logic        dir_ctrl_inject_done
 );
 
   localparam int unsigned HoldersW = CountW + 1;
   localparam logic [HoldersW-1:0] HoldersUnknown = HoldersW'(NumCores);
+  localparam dir_shr_t UnknownShr = '{state: DST_S, mode: MODE_UNKNOWN, count: '0, ptr: '0};
+
+  // held lines and errors, d2 and d3
+  dir_tag_word_t [DirWays-1:0] held_word_d2;
+  logic [DirWays-1:0] held_hit_d2;
+  logic [DirWays-1:0] held_d3;
+  dir_tag_word_t [DirWays-1:0] held_word_d3;
+  logic [DirWays-1:0] held_hit_d3;
+  logic [DirWays-1:0] tag_corr_d3;
+  logic [DirWays-1:0] shr_corr_d3;
+  logic [DirWays-1:0][TagCheckW-1:0] tag_syn_d3;
+  logic [DirWays-1:0][ShrCheckW-1:0] shr_syn_d3;
+  logic [DirWays-1:0] marker_d3;
+
+  // error flags, markers and row write, d4
+  logic [DirWays-1:0] tag_corr_d4;
+  logic [DirWays-1:0] shr_corr_d4;
+  logic [DirWays-1:0][TagCheckW-1:0] tag_syn_d4;
+  logic [DirWays-1:0][ShrCheckW-1:0] shr_syn_d4;
+  logic [DirWays-1:0] marker_read_d4;
+  logic [DirWays-1:0] marker_d4;
+  dir_shr_t hit_row_shr_d4;
+  logic marked_miss_d4;
+  logic alloc_d4;
+  logic entry_write_d4;
+  logic way_write_d4;
+  logic errors_d4;
+  logic [DirWays-1:0] clear_d4;
+  logic way_line_d4;
+
+  // injection and row write, d5
+  logic entry_write_d5;
+  logic way_line_d5;
+  dir_row_t post_base_d5;
+  dir_row_t inject_mask_d5;
 
   // victim weight: pointers, or counted sharers plus the owner, or every core
   function automatic logic [HoldersW-1:0] holders_of(input dir_mode_e mode, input dir_state_e state,
@@ -106,10 +151,11 @@ module lhn_dir_pipe
   dir_row_t                                  row_d3;
   logic         [ DirWays-1:0]               locked_d3;
   logic         [ DirWays-1:0]               walk_ways_d3;
-  dir_row_t                                  row_fixed_d3;
+  dir_row_t                                  row_repaired_d3;
+  logic         [ DirWays-1:0]               rebuilt_d3;
+  logic         [ DirWays-1:0]               marker_read_d3;
   dir_tag_t     [ DirWays-1:0]               tag_d3;
   dir_shr_t     [ DirWays-1:0]               shr_d3;
-  logic         [ DirWays-1:0]               corrected_d3;
   logic         [ DirWays-1:0]               tag_bad_d3;
   logic         [ DirWays-1:0]               shr_bad_d3;
   logic         [ DirWays-1:0]               hit_d3;
@@ -190,10 +236,6 @@ module lhn_dir_pipe
   logic                                      write_d4;
   logic         [    WayW-1:0]               way_d4;
   dir_entry_t                                entry_d4;
-  // no error log or unknown mode in this release, so nothing reads this yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                      ecc_uncorrectable_d4;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // d5
   logic                                      valid_d5;
@@ -340,6 +382,21 @@ module lhn_dir_pipe
 
   assign set_d2 = la_set(issue_d2.line);
 
+  // d2 held lines re-encoded for a tag rebuild
+  for (genvar way = 0; way < DirWays; way++) begin : g_held
+    assign held_word_d2[way].data.valid = 1'b1;
+    assign held_word_d2[way].data.tag = trk_dir_held_tags_d2[way];
+    assign held_hit_d2[way] = (trk_dir_held_tags_d2[way] == la_tag(issue_d2.line));
+
+    lhn_secded_enc #(
+        .DataW (TagDataW),
+        .CheckW(TagCheckW)
+    ) u_held_enc (
+        .data (held_word_d2[way].data),
+        .check(held_word_d2[way].check)
+    );
+  end
+
   // d2 to d3, through the bank mux
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -360,6 +417,9 @@ module lhn_dir_pipe
       issue_d3 <= issue_d2;
       locked_d3 <= trk_dir_locked_ways_d2;
       walk_ways_d3 <= trk_dir_walk_ways_d2;
+      held_d3 <= trk_dir_held_ways_d2;
+      held_word_d3 <= held_word_d2;
+      held_hit_d3 <= held_hit_d2 & trk_dir_held_ways_d2;
     end
     if (valid_d2 && !hazard_d2) begin
       row_d3 <= bank_read_data[set_bank(set_d2)];
@@ -371,32 +431,37 @@ module lhn_dir_pipe
   // d3 correction and tag compare
   lhn_dir_ecc u_ecc (
       .row_in           (row_d3),
-      .row_fixed        (row_fixed_d3),
+      .held             (held_d3),
+      .held_word        (held_word_d3),
+      .row_repaired     (row_repaired_d3),
       .way_tag          (tag_d3),
       .way_shr          (shr_d3),
-      .way_corrected    (corrected_d3),
+      .tag_corrected    (tag_corr_d3),
+      .shr_corrected    (shr_corr_d3),
       .tag_uncorrectable(tag_bad_d3),
-      .shr_uncorrectable(shr_bad_d3)
+      .shr_uncorrectable(shr_bad_d3),
+      .tag_syndrome     (tag_syn_d3),
+      .shr_syndrome     (shr_syn_d3),
+      .tag_rebuilt      (rebuilt_d3),
+      .marker_read      (marker_read_d3),
+      .marker           (marker_d3)
   );
 
   always_comb begin
     for (int unsigned way = 0; way < DirWays; way++) begin
-      hit_d3[way] = tag_d3[way].valid && !tag_bad_d3[way] &&
-          (tag_d3[way].tag == la_tag(issue_d3.line));
-      occupied_d3[way] = tag_d3[way].valid || tag_bad_d3[way];
-      owner_d3[way] = (shr_d3[way].state != DST_S) || (shr_d3[way].mode == MODE_UNKNOWN);
-      holders_d3[way] = holders_of(shr_d3[way].mode, shr_d3[way].state, shr_d3[way].count);
+      hit_d3[way] = (tag_d3[way].valid && !tag_bad_d3[way] &&
+                     (tag_d3[way].tag == la_tag(issue_d3.line))) ||
+          (rebuilt_d3[way] && held_hit_d3[way]);
+      occupied_d3[way] = (tag_d3[way].valid && !tag_bad_d3[way]) || rebuilt_d3[way];
+      owner_d3[way] = (shr_d3[way].state != DST_S) || (shr_d3[way].mode == MODE_UNKNOWN) ||
+          tag_bad_d3[way] || shr_bad_d3[way];
+      holders_d3[way] = (tag_bad_d3[way] || shr_bad_d3[way]) ? HoldersUnknown :
+          holders_of(shr_d3[way].mode, shr_d3[way].state, shr_d3[way].count);
     end
   end
 
-  // a way whose tag cannot be read may hold any line of the set
-  assign unknown_tag_d3 = |tag_bad_d3;
-
-  // corrections are written back only by an operation that writes its row
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_corrected_d3;
-  assign unused_corrected_d3 = |corrected_d3;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // a marker may stand for any line of the set
+  assign unknown_tag_d3 = |marker_d3;
 
   // d3 to d4
   always_ff @(posedge clk or negedge rst_n) begin
@@ -420,12 +485,18 @@ module lhn_dir_pipe
       walk_ways_d4 <= walk_ways_d3;
     end
     if (valid_d3 && !hazard_d3) begin
-      row_d4 <= row_fixed_d3;
+      row_d4 <= row_repaired_d3;
       hit_d4 <= hit_d3;
       occupied_d4 <= occupied_d3;
       owner_d4 <= owner_d3;
       tag_bad_d4 <= tag_bad_d3;
       shr_bad_d4 <= shr_bad_d3;
+      tag_corr_d4 <= tag_corr_d3;
+      shr_corr_d4 <= shr_corr_d3;
+      tag_syn_d4 <= tag_syn_d3;
+      shr_syn_d4 <= shr_syn_d3;
+      marker_read_d4 <= marker_read_d3;
+      marker_d4 <= marker_d3;
       holders_d4 <= holders_d3;
       unknown_tag_d4 <= unknown_tag_d3;
     end
@@ -438,12 +509,26 @@ module lhn_dir_pipe
   always_comb begin
     hit_any_d4 = |hit_d4;
     hit_way_d4 = '0;
-    hit_shr_d4 = '0;
+    hit_row_shr_d4 = '0;
     for (int unsigned way = 0; way < DirWays; way++) begin
       hit_way_d4 = hit_way_d4 | (WayW'(way) & {WayW{hit_d4[way]}});
-      hit_shr_d4 = hit_shr_d4 | (row_code_d4[way].shr_word.data & {ShrDataW{hit_d4[way]}});
+      hit_row_shr_d4 = hit_row_shr_d4 | (row_code_d4[way].shr_word.data & {ShrDataW{hit_d4[way]}});
     end
   end
+
+  // A miss in a set with a marker is encoded as a hit on an unknown entry, so
+  // it broadcasts with full acks. It still allocates where the encoding keeps
+  // an entry, because no core holds the line after the broadcast.
+  assign marked_miss_d4 = !hit_any_d4 && unknown_tag_d4;
+
+  // The row select is zero when no way hits, so the unknown mode is ORed in
+  // rather than selected, which keeps the encoder input one gate deep.
+  always_comb begin
+    hit_shr_d4 = hit_row_shr_d4;
+    hit_shr_d4.mode = dir_mode_e'(hit_row_shr_d4.mode | (UnknownShr.mode & {2{marked_miss_d4}}));
+  end
+  assign alloc_d4 = marked_miss_d4 ? (op_entry_write_d4 && op_entry_keep_d4) : op_alloc_d4;
+  assign entry_write_d4 = alloc_d4 || op_entry_write_d4;
 
   // d4 victim
   lhn_dir_victim #(
@@ -453,9 +538,9 @@ module lhn_dir_pipe
       .rst_n       (rst_n),
       .way_valid   (occupied_d4),
       .way_locked  (locked_d4),
-      .way_retired (ctrl_dir_retired_ways | tag_bad_d4),
+      .way_retired (ctrl_dir_retired_ways | marker_d4),
       .way_holders (holders_d4),
-      .advance     (active_d4 && op_alloc_d4),
+      .advance     (active_d4 && alloc_d4),
       .found       (victim_found_d4),
       .way         (victim_way_d4),
       .victim_valid(victim_valid_d4)
@@ -491,7 +576,7 @@ module lhn_dir_pipe
 
   always_comb begin
     enc_issue_d4 = issue_d4;
-    enc_hit_d4   = hit_any_d4;
+    enc_hit_d4   = hit_any_d4 || marked_miss_d4;
     enc_shr_d4   = hit_shr_d4;
     if (walk_bi_d4) begin
       enc_issue_d4.op = OP_BACK_INV;
@@ -534,10 +619,10 @@ module lhn_dir_pipe
   // operation takes in this cycle is not free for the d4 operation.
   assign slot_free_d4 = mem_dir_wdb_avail && !take_d5;
 
-  assign needs_bi_d4 = op_alloc_d4 && victim_valid_d4;
+  assign needs_bi_d4 = alloc_d4 && victim_valid_d4;
   assign victim_slot_d4 = needs_bi_d4 && victim_owner_d4;
 
-  assign resource_replay_d4 = (op_alloc_d4 && !victim_found_d4) ||
+  assign resource_replay_d4 = (alloc_d4 && !victim_found_d4) ||
                               (needs_bi_d4 && !trk_dir_bi_avail) ||
                               (op_need_slot_d4 && victim_slot_d4) ||
                               ((op_need_slot_d4 || victim_slot_d4) && !slot_free_d4);
@@ -556,9 +641,7 @@ module lhn_dir_pipe
 
   assign active_d4 = valid_d4 && !pass_d4 && (disp_d4 == DISP_ACTIVE);
   assign walk_bi_write_d4 = walk_bi_d4 && enc_hit_d4;
-  assign write_d4 = (active_d4 && (walk_bi_d4 ? walk_bi_write_d4 : (op_alloc_d4 || op_entry_write_d4))) ||
-      pass_claim_d4;
-  assign way_d4 = pass_d4 ? pass_way_d4 : op_alloc_d4 ? victim_way_d4 : hit_way_d4;
+  assign way_d4 = pass_d4 ? pass_way_d4 : alloc_d4 ? victim_way_d4 : hit_way_d4;
 
   // A pass starts at most one back-invalidation, on the one spare tracker. An unlocked way
   // is claimed and invalidated as a conflict victim is, and a locked way gets the tracker
@@ -570,26 +653,55 @@ module lhn_dir_pipe
   assign pass_claim_d4 = pass_start_d4 && !pass_locked_d4;
   assign pass_queue_d4 = pass_start_d4 && pass_locked_d4;
 
+  // every active pass writes back the corrections and repairs it found
+  assign errors_d4 = |{tag_corr_d4, shr_corr_d4, tag_bad_d4, shr_bad_d4};
+
+  always_comb begin
+    for (int unsigned way = 0; way < DirWays; way++) begin
+      clear_d4[way] = (issue_d4.op == OP_MARK_CLEAR) && marker_read_d4[way];
+    end
+  end
+
+  // the way of the pass takes the new entry
+  assign way_write_d4 = walk_bi_d4 ? walk_bi_write_d4 : pass_d4 ? pass_claim_d4 : entry_write_d4;
+  assign write_d4 = ((active_d4 || pass_ok_d4) && (way_write_d4 || errors_d4 || (|clear_d4))) ||
+      pass_claim_d4;
+
+  // the recorded way holds the line, or is invalid, after this pass
+  assign way_line_d4 = !pass_d4 && !hazard_d4 && (hit_any_d4 || (active_d4 && alloc_d4));
+
   // new entry, zero when invalidated
   always_comb begin
     entry_d4 = '0;
-    if (!pass_d4 && !walk_bi_d4 && (op_alloc_d4 || op_entry_keep_d4)) begin
+    if (!pass_d4 && !walk_bi_d4 && (alloc_d4 || op_entry_keep_d4)) begin
       entry_d4.tag.valid = 1'b1;
       entry_d4.tag.tag = la_tag(issue_d4.line);
       entry_d4.shr = op_shr_next_d4;
     end
   end
 
-  assign dir_trk_hazard_d4 = valid_d4 && hazard_d4;
+  assign dir_trk_hazard_d4   = valid_d4 && hazard_d4;
   assign dir_trk_bi_claim_d4 = (active_d4 && needs_bi_d4) || pass_claim_d4;
   assign dir_trk_bi_queue_d4 = pass_queue_d4;
-  assign dir_trk_bi_line_d4 = la_from(victim_code_d4.tag_word.data.tag, set_d4);
-  assign dir_trk_bi_way_d4 = pass_way_d4;
+  assign dir_trk_bi_line_d4  = la_from(victim_code_d4.tag_word.data.tag, set_d4);
+  assign dir_trk_bi_way_d4   = pass_way_d4;
 
-  // Recovery from an uncorrectable codeword is not built. The codeword is
-  // only flagged here, its tag way is kept out of hit and victim choice and
-  // written back unchanged, and a WriteBack that misses in its set is pulled.
-  assign ecc_uncorrectable_d4 = valid_d4 && !hazard_d4 && (|{tag_bad_d4, shr_bad_d4});
+  // error report
+  lhn_dir_ecc_log u_ecc_log (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .write_d4            (write_d4),
+      .set_d4              (set_d4),
+      .tag_corrected_d4    (tag_corr_d4),
+      .shr_corrected_d4    (shr_corr_d4),
+      .tag_uncorrectable_d4(tag_bad_d4),
+      .shr_uncorrectable_d4(shr_bad_d4),
+      .tag_syndrome_d4     (tag_syn_d4),
+      .shr_syndrome_d4     (shr_syn_d4),
+      .marker_d4           (marker_d4),
+      .dir_ctrl_ecc_valid  (dir_ctrl_ecc_valid),
+      .dir_ctrl_ecc        (dir_ctrl_ecc)
+  );
 
   // d4 to d5
   always_ff @(posedge clk or negedge rst_n) begin
@@ -598,6 +710,8 @@ module lhn_dir_pipe
       pass_d5 <= 1'b0;
       active_d5 <= 1'b0;
       write_d5 <= 1'b0;
+      entry_write_d5 <= 1'b0;
+      way_line_d5 <= 1'b0;
       take_d5 <= 1'b0;
       bi_d5 <= 1'b0;
       disp_d5 <= DISP_REPLAY;
@@ -606,6 +720,8 @@ module lhn_dir_pipe
       pass_d5 <= pass_d4;
       active_d5 <= active_d4;
       write_d5 <= write_d4;
+      entry_write_d5 <= write_d4 && way_write_d4;
+      way_line_d5 <= valid_d4 && way_line_d4;
       take_d5 <= (active_d4 && (op_need_slot_d4 || victim_slot_d4)) ||
           (pass_claim_d4 && pass_slot_d4);
       bi_d5 <= (active_d4 && needs_bi_d4) || pass_claim_d4;
@@ -622,7 +738,9 @@ module lhn_dir_pipe
     end
     if (write_d4) begin
       entry_d5 <= entry_d4;
-      row_d5   <= row_d4;
+      for (int unsigned way = 0; way < DirWays; way++) begin
+        row_d5[way] <= clear_d4[way] ? '0 : row_d4[way];
+      end
     end
     if (active_d4) begin
       snp_valid_d5 <= op_snp_valid_d4;
@@ -682,13 +800,28 @@ module lhn_dir_pipe
 
   always_comb begin
     for (int unsigned way = 0; way < DirWays; way++) begin
-      post_data_d5[way] = (way_d5 == WayW'(way)) ? post_code_d5 : row_d5[way];
+      post_base_d5[way] = (entry_write_d5 && (way_d5 == WayW'(way))) ? post_code_d5 : row_d5[way];
     end
   end
 
+  // Injection inverts entry bits after the check bits are computed. A bit
+  // number past the entry selects nothing.
+  always_comb begin
+    inject_mask_d5 = '0;
+    for (int unsigned bit_index = 0; bit_index < EntryW; bit_index++) begin
+      inject_mask_d5[ctrl_dir_inject.way][bit_index] =
+          (ctrl_dir_inject.bit0 == EntryBitW'(bit_index)) ||
+          (ctrl_dir_inject.two && (ctrl_dir_inject.bit1 == EntryBitW'(bit_index)));
+    end
+  end
+
+  assign dir_ctrl_inject_done = ctrl_dir_inject_valid && post_valid_d5;
+  assign post_data_d5 = dir_ctrl_inject_done ? (post_base_d5 ^ inject_mask_d5) : post_base_d5;
+
   assign post_valid_d5 = write_d5;
-  assign post_bank_d5  = set_bank(set_d5);
-  assign post_row_d5   = set_row(set_d5);
+  assign post_bank_d5 = set_bank(set_d5);
+  assign post_row_d5 = set_row(set_d5);
+
 
   // d5 sharer encoding of the victim
   always_comb begin
@@ -768,6 +901,7 @@ module lhn_dir_pipe
   assign dir_bi_walk_replay_d5 = pass_replay_d5;
   assign dir_bi_walk_set_d5    = set_d5;
   assign dir_bi_walk_left_d5   = pass_left_d5;
+  assign dir_trk_way_line_d5 = way_line_d5;
 
   always_comb begin
     dir_trk_bi_d5 = '0;

@@ -162,6 +162,7 @@ module lhn_top
   logic                                  trk_dir_issue_valid_d1;
   dir_issue_t                            trk_dir_issue_d1;
   logic          [ DirWays-1:0]          trk_dir_locked_ways_d2;
+  logic          [ DirWays-1:0]          trk_dir_held_ways_d2;
   logic                                  trk_dir_lock_held_d4;
   logic                                  trk_dir_bi_avail;
   logic          [   HtagW-1:0]          trk_dir_bi_htag;
@@ -175,6 +176,7 @@ module lhn_top
   logic          [    WayW-1:0]          dir_trk_bi_way_d4;
   logic                                  dir_trk_disp_valid_d5;
   dir_trk_disp_t                         dir_trk_disp_d5;
+  logic                                  dir_trk_way_line_d5;
   logic                                  dir_trk_bi_valid_d5;
   dir_trk_disp_t                         dir_trk_bi_d5;
 
@@ -278,9 +280,7 @@ module lhn_top
   assign ing_ctrl_core_busy = 1'b0;
   assign trk_ctrl_core_busy = 1'b0;
   assign trk_ctrl_usage = '0;
-  assign dir_ctrl_ecc_valid = 1'b0;
-  assign dir_ctrl_ecc = '0;
-  assign dir_ctrl_inject_done = 1'b0;
+
 
   lhn_rst_sync u_rst_sync (
       .clk       (clk),
@@ -315,6 +315,9 @@ module lhn_top
       .out_ing_rsp_ready        (out_ing_rsp_ready)
   );
 
+  // held lines by way, trackers to directory pipeline
+  logic [DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2;
+
   lhn_tracker u_tracker (
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
@@ -344,6 +347,8 @@ module lhn_top
       .trk_dir_issue_valid_d1   (trk_dir_issue_valid_d1),
       .trk_dir_issue_d1         (trk_dir_issue_d1),
       .trk_dir_locked_ways_d2   (trk_dir_locked_ways_d2),
+      .trk_dir_held_ways_d2     (trk_dir_held_ways_d2),
+      .trk_dir_held_tags_d2     (trk_dir_held_tags_d2),
       .trk_dir_lock_held_d4     (trk_dir_lock_held_d4),
       .trk_dir_bi_avail         (trk_dir_bi_avail),
       .trk_dir_bi_htag          (trk_dir_bi_htag),
@@ -363,6 +368,7 @@ module lhn_top
       .trk_bi_walk_busy         (trk_bi_walk_busy),
       .dir_trk_disp_valid_d5    (dir_trk_disp_valid_d5),
       .dir_trk_disp_d5          (dir_trk_disp_d5),
+      .dir_trk_way_line_d5      (dir_trk_way_line_d5),
       .dir_trk_bi_valid_d5      (dir_trk_bi_valid_d5),
       .dir_trk_bi_d5            (dir_trk_bi_d5),
       .rsp_trk_ack_valid        (rsp_trk_ack_valid),
@@ -393,6 +399,8 @@ module lhn_top
       .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
       .trk_dir_issue_d1      (trk_dir_issue_d1),
       .trk_dir_locked_ways_d2(trk_dir_locked_ways_d2),
+      .trk_dir_held_ways_d2  (trk_dir_held_ways_d2),
+      .trk_dir_held_tags_d2  (trk_dir_held_tags_d2),
       .trk_dir_lock_held_d4  (trk_dir_lock_held_d4),
       .trk_dir_bi_avail      (trk_dir_bi_avail),
       .trk_dir_bi_htag       (trk_dir_bi_htag),
@@ -408,6 +416,7 @@ module lhn_top
       .dir_trk_bi_way_d4     (dir_trk_bi_way_d4),
       .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
       .dir_trk_disp_d5       (dir_trk_disp_d5),
+      .dir_trk_way_line_d5   (dir_trk_way_line_d5),
       .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
       .dir_trk_bi_d5         (dir_trk_bi_d5),
       .dir_snp_valid_d5      (dir_snp_valid_d5),
@@ -420,7 +429,12 @@ module lhn_top
       .dir_bi_walk_valid_d5  (dir_bi_walk_valid_d5),
       .dir_bi_walk_replay_d5 (dir_bi_walk_replay_d5),
       .dir_bi_walk_set_d5    (dir_bi_walk_set_d5),
-      .dir_bi_walk_left_d5   (dir_bi_walk_left_d5)
+      .dir_bi_walk_left_d5   (dir_bi_walk_left_d5),
+      .dir_ctrl_ecc_valid    (dir_ctrl_ecc_valid),
+      .dir_ctrl_ecc          (dir_ctrl_ecc),
+      .ctrl_dir_inject_valid (ctrl_dir_inject_valid),
+      .ctrl_dir_inject       (ctrl_dir_inject),
+      .dir_ctrl_inject_done  (dir_ctrl_inject_done)
   );
 
   lhn_bi_engine u_bi_engine (

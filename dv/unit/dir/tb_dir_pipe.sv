@@ -11,41 +11,38 @@ module tb_dir_pipe;
   localparam int unsigned NumTags = 22;
   localparam int unsigned NumSets = 10;
 
-  logic                        clk;
-  logic                        rst_n;
-  logic                        dir_init_done;
-  logic          [DirWays-1:0] ctrl_dir_retired_ways;
-  logic                        trk_dir_issue_valid_d1;
-  dir_issue_t                  trk_dir_issue_d1;
-  logic          [DirWays-1:0] trk_dir_locked_ways_d2;
-  logic                        trk_dir_lock_held_d4;
-  logic                        trk_dir_bi_avail;
-  logic          [  HtagW-1:0] trk_dir_bi_htag;
-  logic                        mem_dir_wdb_avail;
-  logic          [   WdbW-1:0] mem_dir_wdb_slot;
-  logic                        dir_trk_hazard_d4;
-  logic                        dir_trk_bi_claim_d4;
-  logic          [    LaW-1:0] dir_trk_bi_line_d4;
-  logic                        dir_trk_disp_valid_d5;
-  dir_trk_disp_t               dir_trk_disp_d5;
-  logic                        dir_trk_bi_valid_d5;
-  dir_trk_disp_t               dir_trk_bi_d5;
-  logic                        dir_snp_valid_d5;
-  snp_disp_t                   dir_snp_disp_d5;
-  logic                        dir_bi_valid_d5;
-  snp_disp_t                   dir_bi_snp_d5;
-  logic                        dir_mem_rd_valid_d5;
-  mem_rd_disp_t                dir_mem_rd_d5;
-  logic                        dir_mem_wdb_take_d5;
-  logic                        trk_dir_pass_valid_d1;
-  logic          [DirWays-1:0] trk_dir_walk_ways_d2;
-  logic                        trk_dir_walk_room;
-  logic                        dir_trk_bi_queue_d4;
-  logic          [   WayW-1:0] dir_trk_bi_way_d4;
-  logic                        dir_bi_walk_valid_d5;
-  logic                        dir_bi_walk_replay_d5;
-  logic          [   SetW-1:0] dir_bi_walk_set_d5;
-  logic          [     WayW:0] dir_bi_walk_left_d5;
+  logic                                  clk;
+  logic                                  rst_n;
+  logic                                  dir_init_done;
+  logic          [DirWays-1:0]           ctrl_dir_retired_ways;
+  logic                                  trk_dir_issue_valid_d1;
+  dir_issue_t                            trk_dir_issue_d1;
+  logic          [DirWays-1:0]           trk_dir_locked_ways_d2;
+  logic          [DirWays-1:0]           trk_dir_held_ways_d2;
+  logic          [DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2;
+  logic                                  trk_dir_lock_held_d4;
+  logic                                  trk_dir_bi_avail;
+  logic          [  HtagW-1:0]           trk_dir_bi_htag;
+  logic                                  mem_dir_wdb_avail;
+  logic          [   WdbW-1:0]           mem_dir_wdb_slot;
+  logic                                  dir_trk_hazard_d4;
+  logic                                  dir_trk_bi_claim_d4;
+  logic          [    LaW-1:0]           dir_trk_bi_line_d4;
+  logic                                  dir_trk_disp_valid_d5;
+  dir_trk_disp_t                         dir_trk_disp_d5;
+  logic                                  dir_trk_way_line_d5;
+  logic                                  dir_trk_bi_valid_d5;
+  dir_trk_disp_t                         dir_trk_bi_d5;
+  logic                                  dir_snp_valid_d5;
+  snp_disp_t                             dir_snp_disp_d5;
+  logic                                  dir_bi_valid_d5;
+  snp_disp_t                             dir_bi_snp_d5;
+  logic                                  dir_mem_rd_valid_d5;
+  mem_rd_disp_t                          dir_mem_rd_d5;
+  logic                                  dir_mem_wdb_take_d5;
+  logic                                  dir_ctrl_ecc_valid;
+  ecc_report_t                           dir_ctrl_ecc;
+  logic                                  dir_ctrl_inject_done;
 
   lhn_dir_pipe u_dut (
       .clk                   (clk),
@@ -55,6 +52,8 @@ module tb_dir_pipe;
       .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
       .trk_dir_issue_d1      (trk_dir_issue_d1),
       .trk_dir_locked_ways_d2(trk_dir_locked_ways_d2),
+      .trk_dir_held_ways_d2  (trk_dir_held_ways_d2),
+      .trk_dir_held_tags_d2  (trk_dir_held_tags_d2),
       .trk_dir_lock_held_d4  (trk_dir_lock_held_d4),
       .trk_dir_bi_avail      (trk_dir_bi_avail),
       .trk_dir_bi_htag       (trk_dir_bi_htag),
@@ -65,6 +64,7 @@ module tb_dir_pipe;
       .dir_trk_bi_line_d4    (dir_trk_bi_line_d4),
       .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
       .dir_trk_disp_d5       (dir_trk_disp_d5),
+      .dir_trk_way_line_d5   (dir_trk_way_line_d5),
       .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
       .dir_trk_bi_d5         (dir_trk_bi_d5),
       .dir_snp_valid_d5      (dir_snp_valid_d5),
@@ -74,15 +74,20 @@ module tb_dir_pipe;
       .dir_mem_rd_valid_d5   (dir_mem_rd_valid_d5),
       .dir_mem_rd_d5         (dir_mem_rd_d5),
       .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5),
-      .trk_dir_pass_valid_d1 (trk_dir_pass_valid_d1),
-      .trk_dir_walk_ways_d2  (trk_dir_walk_ways_d2),
-      .trk_dir_walk_room     (trk_dir_walk_room),
-      .dir_trk_bi_queue_d4   (dir_trk_bi_queue_d4),
-      .dir_trk_bi_way_d4     (dir_trk_bi_way_d4),
-      .dir_bi_walk_valid_d5  (dir_bi_walk_valid_d5),
-      .dir_bi_walk_replay_d5 (dir_bi_walk_replay_d5),
-      .dir_bi_walk_set_d5    (dir_bi_walk_set_d5),
-      .dir_bi_walk_left_d5   (dir_bi_walk_left_d5)
+      .dir_ctrl_ecc_valid    (dir_ctrl_ecc_valid),
+      .dir_ctrl_ecc          (dir_ctrl_ecc),
+      .ctrl_dir_inject_valid (1'b0),
+      .ctrl_dir_inject       ('0),
+      .dir_ctrl_inject_done  (dir_ctrl_inject_done),
+      .trk_dir_pass_valid_d1 (1'b0),
+      .trk_dir_walk_ways_d2  ('0),
+      .trk_dir_walk_room     (1'b0),
+      .dir_trk_bi_queue_d4   (),
+      .dir_trk_bi_way_d4     (),
+      .dir_bi_walk_valid_d5  (),
+      .dir_bi_walk_replay_d5 (),
+      .dir_bi_walk_set_d5    (),
+      .dir_bi_walk_left_d5   ()
   );
 
   initial clk = 1'b0;
@@ -90,32 +95,34 @@ module tb_dir_pipe;
 
   // one operation as the model sees it
   typedef struct {
-    logic               valid;
-    dir_issue_t         issue;
-    logic               hazard;
-    dir_row_t           snap;
-    logic               snap_corrected;
-    logic [DirWays-1:0] locked;
-    disp_e              disp;
-    logic               active;
-    logic               write;
-    logic [WayW-1:0]    way;
-    dir_entry_t         entry;
-    enc_out_t           enc;
-    logic               claim;
-    logic [WayW-1:0]    victim_way;
-    logic [LaW-1:0]     victim_line;
-    dir_shr_t           victim_shr;
-    logic               victim_slot;
-    logic [HtagW-1:0]   bi_htag;
-    logic               take;
-    logic [WdbW-1:0]    slot;
-    logic               hit;
-    logic               marked;
-    logic               pass;
-    logic [DirWays-1:0] walk_ways;
-    logic               queue;
-    logic [WayW:0]      left;
+    logic                         valid;
+    dir_issue_t                   issue;
+    logic                         hazard;
+    dir_row_t                     snap;
+    logic                         snap_corrected;
+    logic [DirWays-1:0]           locked;
+    logic [DirWays-1:0]           held;
+    logic [DirWays-1:0][TagW-1:0] held_tags;
+    disp_e                        disp;
+    logic                         active;
+    logic                         write;
+    logic [WayW-1:0]              way;
+    dir_entry_t                   entry;
+    enc_out_t                     enc;
+    logic                         claim;
+    logic [WayW-1:0]              victim_way;
+    logic [LaW-1:0]               victim_line;
+    dir_shr_t                     victim_shr;
+    logic                         victim_slot;
+    logic [HtagW-1:0]             bi_htag;
+    logic                         take;
+    logic [WdbW-1:0]              slot;
+    logic                         hit;
+    logic                         marked;
+    logic [DirWays-1:0]           bad_ways;
+    int                           corr;
+    int                           uncorr;
+    int                           log_way;
   } model_op_t;
 
   // model state
@@ -130,6 +137,11 @@ module tb_dir_pipe;
   dir_row_t                    slot_data          [DirBanks];
   model_op_t                   stage              [     2:5];
   int                          victim_start;
+  logic                        report_due;
+  ecc_report_t                 report_expected;
+  int unsigned                 n_reports;
+  int unsigned                 n_rebuilt;
+  int unsigned                 n_rebuilt_hits;
 
   // stimulus pools
   logic          [   TagW-1:0] tag_pool           [ NumTags];
@@ -168,16 +180,6 @@ module tb_dir_pipe;
   int unsigned                 n_unknown_written;
   int unsigned                 n_bcast_disp       [       3];
   int unsigned                 n_bcast_victims    [       3];
-  int unsigned                 n_passes           [       2];
-  int unsigned                 n_pass_claims      [       2];
-  int unsigned                 n_pass_queues      [       2];
-  int unsigned                 n_pass_left;
-  int unsigned                 n_pass_replays;
-  int unsigned                 n_pass_no_room;
-  int unsigned                 n_pass_skipped;
-  int unsigned                 n_walk_bi_match;
-  int unsigned                 n_walk_bi_stale;
-  int unsigned                 n_retired_changes;
 
   // backdoor to the behavioural macros
   event                        inject_event;
@@ -239,6 +241,8 @@ module tb_dir_pipe;
     op.snap = '0;
     op.snap_corrected = 1'b0;
     op.locked = '0;
+    op.held = '0;
+    op.held_tags = '0;
     op.disp = DISP_REPLAY;
     op.active = 1'b0;
     op.write = 1'b0;
@@ -254,10 +258,10 @@ module tb_dir_pipe;
     op.take = 1'b0;
     op.hit = 1'b0;
     op.marked = 1'b0;
-    op.pass = 1'b0;
-    op.walk_ways = '0;
-    op.queue = 1'b0;
-    op.left = '0;
+    op.bad_ways = '0;
+    op.corr = 0;
+    op.uncorr = 0;
+    op.log_way = 0;
     return op;
   endfunction
 
@@ -304,46 +308,7 @@ module tb_dir_pipe;
     issue.req_core = CoreW'($urandom_range(7));
     issue.req_txn = TxnW'($urandom());
     issue.lock_owned = 1'($urandom());
-    // a back-invalidation queued by a pass carries the kind of its walk
-    if ($urandom_range(19) == 0) begin
-      issue.op  = ($urandom_range(1) == 0) ? OP_SWEEP : OP_SCAN;
-      issue.cls = CLS_EVICT;
-    end
     return issue;
-  endfunction
-
-  function automatic dir_issue_t random_pass();
-    dir_issue_t issue;
-    issue = '0;
-    issue.op = ($urandom_range(1) == 0) ? OP_SWEEP : OP_SCAN;
-    issue.cls = CLS_EVICT;
-    issue.line = la_from('0, set_pool[$urandom_range(NumSets-1)]);
-    issue.req_core = CoreW'($urandom_range(7));
-    return issue;
-  endfunction
-
-  // the entry names the core in a pointer, or as owner of a counted entry
-  function automatic logic entry_names(input dir_shr_t shr, input logic [CoreW-1:0] core);
-    if (shr.mode == MODE_POINTER) begin
-      for (int i = 0; i < int'(NumPtrs); i++) begin
-        if (int'(shr.count) > i && shr.ptr[i] == core) return 1'b1;
-      end
-      return 1'b0;
-    end
-    if (shr.mode == MODE_COUNTED) return (shr.state != DST_S) && (shr.ptr[0] == core);
-    return 1'b0;
-  endfunction
-
-  // ways a sweep or scan acts on, with the retired mask of this cycle
-  function automatic logic [DirWays-1:0] walk_matches(
-      input dir_issue_t issue, input logic [SetW-1:0] set, input logic [DirWays-1:0] bad_ways);
-    logic [DirWays-1:0] match;
-    for (int w = 0; w < int'(DirWays); w++) begin
-      match[w] = golden[set][w].tag.valid && !bad_ways[w] &&
-          ((issue.op == OP_SWEEP && ctrl_dir_retired_ways[w]) ||
-           (issue.op == OP_SCAN && entry_names(golden[set][w].shr, issue.req_core)));
-    end
-    return match;
   endfunction
 
   task automatic inject_error();
@@ -422,16 +387,8 @@ module tb_dir_pipe;
     op = stage[5];
     post_valid = op.valid && op.write;
     post_row = '0;
-    if (dir_trk_disp_valid_d5 !== (op.valid && !op.pass)) mismatch("disposition valid");
-    if (dir_bi_walk_valid_d5 !== (op.valid && op.pass)) mismatch("pass result valid");
-    if (op.valid && op.pass) begin
-      if (dir_bi_walk_replay_d5 !== op.hazard) mismatch("pass replay");
-      if (dir_bi_walk_set_d5 !== op_set(op)) mismatch("pass set");
-      if (!op.hazard && dir_bi_walk_left_d5 !== op.left) begin
-        mismatch($sformatf("pass left %0d expected %0d", dir_bi_walk_left_d5, op.left));
-      end
-    end
-    if (op.valid && !op.pass) begin
+    if (dir_trk_disp_valid_d5 !== op.valid) mismatch("disposition valid");
+    if (op.valid) begin
       expected = '0;
       expected.trk = op.issue.trk;
       expected.disp = op.disp;
@@ -474,7 +431,7 @@ module tb_dir_pipe;
     if (dir_mem_rd_valid_d5 !== (op.valid && op.active && op.enc.mem_read))
       mismatch("mem read valid");
     if (dir_mem_rd_valid_d5 && dir_mem_rd_d5 !== op.enc.mem_rd) mismatch("mem read dispatch");
-    if (dir_mem_wdb_take_d5 !== (op.valid && op.take)) mismatch("slot take");
+    if (dir_mem_wdb_take_d5 !== (op.valid && op.active && op.take)) mismatch("slot take");
 
     // back-invalidation of the victim
     victim_issue = '0;
@@ -518,9 +475,57 @@ module tb_dir_pipe;
     end
 
     // row write, checked against the whole set re-encoded from the model
+    if (dir_trk_way_line_d5 !== (op.valid && !op.hazard && (op.hit || (op.active && op.enc.alloc))))
+      mismatch("way holds line flag");
+
+    // error report of the previous row write
+    if (dir_ctrl_ecc_valid !== report_due) mismatch("error report valid");
+    if (report_due && ({dir_ctrl_ecc.corr, dir_ctrl_ecc.uncorr, dir_ctrl_ecc.log_valid,
+                        dir_ctrl_ecc.set} !== {report_expected.corr, report_expected.uncorr,
+                        report_expected.log_valid, report_expected.set} ||
+                       (report_expected.log_valid && dir_ctrl_ecc !== report_expected))) begin
+      mismatch($sformatf("error report %p expected %p", dir_ctrl_ecc, report_expected));
+    end
+    report_due = post_valid && (op.corr + op.uncorr > 0);
+    if (report_due && trace) begin
+      $display("%0t report expected: set %h op %s corr %0d uncorr %0d dut corr flags %b", $time,
+               op_set(op), op.issue.op.name(), op.corr, op.uncorr, u_dut.u_ecc_log.corr_flags_d5);
+    end
+    if (report_due) begin
+      n_reports++;
+      report_expected = '0;
+      report_expected.corr = EccPassW'(op.corr);
+      report_expected.uncorr = EccPassW'(op.uncorr);
+      report_expected.log_valid = (op.uncorr > 0);
+      report_expected.set = op_set(op);
+      if (op.uncorr > 0) begin
+        dir_code_t code;
+        logic [RefMaxCodeW-1:0] word;
+        code = op.snap[op.log_way];
+        word = RefMaxCodeW'({code.tag_word.check, code.tag_word.data});
+        report_expected.way = WayW'(op.log_way);
+        report_expected.word = ECC_WORD_TAG;
+        report_expected.marker = !op.held[op.log_way];
+        report_expected.syndrome = ref_syndrome(tag_ref, word);
+      end
+    end
+
     if (u_dut.post_valid_d5 !== post_valid) mismatch("row write valid");
     if (post_valid) begin
-      golden[op_set(op)][op.way] = op.entry;
+      // uncorrectable tag words are rebuilt from a held line or become markers
+      for (int w = 0; w < int'(DirWays); w++) begin
+        if (op.bad_ways[w]) begin
+          golden[op_set(op)][w] = '0;
+          golden[op_set(op)][w].shr.mode = MODE_UNKNOWN;
+          if (op.held[w]) begin
+            golden[op_set(op)][w].tag.valid = 1'b1;
+            golden[op_set(op)][w].tag.tag   = op.held_tags[w];
+            n_rebuilt++;
+          end
+          bad_tag[op_set(op)][w] = 1'b0;
+        end
+      end
+      if (op.enc.alloc || op.enc.entry_write) golden[op_set(op)][op.way] = op.entry;
       post_row = encode_row(op_set(op));
       if (u_dut.post_data_d5 !== post_row) begin
         for (int w = 0; w < int'(DirWays); w++) begin
@@ -552,17 +557,12 @@ module tb_dir_pipe;
     logic slot_free;
     logic resource_replay;
     logic [DirWays-1:0] bad_ways;
+    logic [DirWays-1:0] markers;
     logic weighed;
-    logic [DirWays-1:0] cand;
-    logic [DirWays-1:0] free;
-    logic [DirWays-1:0] held;
-    int pick;
-    logic pick_slot;
     op = stage[4];
     if (dir_trk_hazard_d4 !== (op.valid && op.hazard)) mismatch("hazard");
     if (!op.valid) begin
       if (dir_trk_bi_claim_d4 !== 1'b0) mismatch("claim without an operation");
-      if (dir_trk_bi_queue_d4 !== 1'b0) mismatch("queue without an operation");
       return;
     end
     set = op_set(op);
@@ -574,11 +574,14 @@ module tb_dir_pipe;
     op.snap_corrected = 1'b0;
     if (op.hazard) begin
       op.disp = DISP_REPLAY;
-      if (op.pass) n_pass_replays++;
     end else begin
       // the row read must be the model directory, after correction
-      hit_way  = -1;
+      hit_way = -1;
       bad_ways = '0;
+      markers = '0;
+      op.corr = 0;
+      op.uncorr = 0;
+      op.log_way = -1;
       for (int w = 0; w < int'(DirWays); w++) begin
         logic [RefMaxCodeW-1:0] word;
         logic [RefMaxCodeW-1:0] fixed;
@@ -594,23 +597,33 @@ module tb_dir_pipe;
           mismatch($sformatf("stale or bad tag read, set %0h way %0d", set, w));
         end
         if (status == 1) op.snap_corrected = 1'b1;
+        if (status == 1) op.corr++;
+        if (status == 2) op.uncorr++;
+        if (status == 2 && op.log_way < 0) op.log_way = w;
         word   = RefMaxCodeW'({code.shr_word.check, code.shr_word.data});
         status = ref_decode(shr_ref, word, fixed);
         if (status == 2 || fixed[ShrDataW-1:0] !== golden[set][w].shr) begin
           mismatch($sformatf("stale or bad sharer read, set %0h way %0d", set, w));
         end
         if (status == 1) op.snap_corrected = 1'b1;
-        valid_ways[w] = golden[set][w].tag.valid || bad_ways[w];
-        holders[w] = ref_holders(golden[set][w].shr);
+        if (status == 1) op.corr++;
+        markers[w] = (bad_ways[w] && !op.held[w]) ||
+            (!bad_tag[set][w] && entry_is_marker(golden[set][w]));
+        valid_ways[w] = (golden[set][w].tag.valid && !bad_ways[w]) || (bad_ways[w] && op.held[w]);
+        holders[w] = bad_ways[w] ? 64 : ref_holders(golden[set][w].shr);
         if (!bad_ways[w] && golden[set][w].tag.valid && golden[set][w].tag.tag == la_tag(
                 op.issue.line
             )) begin
           hit_way = w;
         end
+        if (bad_ways[w] && op.held[w] && op.held_tags[w] == la_tag(op.issue.line)) begin
+          hit_way = w;
+          n_rebuilt_hits++;
+        end
       end
       // victim weight of every readable way
       for (int w = 0; w < int'(DirWays); w++) begin
-        if (golden[set][w].tag.valid && !bad_ways[w] &&
+        if (golden[set][w].tag.valid && !bad_ways[w] && !bad_tag[set][w] &&
             int'(u_dut.holders_d4[w]) != holders[w]) begin
           mismatch(
               $sformatf(
@@ -618,81 +631,37 @@ module tb_dir_pipe;
         end
       end
       hit_shr = (hit_way >= 0) ? golden[set][hit_way].shr : '0;
-      op.hit = (hit_way >= 0);
-      op.marked = (bad_ways != '0);
-      op.slot = mem_dir_wdb_slot;
-      if (!op.pass && (op.issue.op == OP_SWEEP || op.issue.op == OP_SCAN)) begin
-        // a queued back-invalidation acts only on a hit that still matches
-        dir_issue_t bi_issue;
-        logic still;
-        bi_issue = op.issue;
-        bi_issue.op = OP_BACK_INV;
-        still = (hit_way >= 0) && walk_matches(op.issue, set, bad_ways) [hit_way];
-        op.enc = enc_double(bi_issue, still, still ? hit_shr : '0, op.marked, mem_dir_wdb_slot);
-        op.enc.entry_write = still;
-        if (!trk_dir_lock_held_d4) begin
-          if (still) n_walk_bi_match++;
-          else n_walk_bi_stale++;
-        end
-      end else begin
-        op.enc = enc_double(op.issue, hit_way >= 0, hit_shr, op.marked, mem_dir_wdb_slot);
+      if (hit_way >= 0 && bad_ways[hit_way]) begin
+        hit_shr = '0;
+        hit_shr.mode = MODE_UNKNOWN;
       end
-      victim = ref_victim(valid_ways, op.locked, ctrl_dir_retired_ways | bad_ways, holders,
-                          victim_start);
+      op.hit = (hit_way >= 0);
+      op.marked = (markers != '0);
+      op.bad_ways = bad_ways;
+      op.slot = mem_dir_wdb_slot;
+      // a miss in a marked set is served as an unknown entry, and allocates
+      // where the encoding keeps an entry
+      if (!op.hit && op.marked) begin
+        hit_shr = '0;
+        hit_shr.mode = MODE_UNKNOWN;
+        op.enc = enc_double(op.issue, 1'b1, hit_shr, 1'b1, mem_dir_wdb_slot);
+        op.enc.alloc = op.enc.entry_write && op.enc.entry_keep;
+      end else begin
+        op.enc = enc_double(op.issue, op.hit, hit_shr, op.marked, mem_dir_wdb_slot);
+      end
+      victim =
+          ref_victim(valid_ways, op.locked, ctrl_dir_retired_ways | markers, holders, victim_start);
       weighed = 1'b0;
       for (int w = 0; w < int'(DirWays); w++) begin
-        if (valid_ways[w] && !bad_ways[w] && !op.locked[w] && !ctrl_dir_retired_ways[w] &&
+        if (valid_ways[w] && !markers[w] && !op.locked[w] && !ctrl_dir_retired_ways[w] &&
             golden[set][w].shr.mode != MODE_POINTER)
           weighed = 1'b1;
       end
-      if (op.pass) begin
-        cand = walk_matches(op.issue, set, bad_ways) & ~op.walk_ways;
-        free = cand & ~op.locked;
-        held = cand & op.locked;
-        pick = -1;
-        for (int w = int'(DirWays) - 1; w >= 0; w--) if (held[w]) pick = w;
-        for (int w = int'(DirWays) - 1; w >= 0; w--) if (free[w]) pick = w;
-        op.left = '0;
-        for (int w = 0; w < int'(DirWays); w++) op.left += (WayW + 1)'(cand[w]);
-        pick_slot = (pick >= 0) && !op.locked[pick] &&
-            (golden[set][pick].shr.state != DST_S || golden[set][pick].shr.mode == MODE_UNKNOWN);
-        slot_free = mem_dir_wdb_avail && !(stage[5].valid && stage[5].take);
-        n_passes[op.issue.op==OP_SCAN]++;
-        if (pick < 0) begin
-          n_pass_skipped++;
-        end else if (!trk_dir_bi_avail || !trk_dir_walk_room || (pick_slot && !slot_free)) begin
-          n_pass_no_room++;
-        end else begin
-          op.left--;
-          if (op.locked[pick]) begin
-            op.queue = 1'b1;
-            n_pass_queues[op.issue.op==OP_SCAN]++;
-          end else begin
-            op.claim = 1'b1;
-            op.write = 1'b1;
-            op.take = pick_slot;
-            op.victim_slot = pick_slot;
-            op.entry = '0;
-            op.victim_shr = golden[set][pick].shr;
-            op.bi_htag = trk_dir_bi_htag;
-            n_pass_claims[op.issue.op==OP_SCAN]++;
-          end
-          op.way = WayW'(pick);
-          op.victim_way = WayW'(pick);
-          op.victim_line = la_from(golden[set][pick].tag.tag, set);
-        end
-        if (op.left != 0) n_pass_left++;
-        if (dir_trk_bi_claim_d4 !== op.claim) mismatch("pass claim");
-        if (dir_trk_bi_queue_d4 !== op.queue) mismatch("pass queue");
-        if ((op.claim || op.queue) && dir_trk_bi_line_d4 !== op.victim_line) mismatch("pass line");
-        if ((op.claim || op.queue) && dir_trk_bi_way_d4 !== op.victim_way) mismatch("pass way");
-        stage[4] = op;
-        return;
-      end
       needs_bi = op.enc.alloc && victim >= 0 && valid_ways[victim];
       op.victim_slot = needs_bi && (golden[set][victim].shr.state != DST_S ||
-                                    golden[set][victim].shr.mode == MODE_UNKNOWN);
-      slot_free = mem_dir_wdb_avail && !(stage[5].valid && stage[5].take);
+                                    golden[set][victim].shr.mode == MODE_UNKNOWN ||
+                                    bad_ways[victim]);
+      slot_free = mem_dir_wdb_avail && !(stage[5].valid && stage[5].active && stage[5].take);
       resource_replay = 1'b0;
       if (op.enc.alloc && victim < 0) begin
         resource_replay = 1'b1;
@@ -714,7 +683,7 @@ module tb_dir_pipe;
         op.disp   = DISP_ACTIVE;
         op.active = 1'b1;
         n_active++;
-        op.write = op.enc.alloc || op.enc.entry_write;
+        op.write = op.enc.alloc || op.enc.entry_write || op.corr > 0 || op.uncorr > 0;
         op.way   = op.enc.alloc ? WayW'(victim) : WayW'((hit_way >= 0) ? hit_way : 0);
         op.entry = '0;
         if (op.enc.alloc || op.enc.entry_keep) begin
@@ -737,7 +706,6 @@ module tb_dir_pipe;
       end
     end
     if (dir_trk_bi_claim_d4 !== op.claim) mismatch("back-invalidation claim");
-    if (dir_trk_bi_queue_d4 !== 1'b0) mismatch("queue from an operation");
     if (op.claim && dir_trk_bi_line_d4 !== op.victim_line) mismatch("victim line");
     stage[4] = op;
   endtask
@@ -750,8 +718,7 @@ module tb_dir_pipe;
     logic [RowW-1:0] row;
     logic [BankW-1:0] post_bank;
     op = empty_op();
-    op.valid = trk_dir_issue_valid_d1 || trk_dir_pass_valid_d1;
-    op.pass = trk_dir_pass_valid_d1;
+    op.valid = trk_dir_issue_valid_d1;
     op.issue = trk_dir_issue_d1;
     set = la_set(op.issue.line);
     bank = set_bank(set);
@@ -832,6 +799,11 @@ module tb_dir_pipe;
     inject_two = 1'b0;
     for (int s = 2; s <= 5; s++) stage[s] = empty_op();
     victim_start = 0;
+    report_due = 1'b0;
+    report_expected = '0;
+    n_reports = 0;
+    n_rebuilt = 0;
+    n_rebuilt_hits = 0;
     for (int t = 0; t < int'(NumTags); t++) tag_pool[t] = TagW'($urandom());
 
     // bank mode puts most sets in bank 0 so that its posted slot is busy
@@ -846,12 +818,6 @@ module tb_dir_pipe;
     rst_n = 1'b0;
     ctrl_dir_retired_ways = '0;
     trk_dir_issue_valid_d1 = 1'b0;
-    trk_dir_pass_valid_d1 = 1'b0;
-    trk_dir_walk_ways_d2 = '0;
-    trk_dir_walk_room = 1'b0;
-    n_passes = '{0, 0};
-    n_pass_claims = '{0, 0};
-    n_pass_queues = '{0, 0};
     trk_dir_issue_d1 = '0;
     trk_dir_locked_ways_d2 = '0;
     trk_dir_lock_held_d4 = 1'b0;
@@ -880,27 +846,13 @@ module tb_dir_pipe;
       @(negedge clk);
       draining = (cycle >= Cycles);
       if (!draining && $urandom_range(39) == 0) inject_error();
-      if (!draining && $urandom_range(499) == 0) inject_double_error();
-      // retired ways change while passes are in flight
-      if ($urandom_range(
-              299
-          ) == 0 || (stage[3].valid && stage[3].pass && $urandom_range(
-              29
-          ) == 0)) begin
+      // one injection a cycle, because the backdoor event fires once per time step
+      else if (!draining && $urandom_range(499) == 0) inject_double_error();
+      if ($urandom_range(299) == 0) begin
         ctrl_dir_retired_ways = ($urandom_range(1) == 0) ? '0 : sparse_mask(6);
-        n_retired_changes++;
       end
       trk_dir_issue_valid_d1 = !draining && ($urandom_range(99) < 85);
-      trk_dir_pass_valid_d1 = 1'b0;
       trk_dir_issue_d1 = random_issue();
-      if (trk_dir_issue_valid_d1 && $urandom_range(7) == 0) begin
-        trk_dir_issue_valid_d1 = 1'b0;
-        trk_dir_pass_valid_d1 = 1'b1;
-        trk_dir_issue_d1 = random_pass();
-      end
-      trk_dir_walk_ways_d2 = ($urandom_range(3) == 0) ? sparse_mask(8) : '0;
-      stage[2].walk_ways = trk_dir_walk_ways_d2;
-      trk_dir_walk_room = ($urandom_range(9) != 0);
       trk_dir_locked_ways_d2 = ($urandom_range(24) == 0) ? '1 : sparse_mask(5);
       // now and then only counted and unknown ways are left for the victim
       if (stage[2].valid && $urandom_range(5) == 0) begin
@@ -909,6 +861,22 @@ module tb_dir_pipe;
               golden[op_set(stage[2])][w].shr.mode == MODE_POINTER;
         end
       end
+      // held lines: a valid way's own tag, or any tag for an invalid way, and
+      // a held way is locked as the line-lock unit would report it
+      trk_dir_held_ways_d2 = '0;
+      trk_dir_held_tags_d2 = '0;
+      if (stage[2].valid) begin
+        for (int w = 0; w < int'(DirWays); w++) begin
+          if ($urandom_range(3) == 0) begin
+            trk_dir_held_ways_d2[w] = 1'b1;
+            trk_dir_held_tags_d2[w] = golden[op_set(stage[2])][w].tag.valid ?
+                golden[op_set(stage[2])][w].tag.tag : TagW'($urandom());
+          end
+        end
+      end
+      trk_dir_locked_ways_d2 = trk_dir_locked_ways_d2 | trk_dir_held_ways_d2;
+      stage[2].held = trk_dir_held_ways_d2;
+      stage[2].held_tags = trk_dir_held_tags_d2;
       stage[2].locked = trk_dir_locked_ways_d2;
       trk_dir_lock_held_d4 = ($urandom_range(9) == 0);
       trk_dir_bi_avail = ($urandom_range(99) < 85);
@@ -959,22 +927,10 @@ module tb_dir_pipe;
              n_double_injected, n_marked_ops, n_marked_pulls);
     $display("counted rows %0d, unknown rows %0d, victims weighed %0d, broadcasts %p, victims %p",
              n_counted_written, n_unknown_written, n_weighed, n_bcast_disp, n_bcast_victims);
-    $display("passes %p claims %p queues %p left %0d replays %0d no room %0d nothing %0d",
-             n_passes, n_pass_claims, n_pass_queues, n_pass_left, n_pass_replays, n_pass_no_room,
-             n_pass_skipped);
-    $display("queued back-invalidations matching %0d stale %0d, retired mask changes %0d",
-             n_walk_bi_match, n_walk_bi_stale, n_retired_changes);
+    $display("error reports %0d, tags rebuilt %0d, hits on rebuilt ways %0d", n_reports, n_rebuilt,
+             n_rebuilt_hits);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
-    for (int kind = 0; kind < 2; kind++) begin
-      if (n_passes[kind] == 0 || n_pass_claims[kind] == 0 || n_pass_queues[kind] == 0) begin
-        fail("a sweep or scan pass case was never exercised");
-      end
-    end
-    if (n_pass_left == 0 || n_pass_replays == 0 || n_pass_no_room == 0 || n_pass_skipped == 0 ||
-        n_walk_bi_match == 0 || n_walk_bi_stale == 0) begin
-      fail("a walk case was never exercised");
-    end
-    if (n_double_injected == 0 || n_marked_pulls == 0 || n_counted_written == 0 ||
+    if (n_double_injected == 0 || n_marked_pulls == 0 || n_rebuilt == 0 || n_counted_written == 0 ||
         n_unknown_written == 0 || n_weighed == 0 || n_bcast_disp[BC_COUNTED] == 0 ||
         n_bcast_disp[BC_FULL] == 0 || n_bcast_victims[BC_COUNTED] == 0 ||
         n_bcast_victims[BC_FULL] == 0) begin

@@ -1,7 +1,7 @@
 DIR_SECDED_RTL := rtl/lhn_pkg.sv rtl/lhn_secded_enc.sv rtl/lhn_secded_dec.sv
 DIR_PIPE_RTL := rtl/lhn_pkg.sv rtl/lhn_ram_sp.sv rtl/lhn_secded_enc.sv rtl/lhn_secded_dec.sv \
-	rtl/lhn_dir_ecc.sv rtl/lhn_dir_bank.sv rtl/lhn_dir_victim.sv rtl/lhn_bi_walk_match.sv \
-	rtl/lhn_dir_pipe.sv rtl/lhn_dir_pipe_chk.sv rtl/lhn_bi_walk_pipe_chk.sv
+	rtl/lhn_dir_ecc.sv rtl/lhn_dir_ecc_log.sv rtl/lhn_dir_bank.sv rtl/lhn_dir_victim.sv \
+	rtl/lhn_bi_walk_match.sv rtl/lhn_dir_pipe.sv rtl/lhn_dir_pipe_chk.sv rtl/lhn_bi_walk_pipe_chk.sv
 
 TESTS += dir_secded
 dir_secded_TOP   := tb_dir_secded
@@ -26,3 +26,10 @@ dir_pipe_bank_TOP   := tb_dir_pipe
 dir_pipe_bank_FILES := $(dir_pipe_FILES)
 dir_pipe_bank_ARGS  := +seed=2 +mode=bank
 dir_pipe_bank_BUILD := dir_pipe
+
+TESTS += dir_ecc
+dir_ecc_TOP   := tb_dir_ecc
+dir_ecc_FILES := $(filter-out rtl/lhn_dir_pipe.sv rtl/lhn_dir_pipe_chk.sv,$(DIR_PIPE_RTL)) \
+	rtl/lhn_sharer_enc.sv dv/unit/dir/tb_dir_pkg.sv rtl/lhn_dir_pipe.sv rtl/lhn_dir_pipe_chk.sv \
+	dv/unit/dir/tb_dir_ecc.sv
+dir_ecc_ARGS  := +seed=1
