@@ -15,6 +15,7 @@ rtl/lhn_bi_engine.sv
 rtl/lhn_snoop_issue.sv
 rtl/lhn_ingress.sv
 rtl/lhn_out_arb.sv
+rtl/lhn_amo.sv
 rtl/lhn_trk_notice.sv
 rtl/lhn_trk_lock.sv
 rtl/lhn_trk_state.sv

@@ -1,0 +1,15 @@
+AMO_FILES := rtl/lhn_pkg.sv rtl/lhn_fifo.sv rtl/lhn_rr_arb.sv rtl/lhn_ram_1r1w.sv rtl/lhn_amo.sv \
+	rtl/lhn_amo_chk.sv dv/unit/amo/tb_amo.sv
+
+# every operation at both sizes, edge values, back-to-back beats with result backpressure
+TESTS += amo_alu
+amo_alu_TOP   := tb_amo
+amo_alu_BUILD := amo
+amo_alu_FILES := $(AMO_FILES)
+amo_alu_ARGS  := +seed=1 +name=amo_alu
+
+TESTS += amo_alu_s2
+amo_alu_s2_TOP   := tb_amo
+amo_alu_s2_BUILD := amo
+amo_alu_s2_FILES := $(AMO_FILES)
+amo_alu_s2_ARGS  := +seed=2 +name=amo_alu_s2
