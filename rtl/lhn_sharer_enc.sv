@@ -1,7 +1,7 @@
 module lhn_sharer_enc
   import lhn_pkg::*;
 (
-    // class and lock_owned do not change the encoding
+    // class, lock_owned and the i/o slot do not change the encoding
     /* verilator lint_off UNUSEDSIGNAL */
     input  dir_issue_t                            issue,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -40,12 +40,20 @@ module lhn_sharer_enc
   logic op_evict;
   logic op_writeback;
   logic op_back_inv;
+  logic op_amo;
+  logic op_io_read;
+  logic op_io_write;
+  logic op_io;
 
   assign op_read_shared = (issue.op == OP_READ_SHARED);
   assign op_read_unique = (issue.op == OP_READ_UNIQUE);
   assign op_evict = (issue.op == OP_EVICT);
   assign op_writeback = (issue.op == OP_WRITEBACK);
   assign op_back_inv = (issue.op == OP_BACK_INV);
+  assign op_amo = (issue.op == OP_AMO);
+  assign op_io_read = (issue.op == OP_IO_READ);
+  assign op_io_write = (issue.op == OP_IO_WRITE);
+  assign op_io = op_io_read || op_io_write;
 
   // entry mode, an unused mode code reads as unknown
   logic pointer_hit;
@@ -234,16 +242,32 @@ module lhn_sharer_enc
         inv_sel = ptr_valid & ~ptr_match & ~{{(NumPtrs - 1) {1'b0}}, fwd_valid};
         read_memory = !base_owned && !upgrade;
       end
-    end else if (op_back_inv) begin
-      fwd_op = SNP_TO_HOME;
+    end else if (op_back_inv || op_amo || op_io_write) begin
+      // a full-line i/o write discards the owner's data
+      fwd_op = (op_io_write && issue.full) ? SNP_INV : SNP_TO_HOME;
       if (unknown_hit) begin
         bcast = BC_FULL;
+        mem_defer = op_amo;
       end else if (counted_hit) begin
         bcast = BC_COUNTED;
         fwd_valid = counted_owned;
+        mem_defer = op_amo && !counted_owned;
       end else begin
         fwd_valid = owned;
-        inv_sel   = ptr_valid & ~{{(NumPtrs - 1) {1'b0}}, owned};
+        inv_sel = ptr_valid & ~{{(NumPtrs - 1) {1'b0}}, owned};
+        read_memory = op_amo && !owned;
+      end
+    end else if (op_io_read) begin
+      fwd_op = SNP_COPY;
+      if (unknown_hit) begin
+        bcast = BC_FULL;
+        mem_defer = 1'b1;
+      end else if (counted_hit) begin
+        fwd_valid   = counted_owned;
+        read_memory = !counted_owned;
+      end else begin
+        fwd_valid   = owned;
+        read_memory = !owned;
       end
     end
   end
@@ -269,7 +293,7 @@ module lhn_sharer_enc
   // cores removed by a named invalidating snoop, by pointer position
   logic fwd_invalidates;
 
-  assign fwd_invalidates = fwd_valid && (fwd_op != SNP_FWD_SHARED);
+  assign fwd_invalidates = fwd_valid && (fwd_op != SNP_FWD_SHARED) && (fwd_op != SNP_COPY);
 
   always_comb begin
     inv_valid = inv_sel;
@@ -375,10 +399,20 @@ module lhn_sharer_enc
       shr_next = removed;
     end else if (op_back_inv) begin
       entry_keep = 1'b0;
+    end else if ((op_amo || op_io_write) && hit) begin
+      entry_write = 1'b1;
+      entry_keep  = 1'b0;
+    end else if (op_io_read && unknown_hit) begin
+      // nobody holds the line after the full-ack broadcast, so the entry heals to invalid
+      entry_write = 1'b1;
+      entry_keep  = 1'b0;
     end
   end
 
-  assign need_slot = (op_writeback && pull_notice) || (op_back_inv && (fwd_valid || unknown_hit)) ||
+  // an atomic always needs a slot for its new bytes, an i/o write brings its own
+  assign need_slot = (op_writeback && pull_notice) || op_amo ||
+      ((op_back_inv || op_io_read) && (fwd_valid || unknown_hit)) ||
+      (op_io_write && ((fwd_valid && !issue.full) || unknown_hit)) ||
       ((op_read_shared || op_read_unique) && unknown_hit);
 
   // dispatch records
@@ -396,14 +430,17 @@ module lhn_sharer_enc
     snp.fwd_op = fwd_op;
     snp.fwd_core = shr.ptr[0];
     snp.inv_mask = inv_mask;
-    snp.req_core = issue.req_core;
-    snp.req_txn = issue.req_txn;
+    snp.req_core = op_io ? '0 : issue.req_core;
+    snp.req_txn = op_io ? '0 : issue.req_txn;
     snp.comp_follows = comp_follows;
     snp.slot = slot;
   end
 
   always_comb begin
     mem_rd = '0;
+    mem_rd.dest = op_amo ? RD_DEST_AMO : op_io_read ? RD_DEST_IO : RD_DEST_MESH;
+    // an i/o operation carries the bridge's operation number in its requester field
+    mem_rd.io_tag = op_io_read ? issue.req_core[IoTagW-1:0] : '0;
     mem_rd.trk = issue.trk;
     mem_rd.htag = {issue.gen, issue.trk};
     mem_rd.line = issue.line;

@@ -89,6 +89,7 @@ module tb_shr_enc;
     bit                check_grant;
     bit                comp;
     bit [NumPtrs-1:0]  named;
+    rd_dest_e          dest;
   } expect_t;
 
   int unsigned seed;
@@ -107,6 +108,9 @@ module tb_shr_enc;
   int          n_counted_bi                  [2];
   int          n_full                        [3];
   int          n_marked_pull;
+  // atomics and i/o operations by entry form: miss, pointer, counted, unknown
+  int          n_new                         [3] [4];
+  int          n_amo_owner_counted;
 
   function automatic expect_t blank();
     expect_t e;
@@ -134,6 +138,7 @@ module tb_shr_enc;
     e.check_grant = 0;
     e.comp = 0;
     e.named = '0;
+    e.dest = RD_DEST_MESH;
     return e;
   endfunction
 
@@ -152,7 +157,7 @@ module tb_shr_enc;
   // interface chapter. A counted entry's count field holds its sharers other
   // than the owner less one.
   function automatic expect_t model(input dir_op_e op, input bit is_hit, input dir_shr_t entry,
-                                    input int req, input bit marked);
+                                    input int req, input bit marked, input bit full = 0);
     expect_t   e;
     int        list        [$];
     int        others      [$];
@@ -166,6 +171,82 @@ module tb_shr_enc;
     e = blank();
     mode = is_hit ? entry.mode : MODE_POINTER;
     if (is_hit && mode != MODE_POINTER && mode != MODE_COUNTED) mode = MODE_UNKNOWN;
+    if (op == OP_AMO) e.dest = RD_DEST_AMO;
+    if (op == OP_IO_READ) e.dest = RD_DEST_IO;
+
+    // Atomics and i/o operations. Every holder of an atomic or an i/o write is
+    // invalidated, the requester too, and the owner is recalled with SNP_TO_HOME
+    // (SNP_INV for a full-line write). An i/o read copies from the owner.
+    if (op inside {OP_AMO, OP_IO_READ, OP_IO_WRITE}) begin
+      bit inval = (op != OP_IO_READ);
+      snp_op_e owner_op = (op == OP_IO_READ) ? SNP_COPY :
+          (op == OP_IO_WRITE && full) ? SNP_INV : SNP_TO_HOME;
+      bit owner_data = (owner_op != SNP_INV);
+      if (is_hit && mode == MODE_UNKNOWN) begin
+        e.write = 1;
+        e.keep  = 0;
+        e.bcast = BC_FULL;
+        e.slot  = 1;
+        e.defer = (op != OP_IO_WRITE);
+        return e;
+      end
+      if (is_hit && mode == MODE_COUNTED) begin
+        owned   = (entry.state != DST_S);
+        counted = int'(entry.count) + 1;
+        if (inval) begin
+          e.write = 1;
+          e.keep  = 0;
+          e.bcast = BC_COUNTED;
+          e.acks  = counted;
+          if (owned) begin
+            e.excl_valid = 1;
+            e.excl = int'(entry.ptr[0]);
+          end
+        end
+        if (owned) begin
+          e.fwd = 1;
+          e.fwd_op = owner_op;
+          e.fwd_core = int'(entry.ptr[0]);
+          e.named[0] = inval;
+          e.slot = owner_data;
+          e.acks++;
+        end
+        if (op == OP_AMO) begin
+          e.slot  = 1;
+          e.defer = !owned;
+        end
+        if (op == OP_IO_READ) e.mem = !owned;
+        return e;
+      end
+      n = 0;
+      if (is_hit) n = (entry.count > 4) ? 4 : int'(entry.count);
+      owned = (n > 0) && (entry.state != DST_S);
+      if (inval && is_hit) begin
+        e.write = 1;
+        e.keep  = 0;
+      end
+      if (owned) begin
+        e.fwd = 1;
+        e.fwd_op = owner_op;
+        e.fwd_core = int'(entry.ptr[0]);
+        e.slot = owner_data;
+        e.acks = 1;
+        e.named[0] = inval;
+      end
+      if (inval) begin
+        for (int i = 0; i < n; i++) begin
+          e.named[i] = 1;
+          if (!(owned && i == 0)) e.inv[entry.ptr[i]] = 1;
+        end
+        e.acks = n;
+      end
+      if (op == OP_AMO) begin
+        e.slot = 1;
+        e.mem  = !owned;
+      end
+      if (op == OP_IO_READ) e.mem = !owned;
+      return e;
+    end
 
     // unknown entries
     if (is_hit && mode == MODE_UNKNOWN) begin
@@ -425,7 +506,11 @@ module tb_shr_enc;
       if (snp.bcast_excl_valid !== e.excl_valid) fail("bcast_excl_valid");
       if (e.excl_valid && snp.bcast_excl !== CoreW'(e.excl)) fail("bcast_excl");
       if (snp.htag !== {issue.gen, issue.trk} || snp.line !== issue.line) fail("snp tag");
-      if (snp.req_core !== issue.req_core || snp.req_txn !== issue.req_txn) fail("snp req");
+      if (issue.op inside {OP_IO_READ, OP_IO_WRITE}) begin
+        if (snp.req_core !== '0 || snp.req_txn !== '0) fail("snp req of an i/o operation");
+      end else if (snp.req_core !== issue.req_core || snp.req_txn !== issue.req_txn) begin
+        fail("snp req");
+      end
       if (snp.comp_follows !== e.comp) fail("snp comp");
       if (snp.slot !== slot) fail("snp slot");
     end
@@ -439,6 +524,9 @@ module tb_shr_enc;
           mem_rd.req_txn !== issue.req_txn)
         fail("mem req");
       if (mem_rd.state !== e.grant || mem_rd.comp_follows !== e.comp) fail("mem grant");
+      if (mem_rd.dest !== e.dest) fail("mem dest");
+      if (mem_rd.io_tag !== ((e.dest == RD_DEST_IO) ? issue.req_core[IoTagW-1:0] : '0))
+        fail("mem io tag");
     end
     if (acks !== AckW'(e.acks)) fail($sformatf("acks %0d expected %0d", acks, e.acks));
     if (need_slot !== e.slot) fail("need_slot");
@@ -488,12 +576,16 @@ module tb_shr_enc;
   endfunction
 
   task automatic drive(input dir_op_e op, input int req, input bit is_hit, input dir_shr_t entry,
-                       input bit marked);
+                       input bit marked, input bit full = 0);
     issue = '0;
     issue.op = op;
     issue.trk = TrkW'($urandom);
     issue.gen = 1'($urandom);
-    issue.cls = (op == OP_EVICT || op == OP_WRITEBACK || op == OP_BACK_INV) ? CLS_EVICT : CLS_CORE;
+    issue.cls = (op == OP_EVICT || op == OP_WRITEBACK || op == OP_BACK_INV) ? CLS_EVICT :
+        (op == OP_IO_READ || op == OP_IO_WRITE) ? CLS_IO : CLS_CORE;
+    issue.slot_valid = (op == OP_IO_WRITE);
+    issue.slot = WdbW'($urandom);
+    issue.full = full;
     issue.line = LaW'({$urandom, $urandom});
     issue.req_core = CoreW'(req);
     issue.req_txn = TxnW'($urandom);
@@ -531,6 +623,7 @@ module tb_shr_enc;
                   int req;
                   bit is_hit;
                   bit marked;
+                  bit full;
                   dir_shr_t entry;
                   req = $urandom_range(NumCores - 1);
                   is_hit = (ops[o] == OP_BACK_INV) ? 1'b1 : 1'(h);
@@ -546,8 +639,12 @@ module tb_shr_enc;
                   draw_pointers(entry.ptr, req);
                   if (rpos >= 0) entry.ptr[rpos] = CoreW'(req);
                   // pointers past the count are left random on purpose
-                  drive(ops[o], req, is_hit, entry, marked);
-                  check(model(ops[o], is_hit, entry, req, marked));
+                  full = (ops[o] == OP_IO_WRITE) ? 1'($urandom) : 1'b0;
+                  drive(ops[o], req, is_hit, entry, marked, full);
+                  check(model(ops[o], is_hit, entry, req, marked, full));
+                  if (ops[o] inside {OP_AMO, OP_IO_READ, OP_IO_WRITE}) begin
+                    n_new[(ops[o]==OP_AMO)?0 : (ops[o]==OP_IO_READ)?1 : 2][is_hit?m+1 : 0]++;
+                  end
                 end
               end
             end
@@ -609,7 +706,7 @@ module tb_shr_enc;
   endtask
 
   // one operation through the encoder, then the entry and the holders advance
-  task automatic step(input dir_op_e op, input int core);
+  task automatic step(input dir_op_e op, input int core, input bit full = 0);
     expect_t e;
     dir_mode_e mode_before;
     int count_before;
@@ -617,9 +714,11 @@ module tb_shr_enc;
     mode_before  = cur_valid ? cur.mode : MODE_POINTER;
     count_before = int'(cur.count);
     owned_before = cur_valid && (cur.state != DST_S);
-    drive(op, core, cur_valid, cur, 1'b0);
-    e = model(op, cur_valid, cur, core, 1'b0);
+    drive(op, core, cur_valid, cur, 1'b0, full);
+    e = model(op, cur_valid, cur, core, 1'b0, full);
     check(e);
+    if (op == OP_AMO && bcast == BC_COUNTED && true_owner >= 0 && true_owner != core)
+      n_amo_owner_counted++;
 
     // acks equal the holders reached, the requester acking its own counted broadcast
     if (bcast == BC_COUNTED) begin
@@ -627,11 +726,14 @@ module tb_shr_enc;
       if (int'(acks) != true_sharers(-1) + named) walk_fail("counted broadcast acks");
       if (op == OP_READ_UNIQUE) n_counted_ru[(true_owner<0)?0 : (true_owner==core)?1 : 2]++;
       else n_counted_bi[(true_owner<0)?0 : 1]++;
-    end else if (bcast == BC_NONE && (op == OP_READ_UNIQUE || op == OP_BACK_INV)) begin
+    end else if (bcast == BC_NONE && (op inside {OP_READ_UNIQUE, OP_BACK_INV, OP_AMO, OP_IO_WRITE})) begin
       int others = 0;
       for (int c = 0; c < NumCores; c++)
-      if (true_holders[c] && (c != core || op == OP_BACK_INV)) others++;
+      if (true_holders[c] && (c != core || op != OP_READ_UNIQUE)) others++;
       if (int'(acks) != others) walk_fail("named acks");
+    end else if (bcast == BC_NONE && op == OP_IO_READ) begin
+      if (int'(acks) != int'(true_owner >= 0)) walk_fail("i/o read acks");
+      if (fwd_valid_of(true_owner >= 0) != snp.fwd_valid) walk_fail("i/o read copy");
     end
     if (bcast == BC_FULL) n_full[(op==OP_READ_SHARED)?0 : (op==OP_READ_UNIQUE)?1 : 2]++;
 
@@ -659,9 +761,15 @@ module tb_shr_enc;
         true_holders[core] = 0;
         if (true_owner == core) true_owner = -1;
       end
-      OP_BACK_INV: begin
+      OP_BACK_INV, OP_AMO, OP_IO_WRITE: begin
         true_holders = '0;
         true_owner   = -1;
+      end
+      OP_IO_READ: begin
+        if (bcast == BC_FULL) begin
+          true_holders = '0;
+          true_owner   = -1;
+        end
       end
       default: ;
     endcase
@@ -678,6 +786,10 @@ module tb_shr_enc;
     end
     if (mode_before == MODE_COUNTED && op == OP_EVICT && !cur_valid) n_counted_to_zero_no_owner++;
   endtask
+
+  function automatic bit fwd_valid_of(input bit owned);
+    return owned;
+  endfunction
 
   function automatic int first_holder(input bit skip_owner);
     for (int c = 0; c < NumCores; c++) begin
@@ -750,9 +862,39 @@ module tb_shr_enc;
       step(OP_BACK_INV, 0);
     end
 
+    phase = "directed, atomic to a line in O with counted sharers";
+    reset_line();
+    for (int c = 3; c <= 9; c++) step(OP_READ_SHARED, c);
+    if (cur.mode != MODE_COUNTED || cur.state != DST_O || cur.ptr[0] != 3)
+      walk_fail("O with sharers");
+    step(OP_AMO, 7);
+    if (snp.fwd_op != SNP_TO_HOME || snp.fwd_core != 3 || !snp.bcast_excl_valid ||
+        snp.bcast_excl != 3)
+      walk_fail("owner recalled and left out of the broadcast");
+    if (cur_valid) walk_fail("entry invalid after the atomic");
+
+    phase = "directed, i/o write partial and full to an owned line";
+    for (int f = 0; f < 2; f++) begin
+      reset_line();
+      step(OP_READ_UNIQUE, 11);
+      step(OP_READ_SHARED, 12);
+      step(OP_IO_WRITE, 0, 1'(f));
+      if (snp.fwd_op != (f ? SNP_INV : SNP_TO_HOME) || need_slot != !f)
+        walk_fail("i/o write owner");
+      if (cur_valid) walk_fail("entry invalid after the i/o write");
+    end
+
+    phase = "directed, i/o read";
+    reset_line();
+    step(OP_READ_UNIQUE, 13);
+    step(OP_IO_READ, 1);
+    if (snp.fwd_op != SNP_COPY || entry_write || !need_slot || mem_read) walk_fail("i/o read copy");
+    step(OP_WRITEBACK, 13);
+    step(OP_IO_READ, 2);
+    if (snp_valid || !mem_read || mem_rd.dest != RD_DEST_IO) walk_fail("i/o read from memory");
+
     phase = "directed, unknown";
     foreach (ops[o]) begin
-      if (ops[o] inside {OP_AMO, OP_IO_READ, OP_IO_WRITE}) continue;
       reset_line();
       for (int c = 2; c <= 8; c++) step(OP_READ_SHARED, c);
       cur.mode = MODE_UNKNOWN;
@@ -786,6 +928,12 @@ module tb_shr_enc;
       end else if (pick < 12) begin
         // a store from a reader, a non-holder, or an owner of a shared line
         if (!(core == true_owner && cur_valid && cur.state == DST_EM)) step(OP_READ_UNIQUE, core);
+      end else if (pick < 15) begin
+        step(OP_AMO, core);
+      end else if (pick < 18) begin
+        step(OP_IO_WRITE, core, 1'($urandom));
+      end else if (pick < 21) begin
+        step(OP_IO_READ, core);
       end else if (pick < 55) begin
         if (!true_holders[core]) step(OP_READ_SHARED, core);
       end else begin
@@ -816,6 +964,8 @@ module tb_shr_enc;
     n_counted_bi = '{0, 0};
     n_full = '{0, 0, 0};
     n_marked_pull = 0;
+    n_amo_owner_counted = 0;
+    foreach (n_new[i, j]) n_new[i][j] = 0;
 
     sweep();
     directed();
@@ -829,6 +979,18 @@ module tb_shr_enc;
     $display("owner leaves counted %0d, counted ReadUnique %p, counted back-invalidation %p",
              n_counted_owner_leaves, n_counted_ru, n_counted_bi);
     $display("full-ack broadcasts %p, marked WriteBack pulls %0d", n_full, n_marked_pull);
+    $display("atomic, i/o read, i/o write by miss, pointer, counted, unknown %p", n_new);
+    $display("atomics to an owned counted line %0d", n_amo_owner_counted);
+    foreach (n_new[i, j]) begin
+      if (n_new[i][j] == 0) begin
+        $display("RESULT shr_enc FAIL an atomic or i/o operation was not run on every entry form");
+        $fatal(1);
+      end
+    end
+    if (n_amo_owner_counted == 0) begin
+      $display("RESULT shr_enc FAIL no atomic reached an owned counted line in the walk");
+      $fatal(1);
+    end
     if (vectors == 0) begin
       $display("RESULT shr_enc FAIL no vectors applied");
       $fatal(1);
