@@ -166,6 +166,52 @@ Request (``req_flit_t``), core to home:
      - 64, 64
      - Operand and compare value, ``REQ_AMO`` only.
 
+Atomics
+~~~~~~~
+
+A ``REQ_AMO`` is executed at the home. The home recalls the line from every
+core that holds it, the requester included, reads the old value from the
+owner's data or from memory, writes the new value to memory and leaves the
+line held by no core. The requester receives one ``DAT_AMO_RESULT`` beat and
+then sends ``RSPI_COMP_ACK`` with the beat's ``htag``, as for read data. The
+result arrives only after every other copy of the line has been invalidated.
+
+The operation is on the naturally aligned word (``AMO_SIZE_W``, 4 bytes) or
+doubleword (``AMO_SIZE_D``, 8 bytes) at ``addr``. ``amo_data`` is the
+operand (rs2), of which a word operation uses bits [31:0]. Signed and
+unsigned compares follow the RISC-V A extension, and a word operation
+compares its 32-bit values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``amo_op``
+     - Value written
+   * - ``AMO_SWAP``
+     - ``amo_data``
+   * - ``AMO_ADD``
+     - old + ``amo_data``, modulo the size
+   * - ``AMO_XOR``, ``AMO_AND``, ``AMO_OR``
+     - old combined bitwise with ``amo_data``
+   * - ``AMO_MIN``, ``AMO_MAX``
+     - the smaller or larger of old and ``amo_data``, signed
+   * - ``AMO_MINU``, ``AMO_MAXU``
+     - the smaller or larger of old and ``amo_data``, unsigned
+   * - ``AMO_CAS``
+     - ``amo_data`` if old equals ``amo_compare`` (bits [31:0] for a word),
+       else old unchanged
+
+The result beat carries ``dst`` and ``txn`` of the request, the home tag in
+``htag`` and the old value in ``data[63:0]``. A doubleword operation returns
+the old doubleword. A word operation returns the old word sign-extended to 64
+bits, for every operation, as RISC-V does. ``data[255:64]``, ``state``,
+``slot``, ``comp_follows`` and ``beat`` are zero.
+
+An atomic whose ``addr`` is not a multiple of its size, or whose ``amo_op``
+is not one of the values above, is answered ``RSPO_ERROR`` with its ``txn``
+and has no effect. The core sends no ``RSPI_COMP_ACK`` for it. The check is
+made at the core queue head, before a tracker is allocated.
+
 Snoop (``snp_flit_t``), home to cores:
 
 .. list-table::
@@ -332,12 +378,10 @@ a write to it awaits BRESP. A non-OKAY response is not expected and is ignored.
 AXI4 I/O slave and APB
 ----------------------
 
-The I/O bridge, the atomic unit and the control block are not built in this
-release. The I/O slave accepts no transfer (every ready and valid is held low).
+The I/O bridge and the control block are not built in this release. The I/O slave accepts no transfer (every ready and valid is held low).
 While the block is out of reset every APB access completes in one cycle with
 ``hn_apb_pslverr`` set and ``hn_apb_prdata`` zero, and while it is in reset
-``hn_apb_pready`` is low. ``hn_irq`` is held low. ``REQ_AMO`` is answered with
-``RSPO_ERROR``. The register map that the control block will implement is
+``hn_apb_pready`` is low. ``hn_irq`` is held low. The register map that the control block will implement is
 given under Control registers.
 
 Idle latency

@@ -183,6 +183,21 @@ way of the set has such a tag word and passes it to the encoder as
 whose tag was lost. Every other miss in such a set is served as an ordinary
 miss, because unknown-tag markers are not built.
 
+Atomics and I/O operations are encoded as the protocol chapter's tables give.
+An atomic and an I/O write of a listed entry write it invalid, and an I/O read
+writes only an unknown entry, which it heals to invalid. ``need_slot`` means
+that the operation uses a write data buffer slot: every atomic (for its new
+bytes), an I/O read that copies from an owner or broadcasts, and an I/O write
+whose owner data is recalled or whose entry is unknown. An I/O write brings
+its own slot in ``dir_issue_t.slot`` (``slot_valid`` set), so the pipeline
+uses that slot and takes none from the offer. Every other slot user takes the
+offered slot in D5 and is replayed when ``mem_dir_wdb_avail`` is low for its
+class (``issue.cls``). The memory read dispatch carries ``dest``
+(``RD_DEST_AMO`` for an atomic, ``RD_DEST_IO`` for an I/O read) and, for an
+I/O read, the bridge's operation number in ``io_tag``. An I/O operation
+carries that number in the ``req_core`` field of its issue, and its snoops
+carry zero in ``req_core`` and ``req_txn``.
+
 Expected acks
 ~~~~~~~~~~~~~
 
@@ -747,7 +762,106 @@ Output arbitration
 
 ``lhn_out_arb`` owns the response-out and data-out link credits. Response-out
 alternates between the ingress and the trackers. Data-out carries the memory
-interface's beats.
+interface's beats and the atomic unit's result beats. The two beats of a line
+are never separated. A result is sent between lines when no read beat is
+offered, and a result that has waited one cycle takes the next line boundary,
+during which ``out_mem_dat_ready`` is low. ``out_mem_dat_ready`` depends on
+flops only.
+
+Atomic unit
+-----------
+
+``lhn_amo`` executes atomics for the trackers. It keeps each atomic's
+operands in an operand table of one row per tracker (``lhn_ram_1r1w``, 96 rows
+of 148 bits), written when the tracker is allocated
+(``trk_amo_alloc_valid``), because the trackers do not keep the request flit.
+The old line arrives on ``mem_amo_rdat_*``, two beats keyed by the tracker
+number, either read from memory or fetched from the tracker's slot. The unit
+accepts one beat per cycle and never refuses one, so atomics to different
+lines overlap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - S0
+     - Beat registered, operand row read by tracker number.
+   * - S1
+     - The beat that holds the operand (address bit 5) goes on, the other is
+       dropped. Old word or doubleword selected and both operands extended to
+       64 bits (sign-extended for every word operation but ``AMO_MINU`` and
+       ``AMO_MAXU``).
+   * - S2
+     - Low 32-bit add, low and high compares, 64-bit equality for
+       compare-and-swap.
+   * - S3
+     - High 32-bit add with the carry, new value selected, fill built.
+   * - S4
+     - New bytes written to the slot (``amo_mem_wdb_fill``), old value written
+       to the result table and the result marked pending.
+
+The result table (96 rows of 75 bits, ``lhn_ram_1r1w``) holds the old value,
+requester, transaction number and generation. A pending result is sent once
+``trk_amo_send_ok`` is set for its tracker, which the tracker sets when every
+ack is in. Results leave one per cycle, round robin, through a two-entry queue
+whose entries are reserved when the table is read. When the output arbiter
+takes a result beat, ``amo_trk_done_valid`` names the tracker.
+
+Atomic and I/O flows
+--------------------
+
+The trackers sequence atomics and I/O operations in ``lhn_trk_home``, which
+keeps one phase per tracker and uses the write and read registers of
+``lhn_trk_state`` for their memory writes and deferred reads. Acks, broadcasts,
+notices, the beats of captured data and completion are handled as for every
+other transaction. An atomic is allocated in the core class and moves its lock
+to a completion entry, which waits for the requester's CompAck. An I/O
+operation comes from ``io_trk_req`` and is allocated in the I/O class when an
+I/O-class tracker is free within the I/O quota and the reserves of the other
+classes. It takes turns with new core requests in the issue cycle, and the
+bridge holds it while ``trk_io_req_ready`` is low. An I/O write keeps its slot,
+full flag and operation number for re-issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Waits for
+     - Then
+   * - Capture
+     - Every ack, and both beats of the recalled data or the knowledge that
+       none comes
+     - An atomic fetches its slot if data came and otherwise reads memory. An
+       I/O read copied from an owner fetches its slot to the bridge and frees
+       it. An I/O read of an unknown entry writes the slot to memory (or frees
+       it without data) and then reads memory. An I/O write is ready.
+   * - Fetch
+     - ``mem_trk_fetch_ready``
+     - Atomic, or done
+   * - Read
+     - Every ack and awaited notice, then the read register
+     - Atomic, or done. ``mem_trk_sent_valid`` is awaited before the tracker
+       finishes.
+   * - Atomic
+     - ``amo_trk_done_valid`` (result sent)
+     - Write
+   * - Ready
+     - Every ack, then one ``trk_io_ready_valid`` pulse per cycle, round robin
+     - Go
+   * - Go
+     - ``io_trk_go_valid`` with the write's operation number
+     - Write
+   * - Write
+     - The memory interface takes the slot (``mem_trk_wr_ready``)
+     - Done. An I/O write pulses ``trk_io_done_valid`` in the same cycle.
+
+A D5 memory read of an atomic (no owner, pointer entry or miss) or of an I/O
+read (no owner) starts in the Atomic or Done phase, waiting for
+``mem_trk_sent_valid``. A counted atomic without an owner starts in the Read
+phase. A tracker in the Done phase with no read outstanding finishes under
+the rules of Tracker completion. Reads of both kinds rely on
+``mem_trk_sent_valid`` after the second beat, whatever their ``dest``.
 
 Signals for broadcasts and notices
 ----------------------------------

@@ -216,6 +216,98 @@ One transaction per line is active. It writes its final directory state in its s
 
 A back-invalidation (way sweep, conflict victim or domain-exit scan) snoops like a ReadUnique without a requester. The owner gets SNP_TO_HOME, whose data is written to memory, and the entry becomes invalid.
 
+An atomic from core R invalidates every holder, R included when it is listed, so that no core holds the line afterwards. The owner is recalled with SNP_TO_HOME into the atomic's write data buffer slot. The atomic unit reads the old value from that line, or from memory when no data came home, and writes the new bytes into the slot, which is then written to memory with its byte mask as strobes. DAT_AMO_RESULT goes to R after every ack has arrived, and R answers it with RSPI_COMP_ACK.
+
+.. list-table:: Home actions for an atomic from core R
+   :header-rows: 1
+
+   * - Entry
+     - Snoops
+     - Old value from
+     - Final entry
+   * - invalid
+     - none
+     - memory, at once
+     - invalid
+   * - pointer, DST_S
+     - SNP_INV to every sharer, R included
+     - memory, at once
+     - invalid
+   * - pointer, owner O (O may be R)
+     - SNP_TO_HOME to O, SNP_INV to the other sharers
+     - O's data, or memory if O answers without data
+     - invalid
+   * - counted, DST_S
+     - counted broadcast to the domain mask
+     - memory, after the counted acks
+     - invalid
+   * - counted, owner O (O may be R)
+     - counted broadcast to the mask less O, SNP_TO_HOME to O
+     - O's data, or memory if O answers without data
+     - invalid
+   * - unknown
+     - full-ack broadcast to the domain mask, dirty data to the slot
+     - the returned dirty data, else memory after every ack
+     - invalid
+
+The I/O bridge issues line operations of the I/O class, which have no requester core and no RSPI_COMP_ACK. An I/O read changes no pointer or counted entry. An owner in DST_EM or DST_O is copied with SNP_COPY and keeps its state, and the copy is passed from the slot to the bridge. An unknown entry gets the full-ack broadcast like a ReadShared, its dirty data is written to memory, and the read then goes to memory.
+
+.. list-table:: Home actions for an I/O read
+   :header-rows: 1
+
+   * - Entry
+     - Snoops
+     - Data to the bridge from
+     - Final entry
+   * - invalid, or pointer or counted in DST_S
+     - none
+     - memory
+     - unchanged
+   * - pointer or counted, owner O
+     - SNP_COPY to O
+     - O's data, or memory if O answers without data
+     - unchanged
+   * - unknown
+     - full-ack broadcast to the domain mask, dirty data to a slot
+     - memory, after the dirty data has been written
+     - invalid
+
+An I/O write carries its own write data buffer slot, in which the bridge has already placed its bytes. Every holder is invalidated. For a partial write the owner's dirty data is recalled into the same slot, where it fills only the bytes that the I/O write did not write, so the order of the two does not matter. A full-line write discards the owner's data. When every ack and datum is in, the tracker reports the write ready to the bridge, waits for the bridge's permission to commit (which keeps same-ID writes in order) and hands the slot to memory.
+
+.. list-table:: Home actions for an I/O write
+   :header-rows: 1
+
+   * - Entry
+     - Snoops, partial write
+     - Snoops, full-line write
+     - Final entry
+   * - invalid
+     - none
+     - none
+     - invalid
+   * - pointer, DST_S
+     - SNP_INV to every sharer
+     - SNP_INV to every sharer
+     - invalid
+   * - pointer, owner O
+     - SNP_TO_HOME to O, SNP_INV to the other sharers
+     - SNP_INV to every holder
+     - invalid
+   * - counted, DST_S
+     - counted broadcast to the domain mask
+     - counted broadcast to the domain mask
+     - invalid
+   * - counted, owner O
+     - counted broadcast to the mask less O, SNP_TO_HOME to O
+     - counted broadcast to the mask less O, SNP_INV to O
+     - invalid
+   * - unknown
+     - full-ack broadcast, dirty data to the slot
+     - full-ack broadcast, dirty data to the slot
+     - invalid
+
+Snoops of an I/O operation carry zero in ``req_core`` and ``req_txn``. A counted broadcast never reaches the owner (rule 5), so an owner in O with counted sharers cannot drop its dirty line before the named SNP_TO_HOME of an atomic or a partial I/O write arrives.
+
 .. list-table:: Home actions for a notice from core C that runs on its own
    :header-rows: 1
 

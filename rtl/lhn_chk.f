@@ -7,3 +7,4 @@ rtl/lhn_tracker_chk.sv
 rtl/lhn_rsp_collect_chk.sv
 rtl/lhn_mem_if_chk.sv
 rtl/lhn_amo_chk.sv
+rtl/lhn_trk_home_chk.sv

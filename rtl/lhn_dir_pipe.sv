@@ -15,9 +15,9 @@ module lhn_dir_pipe
     input logic                     trk_dir_bi_avail,
     input logic       [  HtagW-1:0] trk_dir_bi_htag,
 
-    // write data buffer offer
-    input logic            mem_dir_wdb_avail,
-    input logic [WdbW-1:0] mem_dir_wdb_slot,
+    // write data buffer offer, availability per class share
+    input logic [NumClasses-1:0] mem_dir_wdb_avail,
+    input logic [      WdbW-1:0] mem_dir_wdb_slot,
 
     // d4 to the trackers
     output logic           dir_trk_hazard_d4,
@@ -147,6 +147,8 @@ module lhn_dir_pipe
   logic         [ NumPtrs-1:0]               op_inv_valid_d4;
   logic         [ NumPtrs-1:0][   CoreW-1:0] op_inv_core_d4;
   logic                                      slot_free_d4;
+  logic                                      op_take_d4;
+  logic         [    WdbW-1:0]               op_slot_d4;
   logic                                      needs_bi_d4;
   logic                                      victim_slot_d4;
   logic                                      resource_replay_d4;
@@ -163,7 +165,7 @@ module lhn_dir_pipe
   // d5
   logic                                      valid_d5;
   disp_e                                     disp_d5;
-  // only the tracker number and line of the d5 operation are used
+  // only the tracker number, line and slot flag of the d5 operation are used
   /* verilator lint_off UNUSEDSIGNAL */
   dir_issue_t                                issue_d5;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -414,8 +416,11 @@ module lhn_dir_pipe
       .victim_valid(victim_valid_d4)
   );
 
-  assign victim_code_d4  = row_code_d4[victim_way_d4];
+  assign victim_code_d4 = row_code_d4[victim_way_d4];
   assign victim_owner_d4 = owner_d4[victim_way_d4];
+
+  // an i/o write brings its own slot, every other operation takes the one offered
+  assign op_slot_d4 = issue_d4.slot_valid ? issue_d4.slot : mem_dir_wdb_slot;
 
   // d4 sharer encoding of the operation
   lhn_sharer_enc u_enc_op (
@@ -423,7 +428,7 @@ module lhn_dir_pipe
       .hit         (hit_any_d4),
       .shr         (hit_shr_d4),
       .unknown_tag (unknown_tag_d4),
-      .slot        (mem_dir_wdb_slot),
+      .slot        (op_slot_d4),
       .entry_write (op_entry_write_d4),
       .entry_keep  (op_entry_keep_d4),
       .alloc       (op_alloc_d4),
@@ -447,15 +452,16 @@ module lhn_dir_pipe
 
   // The slot offered in d4 is the one taken in d5, so a slot that the d5
   // operation takes in this cycle is not free for the d4 operation.
-  assign slot_free_d4 = mem_dir_wdb_avail && !take_d5;
+  assign slot_free_d4 = mem_dir_wdb_avail[issue_d4.cls] && !take_d5;
 
   assign needs_bi_d4 = op_alloc_d4 && victim_valid_d4;
   assign victim_slot_d4 = needs_bi_d4 && victim_owner_d4;
+  assign op_take_d4 = op_need_slot_d4 && !issue_d4.slot_valid;
 
   assign resource_replay_d4 = (op_alloc_d4 && !victim_found_d4) ||
                               (needs_bi_d4 && !trk_dir_bi_avail) ||
                               (op_need_slot_d4 && victim_slot_d4) ||
-                              ((op_need_slot_d4 || victim_slot_d4) && !slot_free_d4);
+                              ((op_take_d4 || victim_slot_d4) && !slot_free_d4);
 
   always_comb begin
     if (hazard_d4) begin
@@ -505,7 +511,7 @@ module lhn_dir_pipe
       valid_d5 <= valid_d4;
       active_d5 <= active_d4;
       write_d5 <= write_d4;
-      take_d5 <= active_d4 && (op_need_slot_d4 || victim_slot_d4);
+      take_d5 <= active_d4 && (op_take_d4 || victim_slot_d4);
       bi_d5 <= active_d4 && needs_bi_d4;
       if (valid_d4) begin
         disp_d5 <= disp_d4;
@@ -529,7 +535,7 @@ module lhn_dir_pipe
       mem_rd_d5 <= op_mem_rd_d4;
       acks_d5 <= op_acks_d4;
       need_slot_d5 <= op_need_slot_d4;
-      slot_d5 <= mem_dir_wdb_slot;
+      slot_d5 <= op_slot_d4;
       answer_d5 <= op_answer_d4;
       state_d5 <= op_state_d4;
       comp_follows_d5 <= op_comp_follows_d4;
@@ -639,7 +645,7 @@ module lhn_dir_pipe
       dir_trk_disp_d5.acks = acks_d5;
       dir_trk_disp_d5.mem_read = mem_read_d5;
       dir_trk_disp_d5.data_capture = need_slot_d5;
-      dir_trk_disp_d5.slot = need_slot_d5 ? slot_d5 : '0;
+      dir_trk_disp_d5.slot = (need_slot_d5 || issue_d5.slot_valid) ? slot_d5 : '0;
       dir_trk_disp_d5.answer = answer_d5;
       dir_trk_disp_d5.state = state_d5;
       dir_trk_disp_d5.comp_follows = comp_follows_d5;

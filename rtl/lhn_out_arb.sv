@@ -22,6 +22,11 @@ module lhn_out_arb
     input  dat_flit_t mem_out_dat_flit,
     output logic      out_mem_dat_ready,
 
+    // atomic results
+    input  logic      amo_out_dat_valid,
+    input  dat_flit_t amo_out_dat_flit,
+    output logic      out_amo_dat_ready,
+
     // mesh data out
     output logic      hn_mesh_dat_valid,
     output dat_flit_t hn_mesh_dat_flit,
@@ -44,7 +49,12 @@ module lhn_out_arb
 
   // data credits
   logic       [  CreditW-1:0] dat_credit_q;
+  logic                       dat_credit_avail;
   logic                       dat_send;
+  logic                       mem_send;
+  logic                       amo_send;
+  logic                       mid_line_q;
+  logic                       amo_turn_q;
   logic                       dat_valid_q;
   dat_flit_t                  dat_flit_q;
 
@@ -95,10 +105,29 @@ module lhn_out_arb
   assign hn_mesh_rsp_flit = rsp_flit_q;
 
   // data credits
-  // Ready depends on the credit alone, so the memory interface can choose between
-  // cut-through and its buffer without a path back from this valid.
-  assign out_mem_dat_ready = (dat_credit_q != '0);
-  assign dat_send = mem_out_dat_valid && out_mem_dat_ready;
+  // Ready depends on flops alone, so the memory interface can choose between
+  // cut-through and its buffer without a path back from this valid. An atomic
+  // result goes between lines, never between the two beats of one, and takes
+  // the next line boundary once it has waited.
+  assign dat_credit_avail = (dat_credit_q != '0);
+  assign out_mem_dat_ready = dat_credit_avail && !(amo_turn_q && !mid_line_q);
+  assign mem_send = mem_out_dat_valid && out_mem_dat_ready;
+  assign amo_send = amo_out_dat_valid && dat_credit_avail && !mid_line_q &&
+      (amo_turn_q || !mem_out_dat_valid);
+  assign out_amo_dat_ready = amo_send;
+  assign dat_send = mem_send || amo_send;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mid_line_q <= 1'b0;
+      amo_turn_q <= 1'b0;
+    end else begin
+      if (mem_send) begin
+        mid_line_q <= !mem_out_dat_flit.beat;
+      end
+      amo_turn_q <= amo_out_dat_valid && !amo_send;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,7 +148,7 @@ module lhn_out_arb
 
   always_ff @(posedge clk) begin
     if (dat_send) begin
-      dat_flit_q <= mem_out_dat_flit;
+      dat_flit_q <= amo_send ? amo_out_dat_flit : mem_out_dat_flit;
     end
   end
 

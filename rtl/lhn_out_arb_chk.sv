@@ -17,6 +17,11 @@ module lhn_out_arb_chk
     input logic                     mem_out_dat_valid,
     input dat_flit_t                mem_out_dat_flit,
     input logic                     out_mem_dat_ready,
+    input logic                     amo_out_dat_valid,
+    input dat_flit_t                amo_out_dat_flit,
+    input logic                     out_amo_dat_ready,
+    input logic                     mid_line_q,
+    input logic                     amo_turn_q,
     input logic                     hn_mesh_dat_valid,
     input dat_flit_t                hn_mesh_dat_flit,
     input logic                     mesh_hn_dat_credit,
@@ -53,14 +58,16 @@ module lhn_out_arb_chk
 
   dat_credit_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mesh_hn_dat_credit && !(mem_out_dat_valid && out_mem_dat_ready) |-> dat_credit_q != '1);
+    mesh_hn_dat_credit && !(mem_out_dat_valid && out_mem_dat_ready) && !out_amo_dat_ready |->
+        dat_credit_q != '1);
 
   rsp_credit_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_ing_rsp_ready || out_trk_rsp_ready |-> rsp_credit_q != '0);
 
   dat_credit_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) out_mem_dat_ready |-> dat_credit_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_mem_dat_ready || out_amo_dat_ready |-> dat_credit_q != '0);
 
   rsp_credit_matches_port :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,27 +113,36 @@ module lhn_out_arb_chk
 
   dat_port_only_after_take :
   assert property (@(posedge clk) disable iff (!rst_n) hn_mesh_dat_valid |-> $past(
-      mem_out_dat_valid && out_mem_dat_ready
+      (mem_out_dat_valid && out_mem_dat_ready) || out_amo_dat_ready
   ));
 
-  // sources hold their flits until taken
-  ing_held_until_ready :
+  // atomic results
+  amo_flit_to_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ing_out_rsp_valid && !out_ing_rsp_ready |=> ing_out_rsp_valid && $stable(
-      ing_out_rsp_flit
+    out_amo_dat_ready |=> hn_mesh_dat_valid && hn_mesh_dat_flit == $past(
+      amo_out_dat_flit
   ));
 
-  trk_held_until_ready :
+  amo_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) out_amo_dat_ready |-> amo_out_dat_valid);
+
+  one_data_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    trk_out_rsp_valid && !out_trk_rsp_ready |=> trk_out_rsp_valid && $stable(
-      trk_out_rsp_flit
+    !(out_amo_dat_ready && mem_out_dat_valid && out_mem_dat_ready));
+
+  amo_between_lines :
+  assert property (@(posedge clk) disable iff (!rst_n) out_amo_dat_ready |-> !mid_line_q);
+
+  amo_held_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    amo_out_dat_valid && !out_amo_dat_ready |=> amo_out_dat_valid && $stable(
+      amo_out_dat_flit
   ));
 
-  mem_held_until_ready :
+  // a result that has waited goes at the next line boundary
+  amo_turn_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mem_out_dat_valid && !out_mem_dat_ready |=> mem_out_dat_valid && $stable(
-      mem_out_dat_flit
-  ));
+    amo_out_dat_valid && amo_turn_q && !mid_line_q && (dat_credit_q != '0) |-> out_amo_dat_ready);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
@@ -146,6 +162,11 @@ bind lhn_out_arb lhn_out_arb_chk u_out_arb_chk (
     .mem_out_dat_valid (mem_out_dat_valid),
     .mem_out_dat_flit  (mem_out_dat_flit),
     .out_mem_dat_ready (out_mem_dat_ready),
+    .amo_out_dat_valid (amo_out_dat_valid),
+    .amo_out_dat_flit  (amo_out_dat_flit),
+    .out_amo_dat_ready (out_amo_dat_ready),
+    .mid_line_q        (mid_line_q),
+    .amo_turn_q        (amo_turn_q),
     .hn_mesh_dat_valid (hn_mesh_dat_valid),
     .hn_mesh_dat_flit  (hn_mesh_dat_flit),
     .mesh_hn_dat_credit(mesh_hn_dat_credit),

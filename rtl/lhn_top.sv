@@ -129,118 +129,152 @@ module lhn_top
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic                                  rst_sync_n;
-  logic                                  apb_ready_q;
+  logic                                     rst_sync_n;
+  logic                                     apb_ready_q;
 
   // ingress to trackers
-  logic                                  ing_trk_core_valid;
-  req_flit_t                             ing_trk_core_req;
-  logic                                  trk_ing_core_ready;
-  logic                                  ing_trk_evict_valid;
-  req_flit_t                             ing_trk_evict_req;
-  logic                                  trk_ing_evict_ready;
-  logic          [  QuotaW-1:0]          trk_ing_core_free;
+  logic                                     ing_trk_core_valid;
+  req_flit_t                                ing_trk_core_req;
+  logic                                     trk_ing_core_ready;
+  logic                                     ing_trk_evict_valid;
+  req_flit_t                                ing_trk_evict_req;
+  logic                                     trk_ing_evict_ready;
+  logic          [    QuotaW-1:0]           trk_ing_core_free;
 
   // eviction queue entries and claims
-  logic          [NumCores-1:0]          ing_trk_evq_valid;
-  logic          [NumCores-1:0][LaW-1:0] ing_trk_evq_line;
-  logic          [NumCores-1:0]          ing_trk_evq_wb;
-  logic                                  trk_ing_claim_valid;
-  notice_claim_t                         trk_ing_claim;
-  logic                                  ing_trk_claim_ready;
-  logic                                  trk_ing_blocked_set_valid;
-  logic          [    SetW-1:0]          trk_ing_blocked_set;
+  logic          [  NumCores-1:0]           ing_trk_evq_valid;
+  logic          [  NumCores-1:0][ LaW-1:0] ing_trk_evq_line;
+  logic          [  NumCores-1:0]           ing_trk_evq_wb;
+  logic                                     trk_ing_claim_valid;
+  notice_claim_t                            trk_ing_claim;
+  logic                                     ing_trk_claim_ready;
+  logic                                     trk_ing_blocked_set_valid;
+  logic          [      SetW-1:0]           trk_ing_blocked_set;
 
   // ingress and trackers to response out
-  logic                                  ing_out_rsp_valid;
-  rspo_flit_t                            ing_out_rsp_flit;
-  logic                                  out_ing_rsp_ready;
-  logic                                  trk_out_rsp_valid;
-  rspo_flit_t                            trk_out_rsp_flit;
-  logic                                  out_trk_rsp_ready;
+  logic                                     ing_out_rsp_valid;
+  rspo_flit_t                               ing_out_rsp_flit;
+  logic                                     out_ing_rsp_ready;
+  logic                                     trk_out_rsp_valid;
+  rspo_flit_t                               trk_out_rsp_flit;
+  logic                                     out_trk_rsp_ready;
 
   // trackers to directory pipeline
-  logic                                  trk_dir_issue_valid_d1;
-  dir_issue_t                            trk_dir_issue_d1;
-  logic          [ DirWays-1:0]          trk_dir_locked_ways_d2;
-  logic                                  trk_dir_lock_held_d4;
-  logic                                  trk_dir_bi_avail;
-  logic          [   HtagW-1:0]          trk_dir_bi_htag;
+  logic                                     trk_dir_issue_valid_d1;
+  dir_issue_t                               trk_dir_issue_d1;
+  logic          [   DirWays-1:0]           trk_dir_locked_ways_d2;
+  logic                                     trk_dir_lock_held_d4;
+  logic                                     trk_dir_bi_avail;
+  logic          [     HtagW-1:0]           trk_dir_bi_htag;
 
   // directory pipeline to trackers
-  logic                                  dir_init_done;
-  logic                                  dir_trk_hazard_d4;
-  logic                                  dir_trk_bi_claim_d4;
-  logic          [     LaW-1:0]          dir_trk_bi_line_d4;
-  logic                                  dir_trk_disp_valid_d5;
-  dir_trk_disp_t                         dir_trk_disp_d5;
-  logic                                  dir_trk_bi_valid_d5;
-  dir_trk_disp_t                         dir_trk_bi_d5;
+  logic                                     dir_init_done;
+  logic                                     dir_trk_hazard_d4;
+  logic                                     dir_trk_bi_claim_d4;
+  logic          [       LaW-1:0]           dir_trk_bi_line_d4;
+  logic                                     dir_trk_disp_valid_d5;
+  dir_trk_disp_t                            dir_trk_disp_d5;
+  logic                                     dir_trk_bi_valid_d5;
+  dir_trk_disp_t                            dir_trk_bi_d5;
 
   // directory pipeline dispatch
-  logic                                  dir_snp_valid_d5;
-  snp_disp_t                             dir_snp_disp_d5;
-  logic                                  dir_bi_valid_d5;
-  snp_disp_t                             dir_bi_snp_d5;
-  logic                                  dir_mem_rd_valid_d5;
-  mem_rd_disp_t                          dir_mem_rd_d5;
-  logic                                  dir_mem_wdb_take_d5;
-  logic                                  mem_dir_wdb_avail;
-  logic          [    WdbW-1:0]          mem_dir_wdb_slot;
+  logic                                     dir_snp_valid_d5;
+  snp_disp_t                                dir_snp_disp_d5;
+  logic                                     dir_bi_valid_d5;
+  snp_disp_t                                dir_bi_snp_d5;
+  logic                                     dir_mem_rd_valid_d5;
+  mem_rd_disp_t                             dir_mem_rd_d5;
+  logic                                     dir_mem_wdb_take_d5;
+  logic          [NumClasses-1:0]           mem_dir_wdb_avail;
+  logic          [      WdbW-1:0]           mem_dir_wdb_slot;
 
   // back-invalidation engine to snoop issue
-  logic                                  bi_snp_valid;
-  snp_disp_t                             bi_snp_disp;
-  logic                                  snp_bi_ready;
+  logic                                     bi_snp_valid;
+  snp_disp_t                                bi_snp_disp;
+  logic                                     snp_bi_ready;
 
   // downstream slack for issue
-  logic                                  snp_trk_ready;
+  logic                                     snp_trk_ready;
 
   // broadcasts sent and delivered
-  logic                                  snp_trk_bcast_valid;
-  logic          [   HtagW-1:0]          snp_trk_bcast_htag;
-  logic          [    AckW-1:0]          snp_trk_bcast_acks;
-  logic                                  snp_trk_bdone_valid;
-  logic          [   HtagW-1:0]          snp_trk_bdone_htag;
-  logic                                  rsp_snp_bdone_valid;
-  logic          [  BslotW-1:0]          rsp_snp_bdone_slot;
+  logic                                     snp_trk_bcast_valid;
+  logic          [     HtagW-1:0]           snp_trk_bcast_htag;
+  logic          [      AckW-1:0]           snp_trk_bcast_acks;
+  logic                                     snp_trk_bdone_valid;
+  logic          [     HtagW-1:0]           snp_trk_bdone_htag;
+  logic                                     rsp_snp_bdone_valid;
+  logic          [    BslotW-1:0]           rsp_snp_bdone_slot;
   // read by the domain-exit sequencer of the control block, which is not built yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [NumCores-1:0]          snp_ctrl_bcast_pending;
-  logic          [NumCores-1:0]          snp_ctrl_named_pending;
+  logic          [  NumCores-1:0]           snp_ctrl_bcast_pending;
+  logic          [  NumCores-1:0]           snp_ctrl_named_pending;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // response collection
-  logic                                  rsp_trk_ack_valid;
-  snp_ack_t                              rsp_trk_ack;
-  logic                                  rsp_trk_compack_valid;
-  logic          [   HtagW-1:0]          rsp_trk_compack_htag;
-  logic                                  rsp_trk_data_valid;
-  logic          [   HtagW-1:0]          rsp_trk_data_htag;
-  logic                                  rsp_trk_data_beat;
-  logic                                  rsp_mem_wdb_valid;
-  wdb_fill_t                             rsp_mem_wdb_fill;
-  logic                                  rsp_snp_ack_valid;
-  logic          [   CoreW-1:0]          rsp_snp_ack_src;
-  logic          [   HtagW-1:0]          rsp_snp_ack_htag;
+  logic                                     rsp_trk_ack_valid;
+  snp_ack_t                                 rsp_trk_ack;
+  logic                                     rsp_trk_compack_valid;
+  logic          [     HtagW-1:0]           rsp_trk_compack_htag;
+  logic                                     rsp_trk_data_valid;
+  logic          [     HtagW-1:0]           rsp_trk_data_htag;
+  logic                                     rsp_trk_data_beat;
+  logic                                     rsp_mem_wdb_valid;
+  wdb_fill_t                                rsp_mem_wdb_fill;
+  logic                                     rsp_snp_ack_valid;
+  logic          [     CoreW-1:0]           rsp_snp_ack_src;
+  logic          [     HtagW-1:0]           rsp_snp_ack_htag;
 
   // memory interface
-  logic                                  mem_trk_sent_valid;
-  logic          [    TrkW-1:0]          mem_trk_sent_trk;
-  logic                                  trk_mem_wr_valid;
-  mem_wr_req_t                           trk_mem_wr_req;
-  logic                                  mem_trk_wr_ready;
-  logic                                  trk_mem_rd_valid;
-  mem_rd_disp_t                          trk_mem_rd;
-  logic                                  mem_trk_rd_ready;
-  logic                                  mem_out_dat_valid;
-  dat_flit_t                             mem_out_dat_flit;
-  logic                                  out_mem_dat_ready;
+  logic                                     mem_trk_sent_valid;
+  logic          [      TrkW-1:0]           mem_trk_sent_trk;
+  logic                                     trk_mem_wr_valid;
+  mem_wr_req_t                              trk_mem_wr_req;
+  logic                                     mem_trk_wr_ready;
+  logic                                     trk_mem_rd_valid;
+  mem_rd_disp_t                             trk_mem_rd;
+  logic                                     mem_trk_rd_ready;
+  logic                                     mem_out_dat_valid;
+  dat_flit_t                                mem_out_dat_flit;
+  logic                                     out_mem_dat_ready;
+  logic                                     trk_mem_fetch_valid;
+  mem_fetch_t                               trk_mem_fetch;
+  logic                                     mem_trk_fetch_ready;
+
+  // i/o bridge to trackers
+  logic                                     io_trk_req_valid;
+  io_req_t                                  io_trk_req;
+  logic                                     trk_io_req_ready;
+  logic                                     trk_io_ready_valid;
+  logic          [    IoTagW-1:0]           trk_io_ready_tag;
+  logic                                     io_trk_go_valid;
+  logic          [    IoTagW-1:0]           io_trk_go_tag;
+  logic                                     trk_io_done_valid;
+  logic          [    IoTagW-1:0]           trk_io_done_tag;
+
+  // atomic unit
+  logic                                     trk_amo_alloc_valid;
+  logic          [      TrkW-1:0]           trk_amo_alloc_trk;
+  logic                                     trk_amo_alloc_gen;
+  req_flit_t                                trk_amo_alloc_req;
+  logic          [    NumTrk-1:0][WdbW-1:0] trk_amo_slot;
+  logic          [    NumTrk-1:0]           trk_amo_send_ok;
+  logic                                     amo_trk_done_valid;
+  logic          [      TrkW-1:0]           amo_trk_done_trk;
+  logic                                     mem_amo_rdat_valid;
+  logic          [      TrkW-1:0]           mem_amo_rdat_trk;
+  logic                                     mem_amo_rdat_beat;
+  logic          [     BeatW-1:0]           mem_amo_rdat_data;
+  logic                                     amo_mem_wdb_fill_valid;
+  wdb_fill_t                                amo_mem_wdb_fill;
+  logic                                     amo_out_dat_valid;
+  dat_flit_t                                amo_out_dat_flit;
+  logic                                     out_amo_dat_ready;
+  logic                                     mem_wdb_avail_shared;
 
   // settings held at their reset values until the control block is built
-  quota_t                                ctrl_trk_quota;
-  logic          [ DirWays-1:0]          ctrl_dir_retired_ways;
-  logic          [NumCores-1:0]          ctrl_snp_domain_mask;
+  quota_t                                   ctrl_trk_quota;
+  logic          [   DirWays-1:0]           ctrl_dir_retired_ways;
+  logic          [  NumCores-1:0]           ctrl_snp_domain_mask;
 
   assign ctrl_trk_quota.core = QuotaCoreDefault;
   assign ctrl_trk_quota.io = QuotaIoDefault;
@@ -293,6 +327,23 @@ module lhn_top
       .ing_trk_evict_valid      (ing_trk_evict_valid),
       .ing_trk_evict_req        (ing_trk_evict_req),
       .trk_ing_evict_ready      (trk_ing_evict_ready),
+      .io_trk_req_valid         (io_trk_req_valid),
+      .io_trk_req               (io_trk_req),
+      .trk_io_req_ready         (trk_io_req_ready),
+      .trk_io_ready_valid       (trk_io_ready_valid),
+      .trk_io_ready_tag         (trk_io_ready_tag),
+      .io_trk_go_valid          (io_trk_go_valid),
+      .io_trk_go_tag            (io_trk_go_tag),
+      .trk_io_done_valid        (trk_io_done_valid),
+      .trk_io_done_tag          (trk_io_done_tag),
+      .trk_amo_alloc_valid      (trk_amo_alloc_valid),
+      .trk_amo_alloc_trk        (trk_amo_alloc_trk),
+      .trk_amo_alloc_gen        (trk_amo_alloc_gen),
+      .trk_amo_alloc_req        (trk_amo_alloc_req),
+      .trk_amo_slot             (trk_amo_slot),
+      .trk_amo_send_ok          (trk_amo_send_ok),
+      .amo_trk_done_valid       (amo_trk_done_valid),
+      .amo_trk_done_trk         (amo_trk_done_trk),
       .ing_trk_evq_valid        (ing_trk_evq_valid),
       .ing_trk_evq_line         (ing_trk_evq_line),
       .ing_trk_evq_wb           (ing_trk_evq_wb),
@@ -335,6 +386,9 @@ module lhn_top
       .trk_mem_rd_valid         (trk_mem_rd_valid),
       .trk_mem_rd               (trk_mem_rd),
       .mem_trk_rd_ready         (mem_trk_rd_ready),
+      .trk_mem_fetch_valid      (trk_mem_fetch_valid),
+      .trk_mem_fetch            (trk_mem_fetch),
+      .mem_trk_fetch_ready      (mem_trk_fetch_ready),
       .trk_out_rsp_valid        (trk_out_rsp_valid),
       .trk_out_rsp_flit         (trk_out_rsp_flit),
       .out_trk_rsp_ready        (out_trk_rsp_ready)
@@ -438,7 +492,7 @@ module lhn_top
       .dir_mem_rd_valid_d5(dir_mem_rd_valid_d5),
       .dir_mem_rd_d5      (dir_mem_rd_d5),
       .dir_mem_wdb_take_d5(dir_mem_wdb_take_d5),
-      .mem_dir_wdb_avail  (mem_dir_wdb_avail),
+      .mem_dir_wdb_avail  (mem_wdb_avail_shared),
       .mem_dir_wdb_slot   (mem_dir_wdb_slot),
       .rsp_mem_wdb_valid  (rsp_mem_wdb_valid),
       .rsp_mem_wdb_fill   (rsp_mem_wdb_fill),
@@ -499,10 +553,59 @@ module lhn_top
       .mem_out_dat_valid (mem_out_dat_valid),
       .mem_out_dat_flit  (mem_out_dat_flit),
       .out_mem_dat_ready (out_mem_dat_ready),
+      .amo_out_dat_valid (amo_out_dat_valid),
+      .amo_out_dat_flit  (amo_out_dat_flit),
+      .out_amo_dat_ready (out_amo_dat_ready),
       .hn_mesh_dat_valid (hn_mesh_dat_valid),
       .hn_mesh_dat_flit  (hn_mesh_dat_flit),
       .mesh_hn_dat_credit(mesh_hn_dat_credit)
   );
+
+  lhn_amo u_amo (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .trk_amo_alloc_valid   (trk_amo_alloc_valid),
+      .trk_amo_alloc_trk     (trk_amo_alloc_trk),
+      .trk_amo_alloc_gen     (trk_amo_alloc_gen),
+      .trk_amo_alloc_req     (trk_amo_alloc_req),
+      .trk_amo_slot          (trk_amo_slot),
+      .trk_amo_send_ok       (trk_amo_send_ok),
+      .mem_amo_rdat_valid    (mem_amo_rdat_valid),
+      .mem_amo_rdat_trk      (mem_amo_rdat_trk),
+      .mem_amo_rdat_beat     (mem_amo_rdat_beat),
+      .mem_amo_rdat_data     (mem_amo_rdat_data),
+      .amo_mem_wdb_fill_valid(amo_mem_wdb_fill_valid),
+      .amo_mem_wdb_fill      (amo_mem_wdb_fill),
+      .amo_out_dat_valid     (amo_out_dat_valid),
+      .amo_out_dat_flit      (amo_out_dat_flit),
+      .out_amo_dat_ready     (out_amo_dat_ready),
+      .amo_trk_done_valid    (amo_trk_done_valid),
+      .amo_trk_done_trk      (amo_trk_done_trk)
+  );
+
+  // driven here until the unit's port is wired
+  // The i/o bridge and the memory interface ports of the atomic and i/o flows
+  // are not connected on this build. The bridge issues nothing, the memory
+  // interface returns no atomic data and takes no fetch, and its one slot offer
+  // serves every class.
+  assign io_trk_req_valid = 1'b0;
+  assign io_trk_req = '0;
+  assign io_trk_go_valid = 1'b0;
+  assign io_trk_go_tag = '0;
+  assign mem_amo_rdat_valid = 1'b0;
+  assign mem_amo_rdat_trk = '0;
+  assign mem_amo_rdat_beat = 1'b0;
+  assign mem_amo_rdat_data = '0;
+  assign mem_trk_fetch_ready = 1'b0;
+  assign mem_dir_wdb_avail = {NumClasses{mem_wdb_avail_shared}};
+
+  // outputs whose receivers are not connected on this build
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_home_outputs;
+  assign unused_home_outputs = ^{trk_io_req_ready, trk_io_ready_valid, trk_io_ready_tag,
+                                 trk_io_done_valid, trk_io_done_tag, trk_mem_fetch_valid,
+                                 trk_mem_fetch, amo_mem_wdb_fill_valid, amo_mem_wdb_fill};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // i/o bridge not built: the slave accepts nothing
   assign hn_io_awready = 1'b0;

@@ -4,10 +4,7 @@ module lhn_tracker
     input logic   clk,
     input logic   rst_n,
     input logic   dir_trk_init_done,
-    // no i/o request reaches the trackers in this release, so the i/o quota is not read
-    /* verilator lint_off UNUSEDSIGNAL */
     input quota_t ctrl_trk_quota,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // ingress
     input  logic                   ing_trk_core_valid,
@@ -17,6 +14,27 @@ module lhn_tracker
     input  logic                   ing_trk_evict_valid,
     input  req_flit_t              ing_trk_evict_req,
     output logic                   trk_ing_evict_ready,
+
+    // i/o bridge
+    input  logic                 io_trk_req_valid,
+    input  io_req_t              io_trk_req,
+    output logic                 trk_io_req_ready,
+    output logic                 trk_io_ready_valid,
+    output logic    [IoTagW-1:0] trk_io_ready_tag,
+    input  logic                 io_trk_go_valid,
+    input  logic    [IoTagW-1:0] io_trk_go_tag,
+    output logic                 trk_io_done_valid,
+    output logic    [IoTagW-1:0] trk_io_done_tag,
+
+    // atomic unit
+    output logic                             trk_amo_alloc_valid,
+    output logic      [  TrkW-1:0]           trk_amo_alloc_trk,
+    output logic                             trk_amo_alloc_gen,
+    output req_flit_t                        trk_amo_alloc_req,
+    output logic      [NumTrk-1:0][WdbW-1:0] trk_amo_slot,
+    output logic      [NumTrk-1:0]           trk_amo_send_ok,
+    input  logic                             amo_trk_done_valid,
+    input  logic      [  TrkW-1:0]           amo_trk_done_trk,
 
     // eviction queue entries and claims
     input  logic          [NumCores-1:0]          ing_trk_evq_valid,
@@ -69,6 +87,9 @@ module lhn_tracker
     output logic                    trk_mem_rd_valid,
     output mem_rd_disp_t            trk_mem_rd,
     input  logic                    mem_trk_rd_ready,
+    output logic                    trk_mem_fetch_valid,
+    output mem_fetch_t              trk_mem_fetch,
+    input  logic                    mem_trk_fetch_ready,
 
     // response out
     output logic       trk_out_rsp_valid,
@@ -103,6 +124,8 @@ module lhn_tracker
   logic       [ QuotaW-1:0]                         owed_evict;
   logic       [   SumW-1:0]                         owed_not_core;
   logic       [   SumW-1:0]                         owed_not_evict;
+  logic       [   SumW-1:0]                         owed_not_io;
+  logic                                             io_ok;
   logic       [ QuotaW-1:0]                         core_quota_room;
   logic       [ QuotaW-1:0]                         core_pool_room;
   logic                                             core_ok;
@@ -133,6 +156,12 @@ module lhn_tracker
   logic                                             pick_evict;
   logic                                             pick_stage;
   logic                                             pick_core;
+  logic                                             pick_io;
+  logic                                             io_cand;
+  logic                                             io_wins;
+  logic                                             io_stage_set;
+  logic                                             io_turn_q;
+  req_flit_t                                        io_as_req;
   logic                                             alloc_now;
   cls_e                                             alloc_cls;
   dir_op_e                                          alloc_op;
@@ -197,6 +226,23 @@ module lhn_tracker
   logic       [ NumTrk-1:0]                         state_bdone_pend;
   logic                                             replay_d5;
 
+  // atomic and i/o flows
+  logic       [ NumTrk-1:0]                         home_slot_valid;
+  logic       [ NumTrk-1:0][   WdbW-1:0]            home_slot;
+  logic       [ NumTrk-1:0]                         home_full;
+  logic       [ NumTrk-1:0][ IoTagW-1:0]            home_io_tag;
+  logic       [ NumTrk-1:0]                         home_own;
+  logic       [ NumTrk-1:0]                         home_busy;
+  logic       [ NumTrk-1:0]                         home_wr_ok;
+  logic       [ NumTrk-1:0]                         home_wr_write;
+  logic       [ NumTrk-1:0]                         home_rd_ok;
+  rd_dest_e   [ NumTrk-1:0]                         home_rd_dest;
+  logic       [ NumTrk-1:0]                         home_acks_done;
+  logic       [ NumTrk-1:0][        1:0]            home_beats;
+  logic       [ NumTrk-1:0]                         home_capture_sure;
+  logic       [ NumTrk-1:0]                         home_wr_done;
+  logic       [ NumTrk-1:0]                         home_rd_take;
+
   // notices taken by heads
   logic                                             notice_busy_valid;
   logic       [  CoreW-1:0]                         notice_busy_core;
@@ -248,9 +294,11 @@ module lhn_tracker
   assign owed_evict = owed(used_evict_q, ReserveEvict);
   assign owed_not_core = SumW'(owed_io) + SumW'(owed_evict);
   assign owed_not_evict = SumW'(owed_core) + SumW'(owed_io);
+  assign owed_not_io = SumW'(owed_core) + SumW'(owed_evict);
 
   assign core_ok = (used_core_q < ctrl_trk_quota.core) && (SumW'(free_count_q) > owed_not_core);
   assign evict_ok = (used_evict_q < ctrl_trk_quota.evict) && (SumW'(free_count_q) > owed_not_evict);
+  assign io_ok = (used_io_q < ctrl_trk_quota.io) && (SumW'(free_count_q) > owed_not_io);
   assign spare_ok = !spare_valid_q &&
       ((SumW'(used_evict_q) + SumW'(EvictKeepFromBi)) < SumW'(ctrl_trk_quota.evict)) &&
       (SumW'(free_count_q) > owed_not_evict);
@@ -301,27 +349,63 @@ module lhn_tracker
       ing_trk_evict_req.addr[PaW-1:LineOffW]
   ) == stage_set);
 
+  // i/o operations are held by the bridge rather than retried, and take turns with
+  // new core requests
+  assign io_stage_set = stage_valid_q && (la_set(io_trk_req.line) == stage_set);
+  assign io_cand = io_trk_req_valid && io_ok && alloc_any && !io_stage_set;
+  assign io_wins = io_cand && (io_turn_q || !core_cand);
+
   assign pick_evict = issue_en && evict_cand &&
       ((notice_wait_q == NoticeTurn) || ((!stage_valid_q || stage_conflict) && !core_cand));
   assign pick_stage = issue_en && stage_valid_q && !stage_conflict && !pick_evict;
-  assign pick_core = issue_en && core_cand && (!stage_valid_q || stage_conflict) && !pick_evict;
-  assign alloc_now = pick_core || pick_evict;
+  assign pick_core = issue_en && core_cand && (!stage_valid_q || stage_conflict) && !pick_evict &&
+      !io_wins;
+  assign pick_io = issue_en && io_wins && (!stage_valid_q || stage_conflict) && !pick_evict;
+  assign alloc_now = pick_core || pick_evict || pick_io;
+  assign trk_io_req_ready = pick_io;
 
-  assign trk_ing_core_ready = pick_core;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      io_turn_q <= 1'b0;
+    end else if (pick_io) begin
+      io_turn_q <= 1'b0;
+    end else if (pick_core && io_cand) begin
+      io_turn_q <= 1'b1;
+    end
+  end
+
+  assign trk_ing_core_ready  = pick_core;
   assign trk_ing_evict_ready = pick_evict;
 
-  assign alloc_req = pick_evict ? ing_trk_evict_req : ing_trk_core_req;
-  assign alloc_cls = pick_evict ? CLS_EVICT : CLS_CORE;
+  // an i/o operation keeps the bridge's operation number in its requester field
+  always_comb begin
+    io_as_req = '0;
+    io_as_req.src = CoreW'(io_trk_req.tag);
+    io_as_req.addr = {io_trk_req.line, {LineOffW{1'b0}}};
+  end
+
+  assign alloc_req = pick_evict ? ing_trk_evict_req : pick_io ? io_as_req : ing_trk_core_req;
+  assign alloc_cls = pick_evict ? CLS_EVICT : pick_io ? CLS_IO : CLS_CORE;
 
   always_comb begin
-    case (alloc_req.op)
-      REQ_READ_SHARED: alloc_op = OP_READ_SHARED;
-      REQ_READ_UNIQUE: alloc_op = OP_READ_UNIQUE;
-      REQ_AMO:         alloc_op = OP_AMO;
-      REQ_EVICT:       alloc_op = OP_EVICT;
-      default:         alloc_op = OP_WRITEBACK;
-    endcase
+    if (pick_io) begin
+      alloc_op = io_trk_req.write ? OP_IO_WRITE : OP_IO_READ;
+    end else begin
+      case (alloc_req.op)
+        REQ_READ_SHARED: alloc_op = OP_READ_SHARED;
+        REQ_READ_UNIQUE: alloc_op = OP_READ_UNIQUE;
+        REQ_AMO:         alloc_op = OP_AMO;
+        REQ_EVICT:       alloc_op = OP_EVICT;
+        default:         alloc_op = OP_WRITEBACK;
+      endcase
+    end
   end
+
+  // operands of an atomic go to the atomic unit at allocation
+  assign trk_amo_alloc_valid = pick_core && (ing_trk_core_req.op == REQ_AMO);
+  assign trk_amo_alloc_trk   = alloc_low_idx;
+  assign trk_amo_alloc_gen   = alloc_low_gen;
+  assign trk_amo_alloc_req   = ing_trk_core_req;
 
   // notices take every fourth cycle while they wait
   always_ff @(posedge clk or negedge rst_n) begin
@@ -370,6 +454,9 @@ module lhn_tracker
         reissue_pick.req_core = reissue_pick.req_core | trk_core_q[t];
         reissue_pick.req_txn = reissue_pick.req_txn | trk_txn_q[t];
         reissue_pick.lock_owned = reissue_pick.lock_owned | trk_reissue_owned_q[t];
+        reissue_pick.slot_valid = reissue_pick.slot_valid | home_slot_valid[t];
+        reissue_pick.slot = reissue_pick.slot | home_slot[t];
+        reissue_pick.full = reissue_pick.full | home_full[t];
       end
     end
   end
@@ -404,6 +491,9 @@ module lhn_tracker
         trk_dir_issue_d1.req_core <= alloc_req.src;
         trk_dir_issue_d1.req_txn <= alloc_req.txn;
         trk_dir_issue_d1.lock_owned <= 1'b0;
+        trk_dir_issue_d1.slot_valid <= pick_io && io_trk_req.write;
+        trk_dir_issue_d1.slot <= pick_io ? io_trk_req.slot : '0;
+        trk_dir_issue_d1.full <= pick_io && io_trk_req.full;
       end
     end
   end
@@ -529,7 +619,8 @@ module lhn_tracker
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
       trk_needs_compack[t] = (trk_cls_q[t] == CLS_CORE) &&
-          ((trk_op_q[t] == OP_READ_SHARED) || (trk_op_q[t] == OP_READ_UNIQUE));
+          ((trk_op_q[t] == OP_READ_SHARED) || (trk_op_q[t] == OP_READ_UNIQUE) ||
+           (trk_op_q[t] == OP_AMO));
       trk_req_valid[t] = (trk_cls_q[t] == CLS_CORE);
     end
   end
@@ -561,7 +652,7 @@ module lhn_tracker
       used_core_q <= used_core_q + QuotaW'(pick_core) -
           QuotaW'(lock_rel_valid && (trk_cls_q[lock_rel_trk] == CLS_CORE)) -
           QuotaW'(lock_move_valid && (trk_cls_q[lock_move_trk] == CLS_CORE));
-      used_io_q <= used_io_q -
+      used_io_q <= used_io_q + QuotaW'(pick_io) -
           QuotaW'(lock_rel_valid && (trk_cls_q[lock_rel_trk] == CLS_IO)) -
           QuotaW'(lock_move_valid && (trk_cls_q[lock_move_trk] == CLS_IO));
       used_evict_q <= used_evict_q + QuotaW'(pick_evict) + QuotaW'(spare_fill) -
@@ -674,6 +765,18 @@ module lhn_tracker
       .notice_state_res_htag_d4  (res_htag_d4),
       .notice_state_res_slot_d4  (res_slot_d4),
       .notice_state_hold         (notice_hold),
+      .home_state_own            (home_own),
+      .home_state_busy           (home_busy),
+      .home_state_wr_ok          (home_wr_ok),
+      .home_state_wr_write       (home_wr_write),
+      .home_state_rd_ok          (home_rd_ok),
+      .home_state_rd_dest        (home_rd_dest),
+      .home_state_rd_io_tag      (home_io_tag),
+      .state_home_acks_done      (home_acks_done),
+      .state_home_beats          (home_beats),
+      .state_home_capture_sure   (home_capture_sure),
+      .state_home_wr_done        (home_wr_done),
+      .state_home_rd_take        (home_rd_take),
       .state_notice_able         (notice_able),
       .state_notice_open         (notice_open),
       .state_notice_bcast        (notice_bcast),
@@ -693,6 +796,50 @@ module lhn_tracker
       .trk_out_rsp_flit          (trk_out_rsp_flit),
       .out_trk_rsp_ready         (out_trk_rsp_ready)
   );
+
+  lhn_trk_home u_home (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .pool_home_alloc        (trk_alloc),
+      .lock_home_free         (lock_free),
+      .pool_home_op           (trk_op_q),
+      .pool_home_io_take      (pick_io),
+      .pool_home_io_req       (io_trk_req),
+      .home_pool_slot_valid   (home_slot_valid),
+      .home_pool_slot         (home_slot),
+      .home_pool_full         (home_full),
+      .home_pool_io_tag       (home_io_tag),
+      .dir_trk_disp_valid_d5  (dir_trk_disp_valid_d5),
+      .dir_trk_disp_d5        (dir_trk_disp_d5),
+      .state_home_acks_done   (home_acks_done),
+      .state_home_beats       (home_beats),
+      .state_home_capture_sure(home_capture_sure),
+      .state_home_slot        (notice_slot),
+      .state_home_wr_done     (home_wr_done),
+      .state_home_rd_take     (home_rd_take),
+      .home_state_own         (home_own),
+      .home_state_busy        (home_busy),
+      .home_state_wr_ok       (home_wr_ok),
+      .home_state_wr_write    (home_wr_write),
+      .home_state_rd_ok       (home_rd_ok),
+      .home_state_rd_dest     (home_rd_dest),
+      .mem_trk_sent_valid     (mem_trk_sent_valid),
+      .mem_trk_sent_trk       (mem_trk_sent_trk),
+      .trk_mem_fetch_valid    (trk_mem_fetch_valid),
+      .trk_mem_fetch          (trk_mem_fetch),
+      .mem_trk_fetch_ready    (mem_trk_fetch_ready),
+      .trk_amo_send_ok        (trk_amo_send_ok),
+      .amo_trk_done_valid     (amo_trk_done_valid),
+      .amo_trk_done_trk       (amo_trk_done_trk),
+      .trk_io_ready_valid     (trk_io_ready_valid),
+      .trk_io_ready_tag       (trk_io_ready_tag),
+      .io_trk_go_valid        (io_trk_go_valid),
+      .io_trk_go_tag          (io_trk_go_tag),
+      .trk_io_done_valid      (trk_io_done_valid),
+      .trk_io_done_tag        (trk_io_done_tag)
+  );
+
+  assign trk_amo_slot = notice_slot;
 
   lhn_trk_notice u_notice (
       .clk                       (clk),

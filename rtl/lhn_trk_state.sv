@@ -58,6 +58,20 @@ module lhn_trk_state
     input logic [   WdbW-1:0] notice_state_res_slot_d4,
     input logic [ NumTrk-1:0] notice_state_hold,
 
+    // atomics and i/o operations, sequenced by the home flows
+    input  logic     [NumTrk-1:0]             home_state_own,
+    input  logic     [NumTrk-1:0]             home_state_busy,
+    input  logic     [NumTrk-1:0]             home_state_wr_ok,
+    input  logic     [NumTrk-1:0]             home_state_wr_write,
+    input  logic     [NumTrk-1:0]             home_state_rd_ok,
+    input  rd_dest_e [NumTrk-1:0]             home_state_rd_dest,
+    input  logic     [NumTrk-1:0][IoTagW-1:0] home_state_rd_io_tag,
+    output logic     [NumTrk-1:0]             state_home_acks_done,
+    output logic     [NumTrk-1:0][       1:0] state_home_beats,
+    output logic     [NumTrk-1:0]             state_home_capture_sure,
+    output logic     [NumTrk-1:0]             state_home_wr_done,
+    output logic     [NumTrk-1:0]             state_home_rd_take,
+
     // absorb state for the notice scanner
     output logic   [NumTrk-1:0]                         state_notice_able,
     output logic   [NumTrk-1:0]                         state_notice_open,
@@ -258,22 +272,34 @@ module lhn_trk_state
     for (int t = 0; t < NumTrk; t++) begin
       acks_done[t] = (acks_left_q[t] == '0) && !bcast_wait_q[t];
       notices_done[t] = ((evict_seen_q[t] & ~arrived_q[t]) == '0);
-      answer_ok[t] = active_q[t] && answer_pend_q[t] && !park_q[t] &&
-          ((answer_q[t] == ANS_EVICT_ACK) || (answer_q[t] == ANS_WB_DONE) ||
-           (answer_q[t] == ANS_WB_PULL) || acks_done[t]);
-      write_ok[t] = active_q[t] && capture_q[t] && !wr_owner_q[t] &&
-          ((beats_q[t] == BeatsAll) || (acks_done[t] && !capture_sure_q[t] && (beats_q[t] == '0)));
-      read_ok[t] = active_q[t] && defer_q[t] && !rd_owner_q[t] && acks_done[t] && notices_done[t] &&
-          !capture_q[t] && !wr_owner_q[t];
-      finished_raw[t] = active_q[t] && !answer_pend_q[t] && !rsp_owner_q[t] && acks_done[t] &&
-          notices_done[t] && !mem_wait_q[t] && !defer_q[t] && !rd_owner_q[t] && !capture_q[t] &&
-          !wr_owner_q[t];
     end
   end
 
-  assign state_lock_finished   = finished_raw & ~notice_state_hold;
-  assign state_lock_active     = active_q;
-  assign state_lock_bdone_pend = bdone_pend_q;
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      answer_ok[t] = active_q[t] && answer_pend_q[t] && !park_q[t] &&
+          ((answer_q[t] == ANS_EVICT_ACK) || (answer_q[t] == ANS_WB_DONE) ||
+           (answer_q[t] == ANS_WB_PULL) || acks_done[t]);
+      write_ok[t] = active_q[t] && !wr_owner_q[t] && (home_state_wr_ok[t] || (capture_q[t] &&
+          ((beats_q[t] == BeatsAll) || (acks_done[t] && !capture_sure_q[t] && (beats_q[t] == '0)))));
+      read_ok[t] = active_q[t] && !rd_owner_q[t] && (home_state_rd_ok[t] || (defer_q[t] &&
+          acks_done[t] && notices_done[t] && !capture_q[t] && !wr_owner_q[t]));
+      finished_raw[t] = active_q[t] && !answer_pend_q[t] && !rsp_owner_q[t] && acks_done[t] &&
+          notices_done[t] && !mem_wait_q[t] && !defer_q[t] && !rd_owner_q[t] && !capture_q[t] &&
+          !wr_owner_q[t] && !home_state_busy[t];
+    end
+  end
+
+  assign state_lock_finished     = finished_raw & ~notice_state_hold;
+
+  // view for the home flows
+  assign state_home_acks_done    = active_q & acks_done & notices_done;
+  assign state_home_beats        = beats_q;
+  assign state_home_capture_sure = capture_sure_q;
+  assign state_home_wr_done      = (wr_valid_q && mem_trk_wr_ready) ? wr_owner_q : '0;
+  assign state_home_rd_take      = rd_load ? rd_grant : '0;
+  assign state_lock_active       = active_q;
+  assign state_lock_bdone_pend   = bdone_pend_q;
 
   // absorb state
   always_comb begin
@@ -338,9 +364,10 @@ module lhn_trk_state
         if (record[t]) begin
           active_q[t] <= 1'b1;
           acks_left_q[t] <= rec_disp[t].acks;
-          mem_wait_q[t] <= rec_disp[t].mem_read || rec_disp[t].mem_defer;
-          defer_q[t] <= rec_disp[t].mem_defer;
-          capture_q[t] <= rec_disp[t].data_capture;
+          // the home flows keep the reads and captures of their own operations
+          mem_wait_q[t] <= !home_state_own[t] && (rec_disp[t].mem_read || rec_disp[t].mem_defer);
+          defer_q[t] <= !home_state_own[t] && rec_disp[t].mem_defer;
+          capture_q[t] <= !home_state_own[t] && rec_disp[t].data_capture;
           capture_sure_q[t] <= (rec_disp[t].answer == ANS_WB_PULL);
           beats_q[t] <= '0;
           slot_q[t] <= rec_disp[t].slot;
@@ -500,9 +527,10 @@ module lhn_trk_state
     wr_req_next = '0;
     for (int t = 0; t < NumTrk; t++) begin
       if (wr_grant[t]) begin
-        wr_req_next.slot  = wr_req_next.slot | slot_q[t];
-        wr_req_next.line  = wr_req_next.line | pool_state_line[t];
-        wr_req_next.write = wr_req_next.write | (beats_q[t] == BeatsAll);
+        wr_req_next.slot = wr_req_next.slot | slot_q[t];
+        wr_req_next.line = wr_req_next.line | pool_state_line[t];
+        wr_req_next.write = wr_req_next.write |
+            (home_state_own[t] ? home_state_wr_write[t] : (beats_q[t] == BeatsAll));
       end
     end
   end
@@ -550,6 +578,8 @@ module lhn_trk_state
         rd_next.req_core = rd_next.req_core | pool_state_core[t];
         rd_next.req_txn = rd_next.req_txn | pool_state_txn[t];
         rd_next.state = grant_e'(rd_next.state | grant_q[t]);
+        rd_next.dest = rd_dest_e'(rd_next.dest | home_state_rd_dest[t]);
+        rd_next.io_tag = rd_next.io_tag | home_state_rd_io_tag[t];
       end
     end
   end

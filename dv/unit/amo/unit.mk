@@ -13,3 +13,10 @@ amo_alu_s2_TOP   := tb_amo
 amo_alu_s2_BUILD := amo
 amo_alu_s2_FILES := $(AMO_FILES)
 amo_alu_s2_ARGS  := +seed=2 +name=amo_alu_s2
+
+# atomic and i/o phases of one tracker, every flow of the home action tables
+TESTS += trk_home
+trk_home_TOP   := tb_trk_home
+trk_home_FILES := rtl/lhn_pkg.sv rtl/lhn_rr_arb.sv rtl/lhn_trk_home.sv rtl/lhn_trk_home_chk.sv \
+	dv/unit/amo/tb_trk_home.sv
+trk_home_ARGS  := +seed=1 +name=trk_home

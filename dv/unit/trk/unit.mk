@@ -1,4 +1,4 @@
-TRK_FILES := rtl/lhn_pkg.sv rtl/lhn_rr_arb.sv rtl/lhn_trk_notice.sv rtl/lhn_trk_lock.sv rtl/lhn_trk_state.sv rtl/lhn_tracker.sv \
+TRK_FILES := rtl/lhn_pkg.sv rtl/lhn_rr_arb.sv rtl/lhn_trk_notice.sv rtl/lhn_trk_lock.sv rtl/lhn_trk_home.sv rtl/lhn_trk_state.sv rtl/lhn_tracker.sv \
 	rtl/lhn_tracker_chk.sv dv/unit/trk/tb_trk.sv
 
 TESTS += trk_rand
