@@ -21,7 +21,7 @@ module tb_dir_pipe;
   logic                        trk_dir_lock_held_d4;
   logic                        trk_dir_bi_avail;
   logic          [  HtagW-1:0] trk_dir_bi_htag;
-  logic                        mem_dir_wdb_avail;
+  logic        [NumClasses-1:0] mem_dir_wdb_avail;
   logic          [   WdbW-1:0] mem_dir_wdb_slot;
   logic                        dir_trk_hazard_d4;
   logic                        dir_trk_bi_claim_d4;
@@ -543,7 +543,7 @@ module tb_dir_pipe;
       needs_bi = op.enc.alloc && victim >= 0 && valid_ways[victim];
       op.victim_slot = needs_bi && (golden[set][victim].shr.state != DST_S ||
                                     golden[set][victim].shr.mode == MODE_UNKNOWN);
-      slot_free = mem_dir_wdb_avail && !(stage[5].valid && stage[5].active && stage[5].take);
+      slot_free = mem_dir_wdb_avail[0] && !(stage[5].valid && stage[5].active && stage[5].take);
       resource_replay = 1'b0;
       if (op.enc.alloc && victim < 0) begin
         resource_replay = 1'b1;
@@ -700,7 +700,7 @@ module tb_dir_pipe;
     trk_dir_lock_held_d4 = 1'b0;
     trk_dir_bi_avail = 1'b0;
     trk_dir_bi_htag = '0;
-    mem_dir_wdb_avail = 1'b0;
+    mem_dir_wdb_avail = '0;
     mem_dir_wdb_slot = '0;
     wdb_free = 32'h0000_000f;
     #1;
@@ -743,7 +743,7 @@ module tb_dir_pipe;
       trk_dir_bi_htag = HtagW'($urandom());
       // write buffer: slots free slowly, the offer moves only now and then
       previous_slot = mem_dir_wdb_slot;
-      previous_avail = mem_dir_wdb_avail;
+      previous_avail = mem_dir_wdb_avail[0];
       if ($urandom_range(3) == 0) wdb_free[$urandom_range(NumWdb-1)] = 1'b1;
       if (!wdb_free[mem_dir_wdb_slot] || $urandom_range(7) == 0) begin
         for (int k = 0; k < int'(NumWdb); k++) begin
@@ -755,7 +755,7 @@ module tb_dir_pipe;
           end
         end
       end
-      mem_dir_wdb_avail = wdb_free[mem_dir_wdb_slot];
+      mem_dir_wdb_avail = {NumClasses{wdb_free[mem_dir_wdb_slot]}};
       #1;
       check_d5(post_row, post_valid);
       // a take in d5 claims the slot offered in the previous cycle
