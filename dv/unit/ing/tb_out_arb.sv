@@ -40,6 +40,9 @@ module tb_out_arb;
       .mem_out_dat_valid (mem_out_dat_valid),
       .mem_out_dat_flit  (mem_out_dat_flit),
       .out_mem_dat_ready (out_mem_dat_ready),
+      .amo_out_dat_valid (1'b0),
+      .amo_out_dat_flit  ('0),
+      .out_amo_dat_ready (),
       .hn_mesh_dat_valid (hn_mesh_dat_valid),
       .hn_mesh_dat_flit  (hn_mesh_dat_flit),
       .mesh_hn_dat_credit(mesh_hn_dat_credit)
