@@ -130,6 +130,16 @@ Trackers and credits
        passed over. The order between operations on different lines is
        otherwise free.
      - Built
+   * - I/O operations and new core requests at issue
+     - A new I/O operation and a new core request that both wait take the
+       issue cycle in turn. An I/O operation is never retried. The bridge
+       holds it while no I/O-class tracker is free within the I/O quota.
+     - Built
+   * - Atomic results and read data on data-out
+     - Read data goes first, and the two beats of a line are never separated.
+       A result that has waited goes at the next line boundary. The order is
+       otherwise free.
+     - Built
    * - Sweep and leave-scan back-invalidations at issue
      - The back-invalidation engine takes turns round-robin with requests, and
        starts a back-invalidation only while the eviction class and the

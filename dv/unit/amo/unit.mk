@@ -20,3 +20,10 @@ trk_home_TOP   := tb_trk_home
 trk_home_FILES := rtl/lhn_pkg.sv rtl/lhn_rr_arb.sv rtl/lhn_trk_home.sv rtl/lhn_trk_home_chk.sv \
 	dv/unit/amo/tb_trk_home.sv
 trk_home_ARGS  := +seed=1 +name=trk_home
+
+# atomic results beside saturated and scarce-credit read data on data-out
+TESTS += out_amo
+out_amo_TOP   := tb_out_amo
+out_amo_FILES := rtl/lhn_pkg.sv rtl/lhn_rr_arb.sv rtl/lhn_out_arb.sv rtl/lhn_out_arb_chk.sv \
+	dv/unit/amo/tb_out_amo.sv
+out_amo_ARGS  := +seed=1 +name=out_amo
