@@ -3,6 +3,8 @@ module lhn_amo_chk
 (
     input logic                   clk,
     input logic                   rst_n,
+    input logic                   trk_amo_alloc_valid,
+    input req_flit_t              trk_amo_alloc_req,
     input logic                   mem_amo_rdat_valid,
     input logic                   amo_mem_wdb_fill_valid,
     input wdb_fill_t              amo_mem_wdb_fill,
@@ -21,6 +23,18 @@ module lhn_amo_chk
     input logic                   result_wr_q,
     input logic      [  TrkW-1:0] result_trk_q
 );
+
+  // misaligned and undefined atomics are answered before allocation
+  alloc_defined_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_amo_alloc_valid |-> (trk_amo_alloc_req.op == REQ_AMO) &&
+        (trk_amo_alloc_req.amo_op inside {AMO_SWAP, AMO_ADD, AMO_XOR, AMO_AND, AMO_OR, AMO_MIN,
+                                          AMO_MAX, AMO_MINU, AMO_MAXU, AMO_CAS}));
+
+  alloc_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_amo_alloc_valid |-> (trk_amo_alloc_req.amo_size == AMO_SIZE_D) ?
+        (trk_amo_alloc_req.addr[2:0] == '0) : (trk_amo_alloc_req.addr[1:0] == '0));
 
   // result queue
   result_queue_room :
@@ -82,6 +96,8 @@ endmodule
 bind lhn_amo lhn_amo_chk u_amo_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .trk_amo_alloc_valid   (trk_amo_alloc_valid),
+    .trk_amo_alloc_req     (trk_amo_alloc_req),
     .mem_amo_rdat_valid    (mem_amo_rdat_valid),
     .amo_mem_wdb_fill_valid(amo_mem_wdb_fill_valid),
     .amo_mem_wdb_fill      (amo_mem_wdb_fill),
