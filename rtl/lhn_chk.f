@@ -10,3 +10,5 @@ rtl/lhn_rsp_collect_chk.sv
 rtl/lhn_mem_if_chk.sv
 rtl/lhn_ctrl_chk.sv
 rtl/lhn_ctrl_seq_chk.sv
+rtl/lhn_amo_chk.sv
+rtl/lhn_trk_home_chk.sv

@@ -11,38 +11,38 @@ module tb_dir_pipe;
   localparam int unsigned NumTags = 22;
   localparam int unsigned NumSets = 10;
 
-  logic                                  clk;
-  logic                                  rst_n;
-  logic                                  dir_init_done;
-  logic          [DirWays-1:0]           ctrl_dir_retired_ways;
-  logic                                  trk_dir_issue_valid_d1;
-  dir_issue_t                            trk_dir_issue_d1;
-  logic          [DirWays-1:0]           trk_dir_locked_ways_d2;
-  logic          [DirWays-1:0]           trk_dir_held_ways_d2;
-  logic          [DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2;
-  logic                                  trk_dir_lock_held_d4;
-  logic                                  trk_dir_bi_avail;
-  logic          [  HtagW-1:0]           trk_dir_bi_htag;
-  logic                                  mem_dir_wdb_avail;
-  logic          [   WdbW-1:0]           mem_dir_wdb_slot;
-  logic                                  dir_trk_hazard_d4;
-  logic                                  dir_trk_bi_claim_d4;
-  logic          [    LaW-1:0]           dir_trk_bi_line_d4;
-  logic                                  dir_trk_disp_valid_d5;
-  dir_trk_disp_t                         dir_trk_disp_d5;
-  logic                                  dir_trk_way_line_d5;
-  logic                                  dir_trk_bi_valid_d5;
-  dir_trk_disp_t                         dir_trk_bi_d5;
-  logic                                  dir_snp_valid_d5;
-  snp_disp_t                             dir_snp_disp_d5;
-  logic                                  dir_bi_valid_d5;
-  snp_disp_t                             dir_bi_snp_d5;
-  logic                                  dir_mem_rd_valid_d5;
-  mem_rd_disp_t                          dir_mem_rd_d5;
-  logic                                  dir_mem_wdb_take_d5;
-  logic                                  dir_ctrl_ecc_valid;
-  ecc_report_t                           dir_ctrl_ecc;
-  logic                                  dir_ctrl_inject_done;
+  logic                                     clk;
+  logic                                     rst_n;
+  logic                                     dir_init_done;
+  logic          [   DirWays-1:0]           ctrl_dir_retired_ways;
+  logic                                     trk_dir_issue_valid_d1;
+  dir_issue_t                               trk_dir_issue_d1;
+  logic          [   DirWays-1:0]           trk_dir_locked_ways_d2;
+  logic          [   DirWays-1:0]           trk_dir_held_ways_d2;
+  logic          [   DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2;
+  logic                                     trk_dir_lock_held_d4;
+  logic                                     trk_dir_bi_avail;
+  logic          [     HtagW-1:0]           trk_dir_bi_htag;
+  logic          [NumClasses-1:0]           mem_dir_wdb_avail;
+  logic          [      WdbW-1:0]           mem_dir_wdb_slot;
+  logic                                     dir_trk_hazard_d4;
+  logic                                     dir_trk_bi_claim_d4;
+  logic          [       LaW-1:0]           dir_trk_bi_line_d4;
+  logic                                     dir_trk_disp_valid_d5;
+  dir_trk_disp_t                            dir_trk_disp_d5;
+  logic                                     dir_trk_way_line_d5;
+  logic                                     dir_trk_bi_valid_d5;
+  dir_trk_disp_t                            dir_trk_bi_d5;
+  logic                                     dir_snp_valid_d5;
+  snp_disp_t                                dir_snp_disp_d5;
+  logic                                     dir_bi_valid_d5;
+  snp_disp_t                                dir_bi_snp_d5;
+  logic                                     dir_mem_rd_valid_d5;
+  mem_rd_disp_t                             dir_mem_rd_d5;
+  logic                                     dir_mem_wdb_take_d5;
+  logic                                     dir_ctrl_ecc_valid;
+  ecc_report_t                              dir_ctrl_ecc;
+  logic                                     dir_ctrl_inject_done;
 
   lhn_dir_pipe u_dut (
       .clk                   (clk),
@@ -661,7 +661,7 @@ module tb_dir_pipe;
       op.victim_slot = needs_bi && (golden[set][victim].shr.state != DST_S ||
                                     golden[set][victim].shr.mode == MODE_UNKNOWN ||
                                     bad_ways[victim]);
-      slot_free = mem_dir_wdb_avail && !(stage[5].valid && stage[5].active && stage[5].take);
+      slot_free = mem_dir_wdb_avail[0] && !(stage[5].valid && stage[5].active && stage[5].take);
       resource_replay = 1'b0;
       if (op.enc.alloc && victim < 0) begin
         resource_replay = 1'b1;
@@ -823,7 +823,7 @@ module tb_dir_pipe;
     trk_dir_lock_held_d4 = 1'b0;
     trk_dir_bi_avail = 1'b0;
     trk_dir_bi_htag = '0;
-    mem_dir_wdb_avail = 1'b0;
+    mem_dir_wdb_avail = '0;
     mem_dir_wdb_slot = '0;
     wdb_free = 32'h0000_000f;
     #1;
@@ -883,7 +883,7 @@ module tb_dir_pipe;
       trk_dir_bi_htag = HtagW'($urandom());
       // write buffer: slots free slowly, the offer moves only now and then
       previous_slot = mem_dir_wdb_slot;
-      previous_avail = mem_dir_wdb_avail;
+      previous_avail = mem_dir_wdb_avail[0];
       if ($urandom_range(3) == 0) wdb_free[$urandom_range(NumWdb-1)] = 1'b1;
       if (!wdb_free[mem_dir_wdb_slot] || $urandom_range(7) == 0) begin
         for (int k = 0; k < int'(NumWdb); k++) begin
@@ -895,7 +895,7 @@ module tb_dir_pipe;
           end
         end
       end
-      mem_dir_wdb_avail = wdb_free[mem_dir_wdb_slot];
+      mem_dir_wdb_avail = {NumClasses{wdb_free[mem_dir_wdb_slot]}};
       #1;
       check_d5(post_row, post_valid);
       // a take in d5 claims the slot offered in the previous cycle
