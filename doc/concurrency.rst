@@ -183,11 +183,15 @@ Eviction queue and data buffers
    * - I/O partial write and an owner's dirty line in one slot
      - The slot is byte-masked, and the I/O bytes replace the owner's bytes in
        either arrival order.
-     - Not built
+     - Built
+   * - Atomic result and an owner's dirty line in one slot
+     - The atomic unit writes its bytes after the owner's data is in, and its
+       bytes replace the owner's.
+     - Built
    * - Classes competing for write data buffer lines
      - Every class has a reserved share of the buffer, and I/O writes take
        their lines in AW order.
-     - Not built
+     - Built
 
 I/O port
 ~~~~~~~~
@@ -203,25 +207,32 @@ I/O port
      - The order is the home's serialization order, which is the order in
        which they take the line lock. A core read ordered after the write
        returns the written bytes.
-     - Not built
+     - Built
+   * - Two line operations of one write burst
+     - Their coherence requests run concurrently. They become visible in
+       address order, and the B response follows the last of them.
+     - Built
    * - Two I/O writes with the same ID
-     - Their coherence requests run concurrently. They commit in AW order, and
-       BRESP is returned in that order.
-     - Not built
+     - Their coherence requests run concurrently. They become visible in AW
+       order, and B responses are returned in that order. A refused burst
+       keeps its place in that order.
+     - Built
    * - Two I/O writes with different IDs
-     - The order of commit and BRESP is free.
-     - Not built
+     - The order of visibility and of B responses is free.
+     - Built
    * - Two I/O reads with the same ID
      - Read data is returned in AR order.
-     - Not built
+     - Built
    * - Two I/O reads with different IDs
      - The order is free. The beats of one burst are never interleaved with
        another burst.
-     - Not built
+     - Built
    * - I/O read and I/O write
-     - AXI4 sets no order between its read and write channels. To the same
-       line they follow the home's serialization order.
-     - Not built
+     - AXI4 sets no order between its read and write channels, whatever the
+       IDs. To the same line they follow the home's serialization order, so a
+       read line operation returns all or none of the bytes of a write line
+       operation.
+     - Built
 
 Memory port
 ~~~~~~~~~~~

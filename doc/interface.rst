@@ -329,11 +329,213 @@ different IDs in any order and interleaved. AWID is the write data buffer slot.
 Writes to one line are issued one at a time, and a read of a line waits while
 a write to it awaits BRESP. A non-OKAY response is not expected and is ignored.
 
-AXI4 I/O slave and APB
-----------------------
+AXI4 I/O slave
+--------------
 
-The I/O bridge, the atomic unit and the control block are not built in this
-release. The I/O slave accepts no transfer (every ready and valid is held low).
+The ``io_hn_*`` and ``hn_io_*`` ports are an AXI4 slave for the PCIe root
+complex and DMA masters, with 48-bit addresses, 256-bit data and ``IoIdW``
+(4) bit IDs. Reads are coherent and writes invalidate every cached copy, so
+an I/O master sees the same memory as the cores. Every address is taken to
+belong to this slice. The signals of AXI4 that are not listed (``AxLOCK``,
+``AxCACHE``, ``AxPROT``, ``AxQOS``, ``AxREGION``, user signals) are not
+present and the block behaves as for a normal, non-exclusive access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``io_hn_awvalid``, ``hn_io_awready``
+     - in, out
+     - 1, 1
+     - Write address handshake.
+   * - ``io_hn_awid``
+     - in
+     - ``IoIdW``
+     - Write ID.
+   * - ``io_hn_awaddr``
+     - in
+     - 48
+     - Byte address of the first beat.
+   * - ``io_hn_awlen``, ``io_hn_awsize``, ``io_hn_awburst``
+     - in
+     - 8, 3, 2
+     - Burst length less one, beat size and burst type.
+   * - ``io_hn_wvalid``, ``hn_io_wready``
+     - in, out
+     - 1, 1
+     - Write data handshake.
+   * - ``io_hn_wdata``, ``io_hn_wstrb``
+     - in
+     - 256, 32
+     - Write data and byte strobes, byte 0 in bits [7:0].
+   * - ``io_hn_wlast``
+     - in
+     - 1
+     - Last beat. The block counts beats from ``io_hn_awlen`` and does not
+       check this signal.
+   * - ``hn_io_bvalid``, ``io_hn_bready``
+     - out, in
+     - 1, 1
+     - Write response handshake.
+   * - ``hn_io_bid``, ``hn_io_bresp``
+     - out
+     - ``IoIdW``, 2
+     - Write ID and response, OKAY (0) or SLVERR (2).
+   * - ``io_hn_arvalid``, ``hn_io_arready``
+     - in, out
+     - 1, 1
+     - Read address handshake.
+   * - ``io_hn_arid``, ``io_hn_araddr``
+     - in
+     - ``IoIdW``, 48
+     - Read ID and byte address of the first beat.
+   * - ``io_hn_arlen``, ``io_hn_arsize``, ``io_hn_arburst``
+     - in
+     - 8, 3, 2
+     - Burst length less one, beat size and burst type.
+   * - ``hn_io_rvalid``, ``io_hn_rready``
+     - out, in
+     - 1, 1
+     - Read data handshake.
+   * - ``hn_io_rid``, ``hn_io_rdata``
+     - out
+     - ``IoIdW``, 256
+     - Read ID and data.
+   * - ``hn_io_rresp``, ``hn_io_rlast``
+     - out
+     - 2, 1
+     - Read response, OKAY (0) or SLVERR (2), and last beat of the burst.
+
+Bursts
+~~~~~~
+
+A burst is served when all of the following hold:
+
+- ``AxBURST`` is INCR (1);
+- ``AxSIZE`` is 5 (32-byte beats);
+- the address is a multiple of 32;
+- ``AxLEN`` is at most ``IoMaxLen`` (7), so a burst carries up to 256 bytes;
+- the burst does not cross a 4 KiB boundary.
+
+Every other burst (FIXED or WRAP, a narrow or reserved size, an unaligned
+address, a length above ``IoMaxLen``, a 4 KiB crossing) is refused. A refused
+burst has no effect on memory, on the directory or on any cache. A refused
+write still has all ``AWLEN`` + 1 data beats accepted and discarded, and is
+answered with one B response of SLVERR. A refused read returns ``ARLEN`` + 1
+beats with SLVERR, zero data and ``RLAST`` on the last beat. A refused burst
+takes its place in the order of responses of its ID like any other burst.
+
+A served burst is split into line operations at 64-byte line boundaries, so a
+burst of up to eight beats makes one to five line operations. Beat ``k`` holds
+bytes ``addr + 32k`` to ``addr + 32k + 31``. A line operation covers the one
+or two beats of the burst that fall in its line.
+
+Reads
+~~~~~
+
+A read returns the current value of every byte, as ordered by the home. If a
+core owns the line, the data is taken from the owner with a non-invasive
+snoop (SnpCopy) and no cache changes state. Otherwise it is read from memory,
+which includes every write already made visible. A read never changes a
+cached copy or the directory entry. The line is read whole, and only the
+beats that the burst asked for are returned.
+
+Writes
+~~~~~~
+
+A write changes only the bytes whose strobe is set, and the other bytes of
+the line keep their value. A line operation whose strobes cover all 64 bytes
+is a full-line write: every cached copy is invalidated and an owner's dirty
+data is discarded. Any other line operation is a partial write: every cached
+copy is invalidated, and the bytes that were not written are taken from an
+owner's dirty data if there is an owner, or else left unchanged in memory
+(the memory write carries the strobes). A line operation whose strobes are
+all zero still invalidates every cached copy and changes no byte. After the
+write no core holds the line.
+
+A line operation is visible when a later read of the line, from any core or
+from the I/O port, returns its bytes. The B response of a burst is sent only
+after every line operation of the burst is visible.
+
+Ordering
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Accesses
+     - Order
+   * - Line operations of one write burst
+     - Become visible one after the other in address order.
+   * - Write bursts with the same ID
+     - Become visible in AW order. A later burst's line operations become
+       visible only after every line operation of the earlier burst. B
+       responses are returned in AW order.
+   * - Write bursts with different IDs
+     - The order of visibility and of B responses is free.
+   * - Read bursts with the same ID
+     - Returned in AR order.
+   * - Read bursts with different IDs
+     - The order is free. The beats of one burst are returned together, never
+       interleaved with the beats of another burst.
+   * - A read and a write
+     - The order is free, whatever their IDs. Where they touch the same line,
+       each line operation sees the state that the home's order of that line
+       gives it, so a read line operation returns either all or none of the
+       bytes of one write line operation.
+
+Same-ID writes have their invalidations made at the same time, and only their
+commits are ordered, so a stream of same-ID writes to different lines
+overlaps its coherence work.
+
+Outstanding transfers and backpressure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Limit
+     - Value
+   * - Write bursts accepted and not yet answered on B
+     - ``IoWrBursts`` (16)
+   * - Read bursts accepted and not yet returned in full on R
+     - ``IoRdBursts`` (8)
+   * - Write line operations in flight
+     - ``NumIoOps`` / 2 (16)
+   * - Read line operations in flight
+     - ``NumIoOps`` / 2 (16)
+
+``hn_io_awready`` and ``hn_io_arready`` are low while their limit is reached.
+Write data is accepted only after the burst's AW, one beat per cycle at most.
+``hn_io_wready`` can be low between beats while the block waits for a write
+data buffer line or a line operation number. The block never waits for a B or
+R handshake before it accepts an address or data on another channel, but a
+held B or R response keeps its burst counted against the limits above. B and
+R outputs follow AXI4 and stay unchanged until accepted. The I/O traffic
+shares the home's trackers with the cores and is limited by the I/O quota
+(``TRK_QUOTA``) and the I/O share of the write data buffer.
+
+Reset
+~~~~~
+
+While reset is asserted every ready and valid output of the port is low. The
+ready outputs rise after the third rising edge of ``clk`` after ``rst_n``
+rises, one edge after the internal reset ends, so the first transfer completes
+on the fourth edge at the earliest. An address or data beat presented earlier
+is held by the master, as AXI4 requires, and is accepted then. Line operations
+wait inside the block while the directory is cleared after reset and run once
+the clear has finished. A reset in mid-traffic drops every burst in flight
+without a response (see Reset under Concurrent requests).
+
+APB
+---
+
+The atomic unit and the control block are not built in this release.
 While the block is out of reset every APB access completes in one cycle with
 ``hn_apb_pslverr`` set and ``hn_apb_prdata`` zero, and while it is in reset
 ``hn_apb_pready`` is low. ``hn_irq`` is held low. ``REQ_AMO`` is answered with
