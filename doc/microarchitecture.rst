@@ -719,7 +719,8 @@ home tag and beat.
 Memory interface
 ----------------
 
-``lhn_mem_if`` takes reads from two sources. The D5 read dispatch
+``lhn_mem_if`` contains the read side ``lhn_mem_rd`` and the write side
+``lhn_mem_wr``. It takes reads from two sources. The D5 read dispatch
 (``dir_mem_rd_valid_d5``) is never refused and keeps its one-cycle path to
 ARVALID. Deferred reads (``trk_mem_rd_valid``, ``trk_mem_rd``) enter a
 two-entry queue, and ``mem_trk_rd_ready`` is asserted while the queue has room
@@ -729,18 +730,169 @@ without a D5 read, so a deferred read never delays a D5 read.
 From then on both kinds are handled alike. A read is checked against the
 writes awaiting BRESP and waits for the youngest write to its line. One AR is
 issued per cycle with the tracker number as ARID, a 64-byte INCR burst of two
-256-bit beats. RREADY is held high. Read data is cut through to the data-out
-path when ``out_mem_dat_ready`` allows and is otherwise held in the read data
-buffer line of that tracker. When the second beat has been sent
-``mem_trk_sent_valid`` names the tracker. A tracker issues its deferred read
-only after any captured data has been handed over as a write, so the read
-always finds that write and waits for its BRESP.
+256-bit beats. RREADY is held high. Read data passes through a four-entry
+output queue, cut through when the queue is free and otherwise held in the
+read data buffer line of that tracker. The dispatch's ``dest`` chooses where
+the queue head goes:
 
-The write data buffer has ``NumWdb`` (32) byte-masked lines.
-``mem_dir_wdb_avail`` and ``mem_dir_wdb_slot`` offer the next free line, and
-``dir_mem_wdb_take_d5`` takes it. A tracker hands a full line to memory with
-``trk_mem_wr_req``, and the line is freed after BRESP. A write of a line that
-has a write awaiting BRESP waits.
+.. list-table::
+   :header-rows: 1
+
+   * - ``dest``
+     - Port
+     - Keyed by
+   * - ``RD_DEST_MESH``
+     - ``mem_out_dat_valid``, ``mem_out_dat_flit`` (``DAT_READ``), held by
+       ``out_mem_dat_ready``
+     - ``req_core``, ``req_txn``, ``htag``
+   * - ``RD_DEST_AMO``
+     - ``mem_amo_rdat_valid``, ``mem_amo_rdat_trk``, ``mem_amo_rdat_beat``,
+       ``mem_amo_rdat_data``
+     - tracker number
+   * - ``RD_DEST_IO``
+     - ``mem_io_rdat_valid``, ``mem_io_rdat``
+     - ``io_tag``
+
+The atomic and I/O ports are never refused. For every destination
+``mem_trk_sent_valid`` names the tracker after the second beat has left.
+Beats reach each port in beat order, and beats of different trackers can
+interleave. Because the output queue is shared, atomic and I/O data can wait
+behind mesh data that the data-out channel holds.
+
+A tracker issues its deferred read only after any captured data has been
+handed over as a write, so the read always finds that write and waits for its
+BRESP.
+
+Write data buffer
+~~~~~~~~~~~~~~~~~
+
+The write data buffer has ``NumWdb`` (32) lines of two beats. Every line keeps
+a mask of written bytes and a mask of bytes written by the I/O bridge or the
+atomic unit. Lines are stored in two RAMs of the same shape. Mesh data
+(``rsp_mem_wdb_fill``: snoop data and pulled write-backs) is written to the
+first RAM and only into bytes not yet written. I/O fills
+(``io_mem_wdb_fill``) and atomic fills (``amo_mem_wdb_fill``) are written to
+the second RAM with their strobes, whatever was written before. A read of the
+line takes each byte from the second RAM where its I/O mask bit is set and
+from the first RAM otherwise. An I/O partial write therefore merges under an
+owner's dirty line whichever arrives first, and an atomic result replaces the
+bytes it covers. Two RAMs are used because mesh data and I/O or atomic data
+can arrive in one cycle and the RAM wrapper has one write port.
+
+The atomic unit's fill always takes the second RAM's write port, and the
+bridge's fill waits (``mem_io_wdb_fill_ready`` low) in that cycle. Mesh data
+is never refused.
+
+A tracker hands a line to memory with ``trk_mem_wr_req``. The line is written
+with its written-byte mask as WSTRB, and freed after BRESP. A write of a line
+that has a write awaiting BRESP waits. A tracker reads a line out with
+``trk_mem_fetch`` (``mem_trk_fetch_ready`` is asserted while no fetch is in
+progress). The two beats go to the atomic unit or the bridge on the ports in
+the table above, keyed by ``trk`` or ``io_tag``. The line is freed after the
+second beat is read when ``release_slot`` is set. A fetch has priority over
+memory writes on the buffer read port, and its beats have priority over read
+data at the atomic and I/O ports, and the other source waits.
+
+Shares
+~~~~~~
+
+Each class (core, I/O, eviction) has a reserve of ``ShareReserve`` (4) lines,
+and the other 20 lines are shared. A class may take a line while it holds
+fewer lines than its reserve or while fewer than 20 lines are held beyond the
+reserves in all. Two offers are made in every cycle, each from a flop:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offer
+     - Signals
+     - Taken by
+   * - Pipeline
+     - ``mem_dir_wdb_avail[cls]``, ``mem_dir_wdb_slot``
+     - ``dir_mem_wdb_take_d5`` with ``dir_mem_wdb_take_cls_d5`` in the next
+       cycle
+   * - Bridge
+     - ``mem_io_wdb_avail``, ``mem_io_wdb_slot``
+     - ``io_mem_wdb_take`` in the same cycle
+
+The two offers name different free lines. The pipeline's offer changes every
+cycle and skips the line offered in the cycle before, which the pipeline may
+be taking. The bridge's offer is kept until taken. The class bits are
+computed from the lines held, the takes of the current cycle and the other
+offer, which is counted as taken, so two takes in one cycle never overrun a
+reserve. For the same reason a class can be refused the last shared line while
+the other offer is open. Releases are counted a cycle late. The bridge takes its lines in AW
+order, so an earlier I/O write never waits for a line that a later one holds.
+
+I/O bridge
+----------
+
+``lhn_io_bridge`` is the AXI4 I/O slave. It contains a write side
+(``lhn_io_wr``), a read side (``lhn_io_rd``) and a request register that
+passes one line operation per cycle to the trackers, reads and writes taking
+turns. An operation tag (``io_req_t.tag``) has its top bit set for writes, so
+each side owns ``NumIoOps`` / 2 (16) tags. A burst is checked when its address
+is accepted, and a refused burst never reaches the trackers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - ``IoMaxLen``
+     - 7
+     - Largest ``AxLEN`` served.
+   * - ``IoWrBursts``
+     - 16
+     - Write bursts accepted and not yet answered on B.
+   * - ``IoRdBursts``
+     - 8
+     - Read bursts accepted and not yet returned.
+
+Writes
+~~~~~~
+
+Accepted AWs wait in a four-entry queue. Write data is taken for the burst at
+its head, one beat per cycle. The first beat of each line operation takes an
+operation tag and the bridge's write data buffer line (``io_mem_wdb_take``),
+so lines are taken in AW order. Every served beat is written into the line
+with its strobes through a two-entry fill queue, and the beat that ends a line
+operation queues the operation (``write``, ``line``, ``slot``, ``tag``, and
+``full`` when both beats have every strobe set). WREADY is low while the fill
+queue or the operation queue is full, or while a new operation lacks a tag or
+a line. A refused burst takes one tag and no line, and its beats are
+discarded.
+
+Each tag records its AXI ID, and the operations of one ID form a chain in the
+order their first beats were accepted. An operation may commit when it is at
+the head of its chain, the trackers have reported it ready
+(``trk_io_ready_valid``) and its last fill has been written into the buffer.
+The lowest such tag receives ``io_trk_go_valid`` from a flop, one per cycle.
+``trk_io_done_valid`` frees the tag and moves the chain on. A refused burst
+finishes by itself once it reaches the head of its chain and all its beats
+have been taken, in a cycle without a done report. When the operation that
+ends a burst finishes, its B response is queued. The B queue holds
+``IoWrBursts`` entries, so it never overflows. Same-ID operations are issued to
+the trackers without waiting, so their invalidations overlap, and only their
+commits are ordered.
+
+Reads
+~~~~~
+
+Accepted ARs enter a table of ``IoRdBursts`` bursts in AR order. The oldest
+burst not yet issued is split into line operations, one per cycle, each with a
+free read tag, and the tags are recorded with the burst. Read data
+(``mem_io_rdat``) is written into a read buffer of two beats per tag and
+marked arrived. The bursts are returned one at a time in AR order across all
+IDs, which satisfies the per-ID order. A beat is read from the buffer once it
+has arrived and the four-entry R queue has room, so a burst's beats are never
+interleaved with another burst's. A refused burst returns its beats with zero
+data and SLVERR. A tag is freed once its burst has used it and both of its
+beats have arrived.
+
+Because reads return in AR order across IDs, a read that waits for a busy
+line holds back later reads of other IDs. The specification allows this.
 
 Output arbitration
 ------------------

@@ -23,4 +23,7 @@ rtl/lhn_rsp_collect.sv
 rtl/lhn_mem_rd.sv
 rtl/lhn_mem_wr.sv
 rtl/lhn_mem_if.sv
+rtl/lhn_io_wr.sv
+rtl/lhn_io_rd.sv
+rtl/lhn_io_bridge.sv
 rtl/lhn_top.sv

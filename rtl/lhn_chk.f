@@ -6,3 +6,4 @@ rtl/lhn_snoop_issue_chk.sv
 rtl/lhn_tracker_chk.sv
 rtl/lhn_rsp_collect_chk.sv
 rtl/lhn_mem_if_chk.sv
+rtl/lhn_io_bridge_chk.sv

@@ -4,24 +4,36 @@ module lhn_mem_if_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                    dir_mem_rd_valid_d5,
-    input mem_rd_disp_t            dir_mem_rd_d5,
-    input logic                    dir_mem_wdb_take_d5,
-    input logic                    mem_dir_wdb_avail,
-    input logic         [WdbW-1:0] mem_dir_wdb_slot,
-    input logic                    rsp_mem_wdb_valid,
-    input wdb_fill_t               rsp_mem_wdb_fill,
-    input logic                    trk_mem_rd_valid,
-    input mem_rd_disp_t            trk_mem_rd,
-    input logic                    mem_trk_rd_ready,
-    input logic                    trk_mem_wr_valid,
-    input mem_wr_req_t             trk_mem_wr_req,
-    input logic                    mem_trk_wr_ready,
-    input logic                    mem_trk_sent_valid,
-    input logic         [TrkW-1:0] mem_trk_sent_trk,
-    input logic                    mem_out_dat_valid,
-    input dat_flit_t               mem_out_dat_flit,
-    input logic                    out_mem_dat_ready,
+    input logic                          dir_mem_rd_valid_d5,
+    input mem_rd_disp_t                  dir_mem_rd_d5,
+    input logic                          dir_mem_wdb_take_d5,
+    input cls_e                          dir_mem_wdb_take_cls_d5,
+    input logic         [NumClasses-1:0] mem_dir_wdb_avail,
+    input logic         [      WdbW-1:0] mem_dir_wdb_slot,
+    input logic                          rsp_mem_wdb_valid,
+    input wdb_fill_t                     rsp_mem_wdb_fill,
+    input logic                          mem_io_wdb_avail,
+    input logic         [      WdbW-1:0] mem_io_wdb_slot,
+    input logic                          io_mem_wdb_take,
+    input logic                          io_mem_wdb_fill_valid,
+    input wdb_fill_t                     io_mem_wdb_fill,
+    input logic                          mem_io_wdb_fill_ready,
+    input logic                          amo_mem_wdb_fill_valid,
+    input wdb_fill_t                     amo_mem_wdb_fill,
+    input logic                          trk_mem_fetch_valid,
+    input mem_fetch_t                    trk_mem_fetch,
+    input logic                          mem_trk_fetch_ready,
+    input logic                          trk_mem_rd_valid,
+    input mem_rd_disp_t                  trk_mem_rd,
+    input logic                          mem_trk_rd_ready,
+    input logic                          trk_mem_wr_valid,
+    input mem_wr_req_t                   trk_mem_wr_req,
+    input logic                          mem_trk_wr_ready,
+    input logic                          mem_trk_sent_valid,
+    input logic         [      TrkW-1:0] mem_trk_sent_trk,
+    input logic                          mem_out_dat_valid,
+    input dat_flit_t                     mem_out_dat_flit,
+    input logic                          out_mem_dat_ready,
 
     input logic                hn_mem_awvalid,
     input logic [  MemIdW-1:0] hn_mem_awid,
@@ -67,8 +79,16 @@ module lhn_mem_if_chk
     input logic wr_wq_push_valid,
     input logic wr_wq_push_ready,
     input logic wr_wout_push_valid,
-    input logic wr_wout_push_ready
+    input logic wr_wout_push_ready,
+
+    // buffer line freed after a fetch
+    input logic            wr_fetch_release,
+    input logic [WdbW-1:0] wr_fetch_slot
 );
+
+  localparam int unsigned ShareReserve = 4;
+  localparam int unsigned ShareShared = NumWdb - NumClasses * ShareReserve;
+  localparam int unsigned SlotCountW = $clog2(NumWdb + 1);
 
   typedef enum logic [1:0] {
     SLOT_FREE  = 2'd0,
@@ -76,25 +96,29 @@ module lhn_mem_if_chk
     SLOT_LIVE  = 2'd2
   } slot_state_e;
 
-  logic                              out_of_reset_q;
-  logic        [NumTrk-1:0]          rd_active_q;
-  logic        [NumTrk-1:0]          ar_out_q;
-  slot_state_e [NumWdb-1:0]          slot_state_q;
-  logic        [NumWdb-1:0][LaW-1:0] slot_line_q;
-  logic        [NumWdb-1:0]          slot_aw_sent_q;
-  logic                              offer_avail_q;
-  logic        [  WdbW-1:0]          offer_slot_q;
-  logic                              ar_fire;
-  logic                              aw_fire;
-  logic                              r_fire;
-  logic                              b_fire;
-  logic                              wr_fire;
-  logic        [   LaW-1:0]          ar_line;
-  logic        [   LaW-1:0]          aw_line;
-  logic                              ar_line_live;
-  logic                              aw_line_busy;
-  logic                              defer_fire;
-  logic        [       1:0]          defer_held_q;
+  logic                                         out_of_reset_q;
+  logic        [    NumTrk-1:0]                 rd_active_q;
+  logic        [    NumTrk-1:0]                 ar_out_q;
+  slot_state_e [    NumWdb-1:0]                 slot_state_q;
+  logic        [    NumWdb-1:0][       LaW-1:0] slot_line_q;
+  logic        [    NumWdb-1:0]                 slot_aw_sent_q;
+  logic                                         offer_avail_q;
+  logic        [NumClasses-1:0]                 offer_cls_q;
+  logic        [    NumWdb-1:0][           1:0] slot_cls_q;
+  logic        [NumClasses-1:0][SlotCountW-1:0] cls_used;
+  logic        [SlotCountW-1:0]                 shared_used;
+  logic        [      WdbW-1:0]                 offer_slot_q;
+  logic                                         ar_fire;
+  logic                                         aw_fire;
+  logic                                         r_fire;
+  logic                                         b_fire;
+  logic                                         wr_fire;
+  logic        [       LaW-1:0]                 ar_line;
+  logic        [       LaW-1:0]                 aw_line;
+  logic                                         ar_line_live;
+  logic                                         aw_line_busy;
+  logic                                         defer_fire;
+  logic        [           1:0]                 defer_held_q;
 
   localparam int unsigned DeferDepth = 2;
 
@@ -129,12 +153,14 @@ module lhn_mem_if_chk
       slot_state_q <= {NumWdb{SLOT_FREE}};
       slot_aw_sent_q <= '0;
       offer_avail_q <= 1'b0;
+      offer_cls_q <= '0;
       offer_slot_q <= '0;
       defer_held_q <= '0;
     end else begin
       defer_held_q   <= defer_held_q + 2'(defer_fire) - 2'(rd_defer_pop);
       out_of_reset_q <= 1'b1;
-      offer_avail_q  <= mem_dir_wdb_avail;
+      offer_avail_q  <= (mem_dir_wdb_avail != '0);
+      offer_cls_q    <= mem_dir_wdb_avail;
       offer_slot_q   <= mem_dir_wdb_slot;
       if (mem_trk_sent_valid) begin
         rd_active_q[mem_trk_sent_trk] <= 1'b0;
@@ -154,6 +180,12 @@ module lhn_mem_if_chk
       if (dir_mem_wdb_take_d5) begin
         slot_state_q[offer_slot_q] <= SLOT_TAKEN;
       end
+      if (io_mem_wdb_take) begin
+        slot_state_q[mem_io_wdb_slot] <= SLOT_TAKEN;
+      end
+      if (wr_fetch_release) begin
+        slot_state_q[wr_fetch_slot] <= SLOT_FREE;
+      end
       if (wr_fire) begin
         slot_state_q[trk_mem_wr_req.slot] <= trk_mem_wr_req.write ? SLOT_LIVE : SLOT_FREE;
       end
@@ -168,8 +200,30 @@ module lhn_mem_if_chk
   end
 
   always_ff @(posedge clk) begin
+    if (dir_mem_wdb_take_d5) begin
+      slot_cls_q[offer_slot_q] <= dir_mem_wdb_take_cls_d5;
+    end
+    if (io_mem_wdb_take) begin
+      slot_cls_q[mem_io_wdb_slot] <= CLS_IO;
+    end
     if (wr_fire && trk_mem_wr_req.write) begin
       slot_line_q[trk_mem_wr_req.slot] <= trk_mem_wr_req.line;
+    end
+  end
+
+  // lines held per class beyond the reserves
+  always_comb begin
+    cls_used = '0;
+    for (int s = 0; s < NumWdb; s++) begin
+      if (slot_state_q[s] != SLOT_FREE) begin
+        cls_used[slot_cls_q[s]] = cls_used[slot_cls_q[s]] + SlotCountW'(1);
+      end
+    end
+    shared_used = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (cls_used[c] > SlotCountW'(ShareReserve)) begin
+        shared_used = shared_used + cls_used[c] - SlotCountW'(ShareReserve);
+      end
     end
   end
 
@@ -277,7 +331,46 @@ module lhn_mem_if_chk
   // write data buffer slots
   offer_free_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mem_dir_wdb_avail |-> (slot_state_q[mem_dir_wdb_slot] == SLOT_FREE));
+    (mem_dir_wdb_avail != '0) |-> (slot_state_q[mem_dir_wdb_slot] == SLOT_FREE));
+
+  io_offer_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_io_wdb_avail |-> (slot_state_q[mem_io_wdb_slot] == SLOT_FREE));
+
+  offers_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_io_wdb_avail && (mem_dir_wdb_avail != '0) |-> (mem_io_wdb_slot != mem_dir_wdb_slot));
+
+  io_take_offered_a :
+  assert property (@(posedge clk) disable iff (!rst_n) io_mem_wdb_take |-> mem_io_wdb_avail);
+
+  take_class_offered_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dir_mem_wdb_take_d5 |-> ((offer_cls_q & (NumClasses'(1) << dir_mem_wdb_take_cls_d5)) != '0));
+
+  shares_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_used <= SlotCountW'(ShareShared));
+
+  io_fill_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    io_mem_wdb_fill_valid && mem_io_wdb_fill_ready |->
+        (slot_state_q[io_mem_wdb_fill.slot] == SLOT_TAKEN));
+
+  amo_fill_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    amo_mem_wdb_fill_valid |-> (slot_state_q[amo_mem_wdb_fill.slot] == SLOT_TAKEN));
+
+  fetch_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_mem_fetch_valid && mem_trk_fetch_ready |->
+        (slot_state_q[trk_mem_fetch.slot] == SLOT_TAKEN) &&
+        (trk_mem_fetch.dest != RD_DEST_MESH));
+
+  fetch_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_mem_fetch_valid && !mem_trk_fetch_ready |=> trk_mem_fetch_valid && $stable(
+      trk_mem_fetch
+  ));
 
   take_offered_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -331,67 +424,81 @@ module lhn_mem_if_chk
 endmodule
 
 bind lhn_mem_if lhn_mem_if_chk u_mem_if_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .dir_mem_rd_valid_d5(dir_mem_rd_valid_d5),
-    .dir_mem_rd_d5      (dir_mem_rd_d5),
-    .dir_mem_wdb_take_d5(dir_mem_wdb_take_d5),
-    .mem_dir_wdb_avail  (mem_dir_wdb_avail),
-    .mem_dir_wdb_slot   (mem_dir_wdb_slot),
-    .rsp_mem_wdb_valid  (rsp_mem_wdb_valid),
-    .rsp_mem_wdb_fill   (rsp_mem_wdb_fill),
-    .trk_mem_rd_valid   (trk_mem_rd_valid),
-    .trk_mem_rd         (trk_mem_rd),
-    .mem_trk_rd_ready   (mem_trk_rd_ready),
-    .trk_mem_wr_valid   (trk_mem_wr_valid),
-    .trk_mem_wr_req     (trk_mem_wr_req),
-    .mem_trk_wr_ready   (mem_trk_wr_ready),
-    .mem_trk_sent_valid (mem_trk_sent_valid),
-    .mem_trk_sent_trk   (mem_trk_sent_trk),
-    .mem_out_dat_valid  (mem_out_dat_valid),
-    .mem_out_dat_flit   (mem_out_dat_flit),
-    .out_mem_dat_ready  (out_mem_dat_ready),
-    .hn_mem_awvalid     (hn_mem_awvalid),
-    .hn_mem_awid        (hn_mem_awid),
-    .hn_mem_awaddr      (hn_mem_awaddr),
-    .hn_mem_awlen       (hn_mem_awlen),
-    .hn_mem_awsize      (hn_mem_awsize),
-    .hn_mem_awburst     (hn_mem_awburst),
-    .mem_hn_awready     (mem_hn_awready),
-    .hn_mem_wvalid      (hn_mem_wvalid),
-    .hn_mem_wdata       (hn_mem_wdata),
-    .hn_mem_wstrb       (hn_mem_wstrb),
-    .hn_mem_wlast       (hn_mem_wlast),
-    .mem_hn_wready      (mem_hn_wready),
-    .mem_hn_bvalid      (mem_hn_bvalid),
-    .mem_hn_bid         (mem_hn_bid),
-    .hn_mem_bready      (hn_mem_bready),
-    .hn_mem_arvalid     (hn_mem_arvalid),
-    .hn_mem_arid        (hn_mem_arid),
-    .hn_mem_araddr      (hn_mem_araddr),
-    .hn_mem_arlen       (hn_mem_arlen),
-    .hn_mem_arsize      (hn_mem_arsize),
-    .hn_mem_arburst     (hn_mem_arburst),
-    .mem_hn_arready     (mem_hn_arready),
-    .mem_hn_rvalid      (mem_hn_rvalid),
-    .mem_hn_rid         (mem_hn_rid),
-    .mem_hn_rlast       (mem_hn_rlast),
-    .hn_mem_rready      (hn_mem_rready),
-    .rd_defer_pop       (u_mem_rd.defer_pop),
-    .rd_queue_push_valid(u_mem_rd.queue_push_valid),
-    .rd_queue_push_ready(u_mem_rd.queue_push_ready),
-    .rd_wake_push_valid (u_mem_rd.wake_push_valid),
-    .rd_wake_push_ready (u_mem_rd.wake_push_ready),
-    .rd_spill_push_valid(u_mem_rd.spill_push_valid),
-    .rd_spill_push_ready(u_mem_rd.spill_push_ready),
-    .rd_out_push_valid  (u_mem_rd.out_push_valid),
-    .rd_out_push_ready  (u_mem_rd.out_push_ready),
-    .wr_new_push_valid  (u_mem_wr.new_push_valid),
-    .wr_new_push_ready  (u_mem_wr.new_push_ready),
-    .wr_wake_push_valid (u_mem_wr.wake_push_valid),
-    .wr_wake_push_ready (u_mem_wr.wake_push_ready),
-    .wr_wq_push_valid   (u_mem_wr.aw_fire),
-    .wr_wq_push_ready   (u_mem_wr.wq_push_ready),
-    .wr_wout_push_valid (u_mem_wr.w_rd_valid_q),
-    .wr_wout_push_ready (u_mem_wr.wout_push_ready)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .dir_mem_rd_valid_d5    (dir_mem_rd_valid_d5),
+    .dir_mem_rd_d5          (dir_mem_rd_d5),
+    .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
+    .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
+    .mem_dir_wdb_avail      (mem_dir_wdb_avail),
+    .mem_io_wdb_avail       (mem_io_wdb_avail),
+    .mem_io_wdb_slot        (mem_io_wdb_slot),
+    .io_mem_wdb_take        (io_mem_wdb_take),
+    .io_mem_wdb_fill_valid  (io_mem_wdb_fill_valid),
+    .io_mem_wdb_fill        (io_mem_wdb_fill),
+    .mem_io_wdb_fill_ready  (mem_io_wdb_fill_ready),
+    .amo_mem_wdb_fill_valid (amo_mem_wdb_fill_valid),
+    .amo_mem_wdb_fill       (amo_mem_wdb_fill),
+    .trk_mem_fetch_valid    (trk_mem_fetch_valid),
+    .trk_mem_fetch          (trk_mem_fetch),
+    .mem_trk_fetch_ready    (mem_trk_fetch_ready),
+    .mem_dir_wdb_slot       (mem_dir_wdb_slot),
+    .rsp_mem_wdb_valid      (rsp_mem_wdb_valid),
+    .rsp_mem_wdb_fill       (rsp_mem_wdb_fill),
+    .trk_mem_rd_valid       (trk_mem_rd_valid),
+    .trk_mem_rd             (trk_mem_rd),
+    .mem_trk_rd_ready       (mem_trk_rd_ready),
+    .trk_mem_wr_valid       (trk_mem_wr_valid),
+    .trk_mem_wr_req         (trk_mem_wr_req),
+    .mem_trk_wr_ready       (mem_trk_wr_ready),
+    .mem_trk_sent_valid     (mem_trk_sent_valid),
+    .mem_trk_sent_trk       (mem_trk_sent_trk),
+    .mem_out_dat_valid      (mem_out_dat_valid),
+    .mem_out_dat_flit       (mem_out_dat_flit),
+    .out_mem_dat_ready      (out_mem_dat_ready),
+    .hn_mem_awvalid         (hn_mem_awvalid),
+    .hn_mem_awid            (hn_mem_awid),
+    .hn_mem_awaddr          (hn_mem_awaddr),
+    .hn_mem_awlen           (hn_mem_awlen),
+    .hn_mem_awsize          (hn_mem_awsize),
+    .hn_mem_awburst         (hn_mem_awburst),
+    .mem_hn_awready         (mem_hn_awready),
+    .hn_mem_wvalid          (hn_mem_wvalid),
+    .hn_mem_wdata           (hn_mem_wdata),
+    .hn_mem_wstrb           (hn_mem_wstrb),
+    .hn_mem_wlast           (hn_mem_wlast),
+    .mem_hn_wready          (mem_hn_wready),
+    .mem_hn_bvalid          (mem_hn_bvalid),
+    .mem_hn_bid             (mem_hn_bid),
+    .hn_mem_bready          (hn_mem_bready),
+    .hn_mem_arvalid         (hn_mem_arvalid),
+    .hn_mem_arid            (hn_mem_arid),
+    .hn_mem_araddr          (hn_mem_araddr),
+    .hn_mem_arlen           (hn_mem_arlen),
+    .hn_mem_arsize          (hn_mem_arsize),
+    .hn_mem_arburst         (hn_mem_arburst),
+    .mem_hn_arready         (mem_hn_arready),
+    .mem_hn_rvalid          (mem_hn_rvalid),
+    .mem_hn_rid             (mem_hn_rid),
+    .mem_hn_rlast           (mem_hn_rlast),
+    .hn_mem_rready          (hn_mem_rready),
+    .rd_defer_pop           (u_mem_rd.defer_pop),
+    .rd_queue_push_valid    (u_mem_rd.queue_push_valid),
+    .rd_queue_push_ready    (u_mem_rd.queue_push_ready),
+    .rd_wake_push_valid     (u_mem_rd.wake_push_valid),
+    .rd_wake_push_ready     (u_mem_rd.wake_push_ready),
+    .rd_spill_push_valid    (u_mem_rd.spill_push_valid),
+    .rd_spill_push_ready    (u_mem_rd.spill_push_ready),
+    .rd_out_push_valid      (u_mem_rd.out_push_valid),
+    .rd_out_push_ready      (u_mem_rd.out_push_ready),
+    .wr_new_push_valid      (u_mem_wr.new_push_valid),
+    .wr_new_push_ready      (u_mem_wr.new_push_ready),
+    .wr_wake_push_valid     (u_mem_wr.wake_push_valid),
+    .wr_wake_push_ready     (u_mem_wr.wake_push_ready),
+    .wr_wq_push_valid       (u_mem_wr.aw_fire),
+    .wr_wq_push_ready       (u_mem_wr.wq_push_ready),
+    .wr_wout_push_valid     (u_mem_wr.w_rd_valid_q),
+    .wr_wout_push_ready     (u_mem_wr.wout_push_ready),
+    .wr_fetch_release       (u_mem_wr.fetch_release),
+    .wr_fetch_slot          (u_mem_wr.fetch_q.slot)
 );

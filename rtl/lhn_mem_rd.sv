@@ -18,6 +18,22 @@ module lhn_mem_rd
     output logic                 mem_trk_sent_valid,
     output logic      [TrkW-1:0] mem_trk_sent_trk,
 
+    // atomic unit and i/o bridge
+    output logic                 mem_amo_rdat_valid,
+    output logic     [ TrkW-1:0] mem_amo_rdat_trk,
+    output logic                 mem_amo_rdat_beat,
+    output logic     [BeatW-1:0] mem_amo_rdat_data,
+    output logic                 mem_io_rdat_valid,
+    output io_rdat_t             mem_io_rdat,
+
+    // fetched buffer lines
+    input logic                  wr_rd_fetch_valid,
+    input rd_dest_e              wr_rd_fetch_dest,
+    input logic     [  TrkW-1:0] wr_rd_fetch_trk,
+    input logic     [IoTagW-1:0] wr_rd_fetch_io_tag,
+    input logic                  wr_rd_fetch_beat,
+    input logic     [ BeatW-1:0] wr_rd_fetch_data,
+
     // write hazard lookup
     output logic [ LaW-1:0] rd_wr_hazard_line,
     input  logic            wr_rd_hazard_hit,
@@ -60,11 +76,13 @@ module lhn_mem_rd
   localparam int unsigned WakeCountW = $clog2(NumWdb + 1);
 
   typedef struct packed {
-    logic [HtagW-1:0] htag;
-    logic [CoreW-1:0] req_core;
-    logic [TxnW-1:0]  req_txn;
-    grant_e           state;
-    logic             comp_follows;
+    rd_dest_e          dest;
+    logic [IoTagW-1:0] io_tag;
+    logic [HtagW-1:0]  htag;
+    logic [CoreW-1:0]  req_core;
+    logic [TxnW-1:0]   req_txn;
+    grant_e            state;
+    logic              comp_follows;
   } rd_meta_t;
 
   typedef struct packed {
@@ -73,8 +91,10 @@ module lhn_mem_rd
   } rdb_ref_t;
 
   typedef struct packed {
-    logic [TrkW-1:0] trk;
-    dat_flit_t       flit;
+    logic [TrkW-1:0]   trk;
+    rd_dest_e          dest;
+    logic [IoTagW-1:0] io_tag;
+    dat_flit_t         flit;
   } out_entry_t;
 
   // queue status, watched only by the bound checker because every queue is
@@ -94,10 +114,7 @@ module lhn_mem_rd
   mem_rd_disp_t                                defer_head;
   logic                                        defer_pop;
   logic                                        disp_valid;
-  // read data goes to the mesh only until the atomic unit and the i/o bridge are wired
-  /* verilator lint_off UNUSEDSIGNAL */
   mem_rd_disp_t                                disp;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                        defer_push_valid;
   logic                                        defer_push_ready;
 
@@ -157,6 +174,10 @@ module lhn_mem_rd
   out_entry_t                                  out_pop_entry;
   logic         [     OutCountW-1:0]           out_count;
   logic                                        out_fire;
+  logic                                        out_pop_ready;
+  logic                                        out_head_mesh;
+  logic                                        fetch_amo;
+  logic                                        fetch_io;
   logic         [          TrkW-1:0]           out_sel_trk;
   logic                                        out_sel_beat;
   logic         [         BeatW-1:0]           out_sel_data;
@@ -190,6 +211,8 @@ module lhn_mem_rd
   // dispatch record
   always_ff @(posedge clk) begin
     if (disp_valid) begin
+      meta_q[disp.trk].dest <= disp.dest;
+      meta_q[disp.trk].io_tag <= disp.io_tag;
       meta_q[disp.trk].htag <= disp.htag;
       meta_q[disp.trk].req_core <= disp.req_core;
       meta_q[disp.trk].req_txn <= disp.req_txn;
@@ -381,6 +404,8 @@ module lhn_mem_rd
 
   always_comb begin
     out_push_entry.trk = out_sel_trk;
+    out_push_entry.dest = out_sel_meta.dest;
+    out_push_entry.io_tag = out_sel_meta.io_tag;
     out_push_entry.flit.op = DAT_READ;
     out_push_entry.flit.src = '0;
     out_push_entry.flit.dst = out_sel_meta.req_core;
@@ -404,13 +429,37 @@ module lhn_mem_rd
       .push_ready(out_push_ready),
       .pop_valid (out_pop_valid),
       .pop_data  (out_pop_entry),
-      .pop_ready (out_mem_dat_ready),
+      .pop_ready (out_pop_ready),
       .count     (out_count)
   );
 
-  assign mem_out_dat_valid = out_pop_valid;
+  // Fetched beats own the atomic and i/o outputs in their cycle, and read
+  // data for the same unit waits at the queue head, since neither unit refuses data.
+  assign fetch_amo = wr_rd_fetch_valid && (wr_rd_fetch_dest == RD_DEST_AMO);
+  assign fetch_io = wr_rd_fetch_valid && (wr_rd_fetch_dest == RD_DEST_IO);
+  assign out_head_mesh = (out_pop_entry.dest == RD_DEST_MESH);
+
+  always_comb begin
+    case (out_pop_entry.dest)
+      RD_DEST_AMO: out_pop_ready = !fetch_amo;
+      RD_DEST_IO:  out_pop_ready = !fetch_io;
+      default:     out_pop_ready = out_mem_dat_ready;
+    endcase
+  end
+
+  assign mem_out_dat_valid = out_pop_valid && out_head_mesh;
   assign mem_out_dat_flit = out_pop_entry.flit;
-  assign out_fire = out_pop_valid && out_mem_dat_ready;
+  assign out_fire = out_pop_valid && out_pop_ready;
+
+  // atomic and i/o data
+  assign mem_amo_rdat_valid = fetch_amo || (out_pop_valid && (out_pop_entry.dest == RD_DEST_AMO));
+  assign mem_amo_rdat_trk = fetch_amo ? wr_rd_fetch_trk : out_pop_entry.trk;
+  assign mem_amo_rdat_beat = fetch_amo ? wr_rd_fetch_beat : out_pop_entry.flit.beat;
+  assign mem_amo_rdat_data = fetch_amo ? wr_rd_fetch_data : out_pop_entry.flit.data;
+  assign mem_io_rdat_valid = fetch_io || (out_pop_valid && (out_pop_entry.dest == RD_DEST_IO));
+  assign mem_io_rdat.tag = fetch_io ? wr_rd_fetch_io_tag : out_pop_entry.io_tag;
+  assign mem_io_rdat.beat = fetch_io ? wr_rd_fetch_beat : out_pop_entry.flit.beat;
+  assign mem_io_rdat.data = fetch_io ? wr_rd_fetch_data : out_pop_entry.flit.data;
 
   // line sent after its second beat
   always_ff @(posedge clk or negedge rst_n) begin

@@ -73,9 +73,6 @@ module lhn_top
     input  logic                mem_hn_rlast,
     output logic                hn_mem_rready,
 
-    // the i/o bridge and the control block are not built, so their inputs are unused
-    /* verilator lint_off UNUSEDSIGNAL */
-
     // i/o slave, write address
     input  logic                io_hn_awvalid,
     input  logic [   IoIdW-1:0] io_hn_awid,
@@ -115,6 +112,9 @@ module lhn_top
     output logic                hn_io_rlast,
     input  logic                io_hn_rready,
 
+    // the control block is not built, so its inputs are unused
+    /* verilator lint_off UNUSEDSIGNAL */
+
     // apb
     input  logic                apb_hn_psel,
     input  logic                apb_hn_penable,
@@ -129,118 +129,159 @@ module lhn_top
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic                                  rst_sync_n;
-  logic                                  apb_ready_q;
+  logic                                    rst_sync_n;
+  logic                                    apb_ready_q;
 
   // ingress to trackers
-  logic                                  ing_trk_core_valid;
-  req_flit_t                             ing_trk_core_req;
-  logic                                  trk_ing_core_ready;
-  logic                                  ing_trk_evict_valid;
-  req_flit_t                             ing_trk_evict_req;
-  logic                                  trk_ing_evict_ready;
-  logic          [  QuotaW-1:0]          trk_ing_core_free;
+  logic                                    ing_trk_core_valid;
+  req_flit_t                               ing_trk_core_req;
+  logic                                    trk_ing_core_ready;
+  logic                                    ing_trk_evict_valid;
+  req_flit_t                               ing_trk_evict_req;
+  logic                                    trk_ing_evict_ready;
+  logic          [    QuotaW-1:0]          trk_ing_core_free;
 
   // eviction queue entries and claims
-  logic          [NumCores-1:0]          ing_trk_evq_valid;
-  logic          [NumCores-1:0][LaW-1:0] ing_trk_evq_line;
-  logic          [NumCores-1:0]          ing_trk_evq_wb;
-  logic                                  trk_ing_claim_valid;
-  notice_claim_t                         trk_ing_claim;
-  logic                                  ing_trk_claim_ready;
-  logic                                  trk_ing_blocked_set_valid;
-  logic          [    SetW-1:0]          trk_ing_blocked_set;
+  logic          [  NumCores-1:0]          ing_trk_evq_valid;
+  logic          [  NumCores-1:0][LaW-1:0] ing_trk_evq_line;
+  logic          [  NumCores-1:0]          ing_trk_evq_wb;
+  logic                                    trk_ing_claim_valid;
+  notice_claim_t                           trk_ing_claim;
+  logic                                    ing_trk_claim_ready;
+  logic                                    trk_ing_blocked_set_valid;
+  logic          [      SetW-1:0]          trk_ing_blocked_set;
 
   // ingress and trackers to response out
-  logic                                  ing_out_rsp_valid;
-  rspo_flit_t                            ing_out_rsp_flit;
-  logic                                  out_ing_rsp_ready;
-  logic                                  trk_out_rsp_valid;
-  rspo_flit_t                            trk_out_rsp_flit;
-  logic                                  out_trk_rsp_ready;
+  logic                                    ing_out_rsp_valid;
+  rspo_flit_t                              ing_out_rsp_flit;
+  logic                                    out_ing_rsp_ready;
+  logic                                    trk_out_rsp_valid;
+  rspo_flit_t                              trk_out_rsp_flit;
+  logic                                    out_trk_rsp_ready;
 
   // trackers to directory pipeline
-  logic                                  trk_dir_issue_valid_d1;
-  dir_issue_t                            trk_dir_issue_d1;
-  logic          [ DirWays-1:0]          trk_dir_locked_ways_d2;
-  logic                                  trk_dir_lock_held_d4;
-  logic                                  trk_dir_bi_avail;
-  logic          [   HtagW-1:0]          trk_dir_bi_htag;
+  logic                                    trk_dir_issue_valid_d1;
+  dir_issue_t                              trk_dir_issue_d1;
+  logic          [   DirWays-1:0]          trk_dir_locked_ways_d2;
+  logic                                    trk_dir_lock_held_d4;
+  logic                                    trk_dir_bi_avail;
+  logic          [     HtagW-1:0]          trk_dir_bi_htag;
 
   // directory pipeline to trackers
-  logic                                  dir_init_done;
-  logic                                  dir_trk_hazard_d4;
-  logic                                  dir_trk_bi_claim_d4;
-  logic          [     LaW-1:0]          dir_trk_bi_line_d4;
-  logic                                  dir_trk_disp_valid_d5;
-  dir_trk_disp_t                         dir_trk_disp_d5;
-  logic                                  dir_trk_bi_valid_d5;
-  dir_trk_disp_t                         dir_trk_bi_d5;
+  logic                                    dir_init_done;
+  logic                                    dir_trk_hazard_d4;
+  logic                                    dir_trk_bi_claim_d4;
+  logic          [       LaW-1:0]          dir_trk_bi_line_d4;
+  logic                                    dir_trk_disp_valid_d5;
+  dir_trk_disp_t                           dir_trk_disp_d5;
+  logic                                    dir_trk_bi_valid_d5;
+  dir_trk_disp_t                           dir_trk_bi_d5;
 
   // directory pipeline dispatch
-  logic                                  dir_snp_valid_d5;
-  snp_disp_t                             dir_snp_disp_d5;
-  logic                                  dir_bi_valid_d5;
-  snp_disp_t                             dir_bi_snp_d5;
-  logic                                  dir_mem_rd_valid_d5;
-  mem_rd_disp_t                          dir_mem_rd_d5;
-  logic                                  dir_mem_wdb_take_d5;
-  logic                                  mem_dir_wdb_avail;
-  logic          [    WdbW-1:0]          mem_dir_wdb_slot;
+  logic                                    dir_snp_valid_d5;
+  snp_disp_t                               dir_snp_disp_d5;
+  logic                                    dir_bi_valid_d5;
+  snp_disp_t                               dir_bi_snp_d5;
+  logic                                    dir_mem_rd_valid_d5;
+  mem_rd_disp_t                            dir_mem_rd_d5;
+  logic                                    dir_mem_wdb_take_d5;
+  cls_e                                    dir_mem_wdb_take_cls_d5;
+  // the pipeline reads the core-class bit until it takes a line by class
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [NumClasses-1:0]          mem_dir_wdb_avail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [      WdbW-1:0]          mem_dir_wdb_slot;
 
   // back-invalidation engine to snoop issue
-  logic                                  bi_snp_valid;
-  snp_disp_t                             bi_snp_disp;
-  logic                                  snp_bi_ready;
+  logic                                    bi_snp_valid;
+  snp_disp_t                               bi_snp_disp;
+  logic                                    snp_bi_ready;
 
   // downstream slack for issue
-  logic                                  snp_trk_ready;
+  logic                                    snp_trk_ready;
 
   // broadcasts sent and delivered
-  logic                                  snp_trk_bcast_valid;
-  logic          [   HtagW-1:0]          snp_trk_bcast_htag;
-  logic          [    AckW-1:0]          snp_trk_bcast_acks;
-  logic                                  snp_trk_bdone_valid;
-  logic          [   HtagW-1:0]          snp_trk_bdone_htag;
-  logic                                  rsp_snp_bdone_valid;
-  logic          [  BslotW-1:0]          rsp_snp_bdone_slot;
+  logic                                    snp_trk_bcast_valid;
+  logic          [     HtagW-1:0]          snp_trk_bcast_htag;
+  logic          [      AckW-1:0]          snp_trk_bcast_acks;
+  logic                                    snp_trk_bdone_valid;
+  logic          [     HtagW-1:0]          snp_trk_bdone_htag;
+  logic                                    rsp_snp_bdone_valid;
+  logic          [    BslotW-1:0]          rsp_snp_bdone_slot;
   // read by the domain-exit sequencer of the control block, which is not built yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [NumCores-1:0]          snp_ctrl_bcast_pending;
-  logic          [NumCores-1:0]          snp_ctrl_named_pending;
+  logic          [  NumCores-1:0]          snp_ctrl_bcast_pending;
+  logic          [  NumCores-1:0]          snp_ctrl_named_pending;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // response collection
-  logic                                  rsp_trk_ack_valid;
-  snp_ack_t                              rsp_trk_ack;
-  logic                                  rsp_trk_compack_valid;
-  logic          [   HtagW-1:0]          rsp_trk_compack_htag;
-  logic                                  rsp_trk_data_valid;
-  logic          [   HtagW-1:0]          rsp_trk_data_htag;
-  logic                                  rsp_trk_data_beat;
-  logic                                  rsp_mem_wdb_valid;
-  wdb_fill_t                             rsp_mem_wdb_fill;
-  logic                                  rsp_snp_ack_valid;
-  logic          [   CoreW-1:0]          rsp_snp_ack_src;
-  logic          [   HtagW-1:0]          rsp_snp_ack_htag;
+  logic                                    rsp_trk_ack_valid;
+  snp_ack_t                                rsp_trk_ack;
+  logic                                    rsp_trk_compack_valid;
+  logic          [     HtagW-1:0]          rsp_trk_compack_htag;
+  logic                                    rsp_trk_data_valid;
+  logic          [     HtagW-1:0]          rsp_trk_data_htag;
+  logic                                    rsp_trk_data_beat;
+  logic                                    rsp_mem_wdb_valid;
+  wdb_fill_t                               rsp_mem_wdb_fill;
+  logic                                    rsp_snp_ack_valid;
+  logic          [     CoreW-1:0]          rsp_snp_ack_src;
+  logic          [     HtagW-1:0]          rsp_snp_ack_htag;
 
   // memory interface
-  logic                                  mem_trk_sent_valid;
-  logic          [    TrkW-1:0]          mem_trk_sent_trk;
-  logic                                  trk_mem_wr_valid;
-  mem_wr_req_t                           trk_mem_wr_req;
-  logic                                  mem_trk_wr_ready;
-  logic                                  trk_mem_rd_valid;
-  mem_rd_disp_t                          trk_mem_rd;
-  logic                                  mem_trk_rd_ready;
-  logic                                  mem_out_dat_valid;
-  dat_flit_t                             mem_out_dat_flit;
-  logic                                  out_mem_dat_ready;
+  logic                                    mem_trk_sent_valid;
+  logic          [      TrkW-1:0]          mem_trk_sent_trk;
+  logic                                    trk_mem_wr_valid;
+  mem_wr_req_t                             trk_mem_wr_req;
+  logic                                    mem_trk_wr_ready;
+  logic                                    trk_mem_rd_valid;
+  mem_rd_disp_t                            trk_mem_rd;
+  logic                                    mem_trk_rd_ready;
+  logic                                    mem_out_dat_valid;
+  dat_flit_t                               mem_out_dat_flit;
+  logic                                    out_mem_dat_ready;
+  logic                                    trk_mem_fetch_valid;
+  mem_fetch_t                              trk_mem_fetch;
+  logic                                    mem_trk_fetch_ready;
+  logic                                    amo_mem_wdb_fill_valid;
+  wdb_fill_t                               amo_mem_wdb_fill;
+  // read by the atomic unit, which is wired at merge
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                    mem_amo_rdat_valid;
+  logic          [      TrkW-1:0]          mem_amo_rdat_trk;
+  logic                                    mem_amo_rdat_beat;
+  logic          [     BeatW-1:0]          mem_amo_rdat_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // i/o bridge
+  logic                                    io_trk_req_valid;
+  io_req_t                                 io_trk_req;
+  logic                                    trk_io_req_ready;
+  logic                                    trk_io_ready_valid;
+  logic          [    IoTagW-1:0]          trk_io_ready_tag;
+  logic                                    io_trk_go_valid;
+  logic          [    IoTagW-1:0]          io_trk_go_tag;
+  logic                                    trk_io_done_valid;
+  logic          [    IoTagW-1:0]          trk_io_done_tag;
+  logic                                    mem_io_rdat_valid;
+  io_rdat_t                                mem_io_rdat;
+  logic                                    mem_io_wdb_avail;
+  logic          [      WdbW-1:0]          mem_io_wdb_slot;
+  logic                                    io_mem_wdb_take;
+  logic                                    io_mem_wdb_fill_valid;
+  wdb_fill_t                               io_mem_wdb_fill;
+  logic                                    mem_io_wdb_fill_ready;
+  logic                                    io_port_open;
+  logic                                    io_awready;
+  logic                                    io_wready;
+  logic                                    io_arready;
+  logic                                    io_bvalid;
+  logic                                    io_rvalid;
 
   // settings held at their reset values until the control block is built
-  quota_t                                ctrl_trk_quota;
-  logic          [ DirWays-1:0]          ctrl_dir_retired_ways;
-  logic          [NumCores-1:0]          ctrl_snp_domain_mask;
+  quota_t                                  ctrl_trk_quota;
+  logic          [   DirWays-1:0]          ctrl_dir_retired_ways;
+  logic          [  NumCores-1:0]          ctrl_snp_domain_mask;
 
   assign ctrl_trk_quota.core = QuotaCoreDefault;
   assign ctrl_trk_quota.io = QuotaIoDefault;
@@ -351,7 +392,7 @@ module lhn_top
       .trk_dir_lock_held_d4  (trk_dir_lock_held_d4),
       .trk_dir_bi_avail      (trk_dir_bi_avail),
       .trk_dir_bi_htag       (trk_dir_bi_htag),
-      .mem_dir_wdb_avail     (mem_dir_wdb_avail),
+      .mem_dir_wdb_avail     (mem_dir_wdb_avail[CLS_CORE]),
       .mem_dir_wdb_slot      (mem_dir_wdb_slot),
       .dir_trk_hazard_d4     (dir_trk_hazard_d4),
       .dir_trk_bi_claim_d4   (dir_trk_bi_claim_d4),
@@ -433,55 +474,73 @@ module lhn_top
   );
 
   lhn_mem_if u_mem_if (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .dir_mem_rd_valid_d5(dir_mem_rd_valid_d5),
-      .dir_mem_rd_d5      (dir_mem_rd_d5),
-      .dir_mem_wdb_take_d5(dir_mem_wdb_take_d5),
-      .mem_dir_wdb_avail  (mem_dir_wdb_avail),
-      .mem_dir_wdb_slot   (mem_dir_wdb_slot),
-      .rsp_mem_wdb_valid  (rsp_mem_wdb_valid),
-      .rsp_mem_wdb_fill   (rsp_mem_wdb_fill),
-      .trk_mem_wr_valid   (trk_mem_wr_valid),
-      .trk_mem_wr_req     (trk_mem_wr_req),
-      .mem_trk_wr_ready   (mem_trk_wr_ready),
-      .trk_mem_rd_valid   (trk_mem_rd_valid),
-      .trk_mem_rd         (trk_mem_rd),
-      .mem_trk_rd_ready   (mem_trk_rd_ready),
-      .mem_trk_sent_valid (mem_trk_sent_valid),
-      .mem_trk_sent_trk   (mem_trk_sent_trk),
-      .mem_out_dat_valid  (mem_out_dat_valid),
-      .mem_out_dat_flit   (mem_out_dat_flit),
-      .out_mem_dat_ready  (out_mem_dat_ready),
-      .hn_mem_awvalid     (hn_mem_awvalid),
-      .hn_mem_awid        (hn_mem_awid),
-      .hn_mem_awaddr      (hn_mem_awaddr),
-      .hn_mem_awlen       (hn_mem_awlen),
-      .hn_mem_awsize      (hn_mem_awsize),
-      .hn_mem_awburst     (hn_mem_awburst),
-      .mem_hn_awready     (mem_hn_awready),
-      .hn_mem_wvalid      (hn_mem_wvalid),
-      .hn_mem_wdata       (hn_mem_wdata),
-      .hn_mem_wstrb       (hn_mem_wstrb),
-      .hn_mem_wlast       (hn_mem_wlast),
-      .mem_hn_wready      (mem_hn_wready),
-      .mem_hn_bvalid      (mem_hn_bvalid),
-      .mem_hn_bid         (mem_hn_bid),
-      .mem_hn_bresp       (mem_hn_bresp),
-      .hn_mem_bready      (hn_mem_bready),
-      .hn_mem_arvalid     (hn_mem_arvalid),
-      .hn_mem_arid        (hn_mem_arid),
-      .hn_mem_araddr      (hn_mem_araddr),
-      .hn_mem_arlen       (hn_mem_arlen),
-      .hn_mem_arsize      (hn_mem_arsize),
-      .hn_mem_arburst     (hn_mem_arburst),
-      .mem_hn_arready     (mem_hn_arready),
-      .mem_hn_rvalid      (mem_hn_rvalid),
-      .mem_hn_rid         (mem_hn_rid),
-      .mem_hn_rdata       (mem_hn_rdata),
-      .mem_hn_rresp       (mem_hn_rresp),
-      .mem_hn_rlast       (mem_hn_rlast),
-      .hn_mem_rready      (hn_mem_rready)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .dir_mem_rd_valid_d5    (dir_mem_rd_valid_d5),
+      .dir_mem_rd_d5          (dir_mem_rd_d5),
+      .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
+      .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
+      .mem_dir_wdb_avail      (mem_dir_wdb_avail),
+      .mem_dir_wdb_slot       (mem_dir_wdb_slot),
+      .rsp_mem_wdb_valid      (rsp_mem_wdb_valid),
+      .rsp_mem_wdb_fill       (rsp_mem_wdb_fill),
+      .mem_io_wdb_avail       (mem_io_wdb_avail),
+      .mem_io_wdb_slot        (mem_io_wdb_slot),
+      .io_mem_wdb_take        (io_mem_wdb_take),
+      .io_mem_wdb_fill_valid  (io_mem_wdb_fill_valid),
+      .io_mem_wdb_fill        (io_mem_wdb_fill),
+      .mem_io_wdb_fill_ready  (mem_io_wdb_fill_ready),
+      .mem_io_rdat_valid      (mem_io_rdat_valid),
+      .mem_io_rdat            (mem_io_rdat),
+      .amo_mem_wdb_fill_valid (amo_mem_wdb_fill_valid),
+      .amo_mem_wdb_fill       (amo_mem_wdb_fill),
+      .mem_amo_rdat_valid     (mem_amo_rdat_valid),
+      .mem_amo_rdat_trk       (mem_amo_rdat_trk),
+      .mem_amo_rdat_beat      (mem_amo_rdat_beat),
+      .mem_amo_rdat_data      (mem_amo_rdat_data),
+      .trk_mem_wr_valid       (trk_mem_wr_valid),
+      .trk_mem_wr_req         (trk_mem_wr_req),
+      .mem_trk_wr_ready       (mem_trk_wr_ready),
+      .trk_mem_rd_valid       (trk_mem_rd_valid),
+      .trk_mem_rd             (trk_mem_rd),
+      .mem_trk_rd_ready       (mem_trk_rd_ready),
+      .mem_trk_sent_valid     (mem_trk_sent_valid),
+      .mem_trk_sent_trk       (mem_trk_sent_trk),
+      .trk_mem_fetch_valid    (trk_mem_fetch_valid),
+      .trk_mem_fetch          (trk_mem_fetch),
+      .mem_trk_fetch_ready    (mem_trk_fetch_ready),
+      .mem_out_dat_valid      (mem_out_dat_valid),
+      .mem_out_dat_flit       (mem_out_dat_flit),
+      .out_mem_dat_ready      (out_mem_dat_ready),
+      .hn_mem_awvalid         (hn_mem_awvalid),
+      .hn_mem_awid            (hn_mem_awid),
+      .hn_mem_awaddr          (hn_mem_awaddr),
+      .hn_mem_awlen           (hn_mem_awlen),
+      .hn_mem_awsize          (hn_mem_awsize),
+      .hn_mem_awburst         (hn_mem_awburst),
+      .mem_hn_awready         (mem_hn_awready),
+      .hn_mem_wvalid          (hn_mem_wvalid),
+      .hn_mem_wdata           (hn_mem_wdata),
+      .hn_mem_wstrb           (hn_mem_wstrb),
+      .hn_mem_wlast           (hn_mem_wlast),
+      .mem_hn_wready          (mem_hn_wready),
+      .mem_hn_bvalid          (mem_hn_bvalid),
+      .mem_hn_bid             (mem_hn_bid),
+      .mem_hn_bresp           (mem_hn_bresp),
+      .hn_mem_bready          (hn_mem_bready),
+      .hn_mem_arvalid         (hn_mem_arvalid),
+      .hn_mem_arid            (hn_mem_arid),
+      .hn_mem_araddr          (hn_mem_araddr),
+      .hn_mem_arlen           (hn_mem_arlen),
+      .hn_mem_arsize          (hn_mem_arsize),
+      .hn_mem_arburst         (hn_mem_arburst),
+      .mem_hn_arready         (mem_hn_arready),
+      .mem_hn_rvalid          (mem_hn_rvalid),
+      .mem_hn_rid             (mem_hn_rid),
+      .mem_hn_rdata           (mem_hn_rdata),
+      .mem_hn_rresp           (mem_hn_rresp),
+      .mem_hn_rlast           (mem_hn_rlast),
+      .hn_mem_rready          (hn_mem_rready)
   );
 
   lhn_out_arb u_out_arb (
@@ -504,18 +563,84 @@ module lhn_top
       .mesh_hn_dat_credit(mesh_hn_dat_credit)
   );
 
-  // i/o bridge not built: the slave accepts nothing
-  assign hn_io_awready = 1'b0;
-  assign hn_io_wready = 1'b0;
-  assign hn_io_bvalid = 1'b0;
-  assign hn_io_bid = '0;
-  assign hn_io_bresp = '0;
-  assign hn_io_arready = 1'b0;
-  assign hn_io_rvalid = 1'b0;
-  assign hn_io_rid = '0;
-  assign hn_io_rdata = '0;
-  assign hn_io_rresp = '0;
-  assign hn_io_rlast = 1'b0;
+  lhn_io_bridge u_io_bridge (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .io_hn_awvalid        (io_hn_awvalid && io_port_open),
+      .io_hn_awid           (io_hn_awid),
+      .io_hn_awaddr         (io_hn_awaddr),
+      .io_hn_awlen          (io_hn_awlen),
+      .io_hn_awsize         (io_hn_awsize),
+      .io_hn_awburst        (io_hn_awburst),
+      .hn_io_awready        (io_awready),
+      .io_hn_wvalid         (io_hn_wvalid && io_port_open),
+      .io_hn_wdata          (io_hn_wdata),
+      .io_hn_wstrb          (io_hn_wstrb),
+      .io_hn_wlast          (io_hn_wlast),
+      .hn_io_wready         (io_wready),
+      .hn_io_bvalid         (io_bvalid),
+      .hn_io_bid            (hn_io_bid),
+      .hn_io_bresp          (hn_io_bresp),
+      .io_hn_bready         (io_hn_bready && io_port_open),
+      .io_hn_arvalid        (io_hn_arvalid && io_port_open),
+      .io_hn_arid           (io_hn_arid),
+      .io_hn_araddr         (io_hn_araddr),
+      .io_hn_arlen          (io_hn_arlen),
+      .io_hn_arsize         (io_hn_arsize),
+      .io_hn_arburst        (io_hn_arburst),
+      .hn_io_arready        (io_arready),
+      .hn_io_rvalid         (io_rvalid),
+      .hn_io_rid            (hn_io_rid),
+      .hn_io_rdata          (hn_io_rdata),
+      .hn_io_rresp          (hn_io_rresp),
+      .hn_io_rlast          (hn_io_rlast),
+      .io_hn_rready         (io_hn_rready && io_port_open),
+      .io_trk_req_valid     (io_trk_req_valid),
+      .io_trk_req           (io_trk_req),
+      .trk_io_req_ready     (trk_io_req_ready),
+      .trk_io_ready_valid   (trk_io_ready_valid),
+      .trk_io_ready_tag     (trk_io_ready_tag),
+      .io_trk_go_valid      (io_trk_go_valid),
+      .io_trk_go_tag        (io_trk_go_tag),
+      .trk_io_done_valid    (trk_io_done_valid),
+      .trk_io_done_tag      (trk_io_done_tag),
+      .mem_io_rdat_valid    (mem_io_rdat_valid),
+      .mem_io_rdat          (mem_io_rdat),
+      .mem_io_wdb_avail     (mem_io_wdb_avail),
+      .mem_io_wdb_slot      (mem_io_wdb_slot),
+      .io_mem_wdb_take      (io_mem_wdb_take),
+      .io_mem_wdb_fill_valid(io_mem_wdb_fill_valid),
+      .io_mem_wdb_fill      (io_mem_wdb_fill),
+      .mem_io_wdb_fill_ready(mem_io_wdb_fill_ready)
+  );
+
+  // driven here until the unit's port is wired
+  // The tracker side of the i/o flow, the buffer fetch, the atomic unit's fill
+  // and the class of a pipeline line take come from units that are not wired yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic io_trk_unwired;
+  assign io_trk_unwired = io_trk_req_valid || (|io_trk_req) || io_trk_go_valid ||
+      (|io_trk_go_tag) || mem_trk_fetch_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign trk_io_req_ready = 1'b0;
+  assign trk_io_ready_valid = 1'b0;
+  assign trk_io_ready_tag = '0;
+  assign trk_io_done_valid = 1'b0;
+  assign trk_io_done_tag = '0;
+  assign trk_mem_fetch_valid = 1'b0;
+  assign trk_mem_fetch = '0;
+  assign amo_mem_wdb_fill_valid = 1'b0;
+  assign amo_mem_wdb_fill = '0;
+  assign dir_mem_wdb_take_cls_d5 = CLS_CORE;
+
+  // The AXI port stays closed while no tracker takes its line operations, so
+  // no burst is accepted that could never finish.
+  assign io_port_open = 1'b0;
+  assign hn_io_awready = io_awready && io_port_open;
+  assign hn_io_wready = io_wready && io_port_open;
+  assign hn_io_arready = io_arready && io_port_open;
+  assign hn_io_bvalid = io_bvalid && io_port_open;
+  assign hn_io_rvalid = io_rvalid && io_port_open;
 
   // control block not built: every apb access completes with an error once out of reset
   always_ff @(posedge clk or negedge rst_sync_n) begin

@@ -3,7 +3,8 @@ logic                        rst_n;
 logic                        dir_mem_rd_valid_d5;
 mem_rd_disp_t                dir_mem_rd_d5;
 logic                        dir_mem_wdb_take_d5;
-logic                        mem_dir_wdb_avail;
+cls_e                        dir_mem_wdb_take_cls_d5;
+logic         [NumClasses-1:0] mem_dir_wdb_avail;
 logic         [    WdbW-1:0] mem_dir_wdb_slot;
 logic                        rsp_mem_wdb_valid;
 wdb_fill_t                   rsp_mem_wdb_fill;
@@ -47,6 +48,23 @@ logic         [AxiDataW-1:0] mem_hn_rdata;
 logic         [         1:0] mem_hn_rresp;
 logic                        mem_hn_rlast;
 logic                        hn_mem_rready;
+logic                        mem_io_wdb_avail;
+logic         [    WdbW-1:0] mem_io_wdb_slot;
+logic                        io_mem_wdb_take;
+logic                        io_mem_wdb_fill_valid;
+wdb_fill_t                   io_mem_wdb_fill;
+logic                        mem_io_wdb_fill_ready;
+logic                        mem_io_rdat_valid;
+io_rdat_t                    mem_io_rdat;
+logic                        amo_mem_wdb_fill_valid;
+wdb_fill_t                   amo_mem_wdb_fill;
+logic                        mem_amo_rdat_valid;
+logic         [    TrkW-1:0] mem_amo_rdat_trk;
+logic                        mem_amo_rdat_beat;
+logic         [   BeatW-1:0] mem_amo_rdat_data;
+logic                        trk_mem_fetch_valid;
+mem_fetch_t                  trk_mem_fetch;
+logic                        mem_trk_fetch_ready;
 int unsigned                 mem_ready_pct;
 int unsigned                 mem_lat_min;
 int unsigned                 mem_lat_max;
@@ -67,7 +85,25 @@ lhn_mem_if u_dut (
     .dir_mem_rd_valid_d5(dir_mem_rd_valid_d5),
     .dir_mem_rd_d5      (dir_mem_rd_d5),
     .dir_mem_wdb_take_d5(dir_mem_wdb_take_d5),
+    .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
     .mem_dir_wdb_avail  (mem_dir_wdb_avail),
+    .mem_io_wdb_avail   (mem_io_wdb_avail),
+    .mem_io_wdb_slot    (mem_io_wdb_slot),
+    .io_mem_wdb_take    (io_mem_wdb_take),
+    .io_mem_wdb_fill_valid(io_mem_wdb_fill_valid),
+    .io_mem_wdb_fill    (io_mem_wdb_fill),
+    .mem_io_wdb_fill_ready(mem_io_wdb_fill_ready),
+    .mem_io_rdat_valid  (mem_io_rdat_valid),
+    .mem_io_rdat        (mem_io_rdat),
+    .amo_mem_wdb_fill_valid(amo_mem_wdb_fill_valid),
+    .amo_mem_wdb_fill   (amo_mem_wdb_fill),
+    .mem_amo_rdat_valid (mem_amo_rdat_valid),
+    .mem_amo_rdat_trk   (mem_amo_rdat_trk),
+    .mem_amo_rdat_beat  (mem_amo_rdat_beat),
+    .mem_amo_rdat_data  (mem_amo_rdat_data),
+    .trk_mem_fetch_valid(trk_mem_fetch_valid),
+    .trk_mem_fetch      (trk_mem_fetch),
+    .mem_trk_fetch_ready(mem_trk_fetch_ready),
     .mem_dir_wdb_slot   (mem_dir_wdb_slot),
     .rsp_mem_wdb_valid  (rsp_mem_wdb_valid),
     .rsp_mem_wdb_fill   (rsp_mem_wdb_fill),

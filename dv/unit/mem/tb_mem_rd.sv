@@ -30,6 +30,11 @@ module tb_mem_rd;
   int           defer_refused;
   int           defer_with_d5;
 
+  // read data destinations: i/o tags in use map back to their tracker
+  bit           dest_mix;
+  int           io_tag_trk      [NumIoOps];
+  int           dest_count      [3];
+
   task automatic fail(string reason);
     $display("RESULT %s FAIL %s", name, reason);
     $fatal(1, reason);
@@ -65,6 +70,31 @@ module tb_mem_rd;
     end
   end
 
+  // one beat on the atomic or i/o port
+  task automatic check_side_beat(int trk, rd_dest_e dest, logic beat, logic [BeatW-1:0] data);
+    logic [BeatW-1:0] expect_data;
+    if (trk < 0 || trk >= NumTrk || !sb[trk].active || sb[trk].disp.dest != dest) begin
+      fail($sformatf("%s beat for tracker %0d that expects none", dest.name(), trk));
+    end
+    expect_data = u_mem.peek(sb[trk].disp.line) [beat*BeatW+:BeatW];
+    if (data != expect_data) begin
+      fail($sformatf("bad %s data for tracker %0d beat %0d", dest.name(), trk, beat));
+    end
+    if (sb[trk].beats[beat]) begin
+      fail($sformatf("beat %0d of tracker %0d sent twice", beat, trk));
+    end
+    sb[trk].beats[beat] = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && mem_amo_rdat_valid) begin
+      check_side_beat(int'(mem_amo_rdat_trk), RD_DEST_AMO, mem_amo_rdat_beat, mem_amo_rdat_data);
+    end
+    if (rst_n && mem_io_rdat_valid) begin
+      check_side_beat(io_tag_trk[mem_io_rdat.tag], RD_DEST_IO, mem_io_rdat.beat, mem_io_rdat.data);
+    end
+  end
+
   // scoreboard
   always @(posedge clk) begin
     if (rst_n && mem_out_dat_valid && out_mem_dat_ready) begin
@@ -74,7 +104,7 @@ module tb_mem_rd;
       flit = mem_out_dat_flit;
       trk  = flit.htag[TrkW-1:0];
       beats_out++;
-      if (trk >= TrkW'(NumTrk) || !sb[trk].active) begin
+      if (trk >= TrkW'(NumTrk) || !sb[trk].active || sb[trk].disp.dest != RD_DEST_MESH) begin
         fail($sformatf("data beat for idle tracker %0d", trk));
       end
       expect_data = u_mem.peek(sb[trk].disp.line) [flit.beat*BeatW+:BeatW];
@@ -96,6 +126,10 @@ module tb_mem_rd;
         fail($sformatf("sent for tracker %0d before both beats", mem_trk_sent_trk));
       end
       sb[mem_trk_sent_trk].active = 1'b0;
+      if (sb[mem_trk_sent_trk].disp.dest == RD_DEST_IO) begin
+        io_tag_trk[sb[mem_trk_sent_trk].disp.io_tag] = -1;
+      end
+      dest_count[sb[mem_trk_sent_trk].disp.dest]++;
       completed++;
     end
     if (rst_n && dir_mem_rd_valid_d5 && disp_cycle < 0) begin
@@ -106,8 +140,28 @@ module tb_mem_rd;
     end
   end
 
+  // pick a destination, an i/o read taking a free i/o tag
+  function automatic void pick_dest(int trk, inout mem_rd_disp_t disp);
+    int roll;
+    disp.dest = RD_DEST_MESH;
+    disp.io_tag = IoTagW'($urandom);
+    roll = $urandom % 100;
+    if (dest_mix && roll < 15) begin
+      disp.dest = RD_DEST_AMO;
+    end else if (dest_mix && roll < 30) begin
+      for (int t = 0; t < NumIoOps; t++) begin
+        if (io_tag_trk[t] < 0 && disp.dest == RD_DEST_MESH) begin
+          disp.dest = RD_DEST_IO;
+          disp.io_tag = IoTagW'(t);
+          io_tag_trk[t] = trk;
+        end
+      end
+    end
+  endfunction
+
   function automatic mem_rd_disp_t new_read(int trk);
     mem_rd_disp_t disp;
+    pick_dest(trk, disp);
     gen[trk] = !gen[trk];
     disp.trk = TrkW'(trk);
     disp.htag = {gen[trk], TrkW'(trk)};
@@ -128,6 +182,7 @@ module tb_mem_rd;
 
   task automatic dispatch(int trk);
     mem_rd_disp_t disp;
+    pick_dest(trk, disp);
     gen[trk] = !gen[trk];
     disp.trk = TrkW'(trk);
     disp.htag = {gen[trk], TrkW'(trk)};
@@ -172,6 +227,10 @@ module tb_mem_rd;
     $display("%s seed %0d", name, seed);
     void'($urandom(seed));
     cycle = 0;
+    dest_mix = 1'b0;
+    foreach (io_tag_trk[i]) begin
+      io_tag_trk[i] = -1;
+    end
     disp_cycle = -1;
     ar_cycle = -1;
     ready_pct = 100;
@@ -190,6 +249,14 @@ module tb_mem_rd;
     rsp_mem_wdb_fill = '0;
     trk_mem_wr_valid = 1'b0;
     trk_mem_wr_req = '0;
+    dir_mem_wdb_take_cls_d5 = CLS_CORE;
+    io_mem_wdb_take = 1'b0;
+    io_mem_wdb_fill_valid = 1'b0;
+    io_mem_wdb_fill = '0;
+    amo_mem_wdb_fill_valid = 1'b0;
+    amo_mem_wdb_fill = '0;
+    trk_mem_fetch_valid = 1'b0;
+    trk_mem_fetch = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
@@ -221,7 +288,9 @@ module tb_mem_rd;
     drain(1 + 12 + 4);
     $display("deferred reads behind pipeline reads: %0d refused cycles", defer_refused);
 
-    // random latency, order and backpressure, some reads deferred
+    // random latency, order and backpressure, some reads deferred, some to the
+    // atomic unit or the i/o bridge
+    dest_mix = 1'b1;
     defer_pct = 70;
     ready_pct = 60;
     mem_ready_pct = 70;
@@ -251,6 +320,12 @@ module tb_mem_rd;
     if (defer_accepted < RandomReads / 5 || defer_with_d5 < 50) begin
       fail("too few deferred reads");
     end
+    $display("destinations: %0d mesh, %0d atomic, %0d i/o", dest_count[RD_DEST_MESH],
+             dest_count[RD_DEST_AMO], dest_count[RD_DEST_IO]);
+    if (dest_count[RD_DEST_AMO] < RandomReads / 10 || dest_count[RD_DEST_IO] < RandomReads / 10) begin
+      fail("too few atomic or i/o reads");
+    end
+    dest_mix = 1'b0;
 
     // sustained rate, no backpressure, 120 cycles of latency
     ready_pct = 100;

@@ -102,6 +102,8 @@ module tb_mem_wr;
   function automatic mem_rd_disp_t new_read(int trk, logic [LaW-1:0] line);
     mem_rd_disp_t disp;
     gen[trk] = !gen[trk];
+    disp.dest = RD_DEST_MESH;
+    disp.io_tag = '0;
     disp.trk = TrkW'(trk);
     disp.htag = {gen[trk], TrkW'(trk)};
     disp.line = line;
@@ -169,7 +171,7 @@ module tb_mem_wr;
 
       // offer checked against slot releases seen at the ports
       dir_mem_wdb_take_d5 <= 1'b0;
-      if (mem_dir_wdb_avail) begin
+      if (mem_dir_wdb_avail[CLS_CORE]) begin
         if (slot_busy[mem_dir_wdb_slot]) begin
           fail($sformatf("slot %0d offered while in use", mem_dir_wdb_slot));
         end
@@ -213,8 +215,9 @@ module tb_mem_wr;
             $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
           };
           fill.strb = jobs[j].partial ? {$urandom} : '1;
+          // mesh data fills only bytes not yet written
           for (int b = 0; b < BeatStrbW; b++) begin
-            if (fill.strb[b]) begin
+            if (fill.strb[b] && !slot_strb[jobs[j].slot][beat*BeatStrbW+b]) begin
               slot_data[jobs[j].slot][beat*BeatW+b*8+:8] = fill.data[b*8+:8];
             end
           end
@@ -411,6 +414,14 @@ module tb_mem_wr;
     trk_mem_wr_valid = 1'b0;
     trk_mem_wr_req = '0;
     out_mem_dat_ready = 1'b1;
+    dir_mem_wdb_take_cls_d5 = CLS_CORE;
+    io_mem_wdb_take = 1'b0;
+    io_mem_wdb_fill_valid = 1'b0;
+    io_mem_wdb_fill = '0;
+    amo_mem_wdb_fill_valid = 1'b0;
+    amo_mem_wdb_fill = '0;
+    trk_mem_fetch_valid = 1'b0;
+    trk_mem_fetch = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);

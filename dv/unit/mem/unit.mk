@@ -21,3 +21,8 @@ rsp_collect_TOP   := tb_rsp_collect
 rsp_collect_FILES := rtl/lhn_pkg.sv rtl/lhn_rsp_collect.sv rtl/lhn_rsp_collect_chk.sv \
 	dv/unit/mem/tb_rsp_collect.sv
 rsp_collect_ARGS  := +seed=1
+
+TESTS += mem_wdb
+mem_wdb_TOP   := tb_mem_wdb
+mem_wdb_FILES := $(MEM_IF_FILES) dv/unit/mem/tb_mem_wdb.sv
+mem_wdb_ARGS  := +seed=1

@@ -1,0 +1,7 @@
+IO_BRIDGE_FILES := rtl/lhn_pkg.sv rtl/lhn_fifo.sv rtl/lhn_ram_1r1w.sv rtl/lhn_io_wr.sv \
+	rtl/lhn_io_rd.sv rtl/lhn_io_bridge.sv rtl/lhn_io_bridge_chk.sv
+
+TESTS += io_bridge
+io_bridge_TOP   := tb_io
+io_bridge_FILES := $(IO_BRIDGE_FILES) dv/unit/io/tb_io.sv
+io_bridge_ARGS  := +seed=1
