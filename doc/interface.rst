@@ -511,7 +511,10 @@ Outstanding transfers and backpressure
      - ``NumIoOps`` / 2 (16)
 
 ``hn_io_awready`` and ``hn_io_arready`` are low while their limit is reached.
-Write data is accepted only after the burst's AW, one beat per cycle at most.
+Write data is accepted only after the burst's AW, one beat per cycle at most,
+and at most four accepted write bursts (the one whose data is being taken
+included) can wait for their data, so ``hn_io_awready`` can also be low while
+write data lags.
 ``hn_io_wready`` can be low between beats while the block waits for a write
 data buffer line or a line operation number. The block never waits for a B or
 R handshake before it accepts an address or data on another channel, but a
