@@ -817,7 +817,9 @@ reserves in all. Two offers are made in every cycle, each from a flop:
 
 The two offers name different free lines. The pipeline's offer changes every
 cycle and skips the line offered in the cycle before, which the pipeline may
-be taking. The bridge's offer is kept until taken. The class bits are
+be taking. The pipeline never takes lines in two consecutive cycles (a D4
+operation finds no line while D5 takes one), and the class bits rely on this.
+The bridge's offer is kept until taken. The class bits are
 computed from the lines held, the takes of the current cycle and the other
 offer, which is counted as taken, so two takes in one cycle never overrun a
 reserve. For the same reason a class can be refused the last shared line while

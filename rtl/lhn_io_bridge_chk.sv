@@ -4,15 +4,12 @@ module lhn_io_bridge_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                io_hn_awvalid,
     input logic                hn_io_awready,
-    input logic                io_hn_wvalid,
     input logic                hn_io_wready,
     input logic                hn_io_bvalid,
     input logic [   IoIdW-1:0] hn_io_bid,
     input logic [         1:0] hn_io_bresp,
     input logic                io_hn_bready,
-    input logic                io_hn_arvalid,
     input logic                hn_io_arready,
     input logic                hn_io_rvalid,
     input logic [   IoIdW-1:0] hn_io_rid,
@@ -37,7 +34,13 @@ module lhn_io_bridge_chk
     input logic      io_mem_wdb_take,
     input logic      io_mem_wdb_fill_valid,
     input wdb_fill_t io_mem_wdb_fill,
-    input logic      mem_io_wdb_fill_ready
+    input logic      mem_io_wdb_fill_ready,
+
+    // internal queues
+    input logic wr_b_push_valid,
+    input logic wr_b_push_ready,
+    input logic rd_r_push_valid,
+    input logic rd_r_push_ready
 );
 
   logic [NumIoOps-1:0] issued_q;
@@ -136,6 +139,13 @@ module lhn_io_bridge_chk
       io_mem_wdb_fill
   ));
 
+  // response queues never overflow
+  b_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_b_push_valid |-> wr_b_push_ready);
+
+  r_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_r_push_valid |-> rd_r_push_ready);
+
   // no transfer is taken in the first cycle out of reset
   logic out_of_reset_q;
 
@@ -157,15 +167,12 @@ endmodule
 bind lhn_io_bridge lhn_io_bridge_chk u_io_bridge_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
-    .io_hn_awvalid        (io_hn_awvalid),
     .hn_io_awready        (hn_io_awready),
-    .io_hn_wvalid         (io_hn_wvalid),
     .hn_io_wready         (hn_io_wready),
     .hn_io_bvalid         (hn_io_bvalid),
     .hn_io_bid            (hn_io_bid),
     .hn_io_bresp          (hn_io_bresp),
     .io_hn_bready         (io_hn_bready),
-    .io_hn_arvalid        (io_hn_arvalid),
     .hn_io_arready        (hn_io_arready),
     .hn_io_rvalid         (hn_io_rvalid),
     .hn_io_rid            (hn_io_rid),
@@ -188,5 +195,9 @@ bind lhn_io_bridge lhn_io_bridge_chk u_io_bridge_chk (
     .io_mem_wdb_take      (io_mem_wdb_take),
     .io_mem_wdb_fill_valid(io_mem_wdb_fill_valid),
     .io_mem_wdb_fill      (io_mem_wdb_fill),
-    .mem_io_wdb_fill_ready(mem_io_wdb_fill_ready)
+    .mem_io_wdb_fill_ready(mem_io_wdb_fill_ready),
+    .wr_b_push_valid      (u_io_wr.b_push_valid),
+    .wr_b_push_ready      (u_io_wr.b_push_ready),
+    .rd_r_push_valid      (u_io_rd.rd_valid_q),
+    .rd_r_push_ready      (u_io_rd.r_push_ready)
 );

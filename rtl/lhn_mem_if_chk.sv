@@ -348,6 +348,10 @@ module lhn_mem_if_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     dir_mem_wdb_take_d5 |-> ((offer_cls_q & (NumClasses'(1) << dir_mem_wdb_take_cls_d5)) != '0));
 
+  take_spaced_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dir_mem_wdb_take_d5 |=> !dir_mem_wdb_take_d5);
+
   shares_kept_a :
   assert property (@(posedge clk) disable iff (!rst_n) shared_used <= SlotCountW'(ShareShared));
 

@@ -318,8 +318,10 @@ module lhn_mem_wr
 
   // class usage
   // Counts come from the held mask and this cycle's takes, and releases count a
-  // cycle late. Each port assumes that the other port's offer is taken and
-  // spends a shared line, so one cycle's two takes never overrun a reserve.
+  // cycle late. Each port assumes that the other port's open offer is taken and
+  // spends a shared line, so one cycle's two takes never overrun a reserve. The
+  // pipeline never takes in two consecutive cycles, so its own offer needs no
+  // such allowance.
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       used[c] = '0;
@@ -342,7 +344,7 @@ module lhn_mem_wr
     end
   end
 
-  assign over_io  = over_reserve(used_next) + SlotCountW'(offer_valid_next);
+  assign over_io  = over_reserve(used_next) + SlotCountW'(offer_valid_q);
   assign over_dir = over_reserve(used_dir);
 
   always_comb begin

@@ -38,133 +38,135 @@ module tb_io;
   } shape_t;
 
   typedef struct {
-    int             id;
-    bit             err;
-    logic [7:0]     len;
+    int                  id;
+    bit                  err;
+    logic [7:0]          len;
     logic [AxiAddrW-1:0] addr;
   } rburst_t;
 
   typedef struct {
-    longint         due;
+    longint            due;
     logic [IoTagW-1:0] tag;
-    logic           beat;
+    logic              beat;
   } event_t;
 
-  logic clk;
-  logic rst_n;
-  longint cycle;
+  logic                       clk;
+  logic                       rst_n;
+  longint                     cycle;
 
-  logic                io_hn_awvalid;
-  logic [   IoIdW-1:0] io_hn_awid;
-  logic [AxiAddrW-1:0] io_hn_awaddr;
-  logic [         7:0] io_hn_awlen;
-  logic [         2:0] io_hn_awsize;
-  logic [         1:0] io_hn_awburst;
-  logic                hn_io_awready;
-  logic                io_hn_wvalid;
-  logic [AxiDataW-1:0] io_hn_wdata;
-  logic [AxiStrbW-1:0] io_hn_wstrb;
-  logic                io_hn_wlast;
-  logic                hn_io_wready;
-  logic                hn_io_bvalid;
-  logic [   IoIdW-1:0] hn_io_bid;
-  logic [         1:0] hn_io_bresp;
-  logic                io_hn_bready;
-  logic                io_hn_arvalid;
-  logic [   IoIdW-1:0] io_hn_arid;
-  logic [AxiAddrW-1:0] io_hn_araddr;
-  logic [         7:0] io_hn_arlen;
-  logic [         2:0] io_hn_arsize;
-  logic [         1:0] io_hn_arburst;
-  logic                hn_io_arready;
-  logic                hn_io_rvalid;
-  logic [   IoIdW-1:0] hn_io_rid;
-  logic [AxiDataW-1:0] hn_io_rdata;
-  logic [         1:0] hn_io_rresp;
-  logic                hn_io_rlast;
-  logic                io_hn_rready;
-  logic                io_trk_req_valid;
-  io_req_t             io_trk_req;
-  logic                trk_io_req_ready;
-  logic                trk_io_ready_valid;
-  logic [  IoTagW-1:0] trk_io_ready_tag;
-  logic                io_trk_go_valid;
-  logic [  IoTagW-1:0] io_trk_go_tag;
-  logic                trk_io_done_valid;
-  logic [  IoTagW-1:0] trk_io_done_tag;
-  logic                mem_io_rdat_valid;
-  io_rdat_t            mem_io_rdat;
-  logic                mem_io_wdb_avail;
-  logic [    WdbW-1:0] mem_io_wdb_slot;
-  logic                io_mem_wdb_take;
-  logic                io_mem_wdb_fill_valid;
-  wdb_fill_t           io_mem_wdb_fill;
-  logic                mem_io_wdb_fill_ready;
+  logic                       io_hn_awvalid;
+  logic        [   IoIdW-1:0] io_hn_awid;
+  logic        [AxiAddrW-1:0] io_hn_awaddr;
+  logic        [         7:0] io_hn_awlen;
+  logic        [         2:0] io_hn_awsize;
+  logic        [         1:0] io_hn_awburst;
+  logic                       hn_io_awready;
+  logic                       io_hn_wvalid;
+  logic        [AxiDataW-1:0] io_hn_wdata;
+  logic        [AxiStrbW-1:0] io_hn_wstrb;
+  logic                       io_hn_wlast;
+  logic                       hn_io_wready;
+  logic                       hn_io_bvalid;
+  logic        [   IoIdW-1:0] hn_io_bid;
+  logic        [         1:0] hn_io_bresp;
+  logic                       io_hn_bready;
+  logic                       io_hn_arvalid;
+  logic        [   IoIdW-1:0] io_hn_arid;
+  logic        [AxiAddrW-1:0] io_hn_araddr;
+  logic        [         7:0] io_hn_arlen;
+  logic        [         2:0] io_hn_arsize;
+  logic        [         1:0] io_hn_arburst;
+  logic                       hn_io_arready;
+  logic                       hn_io_rvalid;
+  logic        [   IoIdW-1:0] hn_io_rid;
+  logic        [AxiDataW-1:0] hn_io_rdata;
+  logic        [         1:0] hn_io_rresp;
+  logic                       hn_io_rlast;
+  logic                       io_hn_rready;
+  logic                       io_trk_req_valid;
+  io_req_t                    io_trk_req;
+  logic                       trk_io_req_ready;
+  logic                       trk_io_ready_valid;
+  logic        [  IoTagW-1:0] trk_io_ready_tag;
+  logic                       io_trk_go_valid;
+  logic        [  IoTagW-1:0] io_trk_go_tag;
+  logic                       trk_io_done_valid;
+  logic        [  IoTagW-1:0] trk_io_done_tag;
+  logic                       mem_io_rdat_valid;
+  io_rdat_t                   mem_io_rdat;
+  logic                       mem_io_wdb_avail;
+  logic        [    WdbW-1:0] mem_io_wdb_slot;
+  logic                       io_mem_wdb_take;
+  logic                       io_mem_wdb_fill_valid;
+  wdb_fill_t                  io_mem_wdb_fill;
+  logic                       mem_io_wdb_fill_ready;
 
-  string       name = "io_bridge";
-  int unsigned seed;
+  string                      name = "io_bridge";
+  int unsigned                seed;
 
   // knobs, in percent
-  int unsigned aw_pct;
-  int unsigned w_pct;
-  int unsigned ar_pct;
-  int unsigned b_ready_pct;
-  int unsigned r_ready_pct;
-  int unsigned req_ready_pct;
-  int unsigned avail_pct;
-  int unsigned fill_ready_pct;
-  int unsigned err_pct;
-  int unsigned trk_delay_max;
+  int unsigned                aw_pct;
+  int unsigned                w_pct;
+  int unsigned                ar_pct;
+  int unsigned                b_ready_pct;
+  int unsigned                r_ready_pct;
+  int unsigned                req_ready_pct;
+  int unsigned                avail_pct;
+  int unsigned                fill_ready_pct;
+  int unsigned                err_pct;
+  int unsigned                trk_delay_max;
 
   // master side
-  shape_t       aw_q         [$];
-  int           aw_id_q      [$];
-  logic [AxiDataW-1:0] w_data_q[$];
-  logic [AxiStrbW-1:0] w_strb_q[$];
-  bit           w_last_q     [$];
-  shape_t       ar_q         [$];
-  int           ar_id_q      [$];
-  bit           hold_reset;
-  wburst_t      wbursts      [$];
-  int           wb_pending   [NumIds][$];
-  rburst_t      rb_pending   [NumIds][$];
-  wop_t         wops         [$];
-  int           wop_next;
-  int           commit_next  [NumIds];
-  int           id_ops       [NumIds][$];
-  bit           wop_done     [int];
-  int           r_cur_id;
-  int           r_cur_beat;
+  shape_t                     aw_q                  [       $];
+  int                         aw_id_q               [       $];
+  logic        [AxiDataW-1:0] w_data_q              [       $];
+  logic        [AxiStrbW-1:0] w_strb_q              [       $];
+  bit                         w_last_q              [       $];
+  shape_t                     ar_q                  [       $];
+  int                         ar_id_q               [       $];
+  bit                         hold_reset;
+  wburst_t                    wbursts               [       $];
+  int                         wb_pending            [  NumIds] [$];
+  rburst_t                    rb_pending            [  NumIds] [$];
+  wop_t                       wops                  [       $];
+  int                         wop_next;
+  int                         commit_next           [  NumIds];
+  int                         id_ops                [  NumIds] [$];
+  bit                         wop_done              [int];
+  int                         r_cur_id;
+  int                         r_cur_beat;
 
   // buffer model
-  bit           slot_busy    [NumSlots];
-  logic [LineW-1:0] slot_data[NumSlots];
-  logic [63:0]  slot_strb    [NumSlots];
+  bit                         slot_busy             [NumSlots];
+  logic        [   LineW-1:0] slot_data             [NumSlots];
+  logic        [        63:0] slot_strb             [NumSlots];
 
   // tracker model
-  bit           tag_busy     [NumIoOps];
-  int           tag_wop      [NumIoOps];
-  logic [LaW-1:0] tag_line   [NumIoOps];
-  logic [WdbW-1:0] tag_slot  [NumIoOps];
-  bit           tag_ready    [NumIoOps];
-  event_t       ready_ev     [$];
-  event_t       done_ev      [$];
-  event_t       rdat_ev      [$];
-  longint       free_slot_at [NumSlots];
+  bit                         tag_busy              [NumIoOps];
+  int                         tag_wop               [NumIoOps];
+  logic        [     LaW-1:0] tag_line              [NumIoOps];
+  logic        [    WdbW-1:0] tag_slot              [NumIoOps];
+  bit                         tag_ready             [NumIoOps];
+  event_t                     ready_ev              [       $];
+  event_t                     done_ev               [       $];
+  event_t                     rdat_ev               [       $];
+  longint                     free_slot_at          [NumSlots];
 
   // results
-  int           writes_done;
-  int           reads_done;
-  int           wr_bursts_done;
-  int           rd_bursts_done;
-  int           err_b;
-  int           err_r;
-  int           overlap_same_id;
-  int           full_ops;
-  int           partial_ops;
-  int           multi_line;
-  int           b_stalls;
-  int           r_stalls;
+  int                         writes_done;
+  int                         read_ops_expected;
+  int                         read_ops_seen;
+  int                         reads_done;
+  int                         wr_bursts_done;
+  int                         rd_bursts_done;
+  int                         err_b;
+  int                         err_r;
+  int                         overlap_same_id;
+  int                         full_ops;
+  int                         partial_ops;
+  int                         multi_line;
+  int                         b_stalls;
+  int                         r_stalls;
 
   lhn_io_bridge u_dut (.*);
 
@@ -194,11 +196,11 @@ module tb_io;
   function automatic shape_t pick_shape(logic [AxiAddrW-1:0] base);
     shape_t shape;
     int     kind;
-    shape.size = 3'd5;
+    shape.size  = 3'd5;
     shape.burst = 2'b01;
-    shape.len = 8'($urandom % (MaxLen + 1));
-    shape.addr = base + AxiAddrW'(($urandom % 96) * 32);
-    shape.err = 1'b0;
+    shape.len   = 8'($urandom % (MaxLen + 1));
+    shape.addr  = base + AxiAddrW'(($urandom % 96) * 32);
+    shape.err   = 1'b0;
     if (($urandom % 100) < err_pct) begin
       kind = $urandom % 6;
       shape.err = 1'b1;
@@ -210,7 +212,7 @@ module tb_io;
         4: shape.len = 8'(MaxLen + 1 + $urandom % 9);
         default: begin
           shape.addr = base + 48'hfe0 - AxiAddrW'(32 * ($urandom % 3));
-          shape.len = 8'(4 + $urandom % 4);
+          shape.len  = 8'(4 + $urandom % 4);
         end
       endcase
     end
@@ -277,11 +279,14 @@ module tb_io;
   task automatic new_read(int id);
     shape_t  shape;
     rburst_t rb;
-    shape = pick_shape(ReadBase + AxiAddrW'(id * 32'h1_0000));
-    rb.id = id;
-    rb.err = shape.err;
-    rb.len = shape.len;
+    shape   = pick_shape(ReadBase + AxiAddrW'(id * 32'h1_0000));
+    rb.id   = id;
+    rb.err  = shape.err;
+    rb.len  = shape.len;
     rb.addr = shape.addr;
+    if (!shape.err) begin
+      read_ops_expected += (int'(shape.addr[5]) + int'(shape.len)) / 2 + 1;
+    end
     ar_q.push_back(shape);
     ar_id_q.push_back(id);
     rb_pending[id].push_back(rb);
@@ -325,9 +330,9 @@ module tb_io;
         io_hn_wvalid <= 1'b0;
         if (w_data_q.size() > i && ($urandom % 100) < w_pct) begin
           io_hn_wvalid <= 1'b1;
-          io_hn_wdata <= w_data_q[i];
-          io_hn_wstrb <= w_strb_q[i];
-          io_hn_wlast <= w_last_q[i];
+          io_hn_wdata  <= w_data_q[i];
+          io_hn_wstrb  <= w_strb_q[i];
+          io_hn_wlast  <= w_last_q[i];
         end
       end
 
@@ -493,10 +498,10 @@ module tb_io;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      trk_io_req_ready <= 1'b0;
+      trk_io_req_ready   <= 1'b0;
       trk_io_ready_valid <= 1'b0;
-      trk_io_done_valid <= 1'b0;
-      mem_io_rdat_valid <= 1'b0;
+      trk_io_done_valid  <= 1'b0;
+      mem_io_rdat_valid  <= 1'b0;
       foreach (tag_busy[i]) begin
         tag_busy[i] = 1'b0;
       end
@@ -511,9 +516,9 @@ module tb_io;
         if (tag_busy[req.tag]) begin
           fail($sformatf("tag %0d reused while busy", req.tag));
         end
-        tag_busy[req.tag] = 1'b1;
+        tag_busy[req.tag]  = 1'b1;
         tag_ready[req.tag] = 1'b0;
-        tag_line[req.tag] = req.line;
+        tag_line[req.tag]  = req.line;
         if (req.write) begin
           wop_t op;
           if (wop_next >= wops.size()) begin
@@ -521,8 +526,14 @@ module tb_io;
           end
           op = wops[wop_next];
           if (req.line != op.line || req.full != op.full) begin
-            fail($sformatf("write op %0d line %h full %0d, expected line %h full %0d", wop_next,
-                           req.line, req.full, op.line, op.full));
+            fail($sformatf(
+                 "write op %0d line %h full %0d, expected line %h full %0d",
+                 wop_next,
+                 req.line,
+                 req.full,
+                 op.line,
+                 op.full
+                 ));
           end
           if (!in_slot_range(req.slot) || !slot_busy[req.slot]) begin
             fail($sformatf("write op names line %0d not taken", req.slot));
@@ -531,16 +542,17 @@ module tb_io;
           if (id_ops[op.id].size() > 0 && id_ops[op.id][0] != wop_next) begin
             overlap_same_id++;
           end
-          tag_wop[req.tag] = wop_next;
+          tag_wop[req.tag]  = wop_next;
           tag_slot[req.tag] = req.slot;
           wop_next++;
           ready_ev.push_back('{due: later(), tag: req.tag, beat: 1'b0});
         end else begin
+          read_ops_seen++;
           rdat_ev.push_back('{due: later(), tag: req.tag, beat: 1'b0});
           rdat_ev.push_back('{due: later() + 1, tag: req.tag, beat: 1'b1});
         end
       end
-      trk_io_req_ready <= ($urandom % 100) < req_ready_pct;
+      trk_io_req_ready   <= ($urandom % 100) < req_ready_pct;
 
       // ready reports, one per cycle
       trk_io_ready_valid <= 1'b0;
@@ -549,7 +561,7 @@ module tb_io;
         i = due_index(ready_ev);
         if (i >= 0) begin
           trk_io_ready_valid <= 1'b1;
-          trk_io_ready_tag <= ready_ev[i].tag;
+          trk_io_ready_tag   <= ready_ev[i].tag;
           tag_ready[ready_ev[i].tag] = 1'b1;
           ready_ev.delete(i);
         end
@@ -568,8 +580,12 @@ module tb_io;
           fail($sformatf("id %0d commits op %0d out of aw order", op.id, w));
         end
         if (slot_strb[tag_slot[io_trk_go_tag]] != op.strb) begin
-          fail($sformatf("op %0d committed with strobes %h, expected %h", w,
-                         slot_strb[tag_slot[io_trk_go_tag]], op.strb));
+          fail($sformatf(
+               "op %0d committed with strobes %h, expected %h",
+               w,
+               slot_strb[tag_slot[io_trk_go_tag]],
+               op.strb
+               ));
         end
         for (int b = 0; b < 64; b++) begin
           if (op.strb[b] && slot_data[tag_slot[io_trk_go_tag]][b*8+:8] != op.data[b*8+:8]) begin
@@ -593,7 +609,7 @@ module tb_io;
           int w;
           w = tag_wop[done_ev[i].tag];
           trk_io_done_valid <= 1'b1;
-          trk_io_done_tag <= done_ev[i].tag;
+          trk_io_done_tag   <= done_ev[i].tag;
           tag_busy[done_ev[i].tag] = 1'b0;
           free_slot_at[tag_slot[done_ev[i].tag]] = cycle + 2 + longint'($urandom % 20);
           void'(id_ops[wops[w].id].pop_front());
@@ -618,9 +634,9 @@ module tb_io;
         end
         if (i >= 0) begin
           mem_io_rdat_valid <= 1'b1;
-          mem_io_rdat.tag <= rdat_ev[i].tag;
-          mem_io_rdat.beat <= rdat_ev[i].beat;
-          mem_io_rdat.data <= init_beat({tag_line[rdat_ev[i].tag], rdat_ev[i].beat, 5'd0});
+          mem_io_rdat.tag   <= rdat_ev[i].tag;
+          mem_io_rdat.beat  <= rdat_ev[i].beat;
+          mem_io_rdat.data  <= init_beat({tag_line[rdat_ev[i].tag], rdat_ev[i].beat, 5'd0});
           if (rdat_ev[i].beat) begin
             tag_busy[rdat_ev[i].tag] = 1'b0;
             reads_done++;
@@ -645,6 +661,7 @@ module tb_io;
     return idle;
   endfunction
 
+  // every served line is read exactly once, and a refused burst reads nothing
   task automatic wait_idle(longint limit);
     longint start;
     start = cycle;
@@ -653,6 +670,11 @@ module tb_io;
       if (cycle - start > limit) begin
         fail("traffic did not drain");
       end
+    end
+    repeat (20) @(posedge clk);
+    if (read_ops_seen != read_ops_expected) begin
+      fail($sformatf("%0d read line operations for %0d lines read", read_ops_seen, read_ops_expected
+           ));
     end
   endtask
 
@@ -674,6 +696,8 @@ module tb_io;
     wop_done.delete();
     wop_next = 0;
     r_cur_id = -1;
+    read_ops_expected = 0;
+    read_ops_seen = 0;
   endtask
 
   task automatic random_traffic(int bursts, int ids);
@@ -796,8 +820,8 @@ module tb_io;
     random_traffic(3000, NumIds);
     wait_idle(100000);
     set_knobs(90);
-    b_ready_pct = 20;
-    r_ready_pct = 20;
+    b_ready_pct   = 20;
+    r_ready_pct   = 20;
     trk_delay_max = 10;
     random_traffic(1000, 3);
     wait_idle(100000);

@@ -15,8 +15,8 @@ module tb_mem_rd;
 
   string        name = "mem_rd";
   int unsigned  seed;
-  trk_sb_t      sb              [NumTrk];
-  bit           gen             [NumTrk];
+  trk_sb_t      sb              [  NumTrk];
+  bit           gen             [  NumTrk];
   int unsigned  ready_pct;
   int           completed;
   longint       beats_out;
@@ -24,7 +24,7 @@ module tb_mem_rd;
   longint       ar_cycle;
 
   // deferred reads from the trackers, presented in order and held until taken
-  mem_rd_disp_t defer_q         [     $];
+  mem_rd_disp_t defer_q         [       $];
   int unsigned  defer_pct;
   int           defer_accepted;
   int           defer_refused;
@@ -33,7 +33,7 @@ module tb_mem_rd;
   // read data destinations: i/o tags in use map back to their tracker
   bit           dest_mix;
   int           io_tag_trk      [NumIoOps];
-  int           dest_count      [3];
+  int           dest_count      [       3];
 
   task automatic fail(string reason);
     $display("RESULT %s FAIL %s", name, reason);

@@ -7,18 +7,18 @@ module tb_mem_wdb;
   localparam int unsigned Shared = NumWdb - NumClasses * Reserve;
   localparam longint WatchdogCycles = 100000;
 
-  string       name = "mem_wdb";
-  int unsigned seed;
+  string                    name = "mem_wdb";
+  int unsigned              seed;
 
   // beats seen at the atomic and i/o ports
-  logic [LineW-1:0] amo_line;
-  bit   [1:0]       amo_beats;
-  logic [TrkW-1:0]  amo_trk;
-  logic [LineW-1:0] io_line;
-  bit   [1:0]       io_beats;
-  logic [IoTagW-1:0] io_tag;
-  logic [63:0]      last_wstrb;
-  int               wstrb_beats;
+  logic        [ LineW-1:0] amo_line;
+  bit          [       1:0] amo_beats;
+  logic        [  TrkW-1:0] amo_trk;
+  logic        [ LineW-1:0] io_line;
+  bit          [       1:0] io_beats;
+  logic        [IoTagW-1:0] io_tag;
+  logic        [      63:0] last_wstrb;
+  int                       wstrb_beats;
 
   task automatic fail(string reason);
     $display("RESULT %s FAIL %s", name, reason);
@@ -57,7 +57,7 @@ module tb_mem_wdb;
       @(negedge clk);
       if (mem_dir_wdb_avail[cls]) begin
         slot = mem_dir_wdb_slot;
-        ok = 1'b1;
+        ok   = 1'b1;
         @(negedge clk);
         dir_mem_wdb_take_d5 = 1'b1;
         dir_mem_wdb_take_cls_d5 = cls;
@@ -85,7 +85,7 @@ module tb_mem_wdb;
                            logic [BeatW-1:0] data);
     @(negedge clk);
     rsp_mem_wdb_valid = 1'b1;
-    rsp_mem_wdb_fill = '{slot: slot, beat: beat, strb: strb, data: data};
+    rsp_mem_wdb_fill  = '{slot: slot, beat: beat, strb: strb, data: data};
     @(negedge clk);
     rsp_mem_wdb_valid = 1'b0;
   endtask
@@ -117,7 +117,7 @@ module tb_mem_wdb;
     start = wstrb_beats;
     @(negedge clk);
     trk_mem_wr_valid = 1'b1;
-    trk_mem_wr_req = '{slot: slot, line: line, write: 1'b1};
+    trk_mem_wr_req   = '{slot: slot, line: line, write: 1'b1};
     @(negedge clk);
     trk_mem_wr_valid = 1'b0;
     while (wstrb_beats < start + 2) begin
@@ -132,7 +132,13 @@ module tb_mem_wdb;
     io_beats  = 2'b00;
     @(negedge clk);
     trk_mem_fetch_valid = 1'b1;
-    trk_mem_fetch = '{slot: slot, trk: trk, dest: dest, io_tag: tag, release_slot: release_slot};
+    trk_mem_fetch = '{
+        slot: slot,
+        trk: trk,
+        dest: dest,
+        io_tag: tag,
+        release_slot: release_slot
+    };
     @(posedge clk);
     while (!mem_trk_fetch_ready) begin
       @(posedge clk);
@@ -161,11 +167,11 @@ module tb_mem_wdb;
 
   // an i/o partial write and an owner's line in one slot, in either order
   task automatic merge_case(bit io_first, logic [LaW-1:0] line);
-    logic [WdbW-1:0]  slot;
+    logic [ WdbW-1:0] slot;
     bit               ok;
     logic [LineW-1:0] mesh;
     logic [LineW-1:0] host;
-    logic [63:0]      host_strb;
+    logic [     63:0] host_strb;
     logic [LineW-1:0] expect_line;
     mesh = random_line();
     host = random_line();
@@ -195,17 +201,17 @@ module tb_mem_wdb;
   endtask
 
   initial begin
-    logic [WdbW-1:0]  slot;
-    logic [WdbW-1:0]  held      [$];
+    logic [ WdbW-1:0] slot;
+    logic [ WdbW-1:0] held       [$];
     bit               ok;
     int               io_count;
     int               core_count;
-    logic [LaW-1:0]   line;
+    logic [  LaW-1:0] line;
     logic [LineW-1:0] prior;
     logic [LineW-1:0] mesh;
     logic [LineW-1:0] second;
     logic [LineW-1:0] host;
-    logic [63:0]      strb;
+    logic [     63:0] strb;
 
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -247,10 +253,10 @@ module tb_mem_wdb;
     $display("i/o partial writes merged with owner data in both orders");
 
     // partial i/o write alone: wstrb from the mask, other bytes kept in memory
-    line = LaW'(42'h200);
+    line  = LaW'(42'h200);
     prior = u_mem.peek(line);
-    host = random_line();
-    strb = {$urandom, $urandom};
+    host  = random_line();
+    strb  = {$urandom, $urandom};
     io_take(slot, ok);
     io_fill(slot, 1'b0, strb[31:0], host[255:0]);
     io_fill(slot, 1'b1, strb[63:32], host[511:256]);
@@ -263,10 +269,10 @@ module tb_mem_wdb;
     end
 
     // mesh data fills only bytes not yet written
-    line = LaW'(42'h201);
-    mesh = random_line();
+    line   = LaW'(42'h201);
+    mesh   = random_line();
     second = random_line();
-    strb = {$urandom, $urandom};
+    strb   = {$urandom, $urandom};
     dir_take(CLS_EVICT, slot, ok);
     mesh_fill(slot, 1'b0, strb[31:0], mesh[255:0]);
     mesh_fill(slot, 1'b1, strb[63:32], mesh[511:256]);
@@ -295,7 +301,7 @@ module tb_mem_wdb;
     end
     @(negedge clk);
     amo_mem_wdb_fill_valid = 1'b0;
-    io_mem_wdb_fill_valid = 1'b0;
+    io_mem_wdb_fill_valid  = 1'b0;
     write_line(slot, line);
     if (u_mem.peek(line) != merge(mesh, '0, '0, host, {32'h0000_ff00, 32'h0})) begin
       fail("atomic bytes not applied over the owner's line");
@@ -309,16 +315,18 @@ module tb_mem_wdb;
     mesh_fill(slot, 1'b1, '1, mesh[511:256]);
     amo_fill(slot, 1'b0, 32'h0000_000f, host[255:0]);
     fetch(slot, RD_DEST_AMO, TrkW'(77), '0, 1'b0);
-    if (amo_beats != 2'b11 || amo_trk != TrkW'(77) ||
-        amo_line != merge(mesh, '0, '0, host, 64'hf)) begin
+    if (amo_beats != 2'b11 || amo_trk != TrkW'(77) || amo_line != merge(
+            mesh, '0, '0, host, 64'hf
+        )) begin
       fail("fetch to the atomic unit");
     end
     if (u_mem_wr_free(slot)) begin
       fail("fetched line freed without release");
     end
     fetch(slot, RD_DEST_IO, '0, IoTagW'(9), 1'b1);
-    if (io_beats != 2'b11 || io_tag != IoTagW'(9) || io_line != merge(mesh, '0, '0, host, 64'hf))
-    begin
+    if (io_beats != 2'b11 || io_tag != IoTagW'(9) || io_line != merge(
+            mesh, '0, '0, host, 64'hf
+        )) begin
       fail("fetch to the bridge");
     end
     if (!u_mem_wr_free(slot)) begin
@@ -355,7 +363,7 @@ module tb_mem_wdb;
     foreach (held[i]) begin
       @(negedge clk);
       trk_mem_wr_valid = 1'b1;
-      trk_mem_wr_req = '{slot: held[i], line: '0, write: 1'b0};
+      trk_mem_wr_req   = '{slot: held[i], line: '0, write: 1'b0};
     end
     @(negedge clk);
     trk_mem_wr_valid = 1'b0;

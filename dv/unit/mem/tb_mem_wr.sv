@@ -171,7 +171,8 @@ module tb_mem_wr;
 
       // offer checked against slot releases seen at the ports
       dir_mem_wdb_take_d5 <= 1'b0;
-      if (mem_dir_wdb_avail[CLS_CORE]) begin
+      // the pipeline never takes lines in two consecutive cycles
+      if (mem_dir_wdb_avail[CLS_CORE] && !dir_mem_wdb_take_d5) begin
         if (slot_busy[mem_dir_wdb_slot]) begin
           fail($sformatf("slot %0d offered while in use", mem_dir_wdb_slot));
         end
