@@ -882,19 +882,21 @@ commits are ordered.
 Reads
 ~~~~~
 
-Accepted ARs enter a table of ``IoRdBursts`` bursts in AR order. The oldest
-burst not yet issued is split into line operations, one per cycle, each with a
-free read tag, and the tags are recorded with the burst. Read data
-(``mem_io_rdat``) is written into a read buffer of two beats per tag and
-marked arrived. The bursts are returned one at a time in AR order across all
-IDs, which satisfies the per-ID order. A beat is read from the buffer once it
-has arrived and the four-entry R queue has room, so a burst's beats are never
-interleaved with another burst's. A refused burst returns its beats with zero
-data and SLVERR. A tag is freed once its burst has used it and both of its
-beats have arrived.
+Accepted ARs enter a table of ``IoRdBursts`` bursts, and a queue keeps their
+AR order for issue. The oldest burst not yet issued is split into line
+operations, one per cycle, each with a free read tag, and the tags are
+recorded with the burst. Read data (``mem_io_rdat``) is written into a read
+buffer of two beats per tag and marked arrived.
 
-Because reads return in AR order across IDs, a read that waits for a busy
-line holds back later reads of other IDs. The specification allows this.
+Bursts are returned one at a time. Each table entry records which entries are
+older. The next burst is the oldest one that is fully issued, has no older
+burst of its ID in the table, and has its first beat in. It is chosen while
+the current burst sends its last beat, so bursts follow each other without a
+gap, except that a burst waits one cycle when it follows a burst of its own
+ID. A beat is read from the buffer once it has arrived and the four-entry R
+queue has room, so a burst's beats are never interleaved with another burst's.
+A refused burst returns its beats with zero data and SLVERR. A tag is freed
+once its burst has used it and both of its beats have arrived.
 
 Output arbitration
 ------------------

@@ -71,26 +71,28 @@ module lhn_io_rd
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [            1:0]                            req_count;
   logic                                                  r_push_ready;
+  logic                                                  issue_push_ready;
+  logic     [BurstCountW-1:0]                            issue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                                  up_q;
 
-  // burst table, in ar order
+  // burst table
+  logic     [     Bursts-1:0]                            valid_q;
+  logic     [     Bursts-1:0]                            issued_q;
+  logic     [     Bursts-1:0][      Bursts-1:0]          older_q;
   burst_t   [     Bursts-1:0]                            burst_q;
   logic     [     Bursts-1:0][      MaxOps-1:0][OpW-1:0] burst_op_q;
-  logic     [     BurstW-1:0]                            alloc_ptr_q;
-  logic     [     BurstW-1:0]                            issue_ptr_q;
-  logic     [     BurstW-1:0]                            ret_ptr_q;
-  logic     [BurstCountW-1:0]                            held_q;
-  logic     [BurstCountW-1:0]                            unissued_q;
+  logic     [     BurstW-1:0]                            alloc_entry;
   logic                                                  ar_fire;
   burst_t                                                ar_burst;
 
-  // issue of line operations
+  // issue of line operations, in ar order
   // issue and return each use their own fields of the burst record
   /* verilator lint_off UNUSEDSIGNAL */
   burst_t                                                issue_burst;
   logic                                                  issue_pending;
+  logic     [     BurstW-1:0]                            issue_entry;
   logic     [   OpIndexW-1:0]                            issue_index_q;
   logic     [   OpIndexW-1:0]                            issue_last_index;
   logic                                                  issue_line_op;
@@ -107,10 +109,20 @@ module lhn_io_rd
   logic     [     NumOps-1:0][BeatsPerLine-1:0]          op_arrived_q;
   logic     [     NumOps-1:0]                            op_free;
 
+  // choice of the next burst to return
+  logic     [     Bursts-1:0]                            same_id_older;
+  logic     [     Bursts-1:0]                            first_ready;
+  logic     [     Bursts-1:0]                            ret_cand;
+  logic     [     Bursts-1:0]                            ret_pick;
+  logic                                                  ret_pick_valid;
+  logic     [     BurstW-1:0]                            ret_pick_entry;
+  logic                                                  ret_load;
+
   // return
   burst_t                                                ret_burst;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                  ret_pending;
+  logic                                                  ret_active_q;
+  logic     [     BurstW-1:0]                            ret_entry_q;
   logic     [            7:0]                            ret_beat_q;
   logic     [            3:0]                            ret_pos;
   logic     [        OpW-1:0]                            ret_op;
@@ -120,6 +132,7 @@ module lhn_io_rd
   logic                                                  ret_data_ready;
   logic                                                  ret_room;
   logic                                                  ret_step;
+  logic                                                  ret_finish;
   logic     [    RCountW-1:0]                            r_count;
   logic                                                  rd_valid_q;
   logic                                                  rd_zero_q;
@@ -146,18 +159,65 @@ module lhn_io_rd
       (io_hn_araddr[4:0] != '0) || (io_hn_arlen > 8'(MaxLen)) ||
       ((8'(io_hn_araddr[11:5]) + 8'(io_hn_arlen[2:0])) > 8'd127);
 
-  assign hn_io_arready = up_q && (held_q != BurstCountW'(Bursts));
+  assign hn_io_arready = up_q && (valid_q != '1);
   assign ar_fire = io_hn_arvalid && hn_io_arready;
 
-  always_ff @(posedge clk) begin
-    if (ar_fire) begin
-      burst_q[alloc_ptr_q] <= ar_burst;
+  always_comb begin
+    alloc_entry = '0;
+    for (int e = Bursts - 1; e >= 0; e--) begin
+      if (!valid_q[e]) begin
+        alloc_entry = BurstW'(e);
+      end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (ar_fire) begin
+      burst_q[alloc_entry] <= ar_burst;
+    end
+  end
+
+  // a new burst is younger than every burst held
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q  <= '0;
+      issued_q <= '0;
+      older_q  <= '0;
+    end else begin
+      if (ret_finish) begin
+        valid_q[ret_entry_q] <= 1'b0;
+      end
+      if (issue_done) begin
+        issued_q[issue_entry] <= 1'b1;
+      end
+      if (ar_fire) begin
+        valid_q[alloc_entry]  <= 1'b1;
+        issued_q[alloc_entry] <= 1'b0;
+        older_q[alloc_entry]  <= valid_q;
+        for (int e = 0; e < Bursts; e++) begin
+          older_q[e][alloc_entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  lhn_fifo #(
+      .Width(BurstW),
+      .Depth(Bursts)
+  ) u_issue_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(ar_fire),
+      .push_data (alloc_entry),
+      .push_ready(issue_push_ready),
+      .pop_valid (issue_pending),
+      .pop_data  (issue_entry),
+      .pop_ready (issue_done),
+      .count     (issue_count)
+  );
+
   // issue: one line operation per cycle from the oldest burst not yet issued
-  assign issue_burst = burst_q[issue_ptr_q];
-  assign issue_pending = (unissued_q != '0);
+  assign issue_burst = burst_q[issue_entry];
   assign issue_last_index = OpIndexW'((4'(issue_burst.start) + 4'(issue_burst.len[2:0])) >> 1);
   assign issue_line_op = issue_pending && !issue_burst.err && op_any_free && req_push_ready;
   assign issue_done = issue_pending && (issue_burst.err ||
@@ -198,58 +258,73 @@ module lhn_io_rd
 
   always_ff @(posedge clk) begin
     if (issue_line_op) begin
-      burst_op_q[issue_ptr_q][issue_index_q] <= op_new;
+      burst_op_q[issue_entry][issue_index_q] <= op_new;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_ptr_q <= '0;
-      issue_ptr_q <= '0;
-      ret_ptr_q <= '0;
-      held_q <= '0;
-      unissued_q <= '0;
       issue_index_q <= '0;
-    end else begin
-      if (ar_fire) begin
-        alloc_ptr_q <= alloc_ptr_q + BurstW'(1);
+    end else if (issue_done) begin
+      issue_index_q <= '0;
+    end else if (issue_line_op) begin
+      issue_index_q <= issue_index_q + OpIndexW'(1);
+    end
+  end
+
+  // next burst: the oldest issued burst that is the oldest of its id and whose
+  // first beat is in; the burst being returned is not a candidate
+  always_comb begin
+    for (int e = 0; e < Bursts; e++) begin
+      same_id_older[e] = 1'b0;
+      for (int f = 0; f < Bursts; f++) begin
+        if (older_q[e][f] && valid_q[f] && (burst_q[f].id == burst_q[e].id)) begin
+          same_id_older[e] = 1'b1;
+        end
       end
-      if (issue_done) begin
-        issue_ptr_q   <= issue_ptr_q + BurstW'(1);
-        issue_index_q <= '0;
-      end else if (issue_line_op) begin
-        issue_index_q <= issue_index_q + OpIndexW'(1);
-      end
-      if (ret_step && ret_last) begin
-        ret_ptr_q <= ret_ptr_q + BurstW'(1);
-      end
-      if (ar_fire != (ret_step && ret_last)) begin
-        held_q <= ar_fire ? held_q + BurstCountW'(1) : held_q - BurstCountW'(1);
-      end
-      if (ar_fire != issue_done) begin
-        unissued_q <= ar_fire ? unissued_q + BurstCountW'(1) : unissued_q - BurstCountW'(1);
+      first_ready[e] = burst_q[e].err || op_arrived_q[burst_op_q[e][0]][burst_q[e].start];
+      ret_cand[e] = valid_q[e] && issued_q[e] && !same_id_older[e] && first_ready[e] &&
+          !(ret_active_q && (ret_entry_q == BurstW'(e)));
+    end
+    for (int e = 0; e < Bursts; e++) begin
+      ret_pick[e] = ret_cand[e] && ((ret_cand & older_q[e]) == '0);
+    end
+  end
+
+  assign ret_pick_valid = (ret_pick != '0);
+
+  always_comb begin
+    ret_pick_entry = '0;
+    for (int e = 0; e < Bursts; e++) begin
+      if (ret_pick[e]) begin
+        ret_pick_entry = ret_pick_entry | BurstW'(e);
       end
     end
   end
 
-  // return: beats of the oldest burst, in order, once every operation is issued
-  assign ret_burst = burst_q[ret_ptr_q];
-  assign ret_pending = (held_q != unissued_q);
+  // return: beats of one burst in order, the next burst chosen as it ends
+  assign ret_burst = burst_q[ret_entry_q];
   assign ret_pos = 4'(ret_burst.start) + 4'(ret_beat_q[2:0]);
   assign ret_line_beat = ret_pos[0];
-  assign ret_op = burst_op_q[ret_ptr_q][OpIndexW'(ret_pos[3:1])];
+  assign ret_op = burst_op_q[ret_entry_q][OpIndexW'(ret_pos[3:1])];
   assign ret_last = (ret_beat_q == ret_burst.len);
   assign ret_op_last = ret_line_beat || ret_last;
   assign ret_data_ready = ret_burst.err || op_arrived_q[ret_op][ret_line_beat];
   assign ret_room = (r_count + RCountW'(rd_valid_q)) <= RCountW'(RDepth - 2);
-  assign ret_step = ret_pending && ret_data_ready && ret_room;
+  assign ret_step = ret_active_q && ret_data_ready && ret_room;
+  assign ret_finish = ret_step && ret_last;
+  assign ret_load = !ret_active_q || ret_finish;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ret_beat_q <= '0;
-      rd_valid_q <= 1'b0;
+      ret_active_q <= 1'b0;
+      ret_beat_q   <= '0;
+      rd_valid_q   <= 1'b0;
     end else begin
       rd_valid_q <= ret_step;
+      if (ret_load) begin
+        ret_active_q <= ret_pick_valid;
+      end
       if (ret_step) begin
         ret_beat_q <= ret_last ? '0 : ret_beat_q + 8'd1;
       end
@@ -257,6 +332,9 @@ module lhn_io_rd
   end
 
   always_ff @(posedge clk) begin
+    if (ret_load && ret_pick_valid) begin
+      ret_entry_q <= ret_pick_entry;
+    end
     if (ret_step) begin
       rd_zero_q <= ret_burst.err;
       rd_id_q   <= ret_burst.id;

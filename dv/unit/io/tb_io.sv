@@ -42,6 +42,7 @@ module tb_io;
     bit                  err;
     logic [7:0]          len;
     logic [AxiAddrW-1:0] addr;
+    int                  seq;
   } rburst_t;
 
   typedef struct {
@@ -156,6 +157,9 @@ module tb_io;
   int                         writes_done;
   int                         read_ops_expected;
   int                         read_ops_seen;
+  int                         ar_seq;
+  int                         r_done_seq;
+  int                         r_passes;
   int                         reads_done;
   int                         wr_bursts_done;
   int                         rd_bursts_done;
@@ -284,6 +288,7 @@ module tb_io;
     rb.err  = shape.err;
     rb.len  = shape.len;
     rb.addr = shape.addr;
+    rb.seq  = ar_seq++;
     if (!shape.err) begin
       read_ops_expected += (int'(shape.addr[5]) + int'(shape.len)) / 2 + 1;
     end
@@ -419,6 +424,12 @@ module tb_io;
       r_cur_beat++;
       if (hn_io_rlast) begin
         void'(rb_pending[r_cur_id].pop_front());
+        // a burst returned after a younger one of another id
+        if (rb.seq < r_done_seq) begin
+          r_passes++;
+        end else begin
+          r_done_seq = rb.seq;
+        end
         if (rb.err) begin
           err_r++;
         end
@@ -698,6 +709,8 @@ module tb_io;
     r_cur_id = -1;
     read_ops_expected = 0;
     read_ops_seen = 0;
+    ar_seq = 0;
+    r_done_seq = -1;
   endtask
 
   task automatic random_traffic(int bursts, int ids);
@@ -840,10 +853,10 @@ module tb_io;
 
     $display("writes: %0d bursts, %0d lines (%0d full, %0d partial), %0d bursts over lines",
              wr_bursts_done, writes_done, full_ops, partial_ops, multi_line);
-    $display("reads: %0d bursts, %0d lines; %0d b and %0d r stall cycles", rd_bursts_done,
-             reads_done, b_stalls, r_stalls);
+    $display("reads: %0d bursts, %0d lines, %0d ahead of older ids; %0d b and %0d r stalls",
+             rd_bursts_done, reads_done, r_passes, b_stalls, r_stalls);
     if (full_ops < 100 || partial_ops < 100 || multi_line < 100 || b_stalls < 100 ||
-        r_stalls < 100) begin
+        r_stalls < 100 || r_passes < 100) begin
       fail("too little traffic of some kind");
     end
     $display("RESULT %s PASS", name);
