@@ -325,8 +325,10 @@ The ``hn_mem_*`` and ``mem_hn_*`` ports are an AXI4 master with 48-bit
 addresses, 256-bit data and 7-bit IDs. Every transfer is one 64-byte line, an
 INCR burst of two beats (``AxLEN`` 1, ``AxSIZE`` 5). ARID is the tracker number
 and ``hn_mem_rready`` is held high, so the memory may return read data of
-different IDs in any order and interleaved. AWID is the write data buffer slot.
-Writes to one line are issued one at a time, and a read of a line waits while
+different IDs in any order and interleaved. AWID is the write data buffer
+slot. WSTRB marks the bytes written into that slot (a partial I/O write
+without an owner leaves the other bytes clear), and the memory must keep the
+bytes whose strobe is clear. Writes to one line are issued one at a time, and a read of a line waits while
 a write to it awaits BRESP. A non-OKAY response is not expected and is ignored.
 
 AXI4 I/O slave
