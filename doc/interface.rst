@@ -490,9 +490,9 @@ Ordering
        gives it, so a read line operation returns either all or none of the
        bytes of one write line operation.
 
-Same-ID writes have their invalidations made at the same time, and only their
-commits are ordered, so a stream of same-ID writes to different lines
-overlaps its coherence work.
+The invalidations of same-ID writes run concurrently and only their commits
+are ordered, so a stream of same-ID writes to different lines overlaps its
+coherence work.
 
 Outstanding transfers and backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -528,10 +528,10 @@ shares the home's trackers with the cores and is limited by the I/O quota
 Reset
 ~~~~~
 
-While reset is asserted every ready and valid output of the port is low. The
-ready outputs rise after the third rising edge of ``clk`` after ``rst_n``
-rises, one edge after the internal reset ends, so the first transfer completes
-on the fourth edge at the earliest. An address or data beat presented earlier
+While reset is asserted every ready and valid output of the port is low.
+``hn_io_awready`` and ``hn_io_arready`` rise after the third rising edge of
+``clk`` after ``rst_n`` rises, one edge after the internal reset ends, so the
+first address is taken on the fourth edge at the earliest. An address or data beat presented earlier
 is held by the master, as AXI4 requires, and is accepted then. Line operations
 wait inside the block while the directory is cleared after reset and run once
 the clear has finished. A reset in mid-traffic drops every burst in flight
