@@ -31,4 +31,7 @@ rtl/lhn_mem_wr.sv
 rtl/lhn_mem_if.sv
 rtl/lhn_ctrl_seq.sv
 rtl/lhn_ctrl.sv
+rtl/lhn_io_wr.sv
+rtl/lhn_io_rd.sv
+rtl/lhn_io_bridge.sv
 rtl/lhn_top.sv

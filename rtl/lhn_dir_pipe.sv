@@ -48,6 +48,7 @@ module lhn_dir_pipe
     output logic         dir_mem_rd_valid_d5,
     output mem_rd_disp_t dir_mem_rd_d5,
     output logic         dir_mem_wdb_take_d5,
+    output cls_e         dir_mem_wdb_take_cls_d5,
 
     // walk pass results
     output logic            dir_bi_walk_valid_d5,
@@ -271,6 +272,8 @@ module lhn_dir_pipe
   logic         [ NumPtrs-1:0]               inv_valid_d5;
   logic         [ NumPtrs-1:0][   CoreW-1:0] inv_core_d5;
   logic                                      take_d5;
+  cls_e                                      take_cls_d5;
+  cls_e                                      slot_cls_d4;
   logic                                      bi_d5;
   logic         [    WayW-1:0]               victim_way_d5;
   logic         [     LaW-1:0]               victim_line_d5;
@@ -622,7 +625,9 @@ module lhn_dir_pipe
 
   // The slot offered in d4 is the one taken in d5, so a slot that the d5
   // operation takes in this cycle is not free for the d4 operation.
-  assign slot_free_d4 = mem_dir_wdb_avail[issue_d4.cls] && !take_d5;
+  // a victim's dirty data lands in an eviction-class line
+  assign slot_cls_d4 = (victim_slot_d4 || pass_d4) ? CLS_EVICT : issue_d4.cls;
+  assign slot_free_d4 = mem_dir_wdb_avail[slot_cls_d4] && !take_d5;
 
   assign needs_bi_d4 = alloc_d4 && victim_valid_d4;
   assign victim_slot_d4 = needs_bi_d4 && victim_owner_d4;
@@ -719,6 +724,7 @@ module lhn_dir_pipe
       entry_write_d5 <= 1'b0;
       way_line_d5 <= 1'b0;
       take_d5 <= 1'b0;
+      take_cls_d5 <= CLS_CORE;
       bi_d5 <= 1'b0;
       disp_d5 <= DISP_REPLAY;
     end else begin
@@ -729,6 +735,7 @@ module lhn_dir_pipe
       entry_write_d5 <= write_d4 && way_write_d4;
       way_line_d5 <= valid_d4 && way_line_d4;
       take_d5 <= (active_d4 && (op_take_d4 || victim_slot_d4)) || (pass_claim_d4 && pass_slot_d4);
+      take_cls_d5 <= slot_cls_d4;
       bi_d5 <= (active_d4 && needs_bi_d4) || pass_claim_d4;
       if (valid_d4) begin
         disp_d5 <= disp_d4;
@@ -947,5 +954,6 @@ module lhn_dir_pipe
   assign dir_mem_rd_valid_d5 = active_d5 && mem_read_d5;
   assign dir_mem_rd_d5 = mem_rd_d5;
   assign dir_mem_wdb_take_d5 = take_d5;
+  assign dir_mem_wdb_take_cls_d5 = take_cls_d5;
 
 endmodule

@@ -73,9 +73,6 @@ module lhn_top
     input  logic                mem_hn_rlast,
     output logic                hn_mem_rready,
 
-    // the i/o bridge is not built, so its inputs are unused
-    /* verilator lint_off UNUSEDSIGNAL */
-
     // i/o slave, write address
     input  logic                io_hn_awvalid,
     input  logic [   IoIdW-1:0] io_hn_awid,
@@ -114,7 +111,6 @@ module lhn_top
     output logic [         1:0] hn_io_rresp,
     output logic                hn_io_rlast,
     input  logic                io_hn_rready,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // apb
     input  logic                apb_hn_psel,
@@ -267,6 +263,17 @@ module lhn_top
   logic                                     trk_io_done_valid;
   logic          [    IoTagW-1:0]           trk_io_done_tag;
 
+  // i/o bridge to the memory interface
+  logic                                     mem_io_rdat_valid;
+  io_rdat_t                                 mem_io_rdat;
+  logic                                     mem_io_wdb_avail;
+  logic          [      WdbW-1:0]           mem_io_wdb_slot;
+  logic                                     io_mem_wdb_take;
+  logic                                     io_mem_wdb_fill_valid;
+  wdb_fill_t                                io_mem_wdb_fill;
+  logic                                     mem_io_wdb_fill_ready;
+  cls_e                                     dir_mem_wdb_take_cls_d5;
+
   // atomic unit
   logic                                     trk_amo_alloc_valid;
   logic          [      TrkW-1:0]           trk_amo_alloc_trk;
@@ -285,7 +292,6 @@ module lhn_top
   logic                                     amo_out_dat_valid;
   dat_flit_t                                amo_out_dat_flit;
   logic                                     out_amo_dat_ready;
-  logic                                     mem_wdb_avail_shared;
 
   // control block
   quota_t                                   ctrl_trk_quota;
@@ -446,49 +452,50 @@ module lhn_top
   );
 
   lhn_dir_pipe u_dir_pipe (
-      .clk                   (clk),
-      .rst_n                 (rst_sync_n),
-      .dir_init_done         (dir_init_done),
-      .ctrl_dir_retired_ways (ctrl_dir_retired_ways),
-      .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
-      .trk_dir_issue_d1      (trk_dir_issue_d1),
-      .trk_dir_locked_ways_d2(trk_dir_locked_ways_d2),
-      .trk_dir_held_ways_d2  (trk_dir_held_ways_d2),
-      .trk_dir_held_tags_d2  (trk_dir_held_tags_d2),
-      .trk_dir_lock_held_d4  (trk_dir_lock_held_d4),
-      .trk_dir_bi_avail      (trk_dir_bi_avail),
-      .trk_dir_bi_htag       (trk_dir_bi_htag),
-      .trk_dir_pass_valid_d1 (trk_dir_pass_valid_d1),
-      .trk_dir_walk_ways_d2  (trk_dir_walk_ways_d2),
-      .trk_dir_walk_room     (trk_dir_walk_room),
-      .mem_dir_wdb_avail     (mem_dir_wdb_avail),
-      .mem_dir_wdb_slot      (mem_dir_wdb_slot),
-      .dir_trk_hazard_d4     (dir_trk_hazard_d4),
-      .dir_trk_bi_claim_d4   (dir_trk_bi_claim_d4),
-      .dir_trk_bi_queue_d4   (dir_trk_bi_queue_d4),
-      .dir_trk_bi_line_d4    (dir_trk_bi_line_d4),
-      .dir_trk_bi_way_d4     (dir_trk_bi_way_d4),
-      .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
-      .dir_trk_disp_d5       (dir_trk_disp_d5),
-      .dir_trk_way_line_d5   (dir_trk_way_line_d5),
-      .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
-      .dir_trk_bi_d5         (dir_trk_bi_d5),
-      .dir_snp_valid_d5      (dir_snp_valid_d5),
-      .dir_snp_disp_d5       (dir_snp_disp_d5),
-      .dir_bi_valid_d5       (dir_bi_valid_d5),
-      .dir_bi_snp_d5         (dir_bi_snp_d5),
-      .dir_mem_rd_valid_d5   (dir_mem_rd_valid_d5),
-      .dir_mem_rd_d5         (dir_mem_rd_d5),
-      .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5),
-      .dir_bi_walk_valid_d5  (dir_bi_walk_valid_d5),
-      .dir_bi_walk_replay_d5 (dir_bi_walk_replay_d5),
-      .dir_bi_walk_set_d5    (dir_bi_walk_set_d5),
-      .dir_bi_walk_left_d5   (dir_bi_walk_left_d5),
-      .dir_ctrl_ecc_valid    (dir_ctrl_ecc_valid),
-      .dir_ctrl_ecc          (dir_ctrl_ecc),
-      .ctrl_dir_inject_valid (ctrl_dir_inject_valid),
-      .ctrl_dir_inject       (ctrl_dir_inject),
-      .dir_ctrl_inject_done  (dir_ctrl_inject_done)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .dir_init_done          (dir_init_done),
+      .ctrl_dir_retired_ways  (ctrl_dir_retired_ways),
+      .trk_dir_issue_valid_d1 (trk_dir_issue_valid_d1),
+      .trk_dir_issue_d1       (trk_dir_issue_d1),
+      .trk_dir_locked_ways_d2 (trk_dir_locked_ways_d2),
+      .trk_dir_held_ways_d2   (trk_dir_held_ways_d2),
+      .trk_dir_held_tags_d2   (trk_dir_held_tags_d2),
+      .trk_dir_lock_held_d4   (trk_dir_lock_held_d4),
+      .trk_dir_bi_avail       (trk_dir_bi_avail),
+      .trk_dir_bi_htag        (trk_dir_bi_htag),
+      .trk_dir_pass_valid_d1  (trk_dir_pass_valid_d1),
+      .trk_dir_walk_ways_d2   (trk_dir_walk_ways_d2),
+      .trk_dir_walk_room      (trk_dir_walk_room),
+      .mem_dir_wdb_avail      (mem_dir_wdb_avail),
+      .mem_dir_wdb_slot       (mem_dir_wdb_slot),
+      .dir_trk_hazard_d4      (dir_trk_hazard_d4),
+      .dir_trk_bi_claim_d4    (dir_trk_bi_claim_d4),
+      .dir_trk_bi_queue_d4    (dir_trk_bi_queue_d4),
+      .dir_trk_bi_line_d4     (dir_trk_bi_line_d4),
+      .dir_trk_bi_way_d4      (dir_trk_bi_way_d4),
+      .dir_trk_disp_valid_d5  (dir_trk_disp_valid_d5),
+      .dir_trk_disp_d5        (dir_trk_disp_d5),
+      .dir_trk_way_line_d5    (dir_trk_way_line_d5),
+      .dir_trk_bi_valid_d5    (dir_trk_bi_valid_d5),
+      .dir_trk_bi_d5          (dir_trk_bi_d5),
+      .dir_snp_valid_d5       (dir_snp_valid_d5),
+      .dir_snp_disp_d5        (dir_snp_disp_d5),
+      .dir_bi_valid_d5        (dir_bi_valid_d5),
+      .dir_bi_snp_d5          (dir_bi_snp_d5),
+      .dir_mem_rd_valid_d5    (dir_mem_rd_valid_d5),
+      .dir_mem_rd_d5          (dir_mem_rd_d5),
+      .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
+      .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
+      .dir_bi_walk_valid_d5   (dir_bi_walk_valid_d5),
+      .dir_bi_walk_replay_d5  (dir_bi_walk_replay_d5),
+      .dir_bi_walk_set_d5     (dir_bi_walk_set_d5),
+      .dir_bi_walk_left_d5    (dir_bi_walk_left_d5),
+      .dir_ctrl_ecc_valid     (dir_ctrl_ecc_valid),
+      .dir_ctrl_ecc           (dir_ctrl_ecc),
+      .ctrl_dir_inject_valid  (ctrl_dir_inject_valid),
+      .ctrl_dir_inject        (ctrl_dir_inject),
+      .dir_ctrl_inject_done   (dir_ctrl_inject_done)
   );
 
   lhn_bi_engine u_bi_engine (
@@ -572,55 +579,73 @@ module lhn_top
   );
 
   lhn_mem_if u_mem_if (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .dir_mem_rd_valid_d5(dir_mem_rd_valid_d5),
-      .dir_mem_rd_d5      (dir_mem_rd_d5),
-      .dir_mem_wdb_take_d5(dir_mem_wdb_take_d5),
-      .mem_dir_wdb_avail  (mem_wdb_avail_shared),
-      .mem_dir_wdb_slot   (mem_dir_wdb_slot),
-      .rsp_mem_wdb_valid  (rsp_mem_wdb_valid),
-      .rsp_mem_wdb_fill   (rsp_mem_wdb_fill),
-      .trk_mem_wr_valid   (trk_mem_wr_valid),
-      .trk_mem_wr_req     (trk_mem_wr_req),
-      .mem_trk_wr_ready   (mem_trk_wr_ready),
-      .trk_mem_rd_valid   (trk_mem_rd_valid),
-      .trk_mem_rd         (trk_mem_rd),
-      .mem_trk_rd_ready   (mem_trk_rd_ready),
-      .mem_trk_sent_valid (mem_trk_sent_valid),
-      .mem_trk_sent_trk   (mem_trk_sent_trk),
-      .mem_out_dat_valid  (mem_out_dat_valid),
-      .mem_out_dat_flit   (mem_out_dat_flit),
-      .out_mem_dat_ready  (out_mem_dat_ready),
-      .hn_mem_awvalid     (hn_mem_awvalid),
-      .hn_mem_awid        (hn_mem_awid),
-      .hn_mem_awaddr      (hn_mem_awaddr),
-      .hn_mem_awlen       (hn_mem_awlen),
-      .hn_mem_awsize      (hn_mem_awsize),
-      .hn_mem_awburst     (hn_mem_awburst),
-      .mem_hn_awready     (mem_hn_awready),
-      .hn_mem_wvalid      (hn_mem_wvalid),
-      .hn_mem_wdata       (hn_mem_wdata),
-      .hn_mem_wstrb       (hn_mem_wstrb),
-      .hn_mem_wlast       (hn_mem_wlast),
-      .mem_hn_wready      (mem_hn_wready),
-      .mem_hn_bvalid      (mem_hn_bvalid),
-      .mem_hn_bid         (mem_hn_bid),
-      .mem_hn_bresp       (mem_hn_bresp),
-      .hn_mem_bready      (hn_mem_bready),
-      .hn_mem_arvalid     (hn_mem_arvalid),
-      .hn_mem_arid        (hn_mem_arid),
-      .hn_mem_araddr      (hn_mem_araddr),
-      .hn_mem_arlen       (hn_mem_arlen),
-      .hn_mem_arsize      (hn_mem_arsize),
-      .hn_mem_arburst     (hn_mem_arburst),
-      .mem_hn_arready     (mem_hn_arready),
-      .mem_hn_rvalid      (mem_hn_rvalid),
-      .mem_hn_rid         (mem_hn_rid),
-      .mem_hn_rdata       (mem_hn_rdata),
-      .mem_hn_rresp       (mem_hn_rresp),
-      .mem_hn_rlast       (mem_hn_rlast),
-      .hn_mem_rready      (hn_mem_rready)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .dir_mem_rd_valid_d5    (dir_mem_rd_valid_d5),
+      .dir_mem_rd_d5          (dir_mem_rd_d5),
+      .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
+      .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
+      .mem_dir_wdb_avail      (mem_dir_wdb_avail),
+      .mem_dir_wdb_slot       (mem_dir_wdb_slot),
+      .rsp_mem_wdb_valid      (rsp_mem_wdb_valid),
+      .rsp_mem_wdb_fill       (rsp_mem_wdb_fill),
+      .mem_io_wdb_avail       (mem_io_wdb_avail),
+      .mem_io_wdb_slot        (mem_io_wdb_slot),
+      .io_mem_wdb_take        (io_mem_wdb_take),
+      .io_mem_wdb_fill_valid  (io_mem_wdb_fill_valid),
+      .io_mem_wdb_fill        (io_mem_wdb_fill),
+      .mem_io_wdb_fill_ready  (mem_io_wdb_fill_ready),
+      .mem_io_rdat_valid      (mem_io_rdat_valid),
+      .mem_io_rdat            (mem_io_rdat),
+      .amo_mem_wdb_fill_valid (amo_mem_wdb_fill_valid),
+      .amo_mem_wdb_fill       (amo_mem_wdb_fill),
+      .mem_amo_rdat_valid     (mem_amo_rdat_valid),
+      .mem_amo_rdat_trk       (mem_amo_rdat_trk),
+      .mem_amo_rdat_beat      (mem_amo_rdat_beat),
+      .mem_amo_rdat_data      (mem_amo_rdat_data),
+      .trk_mem_wr_valid       (trk_mem_wr_valid),
+      .trk_mem_wr_req         (trk_mem_wr_req),
+      .mem_trk_wr_ready       (mem_trk_wr_ready),
+      .trk_mem_rd_valid       (trk_mem_rd_valid),
+      .trk_mem_rd             (trk_mem_rd),
+      .mem_trk_rd_ready       (mem_trk_rd_ready),
+      .mem_trk_sent_valid     (mem_trk_sent_valid),
+      .mem_trk_sent_trk       (mem_trk_sent_trk),
+      .trk_mem_fetch_valid    (trk_mem_fetch_valid),
+      .trk_mem_fetch          (trk_mem_fetch),
+      .mem_trk_fetch_ready    (mem_trk_fetch_ready),
+      .mem_out_dat_valid      (mem_out_dat_valid),
+      .mem_out_dat_flit       (mem_out_dat_flit),
+      .out_mem_dat_ready      (out_mem_dat_ready),
+      .hn_mem_awvalid         (hn_mem_awvalid),
+      .hn_mem_awid            (hn_mem_awid),
+      .hn_mem_awaddr          (hn_mem_awaddr),
+      .hn_mem_awlen           (hn_mem_awlen),
+      .hn_mem_awsize          (hn_mem_awsize),
+      .hn_mem_awburst         (hn_mem_awburst),
+      .mem_hn_awready         (mem_hn_awready),
+      .hn_mem_wvalid          (hn_mem_wvalid),
+      .hn_mem_wdata           (hn_mem_wdata),
+      .hn_mem_wstrb           (hn_mem_wstrb),
+      .hn_mem_wlast           (hn_mem_wlast),
+      .mem_hn_wready          (mem_hn_wready),
+      .mem_hn_bvalid          (mem_hn_bvalid),
+      .mem_hn_bid             (mem_hn_bid),
+      .mem_hn_bresp           (mem_hn_bresp),
+      .hn_mem_bready          (hn_mem_bready),
+      .hn_mem_arvalid         (hn_mem_arvalid),
+      .hn_mem_arid            (hn_mem_arid),
+      .hn_mem_araddr          (hn_mem_araddr),
+      .hn_mem_arlen           (hn_mem_arlen),
+      .hn_mem_arsize          (hn_mem_arsize),
+      .hn_mem_arburst         (hn_mem_arburst),
+      .mem_hn_arready         (mem_hn_arready),
+      .mem_hn_rvalid          (mem_hn_rvalid),
+      .mem_hn_rid             (mem_hn_rid),
+      .mem_hn_rdata           (mem_hn_rdata),
+      .mem_hn_rresp           (mem_hn_rresp),
+      .mem_hn_rlast           (mem_hn_rlast),
+      .hn_mem_rready          (hn_mem_rready)
   );
 
   lhn_out_arb u_out_arb (
@@ -668,42 +693,56 @@ module lhn_top
       .amo_trk_done_trk      (amo_trk_done_trk)
   );
 
-  // driven here until the unit's port is wired
-  // The i/o bridge and the memory interface ports of the atomic and i/o flows
-  // are not connected on this build. The bridge issues nothing, the memory
-  // interface returns no atomic data and takes no fetch, and its one slot offer
-  // serves every class.
-  assign io_trk_req_valid = 1'b0;
-  assign io_trk_req = '0;
-  assign io_trk_go_valid = 1'b0;
-  assign io_trk_go_tag = '0;
-  assign mem_amo_rdat_valid = 1'b0;
-  assign mem_amo_rdat_trk = '0;
-  assign mem_amo_rdat_beat = 1'b0;
-  assign mem_amo_rdat_data = '0;
-  assign mem_trk_fetch_ready = 1'b0;
-  assign mem_dir_wdb_avail = {NumClasses{mem_wdb_avail_shared}};
-
-  // outputs whose receivers are not connected on this build
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_home_outputs;
-  assign unused_home_outputs = ^{trk_io_req_ready, trk_io_ready_valid, trk_io_ready_tag,
-                                 trk_io_done_valid, trk_io_done_tag, trk_mem_fetch_valid,
-                                 trk_mem_fetch, amo_mem_wdb_fill_valid, amo_mem_wdb_fill};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // i/o bridge not built: the slave accepts nothing
-  assign hn_io_awready = 1'b0;
-  assign hn_io_wready = 1'b0;
-  assign hn_io_bvalid = 1'b0;
-  assign hn_io_bid = '0;
-  assign hn_io_bresp = '0;
-  assign hn_io_arready = 1'b0;
-  assign hn_io_rvalid = 1'b0;
-  assign hn_io_rid = '0;
-  assign hn_io_rdata = '0;
-  assign hn_io_rresp = '0;
-  assign hn_io_rlast = 1'b0;
+  lhn_io_bridge u_io_bridge (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .io_hn_awvalid        (io_hn_awvalid),
+      .io_hn_awid           (io_hn_awid),
+      .io_hn_awaddr         (io_hn_awaddr),
+      .io_hn_awlen          (io_hn_awlen),
+      .io_hn_awsize         (io_hn_awsize),
+      .io_hn_awburst        (io_hn_awburst),
+      .hn_io_awready        (hn_io_awready),
+      .io_hn_wvalid         (io_hn_wvalid),
+      .io_hn_wdata          (io_hn_wdata),
+      .io_hn_wstrb          (io_hn_wstrb),
+      .io_hn_wlast          (io_hn_wlast),
+      .hn_io_wready         (hn_io_wready),
+      .hn_io_bvalid         (hn_io_bvalid),
+      .hn_io_bid            (hn_io_bid),
+      .hn_io_bresp          (hn_io_bresp),
+      .io_hn_bready         (io_hn_bready),
+      .io_hn_arvalid        (io_hn_arvalid),
+      .io_hn_arid           (io_hn_arid),
+      .io_hn_araddr         (io_hn_araddr),
+      .io_hn_arlen          (io_hn_arlen),
+      .io_hn_arsize         (io_hn_arsize),
+      .io_hn_arburst        (io_hn_arburst),
+      .hn_io_arready        (hn_io_arready),
+      .hn_io_rvalid         (hn_io_rvalid),
+      .hn_io_rid            (hn_io_rid),
+      .hn_io_rdata          (hn_io_rdata),
+      .hn_io_rresp          (hn_io_rresp),
+      .hn_io_rlast          (hn_io_rlast),
+      .io_hn_rready         (io_hn_rready),
+      .io_trk_req_valid     (io_trk_req_valid),
+      .io_trk_req           (io_trk_req),
+      .trk_io_req_ready     (trk_io_req_ready),
+      .trk_io_ready_valid   (trk_io_ready_valid),
+      .trk_io_ready_tag     (trk_io_ready_tag),
+      .io_trk_go_valid      (io_trk_go_valid),
+      .io_trk_go_tag        (io_trk_go_tag),
+      .trk_io_done_valid    (trk_io_done_valid),
+      .trk_io_done_tag      (trk_io_done_tag),
+      .mem_io_rdat_valid    (mem_io_rdat_valid),
+      .mem_io_rdat          (mem_io_rdat),
+      .mem_io_wdb_avail     (mem_io_wdb_avail),
+      .mem_io_wdb_slot      (mem_io_wdb_slot),
+      .io_mem_wdb_take      (io_mem_wdb_take),
+      .io_mem_wdb_fill_valid(io_mem_wdb_fill_valid),
+      .io_mem_wdb_fill      (io_mem_wdb_fill),
+      .mem_io_wdb_fill_ready(mem_io_wdb_fill_ready)
+  );
 
   lhn_ctrl u_ctrl (
       .clk                   (clk),
