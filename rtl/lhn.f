@@ -18,6 +18,7 @@ rtl/lhn_out_arb.sv
 rtl/lhn_trk_notice.sv
 rtl/lhn_trk_lock.sv
 rtl/lhn_trk_state.sv
+rtl/lhn_trk_busy.sv
 rtl/lhn_tracker.sv
 rtl/lhn_rsp_collect.sv
 rtl/lhn_mem_rd.sv

@@ -11,6 +11,11 @@ module lhn_ingress
 
     input logic dir_ing_init_done,
 
+    // domain leave
+    input  logic [NumCores-1:0] ctrl_ing_refuse,
+    input  logic [   CoreW-1:0] ctrl_query_core,
+    output logic                ing_ctrl_core_busy,
+
     // core requests to the trackers
     output logic                   ing_trk_core_valid,
     output req_flit_t              ing_trk_core_req,
@@ -56,6 +61,7 @@ module lhn_ingress
   localparam int unsigned AnswerCountW = $clog2(AnswerQueueDepth + 1);
   localparam int unsigned PendW = TxnW + 1;
   localparam int unsigned PromiseW = QuotaW + 1;
+  localparam int unsigned HeldW = $clog2(CoreQueueDepth + GrantBufDepth + 1);
   localparam int unsigned SumW = QuotaW + 2;
   localparam logic [CoreCountW-1:0] CoreCredits = CoreCountW'(CoreQueueDepth);
   localparam logic [EvictCountW-1:0] EvictCredits = EvictCountW'(EvictQueueDepth);
@@ -72,6 +78,8 @@ module lhn_ingress
   // head decode and tracker headroom
   logic                                         head_is_read;
   logic                                         head_is_refused;
+  logic                                         head_core_refused;
+  logic                                         head_is_live_read;
   logic                                         blocked_valid_q;
   logic          [         SetW-1:0]            blocked_set_q;
   logic                                         head_blocked;
@@ -98,6 +106,12 @@ module lhn_ingress
   logic          [GrantBufDepth-1:0]            grant_buf_used;
   logic          [GrantBufDepth-1:0]            grant_buf_stall_q;
   logic          [GrantBufDepth-1:0]            grant_buf_open;
+  logic          [GrantBufDepth-1:0]            grant_buf_cand;
+  logic          [GrantBufDepth-1:0]            grant_buf_refused_q;
+  logic          [GrantBufDepth-1:0]            grant_buf_refuse_now;
+  logic                                         grant_buf_any;
+  logic                                         grant_buf_pick_refused;
+  logic                                         grant_buf_remove;
   logic          [GrantBufDepth-1:0]            grant_buf_pick;
   logic          [GrantBufDepth-1:0]            grant_buf_below;
   logic          [GrantBufDepth-1:0]            grant_buf_shift;
@@ -113,6 +127,8 @@ module lhn_ingress
   logic                                         head_retry;
   logic                                         head_answer;
   logic                                         head_answer_go;
+  logic                                         buf_answer;
+  logic                                         buf_answer_go;
   logic                                         retry_fire;
   logic                                         refused_granted;
   logic                                         grant_room;
@@ -130,8 +146,19 @@ module lhn_ingress
   logic          [        CoreW-1:0]            retry_list_push_core;
   logic                                         retry_list_valid;
   logic          [        CoreW-1:0]            retry_list_head;
-  logic                                         retry_src_idle;
-  logic                                         grant_core_requeue;
+  logic          [     NumCores-1:0]            listed_q;
+  logic                                         list_head_live;
+  logic                                         list_skip;
+  logic                                         list_pop;
+  logic          [        PendW-1:0]            list_head_after;
+  logic                                         list_requeue;
+  logic                                         list_new_push;
+
+  // per-core activity for the leave sequence
+  logic          [     NumCores-1:0][HeldW-1:0] held_q;
+  logic          [     NumCores-1:0][PendW-1:0] granted_q;
+  logic          [     NumCores-1:0]            core_busy;
+  logic                                         core_arrive;
 
   // eviction queue, one entry per core
   logic          [     NumCores-1:0]            evq_used_q;
@@ -348,9 +375,12 @@ module lhn_ingress
   assign answer_line = evq_line_q[answer_head.core];
 
   // head decode
+  // A request of a refused core is answered with an error, whatever its set or class room.
   assign head_is_read = core_head_valid &&
       ((core_head.op == REQ_READ_SHARED) || (core_head.op == REQ_READ_UNIQUE));
-  assign head_is_refused = core_head_valid && !head_is_read;
+  assign head_core_refused = ctrl_ing_refuse[core_head.src];
+  assign head_is_live_read = head_is_read && !head_core_refused;
+  assign head_is_refused = core_head_valid && (!head_is_read || head_core_refused);
 
   // blocked set, registered as for the granted buffer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -383,7 +413,7 @@ module lhn_ingress
 
   // presentation, granted resends first
   assign present_buffer = grant_buf_valid;
-  assign present_head = !grant_buf_valid && head_is_read && new_has_tracker && !head_blocked;
+  assign present_head = !grant_buf_any && head_is_live_read && new_has_tracker && !head_blocked;
   assign ing_trk_core_valid = present_buffer || present_head;
   assign ing_trk_core_req = present_buffer ? grant_buf_head : core_head;
   assign core_taken = ing_trk_core_valid && trk_ing_core_ready;
@@ -406,9 +436,16 @@ module lhn_ingress
     end
   end
 
-  assign grant_buf_open  = grant_buf_used & ~grant_buf_stall_q;
-  assign grant_buf_pick  = grant_buf_open & ~(grant_buf_open - 1'b1);
-  assign grant_buf_valid = |grant_buf_open;
+  // A resend of a refused core is picked even when its set is blocked, and is answered with
+  // an error on the response path instead of being presented.
+  assign grant_buf_open = grant_buf_used & ~grant_buf_stall_q;
+  assign grant_buf_cand = grant_buf_open | (grant_buf_used & grant_buf_refused_q);
+  assign grant_buf_pick = grant_buf_cand & ~(grant_buf_cand - 1'b1);
+  assign grant_buf_any = |grant_buf_cand;
+  assign grant_buf_pick_refused = |(grant_buf_pick & grant_buf_refused_q);
+  assign grant_buf_valid = grant_buf_any && !grant_buf_pick_refused;
+  assign buf_answer = grant_buf_any && grant_buf_pick_refused;
+  assign grant_buf_remove = grant_buf_pop || buf_answer_go;
   // entries at or above the pick
   assign grant_buf_below = grant_buf_pick - 1'b1;
 
@@ -430,14 +467,15 @@ module lhn_ingress
   end
 
   // close up over the issued entry, then append
-  assign grant_buf_shift  = grant_buf_pop ? ~grant_buf_below : '0;
-  assign grant_buf_append = grant_buf_count_q - GrantCountW'(grant_buf_pop);
+  assign grant_buf_shift  = grant_buf_remove ? ~grant_buf_below : '0;
+  assign grant_buf_append = grant_buf_count_q - GrantCountW'(grant_buf_remove);
 
   always_comb begin
     for (int index = 0; index < GrantBufDepth; index++) begin
       grant_buf_fill[index] = grant_buf_push && (grant_buf_append == GrantCountW'(index));
       grant_buf_match[index] = trk_ing_blocked_set_valid &&
           (la_set(grant_buf_line_q[index]) == trk_ing_blocked_set);
+      grant_buf_refuse_now[index] = ctrl_ing_refuse[grant_buf_src_q[index]];
     end
   end
 
@@ -463,17 +501,21 @@ module lhn_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_buf_count_q <= '0;
-      grant_buf_stall_q <= '0;
+      grant_buf_count_q   <= '0;
+      grant_buf_stall_q   <= '0;
+      grant_buf_refused_q <= '0;
     end else begin
       grant_buf_count_q <= grant_buf_append + GrantCountW'(grant_buf_push);
       for (int index = 0; index < GrantBufDepth; index++) begin
         if (grant_buf_fill[index]) begin
-          grant_buf_stall_q[index] <= arrival_match;
+          grant_buf_stall_q[index]   <= arrival_match;
+          grant_buf_refused_q[index] <= ctrl_ing_refuse[mesh_hn_req_flit.src];
         end else if (grant_buf_shift[index] && (index < GrantBufDepth - 1)) begin
-          grant_buf_stall_q[index] <= grant_buf_match[index+1];
+          grant_buf_stall_q[index]   <= grant_buf_match[index+1];
+          grant_buf_refused_q[index] <= grant_buf_refuse_now[index+1];
         end else begin
-          grant_buf_stall_q[index] <= grant_buf_match[index];
+          grant_buf_stall_q[index]   <= grant_buf_match[index];
+          grant_buf_refused_q[index] <= grant_buf_refuse_now[index];
         end
       end
     end
@@ -481,14 +523,15 @@ module lhn_ingress
 
   // response path turns
   // Notice answers and core responses alternate while both wait, so neither starves.
-  assign core_rsp_want = (retry_list_valid && grant_room) || head_answer;
+  assign core_rsp_want = (retry_list_valid && list_head_live && grant_room) || buf_answer ||
+      head_answer;
   assign answer_go = answer_valid && rsp_push_ready && (!core_rsp_want || answer_turn_q);
   assign core_rsp_allow = rsp_push_ready && !answer_go;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       answer_turn_q <= 1'b0;
-    end else if (answer_go || grant_go || head_answer_go) begin
+    end else if (answer_go || grant_go || buf_answer_go || head_answer_go) begin
       answer_turn_q <= !answer_go;
     end
   end
@@ -497,14 +540,16 @@ module lhn_ingress
   // Grants go ahead of refusals on the core side. Every resend lands in the buffer, so
   // grants are bounded by its depth alone.
   assign grant_room = promised_wide < SumW'(GrantBufDepth);
-  assign grant_go = retry_list_valid && grant_room && core_rsp_allow;
+  assign grant_go = retry_list_valid && list_head_live && grant_room && core_rsp_allow;
 
-  // refusals
-  assign head_retry = head_is_read && (!new_has_tracker || head_blocked);
+  // refusals, a refused resend of the buffer ahead of the queue head
+  assign buf_answer_go = buf_answer && core_rsp_allow && !grant_go;
+  assign head_retry = head_is_live_read && (!new_has_tracker || head_blocked);
   assign head_answer = head_retry || head_is_refused;
-  assign head_answer_go = head_answer && core_rsp_allow && !grant_go;
+  assign head_answer_go = head_answer && core_rsp_allow && !grant_go && !buf_answer;
   assign retry_fire = head_answer_go && head_retry;
-  assign refused_granted = head_answer_go && head_is_refused && core_head.granted;
+  assign refused_granted = (head_answer_go && head_is_refused && core_head.granted) ||
+      buf_answer_go;
 
   assign core_queue_pop = head_issued || head_answer_go;
 
@@ -525,12 +570,15 @@ module lhn_ingress
   end
 
   // pending grants per core
+  // The retried requests of a refused core are dropped. They get no grant.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
     end else begin
       for (int core = 0; core < NumCores; core++) begin
-        if (retry_fire && (core_head.src == CoreW'(core))) begin
+        if (ctrl_ing_refuse[core]) begin
+          pending_q[core] <= '0;
+        end else if (retry_fire && (core_head.src == CoreW'(core))) begin
           pending_q[core] <= pending_q[core] + 1'b1;
         end else if (grant_go && (retry_list_head == CoreW'(core))) begin
           pending_q[core] <= pending_q[core] - 1'b1;
@@ -539,11 +587,32 @@ module lhn_ingress
     end
   end
 
-  // retry list, each waiting core at most once
-  assign retry_src_idle = (pending_q[core_head.src] == '0);
-  assign grant_core_requeue = (pending_q[retry_list_head] > PendW'(1));
-  assign retry_list_push = grant_go ? grant_core_requeue : (retry_fire && retry_src_idle);
-  assign retry_list_push_core = grant_go ? retry_list_head : core_head.src;
+  // retry list, each core listed at most once
+  // The entry of a core whose retries were dropped stays in the list and is skipped when it
+  // reaches the head, without a grant. A core retried again before that keeps its place.
+  assign list_head_live = (pending_q[retry_list_head] != '0) && !ctrl_ing_refuse[retry_list_head];
+  assign list_skip = retry_list_valid && !list_head_live;
+  assign list_pop = grant_go || list_skip;
+  assign list_head_after = pending_q[retry_list_head] - PendW'(grant_go) +
+      PendW'(retry_fire && (core_head.src == retry_list_head));
+  assign list_requeue = list_pop && !ctrl_ing_refuse[retry_list_head] && (list_head_after != '0);
+  assign list_new_push = retry_fire && !listed_q[core_head.src];
+  assign retry_list_push = list_requeue || list_new_push;
+  assign retry_list_push_core = list_requeue ? retry_list_head : core_head.src;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      listed_q <= '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (list_new_push && (core_head.src == CoreW'(core))) begin
+          listed_q[core] <= 1'b1;
+        end else if (list_pop && !list_requeue && (retry_list_head == CoreW'(core))) begin
+          listed_q[core] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // One entry beyond the core count, because the fifo does not count a pop in its push
   // ready and a re-queued grant pops and pushes in the same cycle.
@@ -558,7 +627,7 @@ module lhn_ingress
       .push_ready(retry_list_push_ready),
       .pop_valid (retry_list_valid),
       .pop_data  (retry_list_head),
-      .pop_ready (grant_go),
+      .pop_ready (list_pop),
       .count     (retry_list_count)
   );
 
@@ -575,6 +644,11 @@ module lhn_ingress
     end else if (grant_go) begin
       rsp_flit.op  = RSPO_CREDIT_GRANT;
       rsp_flit.dst = retry_list_head;
+    end else if (buf_answer) begin
+      rsp_flit.op   = RSPO_ERROR;
+      rsp_flit.dst  = grant_buf_head.src;
+      rsp_flit.txn  = grant_buf_head.txn;
+      rsp_flit.line = grant_buf_head.addr[PaW-1:LineOffW];
     end else begin
       rsp_flit.op   = head_retry ? RSPO_RETRY : RSPO_ERROR;
       rsp_flit.dst  = core_head.src;
@@ -583,7 +657,7 @@ module lhn_ingress
     end
   end
 
-  assign rsp_push = answer_go || grant_go || head_answer_go;
+  assign rsp_push = answer_go || grant_go || buf_answer_go || head_answer_go;
 
   // The two-entry queue keeps the valid and flit held until taken and sustains one
   // response per cycle without a path from the arbiter's ready.
@@ -601,6 +675,43 @@ module lhn_ingress
       .pop_ready (out_ing_rsp_ready),
       .count     (rsp_count)
   );
+
+  // per-core activity
+  // held counts requests in the core queue and the granted buffer, granted counts grants
+  // whose resend has not arrived
+  assign core_arrive = mesh_hn_req_valid && !req_is_evict;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      granted_q <= '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        held_q[core] <= held_q[core] +
+            HeldW'(core_arrive && (mesh_hn_req_flit.src == CoreW'(core))) -
+            HeldW'(core_queue_pop && (core_head.src == CoreW'(core))) -
+            HeldW'(grant_buf_remove && (grant_buf_head.src == CoreW'(core)));
+        granted_q[core] <= granted_q[core] +
+            PendW'(grant_go && (retry_list_head == CoreW'(core))) -
+            PendW'(core_arrive && mesh_hn_req_flit.granted &&
+                   (mesh_hn_req_flit.src == CoreW'(core)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      core_busy[core] = (held_q[core] != '0) || (pending_q[core] != '0) || (granted_q[core] != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_ctrl_core_busy <= 1'b0;
+    end else begin
+      ing_ctrl_core_busy <= core_busy[ctrl_query_core];
+    end
+  end
 
   // link credits
   // The owed counters start at the queue depths, so the initial credits leave one per

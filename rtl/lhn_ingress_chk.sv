@@ -10,7 +10,8 @@ module lhn_ingress_chk
     parameter int unsigned AnswerQueueDepth = 4,
     parameter int unsigned RspQueueDepth = 2,
     parameter int unsigned PendW = TxnW + 1,
-    parameter int unsigned PromiseW = QuotaW + 1
+    parameter int unsigned PromiseW = QuotaW + 1,
+    parameter int unsigned HeldW = $clog2(CoreQueueDepth + GrantBufDepth + 1)
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -18,6 +19,9 @@ module lhn_ingress_chk
     input req_flit_t                                   mesh_hn_req_flit,
     input logic          [             1:0]            hn_mesh_req_credit,
     input logic                                        dir_ing_init_done,
+    input logic          [    NumCores-1:0]            ctrl_ing_refuse,
+    input logic          [       CoreW-1:0]            ctrl_query_core,
+    input logic                                        ing_ctrl_core_busy,
     input logic                                        ing_trk_core_valid,
     input logic          [      QuotaW-1:0]            trk_ing_core_free,
     input logic                                        trk_ing_core_ready,
@@ -62,7 +66,14 @@ module lhn_ingress_chk
     input logic          [       CoreW-1:0]            retry_list_push_core,
     input logic                                        retry_list_push_ready,
     input logic                                        retry_list_valid,
-    input logic          [       CoreW-1:0]            retry_list_head
+    input logic          [       CoreW-1:0]            retry_list_head,
+    input logic                                        list_pop,
+    input logic                                        list_skip,
+    input logic                                        buf_answer_go,
+    input req_flit_t                                   ing_trk_core_req,
+    input rspo_flit_t                                  rsp_flit,
+    input logic          [    NumCores-1:0][PendW-1:0] granted_q,
+    input logic          [    NumCores-1:0][HeldW-1:0] held_q
 );
 
   localparam int unsigned CoreHeldW = CoreCountW + 1;
@@ -100,6 +111,19 @@ module lhn_ingress_chk
   logic          [  NumCores-1:0]          shadow_open;
   logic          [  NumCores-1:0]          contents_bad;
   logic          [  NumCores-1:0]          shadow_claimed;
+
+  // per-core requests and grants, kept from the ports and the response pushes
+  logic          [  NumCores-1:0][    7:0] req_in_q;
+  logic          [  NumCores-1:0][    7:0] grant_out_q;
+  logic          [  NumCores-1:0]          shadow_busy;
+  logic                                    core_issue;
+  logic                                    core_answer;
+  logic                                    grant_push;
+  int unsigned                             grants_total;
+  logic          [  NumCores-1:0]          pending_live;
+  logic          [  NumCores-1:0]          count_bad;
+  logic                                    shadow_query_q;
+  logic          [  NumCores-1:0]          refuse_seen_q;
 
   assign core_arrival = mesh_hn_req_valid && !req_is_evict;
   assign evict_arrival = mesh_hn_req_valid && req_is_evict;
@@ -165,7 +189,7 @@ module lhn_ingress_chk
     if (!rst_n) begin
       listed_q <= '0;
     end else begin
-      if (grant_go) begin
+      if (list_pop) begin
         listed_q[retry_list_head] <= 1'b0;
       end
       if (retry_list_push) begin
@@ -173,6 +197,89 @@ module lhn_ingress_chk
       end
     end
   end
+
+  // per-core shadow
+  // A request leaves when it is issued or when its retry or error enters the response
+  // queue. A grant is outstanding until a request with granted set arrives from its core.
+  assign core_issue  = ing_trk_core_valid && trk_ing_core_ready;
+  assign core_answer = rsp_push && !answer_go && !grant_go;
+  assign grant_push  = rsp_push && grant_go;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_in_q <= '0;
+      grant_out_q <= '0;
+      refuse_seen_q <= '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        req_in_q[core] <= req_in_q[core] + 8'(core_arrival && (arrival_core == CoreW'(core))) -
+            8'(core_issue && (ing_trk_core_req.src == CoreW'(core))) -
+            8'(core_answer && (rsp_flit.dst == CoreW'(core)));
+        grant_out_q[core] <= grant_out_q[core] + 8'(grant_push && (rsp_flit.dst == CoreW'(core))) -
+            8'(core_arrival && mesh_hn_req_flit.granted && (arrival_core == CoreW'(core)));
+      end
+      refuse_seen_q <= ctrl_ing_refuse;
+    end
+  end
+
+  always_comb begin
+    grants_total = 0;
+    for (int core = 0; core < NumCores; core++) begin
+      shadow_busy[core] = (req_in_q[core] != '0) || (grant_out_q[core] != '0) ||
+          (pending_q[core] != '0);
+      grants_total = grants_total + 32'(grant_out_q[core]);
+      pending_live[core] = (pending_q[core] != '0);
+      count_bad[core] = (32'(held_q[core]) != 32'(req_in_q[core])) ||
+          (32'(granted_q[core]) != 32'(grant_out_q[core]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_query_q <= 1'b0;
+    end else begin
+      shadow_query_q <= shadow_busy[ctrl_query_core];
+    end
+  end
+
+  busy_matches_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_ctrl_core_busy == shadow_query_q);
+
+  held_matches_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) count_bad == '0);
+
+  // grants outstanding plus buffered resends are exactly the promises
+  promised_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(promised_q) == grants_total + 32'(grant_buf_count));
+
+  grant_never_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_arrival && mesh_hn_req_flit.granted |-> grant_out_q[arrival_core] != '0);
+
+  // refusal: no grant, no retry and no issue for a refused core
+  refused_gets_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_go |-> !ctrl_ing_refuse[retry_list_head]);
+
+  refused_not_retried :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retry_fire |-> !ctrl_ing_refuse[core_head_src]);
+
+  refused_not_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_issue |-> !(ctrl_ing_refuse[ing_trk_core_req.src] &&
+        refuse_seen_q[ing_trk_core_req.src]));
+
+  refused_pending_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_live & refuse_seen_q) == '0);
+
+  buffer_refusal_is_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buf_answer_go |-> rsp_flit.op == RSPO_ERROR && refuse_seen_q[rsp_flit.dst]);
+
+  listed_covers_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_live & ~listed_q) == '0);
 
   // link credits
   core_flit_has_credit :
@@ -286,20 +393,21 @@ module lhn_ingress_chk
 
   one_response_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(grant_go) + 32'(head_answer_go) + 32'(answer_go) <= 1);
+    32'(grant_go) + 32'(buf_answer_go) + 32'(head_answer_go) + 32'(answer_go) <= 1);
 
   // retry list
   retry_list_unique :
   assert property (@(posedge clk) disable iff (!rst_n)
     retry_list_push |-> !listed_q[retry_list_push_core] ||
-        (grant_go && retry_list_head == retry_list_push_core));
+        (list_pop && retry_list_head == retry_list_push_core));
 
   retry_list_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) retry_list_push |-> retry_list_push_ready);
 
-  retry_list_matches_pending :
+  // an entry without retries left is skipped, never granted
+  retry_list_skip_dead :
   assert property (@(posedge clk) disable iff (!rst_n)
-    retry_list_valid |-> pending_q[retry_list_head] != '0);
+    list_skip |-> pending_q[retry_list_head] == '0 || ctrl_ing_refuse[retry_list_head]);
 
   blocked_head_retried :
   assert property (@(posedge clk) disable iff (!rst_n) head_issued |-> !head_blocked);
@@ -330,6 +438,7 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind lhn_ingress lhn_ingress_chk #(
+    .HeldW           (HeldW),
     .AnswerCountW    (AnswerCountW),
     .AnswerQueueDepth(AnswerQueueDepth),
     .RspQueueDepth   (RspQueueDepth)
@@ -384,5 +493,15 @@ bind lhn_ingress lhn_ingress_chk #(
     .retry_list_push_core (retry_list_push_core),
     .retry_list_push_ready(retry_list_push_ready),
     .retry_list_valid     (retry_list_valid),
-    .retry_list_head      (retry_list_head)
+    .retry_list_head      (retry_list_head),
+    .list_pop             (list_pop),
+    .list_skip            (list_skip),
+    .buf_answer_go        (buf_answer_go),
+    .ing_trk_core_req     (ing_trk_core_req),
+    .rsp_flit             (rsp_flit),
+    .granted_q            (granted_q),
+    .held_q               (held_q),
+    .ctrl_ing_refuse      (ctrl_ing_refuse),
+    .ctrl_query_core      (ctrl_query_core),
+    .ing_ctrl_core_busy   (ing_ctrl_core_busy)
 );

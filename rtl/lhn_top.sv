@@ -248,6 +248,19 @@ module lhn_top
   assign ctrl_dir_retired_ways = '0;
   assign ctrl_snp_domain_mask = '1;
 
+  // domain leave and tracker status, read by the control block
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [NumCores-1:0] ctrl_ing_refuse;
+  logic   [   CoreW-1:0] ctrl_query_core;
+  logic                  ing_ctrl_core_busy;
+  logic                  trk_ctrl_core_busy;
+  quota_t                trk_ctrl_usage;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // driven here until the unit's port is wired
+  assign ctrl_ing_refuse = '0;
+  assign ctrl_query_core = '0;
+
   lhn_rst_sync u_rst_sync (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -261,6 +274,9 @@ module lhn_top
       .mesh_hn_req_flit         (mesh_hn_req_flit),
       .hn_mesh_req_credit       (hn_mesh_req_credit),
       .dir_ing_init_done        (dir_init_done),
+      .ctrl_ing_refuse          (ctrl_ing_refuse),
+      .ctrl_query_core          (ctrl_query_core),
+      .ing_ctrl_core_busy       (ing_ctrl_core_busy),
       .ing_trk_core_valid       (ing_trk_core_valid),
       .ing_trk_core_req         (ing_trk_core_req),
       .trk_ing_core_ready       (trk_ing_core_ready),
@@ -286,6 +302,9 @@ module lhn_top
       .rst_n                    (rst_sync_n),
       .dir_trk_init_done        (dir_init_done),
       .ctrl_trk_quota           (ctrl_trk_quota),
+      .trk_ctrl_usage           (trk_ctrl_usage),
+      .ctrl_query_core          (ctrl_query_core),
+      .trk_ctrl_core_busy       (trk_ctrl_core_busy),
       .ing_trk_core_valid       (ing_trk_core_valid),
       .ing_trk_core_req         (ing_trk_core_req),
       .trk_ing_core_ready       (trk_ing_core_ready),

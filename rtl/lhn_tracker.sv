@@ -4,10 +4,12 @@ module lhn_tracker
     input logic   clk,
     input logic   rst_n,
     input logic   dir_trk_init_done,
-    // no i/o request reaches the trackers in this release, so the i/o quota is not read
-    /* verilator lint_off UNUSEDSIGNAL */
     input quota_t ctrl_trk_quota,
-    /* verilator lint_on UNUSEDSIGNAL */
+
+    // control block status
+    output quota_t             trk_ctrl_usage,
+    input  logic   [CoreW-1:0] ctrl_query_core,
+    output logic               trk_ctrl_core_busy,
 
     // ingress
     input  logic                   ing_trk_core_valid,
@@ -103,10 +105,15 @@ module lhn_tracker
   logic       [ QuotaW-1:0]                         owed_evict;
   logic       [   SumW-1:0]                         owed_not_core;
   logic       [   SumW-1:0]                         owed_not_evict;
+  logic       [   SumW-1:0]                         owed_not_io;
   logic       [ QuotaW-1:0]                         core_quota_room;
   logic       [ QuotaW-1:0]                         core_pool_room;
   logic                                             core_ok;
   logic                                             evict_ok;
+  // the i/o request path allocates only while io_ok holds
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                             io_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                             spare_ok;
 
   // allocation
@@ -248,9 +255,11 @@ module lhn_tracker
   assign owed_evict = owed(used_evict_q, ReserveEvict);
   assign owed_not_core = SumW'(owed_io) + SumW'(owed_evict);
   assign owed_not_evict = SumW'(owed_core) + SumW'(owed_io);
+  assign owed_not_io = SumW'(owed_core) + SumW'(owed_evict);
 
   assign core_ok = (used_core_q < ctrl_trk_quota.core) && (SumW'(free_count_q) > owed_not_core);
   assign evict_ok = (used_evict_q < ctrl_trk_quota.evict) && (SumW'(free_count_q) > owed_not_evict);
+  assign io_ok = (used_io_q < ctrl_trk_quota.io) && (SumW'(free_count_q) > owed_not_io);
   assign spare_ok = !spare_valid_q &&
       ((SumW'(used_evict_q) + SumW'(EvictKeepFromBi)) < SumW'(ctrl_trk_quota.evict)) &&
       (SumW'(free_count_q) > owed_not_evict);
@@ -571,6 +580,31 @@ module lhn_tracker
           QuotaW'(lock_rel_valid) + QuotaW'(lock_move_valid);
     end
   end
+
+  // control block status
+  assign trk_ctrl_usage.core  = used_core_q;
+  assign trk_ctrl_usage.io    = used_io_q;
+  assign trk_ctrl_usage.evict = used_evict_q;
+
+  lhn_trk_busy u_busy (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .pool_busy_valid        (trk_valid_q),
+      .pool_busy_gen          (trk_gen_q),
+      .pool_busy_req_valid    (trk_req_valid),
+      .pool_busy_core         (trk_core_q),
+      .pool_busy_needs_compack(trk_needs_compack),
+      .pool_busy_alloc        (trk_alloc),
+      .lock_busy_move_valid   (lock_move_valid),
+      .lock_busy_move_trk     (lock_move_trk),
+      .state_busy_bdone_pend  (state_bdone_pend),
+      .rsp_trk_compack_valid  (rsp_trk_compack_valid),
+      .rsp_trk_compack_htag   (rsp_trk_compack_htag),
+      .snp_trk_bdone_valid    (snp_trk_bdone_valid),
+      .snp_trk_bdone_htag     (snp_trk_bdone_htag),
+      .ctrl_query_core        (ctrl_query_core),
+      .trk_ctrl_core_busy     (trk_ctrl_core_busy)
+  );
 
   lhn_trk_lock u_lock (
       .clk                     (clk),

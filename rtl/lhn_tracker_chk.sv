@@ -8,6 +8,16 @@ module lhn_tracker_chk
     input logic   rst_n,
     input quota_t ctrl_trk_quota,
 
+    // control block status and core grant accounting
+    input quota_t                           trk_ctrl_usage,
+    input logic   [   CoreW-1:0]            ctrl_query_core,
+    input logic                             trk_ctrl_core_busy,
+    input logic   [  QuotaW-1:0]            trk_ing_core_free,
+    input logic                             trk_ing_core_ready,
+    input logic   [  NumTrk-1:0][CoreW-1:0] trk_core,
+    input logic   [2*NumTrk-1:0]            busy_cmp_wait,
+    input logic   [  NumCmp-1:0]            cmp_compack,
+
     // pool
     input logic [NumTrk-1:0]          trk_valid,
     input logic [NumTrk-1:0]          trk_gen,
@@ -179,6 +189,80 @@ module lhn_tracker_chk
       end
     end
   end
+
+  // core status and completion shadow
+  logic [QuotaW-1:0] count_io;
+  logic              query_active;
+  logic              query_active_q;
+  logic              shadow_orphan;
+  logic              cmp_unshadowed;
+
+  always_comb begin
+    count_io = '0;
+    query_active = 1'b0;
+    for (int t = 0; t < NumTrk; t++) begin
+      count_io = count_io + QuotaW'(trk_valid[t] && (trk_cls[t] == CLS_IO));
+      query_active = query_active ||
+          (trk_valid[t] && (trk_cls[t] == CLS_CORE) && (trk_core[t] == ctrl_query_core));
+    end
+    shadow_orphan = 1'b0;
+    for (int e = 0; e < 2 * NumTrk; e++) begin
+      logic held;
+      held = 1'b0;
+      for (int c = 0; c < NumCmp; c++) begin
+        if (cmp_valid[c] && (32'(cmp_htag[c][TrkW]) * NumTrk + 32'(cmp_htag[c][TrkW-1:0]) == e)) begin
+          held = 1'b1;
+        end
+      end
+      shadow_orphan = shadow_orphan || (busy_cmp_wait[e] && !held);
+    end
+    cmp_unshadowed = 1'b0;
+    for (int c = 0; c < NumCmp; c++) begin
+      cmp_unshadowed = cmp_unshadowed || (cmp_valid[c] && !cmp_compack[c] &&
+          !busy_cmp_wait[32'(cmp_htag[c][TrkW])*NumTrk+32'(cmp_htag[c][TrkW-1:0])]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      query_active_q <= 1'b0;
+    end else begin
+      query_active_q <= query_active;
+    end
+  end
+
+  usage_io_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) count_io == used_io);
+
+  usage_port_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_ctrl_usage.core == used_core && trk_ctrl_usage.io == used_io &&
+        trk_ctrl_usage.evict == used_evict);
+
+  io_within_quota :
+  assert property (@(posedge clk) disable iff (!rst_n) (used_io > $past(
+      used_io
+  )) |-> ($past(
+      used_io
+  ) < $past(
+      ctrl_trk_quota.io
+  )));
+
+  // the free count that the ingress sees never exceeds the quota room or the pool
+  core_free_in_quota :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(trk_ing_core_free) + 32'(used_core) <= ((used_core < ctrl_trk_quota.core) ?
+        32'(ctrl_trk_quota.core) : 32'(used_core)) && trk_ing_core_free <= free_count);
+
+  core_alloc_within_free :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_ing_core_ready |-> trk_ing_core_free != '0);
+
+  busy_covers_active :
+  assert property (@(posedge clk) disable iff (!rst_n) query_active_q |-> trk_ctrl_core_busy);
+
+  // a completion entry that waits for a CompAck is reported busy
+  busy_shadow_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !shadow_orphan && !cmp_unshadowed);
 
   // usage counters against the pool
   always_comb begin
@@ -365,6 +449,14 @@ bind lhn_tracker lhn_tracker_chk u_tracker_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .ctrl_trk_quota        (ctrl_trk_quota),
+    .trk_ctrl_usage        (trk_ctrl_usage),
+    .ctrl_query_core       (ctrl_query_core),
+    .trk_ctrl_core_busy    (trk_ctrl_core_busy),
+    .trk_ing_core_free     (trk_ing_core_free),
+    .trk_ing_core_ready    (trk_ing_core_ready),
+    .trk_core              (trk_core_q),
+    .busy_cmp_wait         (u_busy.cmp_wait_q),
+    .cmp_compack           (u_lock.cmp_compack_q),
     .trk_valid             (trk_valid_q),
     .trk_gen               (trk_gen_q),
     .trk_cls               (trk_cls_q),

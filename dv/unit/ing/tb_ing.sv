@@ -15,7 +15,8 @@ module tb_ing;
     TXN_SENT,
     TXN_RETRIED,
     TXN_GRANTED,
-    TXN_RESENT
+    TXN_RESENT,
+    TXN_REFUSED
   } txn_state_e;
 
   typedef enum int {
@@ -49,6 +50,9 @@ module tb_ing;
   logic                                  ing_out_rsp_valid;
   rspo_flit_t                            ing_out_rsp_flit;
   logic                                  out_ing_rsp_ready;
+  logic          [NumCores-1:0]          ctrl_ing_refuse;
+  logic          [   CoreW-1:0]          ctrl_query_core;
+  logic                                  ing_ctrl_core_busy;
 
   lhn_ingress u_dut (
       .clk                      (clk),
@@ -57,6 +61,9 @@ module tb_ing;
       .mesh_hn_req_flit         (mesh_hn_req_flit),
       .hn_mesh_req_credit       (hn_mesh_req_credit),
       .dir_ing_init_done        (dir_ing_init_done),
+      .ctrl_ing_refuse          (ctrl_ing_refuse),
+      .ctrl_query_core          (ctrl_query_core),
+      .ing_ctrl_core_busy       (ing_ctrl_core_busy),
       .ing_trk_core_valid       (ing_trk_core_valid),
       .ing_trk_core_req         (ing_trk_core_req),
       .trk_ing_core_ready       (trk_ing_core_ready),
@@ -107,6 +114,24 @@ module tb_ing;
   int unsigned              need_skip;
   int unsigned              need_blocked_retry;
   int unsigned              need_pass;
+  int unsigned              leave_permil;
+  int unsigned              need_refused;
+  int unsigned              leave_hold;
+
+  // domain leave: refused cores and the busy query
+  bit                       refused               [NumCores];
+  longint                   refused_at            [NumCores];
+  int                       refused_count;
+  bit                       busy_hist             [       2];
+  bit                       rsp_hist              [       2];
+  longint                   query_since;
+  int                       refused_new_count;
+  int                       refused_resend_count;
+  int                       dropped_count;
+  int                       dropped_phase;
+  int                       refused_resend_phase;
+  int                       join_count;
+  int                       busy_low_seen;
 
   // set blocked by the tracker model, this cycle and the one before
   bit                       block_valid;
@@ -232,13 +257,20 @@ module tb_ing;
     return valid && (la_set(addr[PaW-1:LineOffW]) == set);
   endfunction
 
+  // a buffered resend of a core refused since an earlier cycle is answered, not presented
+  function automatic bit resend_refused(int c);
+    return refused[c] && refused_at[c] < cycle;
+  endfunction
+
   // the resend the buffer must present: the oldest in the buffer whose set was not
-  // blocked in the previous cycle, as key core * NumTxn + txn, or -1
-  function automatic int expected_resend(output int oldest_any);
+  // blocked in the previous cycle or whose core is refused, as key core * NumTxn + txn,
+  // or -1; pick_refused is set when that oldest one is to be answered with an error
+  function automatic int expected_resend(output int oldest_any, output bit pick_refused);
     int key = -1;
     longint best = -1;
     longint best_any = -1;
-    oldest_any = -1;
+    oldest_any   = -1;
+    pick_refused = 1'b0;
     for (int c = 0; c < NumCores; c++) begin
       for (int t = 0; t < NumTxn; t++) begin
         if (txn_state[c][t] == TXN_RESENT && txn_sent[c][t] < cycle) begin
@@ -246,16 +278,34 @@ module tb_ing;
             best_any   = txn_sent[c][t];
             oldest_any = c * NumTxn + t;
           end
-          if (!set_blocked(
+          if ((resend_refused(
+                  c
+              ) || !set_blocked(
                   txn_req[c][t].addr, block_prev_valid, block_prev_set
-              ) && (best < 0 || txn_sent[c][t] < best)) begin
+              )) && (best < 0 || txn_sent[c][t] < best)) begin
             best = txn_sent[c][t];
-            key  = c * NumTxn + t;
+            key = c * NumTxn + t;
+            pick_refused = resend_refused(c);
           end
         end
       end
     end
     return key;
+  endfunction
+
+  function automatic bit core_in_list(int c);
+    foreach (model_list[i]) begin
+      if (model_list[i] == c) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // work of a core that the ingress must report busy
+  function automatic bit model_core_busy(int c);
+    for (int t = 0; t < NumTxn; t++) begin
+      if (txn_state[c][t] != TXN_IDLE && txn_state[c][t] != TXN_REFUSED) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   task automatic clear_model();
@@ -266,6 +316,7 @@ module tb_ing;
       end
       retried[c].delete();
       model_pending[c] = 0;
+      refused[c] = 1'b0;
       if (notice_state[c] == NOTICE_CLAIMED) begin
         claims_lost++;
       end
@@ -295,6 +346,13 @@ module tb_ing;
     block_left = 0;
     block_prev_valid = 1'b0;
     block_prev_set = '0;
+    refused_count = 0;
+    dropped_phase = 0;
+    refused_resend_phase = 0;
+    busy_hist = '{1'b0, 1'b0};
+    rsp_hist = '{1'b1, 1'b1};
+    busy_low_seen = 0;
+    ctrl_ing_refuse = '0;
   endtask
 
   function automatic int notices_busy();
@@ -623,8 +681,20 @@ module tb_ing;
     // granted resends: oldest unblocked first, new requests only behind blocked ones
     begin
       int oldest_any;
-      int want = expected_resend(oldest_any);
-      if (want >= 0) begin
+      bit pick_refused;
+      int want = expected_resend(oldest_any, pick_refused);
+      if (want >= 0 && pick_refused) begin
+        if (ing_trk_core_valid) begin
+          fail($sformatf(
+               "request core %0d txn %0d granted %0d presented while refused resend %0d is the oldest candidate, refused at %0d",
+               ing_trk_core_req.src,
+               ing_trk_core_req.txn,
+               ing_trk_core_req.granted,
+               want,
+               refused_at[want/NumTxn]
+               ));
+        end
+      end else if (want >= 0) begin
         int c = want / NumTxn;
         int t = want % NumTxn;
         if (!ing_trk_core_valid || !ing_trk_core_req.granted ||
@@ -664,6 +734,20 @@ module tb_ing;
       fail("new request of the blocked set presented");
     end
 
+    // A refused resend leaves the buffer when its error enters the response queue, which
+    // is seen inside the ingress because the error reaches the port later.
+    if (u_dut.buf_answer_go) begin
+      int c = int'(u_dut.grant_buf_head.src);
+      int t = int'(u_dut.grant_buf_head.txn);
+      int oldest_any;
+      bit pick_refused;
+      int want = expected_resend(oldest_any, pick_refused);
+      if (txn_state[c][t] != TXN_RESENT || !resend_refused(c) || want != c * NumTxn + t) begin
+        fail($sformatf("core %0d txn %0d answered from the buffer out of turn", c, t));
+      end
+      txn_state[c][t] = TXN_REFUSED;
+    end
+
     // core request issued to a tracker
     if (ing_trk_core_valid && trk_ing_core_ready) begin
       req_flit_t got = ing_trk_core_req;
@@ -681,6 +765,9 @@ module tb_ing;
       end
       if (!got.granted && resends_waiting() != 0 && !block_prev_valid) begin
         fail($sformatf("new request issued ahead of %0d buffered resends", resends_waiting()));
+      end
+      if (refused[c] && (!got.granted || refused_at[c] < cycle)) begin
+        fail($sformatf("request of refused core %0d issued", c));
       end
       if (set_blocked(got.addr, block_valid, block_set)) begin
         fail("testbench took a request of its blocked set");
@@ -727,13 +814,16 @@ module tb_ing;
           if (no_retry != 0) begin
             fail("retry while trackers were free");
           end
+          if (refused[c]) begin
+            fail($sformatf("retry to refused core %0d", c));
+          end
           if (blocked_head[c][t]) begin
             blocked_retry_count++;
           end
           leave_new_queue(c, t);
           txn_state[c][t] = TXN_RETRIED;
           retried[c].push_back(t);
-          if (model_pending[c] == 0) begin
+          if (!core_in_list(c)) begin
             model_list.push_back(c);
           end
           model_pending[c]++;
@@ -742,6 +832,13 @@ module tb_ing;
         RSPO_CREDIT_GRANT: begin
           int expected_core;
           int t_resend;
+          if (refused[c]) begin
+            fail($sformatf("credit grant to refused core %0d", c));
+          end
+          // the entry of a core whose retries were dropped is passed over
+          while (model_list.size() != 0 && model_pending[model_list[0]] == 0) begin
+            void'(model_list.pop_front());
+          end
           if (model_list.size() == 0) begin
             fail("credit grant with no core waiting");
           end
@@ -760,13 +857,28 @@ module tb_ing;
           promised++;
         end
         RSPO_ERROR: begin
-          if (txn_state[c][t] != TXN_SENT || txn_req[c][t].op != REQ_AMO) begin
-            fail("error response for a request that is not a new amo");
+          if (!((txn_state[c][t] == TXN_SENT && (txn_req[c][t].op == REQ_AMO || refused[c])) ||
+                (txn_state[c][t] == TXN_REFUSED))) begin
+            fail($sformatf(
+                 "error response to core %0d txn %0d in state %s, not an amo or refused",
+                 c,
+                 t,
+                 txn_state[c][t].name()
+                 ));
           end
           if (rsp.line != txn_req[c][t].addr[PaW-1:LineOffW]) begin
             fail("error line wrong");
           end
-          leave_new_queue(c, t);
+          if (txn_state[c][t] == TXN_REFUSED) begin
+            promised--;
+            refused_resend_count++;
+            refused_resend_phase++;
+          end else begin
+            leave_new_queue(c, t);
+            if (txn_req[c][t].op != REQ_AMO) begin
+              refused_new_count++;
+            end
+          end
           txn_state[c][t] = TXN_IDLE;
           outstanding--;
           error_count++;
@@ -824,9 +936,83 @@ module tb_ing;
       busy--;
     end
 
+    // busy query against the model two cycles earlier, with a response queued in that
+    // window allowed to be an error that the ingress has already counted out
+    if (cycle > query_since + 2) begin
+      if (ing_ctrl_core_busy && !busy_hist[1]) begin
+        fail($sformatf("core %0d reported busy with no request of it held", ctrl_query_core));
+      end
+      if (!ing_ctrl_core_busy && busy_hist[1] && !rsp_hist[0] && !rsp_hist[1] &&
+          !ing_out_rsp_valid) begin
+        fail($sformatf("core %0d reported idle with a request held", ctrl_query_core));
+      end
+    end
+    // the ingress skips a dropped entry as soon as it reaches the head of its list
+    while (model_list.size() != 0 && model_pending[model_list[0]] == 0) begin
+      void'(model_list.pop_front());
+    end
+
+    busy_hist[1] = busy_hist[0];
+    busy_hist[0] = model_core_busy(int'(ctrl_query_core));
+    rsp_hist[1] = rsp_hist[0];
+    rsp_hist[0] = ing_out_rsp_valid;
+
     init_prev = dir_ing_init_done;
     block_prev_valid = block_valid;
     block_prev_set = block_set;
+  endtask
+
+  // domain leave: a core is refused while the response queue is empty, so that every
+  // response still to come was pushed under the refusal, and joins again once the
+  // ingress has reported it idle for a few cycles
+  task automatic drive_refuse();
+    if (leave_permil == 0 || !init_seen || probe_armed || probe_wait) begin
+      return;
+    end
+    if (refused_count < 2 && !ing_out_rsp_valid && ($urandom % 1000) < leave_permil) begin
+      int c = $urandom % NumCores;
+      if (!refused[c]) begin
+        refused[c] = 1'b1;
+        refused_at[c] = cycle;
+        refused_count++;
+        ctrl_ing_refuse[c] = 1'b1;
+        ctrl_query_core = CoreW'(c);
+        query_since = cycle;
+        busy_low_seen = 0;
+        model_pending[c] = 0;
+        while (retried[c].size() != 0) begin
+          int t = retried[c].pop_front();
+          txn_state[c][t] = TXN_IDLE;
+          outstanding--;
+          dropped_count++;
+          dropped_phase++;
+        end
+        return;
+      end
+    end
+    if (refused[int'(ctrl_query_core)] && cycle > refused_at[int'(ctrl_query_core)] + 2) begin
+      int c = int'(ctrl_query_core);
+      busy_low_seen = ing_ctrl_core_busy ? 0 : busy_low_seen + 1;
+      // The busy report is checked against the model every cycle, so a join needs only the
+      // report. A request sent in the last two cycles is served normally after the join.
+      if (busy_low_seen >= 4 && cycle > refused_at[c] + longint'(leave_hold) &&
+          !ing_out_rsp_valid && resend_queue.size() == 0 &&
+          !core_in_list(
+              c
+          ) && !busy_hist[1]) begin
+        refused[c] = 1'b0;
+        refused_count--;
+        ctrl_ing_refuse[c] = 1'b0;
+        join_count++;
+        busy_low_seen = 0;
+        for (int k = 0; k < NumCores; k++) begin
+          if (refused[k]) begin
+            ctrl_query_core = CoreW'(k);
+            query_since = cycle;
+          end
+        end
+      end
+    end
   endtask
 
   // the tracker model blocks a hot set for a while, as a staged re-issue does
@@ -857,6 +1043,7 @@ module tb_ing;
     trk_ing_core_free = QuotaW'(free_now);
     drive_mesh(generate_new && init_seen);
     drive_block();
+    drive_refuse();
     #2;
     trk_ing_core_ready = ing_trk_core_valid && (trackers > busy) && chance(accept_pct) &&
         !set_blocked(ing_trk_core_req.addr, block_valid, block_set);
@@ -934,6 +1121,14 @@ module tb_ing;
     need_skip = arg_or("need_skip=%d", 0);
     need_blocked_retry = arg_or("need_blocked_retry=%d", 0);
     need_pass = arg_or("need_pass=%d", 0);
+    leave_permil = arg_or("leave=%d", 0);
+    need_refused = arg_or("need_refused=%d", 0);
+    leave_hold = arg_or("leave_hold=%d", 200);
+    refused_new_count = 0;
+    refused_resend_count = 0;
+    dropped_count = 0;
+    join_count = 0;
+    query_since = 0;
     blocked_retry_count = 0;
     pass_count = 0;
     resend_wait_max = 0;
@@ -958,6 +1153,8 @@ module tb_ing;
     trk_ing_claim = '0;
     trk_ing_blocked_set_valid = 1'b0;
     trk_ing_blocked_set = '0;
+    ctrl_ing_refuse = '0;
+    ctrl_query_core = '0;
     rst_n = 1'b1;
     reset_phase(1'b0);
 
@@ -995,9 +1192,16 @@ module tb_ing;
     if (model_list.size() != 0) begin
       fail("cores still waiting for a credit grant");
     end
-    if (retry_count != grant_count || grant_count != resend_count) begin
+    if (retry_count != grant_count + dropped_phase ||
+        grant_count != resend_count + refused_resend_phase) begin
       fail($sformatf(
-           "retries %0d, grants %0d, resends issued %0d", retry_count, grant_count, resend_count));
+           "retries %0d (%0d dropped), grants %0d, resends issued %0d (%0d refused)",
+           retry_count,
+           dropped_phase,
+           grant_count,
+           resend_count,
+           refused_resend_phase
+           ));
     end
     if (claim_count != answer_count + claims_lost) begin
       fail($sformatf(
@@ -1019,6 +1223,12 @@ module tb_ing;
     $display(
         "%s: %0d reads retried at the head for a blocked set, %0d new requests issued past one",
         name, blocked_retry_count, pass_count);
+    $display("%s: %0d new and %0d granted requests refused, %0d retries dropped, %0d joins", name,
+             refused_new_count, refused_resend_count, dropped_count, join_count);
+    if (need_refused != 0 && (refused_new_count < int'(need_refused) ||
+                              refused_resend_count == 0 || dropped_count == 0 || join_count < 2)) begin
+      fail($sformatf("refusal coverage short of %0d", need_refused));
+    end
     if (blocked_retry_count < int'(need_blocked_retry)) begin
       fail($sformatf(
            "%0d blocked-set retries, test needs %0d", blocked_retry_count, need_blocked_retry));

@@ -80,3 +80,21 @@ TESTS += out_arb_random
 out_arb_random_TOP := tb_out_arb
 out_arb_random_FILES := $(OUT_ARB_FILES)
 out_arb_random_ARGS := +name=out_arb_random +seed=1 +cycles=20000
+
+# cores refused and joined again under retries, grants and blocked sets, with the busy
+# report of the refused core checked every cycle
+TESTS += ing_leave
+ing_leave_TOP := tb_ing
+ing_leave_BUILD := ing_tb
+ing_leave_FILES := $(ING_FILES)
+ing_leave_ARGS := +name=ing_leave +seed=10 +trackers=5 +accept=60 +release=10 +hot_sets=4 \
+	+block=20 +block_len=8 +leave=8 +cycles=30000 +need_refused=100
+
+# refusals beside a reset in mid-traffic, with a lighter load so that the response queue
+# often drains and refusals can start
+TESTS += ing_leave_reset
+ing_leave_reset_TOP := tb_ing
+ing_leave_reset_BUILD := ing_tb
+ing_leave_reset_FILES := $(ING_FILES)
+ing_leave_reset_ARGS := +name=ing_leave_reset +seed=12 +trackers=12 +load=60 +rsp_ready=95 \
+	+accept=70 +release=20 +leave=10 +cycles=20000 +reset_at=9000 +need_refused=40

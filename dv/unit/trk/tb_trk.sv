@@ -126,6 +126,9 @@ module tb_trk;
   logic                                  rst_n;
   logic                                  dir_trk_init_done;
   quota_t                                ctrl_trk_quota;
+  quota_t                                trk_ctrl_usage;
+  logic          [   CoreW-1:0]          ctrl_query_core;
+  logic                                  trk_ctrl_core_busy;
   logic                                  ing_trk_core_valid;
   req_flit_t                             ing_trk_core_req;
   logic                                  trk_ing_core_ready;
@@ -182,6 +185,9 @@ module tb_trk;
       .rst_n                 (rst_n),
       .dir_trk_init_done     (dir_trk_init_done),
       .ctrl_trk_quota        (ctrl_trk_quota),
+      .trk_ctrl_usage        (trk_ctrl_usage),
+      .ctrl_query_core       (ctrl_query_core),
+      .trk_ctrl_core_busy    (trk_ctrl_core_busy),
       .ing_trk_core_valid    (ing_trk_core_valid),
       .ing_trk_core_req      (ing_trk_core_req),
       .trk_ing_core_ready    (trk_ing_core_ready),
@@ -1365,6 +1371,7 @@ module tb_trk;
     end
     deliver();
     traffic();
+    quota_and_busy();
     if (nmode) begin
       pick_offer();
       ing_trk_claim_ready <= (urand(1, 100) <= claim_pct);
@@ -1638,6 +1645,61 @@ module tb_trk;
 
   task automatic deliver_now(ev_kind_e kind, int id, bit flag);
     add_event(cycle, kind, id, flag);
+  endtask
+
+  // live quotas and the busy report of one core
+  // A quota is changed only while the core class holds every tracker its quota allows,
+  // in both directions. The busy report is compared with the model once the model has
+  // been steady for BusySteady cycles, which covers the register stages on both sides.
+  localparam int BusySteady = 6;
+  int quota_up_full;
+  int quota_down_full;
+  int busy_checks_high;
+  int busy_checks_low;
+  int busy_steady;
+  bit busy_model_prev;
+
+  function automatic bit model_core_busy(int c);
+    foreach (ops[id]) begin
+      if ((ops[id].kind == K_RS || ops[id].kind == K_RU) && int'(ops[id].core) == c && !op_done(
+              id
+          )) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic quota_and_busy();
+    bit now_busy;
+    if (mode != "quota_live") return;
+    if (reqs_made < num_reqs && live_class(
+            0
+        ) >= int'(ctrl_trk_quota.core) && urand(
+            1, 40
+        ) == 1) begin
+      logic [QuotaW-1:0] choices[5] = '{7'd12, 7'd24, 7'd40, 7'd64, 7'd80};
+      logic [QuotaW-1:0] pick = choices[urand(0, 4)];
+      if (pick > ctrl_trk_quota.core) quota_up_full++;
+      if (pick < ctrl_trk_quota.core) quota_down_full++;
+      ctrl_trk_quota.core <= pick;
+    end
+    if (urand(1, 200) == 1) begin
+      ctrl_query_core <= CoreW'(urand(0, NumCores - 1));
+      busy_steady = 0;
+    end else begin
+      now_busy = model_core_busy(int'(ctrl_query_core));
+      busy_steady = (now_busy == busy_model_prev) ? busy_steady + 1 : 0;
+      busy_model_prev = now_busy;
+      if (busy_steady >= BusySteady) begin
+        if (trk_ctrl_core_busy != now_busy) begin
+          fail($sformatf(
+               "core %0d busy %0d, model says %0d", ctrl_query_core, trk_ctrl_core_busy, now_busy));
+        end
+        if (now_busy) busy_checks_high++;
+        else busy_checks_low++;
+      end
+    end
   endtask
 
   // random traffic
@@ -2451,6 +2513,7 @@ module tb_trk;
     ctrl_trk_quota.core = QuotaCoreDefault;
     ctrl_trk_quota.io = QuotaIoDefault;
     ctrl_trk_quota.evict = QuotaEvictDefault;
+    ctrl_query_core = '0;
     snp_trk_ready = 1;
     out_trk_rsp_ready = 1;
     mem_trk_wr_ready = 1;
@@ -2497,13 +2560,24 @@ module tb_trk;
     end else begin
       for (int w = 0; w < max_cycles && reqs_made < num_reqs; w++) begin
         @(posedge clk);
-        if (mode == "quota") snp_trk_ready <= (urand(0, 9) != 0);
+        if (mode == "quota" || mode == "quota_live") snp_trk_ready <= (urand(0, 9) != 0);
       end
       snp_trk_ready <= 1;
       ctrl_trk_quota.core <= QuotaCoreDefault;
       ctrl_trk_quota.evict <= QuotaEvictDefault;
       drain();
       if (trk_ing_core_free != QuotaCoreDefault) fail("core free count after drain");
+      if (mode == "quota_live") begin
+        $display("%s quota raised %0d and lowered %0d times with the class full", test_name,
+                 quota_up_full, quota_down_full);
+        $display("%s busy report checked %0d cycles busy and %0d idle", test_name,
+                 busy_checks_high, busy_checks_low);
+        if (quota_up_full < 10 || quota_down_full < 10 || busy_checks_high < 1000 ||
+            busy_checks_low < 1000) begin
+          fail("live quota run too short");
+        end
+        if (trk_ctrl_usage != '{core: '0, io: '0, evict: 7'd1}) fail("usage after drain");
+      end
       if (!trk_dir_bi_avail) fail("no spare after drain");
     end
     $display("%s allocations %0d activations %0d cycles %0d", test_name, allocs, actives, cycle);

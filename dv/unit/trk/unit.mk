@@ -1,4 +1,4 @@
-TRK_FILES := rtl/lhn_pkg.sv rtl/lhn_rr_arb.sv rtl/lhn_trk_notice.sv rtl/lhn_trk_lock.sv rtl/lhn_trk_state.sv rtl/lhn_tracker.sv \
+TRK_FILES := rtl/lhn_pkg.sv rtl/lhn_rr_arb.sv rtl/lhn_trk_notice.sv rtl/lhn_trk_lock.sv rtl/lhn_trk_state.sv rtl/lhn_trk_busy.sv rtl/lhn_tracker.sv \
 	rtl/lhn_tracker_chk.sv dv/unit/trk/tb_trk.sv
 
 TESTS += trk_rand
@@ -42,3 +42,10 @@ trk_notice_TOP   := tb_trk
 trk_notice_BUILD := trk
 trk_notice_FILES := $(TRK_FILES)
 trk_notice_ARGS  := +test=trk_notice +mode=notice +seed=1
+
+# core quota raised and lowered while the class is full, busy report of one core
+TESTS += trk_quota_live
+trk_quota_live_TOP   := tb_trk
+trk_quota_live_BUILD := trk
+trk_quota_live_FILES := $(TRK_FILES)
+trk_quota_live_ARGS  := +test=trk_quota_live +mode=quota_live +seed=4 +reqs=6000 +delay=300
