@@ -306,21 +306,12 @@ module lhn_top
   logic                                     dir_ctrl_ecc_valid;
   ecc_report_t                              dir_ctrl_ecc;
   logic                                     dir_ctrl_inject_done;
-  // read by units whose ports are wired at merge
-  /* verilator lint_off UNUSEDSIGNAL */
   logic          [  NumCores-1:0]           ctrl_ing_refuse;
   logic          [     CoreW-1:0]           ctrl_query_core;
   logic                                     ctrl_bi_walk_valid;
   walk_cmd_t                                ctrl_bi_walk;
   logic                                     ctrl_dir_inject_valid;
   ecc_inject_t                              ctrl_dir_inject;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // driven here until the unit's port is wired
-  assign ing_ctrl_core_busy = 1'b0;
-  assign trk_ctrl_core_busy = 1'b0;
-  assign trk_ctrl_usage = '0;
-
 
   lhn_rst_sync u_rst_sync (
       .clk       (clk),
@@ -335,6 +326,9 @@ module lhn_top
       .mesh_hn_req_flit         (mesh_hn_req_flit),
       .hn_mesh_req_credit       (hn_mesh_req_credit),
       .dir_ing_init_done        (dir_init_done),
+      .ctrl_ing_refuse          (ctrl_ing_refuse),
+      .ctrl_query_core          (ctrl_query_core),
+      .ing_ctrl_core_busy       (ing_ctrl_core_busy),
       .ing_trk_core_valid       (ing_trk_core_valid),
       .ing_trk_core_req         (ing_trk_core_req),
       .trk_ing_core_ready       (trk_ing_core_ready),
@@ -363,6 +357,9 @@ module lhn_top
       .rst_n                    (rst_sync_n),
       .dir_trk_init_done        (dir_init_done),
       .ctrl_trk_quota           (ctrl_trk_quota),
+      .trk_ctrl_usage           (trk_ctrl_usage),
+      .ctrl_query_core          (ctrl_query_core),
+      .trk_ctrl_core_busy       (trk_ctrl_core_busy),
       .ing_trk_core_valid       (ing_trk_core_valid),
       .ing_trk_core_req         (ing_trk_core_req),
       .trk_ing_core_ready       (trk_ing_core_ready),

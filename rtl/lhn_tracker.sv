@@ -6,6 +6,11 @@ module lhn_tracker
     input logic   dir_trk_init_done,
     input quota_t ctrl_trk_quota,
 
+    // control block status
+    output quota_t             trk_ctrl_usage,
+    input  logic   [CoreW-1:0] ctrl_query_core,
+    output logic               trk_ctrl_core_busy,
+
     // ingress
     input  logic                   ing_trk_core_valid,
     input  req_flit_t              ing_trk_core_req,
@@ -741,6 +746,31 @@ module lhn_tracker
           QuotaW'(lock_rel_valid) + QuotaW'(lock_move_valid);
     end
   end
+
+  // control block status
+  assign trk_ctrl_usage.core  = used_core_q;
+  assign trk_ctrl_usage.io    = used_io_q;
+  assign trk_ctrl_usage.evict = used_evict_q;
+
+  lhn_trk_busy u_busy (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .pool_busy_valid        (trk_valid_q),
+      .pool_busy_gen          (trk_gen_q),
+      .pool_busy_req_valid    (trk_req_valid),
+      .pool_busy_core         (trk_core_q),
+      .pool_busy_needs_compack(trk_needs_compack),
+      .pool_busy_alloc        (trk_alloc),
+      .lock_busy_move_valid   (lock_move_valid),
+      .lock_busy_move_trk     (lock_move_trk),
+      .state_busy_bdone_pend  (state_bdone_pend),
+      .rsp_trk_compack_valid  (rsp_trk_compack_valid),
+      .rsp_trk_compack_htag   (rsp_trk_compack_htag),
+      .snp_trk_bdone_valid    (snp_trk_bdone_valid),
+      .snp_trk_bdone_htag     (snp_trk_bdone_htag),
+      .ctrl_query_core        (ctrl_query_core),
+      .trk_ctrl_core_busy     (trk_ctrl_core_busy)
+  );
 
   lhn_trk_lock u_lock (
       .clk                     (clk),
