@@ -76,4 +76,40 @@ module lhn_tb_apb
     tb_error($sformatf("APB poll of %h never read %h", addr, value));
   endtask
 
+  // poll until the masked bits read the value, and say whether they did within the limit
+  task automatic poll_bits(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] mask,
+                           logic [ApbDataW-1:0] value, int limit, output bit seen);
+    logic [ApbDataW-1:0] data;
+    seen = 1'b0;
+    for (int n = 0; n < limit && !seen; n++) begin
+      rd(addr, data);
+      seen = (data & mask) == value && !last_error;
+    end
+  endtask
+
+  // one access with its expected outcome; a refused access must read zero
+  task automatic expect_wr(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] data, bit refused,
+                           string what);
+    logic [ApbDataW-1:0] rdata;
+    access (1'b1, addr, data, rdata);
+    if (last_error != refused)
+      tb_error($sformatf("APB write %s: %h to %h, PSLVERR %0d, expected %0d", what, data, addr,
+                         last_error, refused));
+    if (rdata != 0) tb_error($sformatf("APB write %s: PRDATA %h, expected zero", what, rdata));
+  endtask
+
+  task automatic expect_rd(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] mask,
+                           logic [ApbDataW-1:0] value, bit refused, string what);
+    logic [ApbDataW-1:0] rdata;
+    access (1'b0, addr, '0, rdata);
+    if (last_error != refused)
+      tb_error($sformatf("APB read %s of %h: PSLVERR %0d, expected %0d", what, addr, last_error,
+                         refused));
+    if (refused && rdata != 0)
+      tb_error($sformatf("APB read %s of %h: refused with PRDATA %h", what, addr, rdata));
+    if (!refused && (rdata & mask) != (value & mask))
+      tb_error($sformatf("APB read %s of %h: %h, expected %h under mask %h", what, addr, rdata,
+                         value, mask));
+  endtask
+
 endmodule

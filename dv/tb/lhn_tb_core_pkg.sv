@@ -74,6 +74,15 @@ package lhn_tb_core_pkg;
   int unsigned                bcast_deferred;
   logic        [AmoDataW-1:0] amo_result;
 
+  // domain leave support
+  bit                         refuse_ok;
+  bit                         no_snoop;
+  bit                         flushing;
+  int unsigned                refused;
+  int unsigned                snoops_seen;
+  static longint              wait_longest;
+  static bit                  wait_unchecked;
+
   // checker hooks
   function automatic void set_state(line_t line, core_state_e state, line_data_t data);
     core_state_e old;
@@ -216,6 +225,7 @@ package lhn_tb_core_pkg;
     core_done[Id]++;
     latency_sum += cyc - p.issued;
     latency_count++;
+    if (cyc - p.issued > wait_longest) wait_longest = cyc - p.issued;
     if (p.refused) return;
     set_state(line, state, data);
     ack = '0;
@@ -303,6 +313,8 @@ package lhn_tb_core_pkg;
     line_data_t data;
     line = snp.line;
     st   = state_now(line);
+    snoops_seen++;
+    if (no_snoop) error($sformatf("%s for line %h after the core left the domain", snp.op.name(), line));
     if (evb.exists(line)) begin
       snoop_evicting(snp);
       return;
@@ -491,8 +503,9 @@ package lhn_tb_core_pkg;
           error($sformatf("unexpected Error response, line %h", line));
           return;
         end
-        if (pend[line].kind != PEND_AMO)
+        if (pend[line].kind != PEND_AMO && !refuse_ok)
           error($sformatf("coherent request refused, line %h", line));
+        if (pend[line].kind != PEND_AMO) refused++;
         pend[line].refused = 1'b1;
         finish(line, rsp.htag, ST_I, '0);
       end
@@ -631,6 +644,7 @@ package lhn_tb_core_pkg;
   endfunction
 
   function automatic void check_latency();
+    if (wait_unchecked) return;
     foreach (pend[line])
     if (cyc - pend[line].issued > longint'(LatencyLimit)) begin
       error($sformatf("request for line %h waited over %0d cycles", line, LatencyLimit));
@@ -652,6 +666,7 @@ package lhn_tb_core_pkg;
     retry_q.delete();
     txn_used = '{default: 1'b0};
     grant_credits = 0;
+    flushing = 1'b0;
   endfunction
 
   // a full-ack copy for a line with an unanswered notice is not taken until the answer
@@ -678,6 +693,20 @@ package lhn_tb_core_pkg;
     end
   endfunction
 
+  // flush: evict every held line, one notice at a time, once no request is outstanding
+  function automatic void flush_step();
+    if (!flushing || pend.num() != 0 || evb.num() != 0) return;
+    if (held_lines.size() == 0) begin
+      flushing = 1'b0;
+      return;
+    end
+    void'(evict_line(held_lines[0]));
+  endfunction
+
+  function automatic bit flushed();
+    return !flushing && held_lines.size() == 0 && pend.num() == 0 && evb.num() == 0;
+  endfunction
+
   function automatic void clock(logic reset_n, int core);
     Id = core;
     if (!reset_n) begin
@@ -685,6 +714,7 @@ package lhn_tb_core_pkg;
     end else begin
       serve_inbox();
       if (core_cfg[Id].random_on) random_step();
+      flush_step();
       if ((cyc & 63) == 0) check_latency();
     end
     core_busy[Id] = pend.num() + evb.num();
