@@ -182,6 +182,23 @@ module lhn_ref_model
   int              w_beat;
   read_t           reads             [int];
 
+  // control registers as seen at the APB port: domain, retired ways, quotas, markers
+  core_mask_t      dom_mask;
+  core_mask_t      dom_maybe;
+  core_mask_t      dom_refused;
+  core_mask_t      dom_gone;
+  core_mask_t      dom_cleared;
+  int              leave_core;
+  int              join_core;
+  bit              join_bcast_seen;
+  bit              sweep_on;
+  logic [DirWays-1:0] retired;
+  int              quota            [NumClasses];
+  int              marker_count     [int];
+  bit              must_refuse      [int unsigned];
+  int unsigned     refused_seen;
+  int unsigned     walk_bis;
+
   // outbound credits
   int              snp_credits;
   int              rsp_credits;
@@ -313,7 +330,10 @@ module lhn_ref_model
           view.remove(t.core);
           if (view.ptr.size() == 0) view = null;
         end
-        if (view == null) begin
+        if (view == null && marked(t.line)) begin
+          expect_full(t);
+          expect_read(t, GRANT_E);
+        end else if (view == null) begin
           expect_read(t, GRANT_E);
         end else if (view.mode == MODE_UNKNOWN) begin
           expect_full(t);
@@ -333,7 +353,10 @@ module lhn_ref_model
           view.remove(t.core);
           if (view.ptr.size() == 0) view = null;
         end
-        if (view == null) begin
+        if (view == null && marked(t.line)) begin
+          expect_full(t);
+          expect_read(t, GRANT_M);
+        end else if (view == null) begin
           expect_read(t, GRANT_E);
         end else if (view.mode == MODE_UNKNOWN) begin
           expect_full(t);
@@ -381,7 +404,8 @@ module lhn_ref_model
       end
       TK_WB: begin
         t.exp_ans = 1'b1;
-        if (view != null && (view.mode == MODE_UNKNOWN || view.owner() == t.core)) begin
+        if ((view == null && marked(t.line)) ||
+            (view != null && (view.mode == MODE_UNKNOWN || view.owner() == t.core))) begin
           t.ans_op = RSPO_WB_PULL;
           t.exp_wb = 1'b1;
         end else begin
@@ -577,6 +601,8 @@ module lhn_ref_model
     chk_data_t data;
     bit moved;
     if (t.started) return;
+    if (must_refuse.exists(t.id))
+      fail($sformatf("%s: request of a core outside the domain was served", t.name()));
     moved = 1'b0;
     if (t.kind != TK_AMO && !t.absorbed) begin
       other = active_on(t.line);
@@ -644,19 +670,24 @@ module lhn_ref_model
   function automatic ref_txn start_bi(chk_line_t line);
     ref_txn t;
     int set;
+    bit walk;
     if (!dir.exists(line)) begin
       fail($sformatf("line %h: back-invalidation of a line with no entry", line));
       return null;
     end
     set = set_of(line);
+    walk = 1'b0;
     if (victims_owed.exists(set) && victims_owed[set] > 0) begin
       victims_owed[set]--;
-    end else begin
-      if (count_of(set) < int'(DirWays))
-        fail($sformatf("line %h: back-invalidation while set %0d has a free way", line, set));
+    end else if (walk_takes(line)) begin
+      walk = 1'b1;
+      walk_bis++;
+    end else if (count_of(set) < capacity(set)) begin
+      fail($sformatf("line %h: back-invalidation while set %0d has a free way", line, set));
+    end else if (count_of(set) >= int'(DirWays)) begin
       victims_ahead[set] = victims_ahead.exists(set) ? victims_ahead[set] + 1 : 1;
     end
-    check_victim(line);
+    if (!walk && !sweep_on) check_victim(line);
     t = new();
     t.id = next_id++;
     t.kind = TK_BI;
@@ -733,10 +764,11 @@ module lhn_ref_model
       return;
     end
     t.tentative = 1'b0;
-    want = domain_mask;
+    want = dom_mask;
     if (form == BC_COUNTED && t.bc_owner >= 0) want[t.bc_owner] = 1'b0;
-    if (snp.dest != want)
+    if ((snp.dest & ~dom_maybe) != (want & ~dom_maybe))
       fail($sformatf("%s: %s mask %h, expected %h", t.name(), snp.op.name(), snp.dest, want));
+    bcast_domain(t, snp);
     if ((t.kind == TK_RS || t.kind == TK_RU) &&
         (int'(snp.req_core) != t.core || snp.req_txn != t.txn))
       fail($sformatf("%s: %s names requester %0d txn %0d", t.name(), snp.op.name(), snp.req_core,
@@ -752,7 +784,7 @@ module lhn_ref_model
     if (form == BC_FULL) begin
       t.snp_slot = snp.slot;
       note_snoop(t, snp);
-      gchk_bcast(snp, $countones(domain_mask), -1);
+      gchk_bcast(snp, $countones(snp.dest & (dom_mask | dom_maybe)), -1);
     end else begin
       gchk_bcast(snp, t.counted_left, t.bc_owner);
     end
@@ -765,6 +797,9 @@ module lhn_ref_model
     int pop;
     gchk_snoop(snp);
     ref_snoops_seen++;
+    if ((snp.dest & dom_gone) != 0)
+      fail($sformatf("line %h: %s to cores %h outside the domain", snp.line, snp.op.name(),
+                     snp.dest & dom_gone));
     if (snp_credits <= 0) fail("snoop flit sent without a credit");
     else snp_credits--;
     pop = $countones(snp.dest);
@@ -933,6 +968,8 @@ module lhn_ref_model
                "Retry to core %0d txn %0d line %h, no such request", dst, rsp.txn, rsp.line));
         else if (t.started && !t.tentative)
           fail($sformatf("%s: Retry after the request started", t.name()));
+        else if (must_refuse.exists(t.id))
+          fail($sformatf("%s: Retry to a core outside the domain", t.name()));
         else begin
           // a memory read guessed for this request belongs to another one on the line
           if (t.started) begin
@@ -1031,6 +1068,13 @@ module lhn_ref_model
       end
       RSPO_ERROR: begin
         t = find_req(dst, rsp.txn, rsp.line);
+        if (t != null && t.kind != TK_AMO && dom_refused[dst]) begin
+          if (t.started) fail($sformatf("%s: refused after it started", t.name()));
+          must_refuse.delete(t.id);
+          refused_seen++;
+          drop_pend(t);
+          return;
+        end
         if (t == null || t.kind != TK_AMO) begin
           fail($sformatf(
                "Error response to core %0d txn %0d line %h, no AMO", dst, rsp.txn, rsp.line));
@@ -1275,6 +1319,7 @@ module lhn_ref_model
       other = find_read(t.core, t.txn);
       if (other != null && !other.started)
         fail($sformatf("core %0d reused txn %0d of %s", t.core, t.txn, other.name()));
+      if (dom_refused[t.core] && t.kind != TK_AMO) must_refuse[t.id] = 1'b1;
     end else begin
       other = find_notice(t.core, t.line);
       if (other != null)
@@ -1573,6 +1618,236 @@ module lhn_ref_model
     rsp_credits  = 0;
     dat_credits  = 0;
     reset_cycles = 0;
+    control_reset();
+  endfunction
+
+  // control registers, domain changes, walks and markers
+
+  function automatic void control_reset();
+    dom_mask = '1;
+    dom_maybe = '0;
+    dom_refused = '0;
+    dom_gone = '0;
+    dom_cleared = '0;
+    leave_core = -1;
+    join_core = -1;
+    join_bcast_seen = 1'b0;
+    sweep_on = 1'b0;
+    retired = '0;
+    quota[CLS_CORE] = int'(QuotaCoreDefault);
+    quota[CLS_IO] = int'(QuotaIoDefault);
+    quota[CLS_EVICT] = int'(QuotaEvictDefault);
+    marker_count.delete();
+    must_refuse.delete();
+    domain_mask = '1;
+  endfunction
+
+  function automatic int capacity(int set);
+    int ways;
+    ways = int'(DirWays) - $countones(retired);
+    if (marker_count.exists(set)) ways -= marker_count[set];
+    return ways;
+  endfunction
+
+  function automatic bit marked(chk_line_t line);
+    return marker_count.exists(set_of(line)) && marker_count[set_of(line)] > 0;
+  endfunction
+
+  // a back-invalidation that no allocation asked for belongs to a sweep, or to a leave scan
+  // when the entry names the leaving core
+  function automatic bit walk_takes(chk_line_t line);
+    if (sweep_on) return 1'b1;
+    return leave_core >= 0 && dir.exists(line) && dir[line].lists(leave_core);
+  endfunction
+
+  // mask changes seen in broadcasts: a leaving core, once left out, stays out, and the
+  // first broadcast to a joining core waits until every older broadcast is delivered
+  function automatic void bcast_domain(ref_txn t, snp_flit_t snp);
+    if (leave_core >= 0 && t.bc_owner != leave_core) begin
+      if (!snp.dest[leave_core]) dom_cleared[leave_core] = 1'b1;
+      else if (dom_cleared[leave_core])
+        fail($sformatf("%s: broadcast includes leaving core %0d after one that left it out",
+                       t.name(), leave_core));
+    end
+    if (join_core >= 0) begin
+      if (snp.dest[join_core] && !join_bcast_seen) begin
+        join_bcast_seen = 1'b1;
+        foreach (act[i])
+        if (act[i] != t && act[i].bc_seen && !act[i].bdone_seen)
+          fail($sformatf("%s: first broadcast to joining core %0d while %s is undelivered",
+                         t.name(), join_core, act[i].name()));
+      end else if (!snp.dest[join_core] && join_bcast_seen && t.bc_owner != join_core) begin
+        fail($sformatf("%s: broadcast leaves out joined core %0d", t.name(), join_core));
+      end
+    end
+  endfunction
+
+  function automatic void leave_done(int c);
+    foreach (dir[line])
+    if (dir[line].lists(c))
+      fail($sformatf("leave of core %0d done, entry of line %h still names it (%s)", c, line,
+                     dir[line].show()));
+    foreach (act[i])
+    if (act[i].bc_seen && !act[i].bdone_seen && act[i].bc_dest[c])
+      fail($sformatf("leave of core %0d done while the broadcast of %s to it is undelivered", c,
+                     act[i].name()));
+    dom_mask[c] = 1'b0;
+    dom_maybe[c] = 1'b0;
+    dom_gone[c] = 1'b1;
+    dom_cleared[c] = 1'b0;
+    domain_mask = dom_mask;
+    leave_core = -1;
+  endfunction
+
+  function automatic void join_done(int c);
+    dom_mask[c] = 1'b1;
+    dom_maybe[c] = 1'b0;
+    dom_refused[c] = 1'b0;
+    dom_gone[c] = 1'b0;
+    domain_mask = dom_mask;
+    join_core = -1;
+    join_bcast_seen = 1'b0;
+  endfunction
+
+  function automatic bit known_offset(logic [ApbAddrW-1:0] addr);
+    case (addr)
+      12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028, 12'h030,
+      12'h034, 12'h038, 12'h03C, 12'h040, 12'h044:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic bit read_only(logic [ApbAddrW-1:0] addr);
+    case (addr)
+      12'h004, 12'h008, 12'h00C, 12'h014, 12'h024, 12'h028: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // refusals that depend only on the access and on state the model knows
+  function automatic bit must_refuse_access(bit write, logic [ApbAddrW-1:0] addr,
+                                            logic [ApbDataW-1:0] data);
+    int c;
+    int q;
+    if (addr[1:0] != 0 || !known_offset(addr)) return 1'b1;
+    if (!write) return 1'b0;
+    if (read_only(addr)) return 1'b1;
+    case (addr)
+      12'h000: begin
+        c = int'(data[5:0]);
+        if (data[7:6] == 2'd0 || data[7:6] == 2'd3) return 1'b1;
+        if (leave_core >= 0 || join_core >= 0) return 1'b1;
+        if (data[7:6] == 2'd1 && dom_mask[c]) return 1'b1;
+        if (data[7:6] == 2'd2 && (!dom_mask[c] || $countones(dom_mask) == 1)) return 1'b1;
+      end
+      12'h010: begin
+        if (data[15:0] == 16'hFFFF) return 1'b1;
+        if (sweep_on && (data[15:0] & ~retired) != 0) return 1'b1;
+      end
+      12'h020: begin
+        q = int'(data[7:0]);
+        if (data[9:8] == 2'd3 || q > int'(NumTrk)) return 1'b1;
+        if (data[9:8] == 2'd0 && q < int'(ReserveCore)) return 1'b1;
+        if (data[9:8] == 2'd1 && q < int'(ReserveIo)) return 1'b1;
+        if (data[9:8] == 2'd2 && q < int'(ReserveEvict)) return 1'b1;
+      end
+      12'h03C:
+      if (data[31] && (data[6:0] >= 7'd80 ||
+                       (data[15] && (data[14:8] >= 7'd80 || data[14:8] == data[6:0]))))
+        return 1'b1;
+      default: ;
+    endcase
+    return 1'b0;
+  endfunction
+
+  // one completed APB access
+  function automatic void on_apb(bit write, logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] wdata,
+                                 logic [ApbDataW-1:0] rdata, bit error);
+    bit refuse;
+    int c;
+    logic [ApbDataW-1:0] known;
+    refuse = must_refuse_access(write, addr, wdata);
+    if (refuse && !error)
+      fail($sformatf("APB %s of %h (data %h) accepted, the register map refuses it",
+                     write ? "write" : "read", addr, wdata));
+    if ((write || error) && rdata != 0)
+      fail($sformatf("APB %s of %h returned PRDATA %h", write ? "write" : "read", addr, rdata));
+    if (error) return;
+    if (write) begin
+      case (addr)
+        12'h000: begin
+          c = int'(wdata[5:0]);
+          if (wdata[7:6] == 2'd2) begin
+            leave_core = c;
+            dom_maybe[c] = 1'b1;
+            dom_refused[c] = 1'b1;
+            dom_cleared[c] = 1'b0;
+            owed_grant[c] = 0;
+            grant_avail[c] = 0;
+          end else begin
+            join_core = c;
+            join_bcast_seen = 1'b0;
+            dom_maybe[c] = 1'b1;
+          end
+          domain_mask = dom_mask | dom_maybe;
+        end
+        12'h010: begin
+          if ((wdata[15:0] & ~retired) != 0) sweep_on = 1'b1;
+          retired = wdata[15:0];
+        end
+        12'h020: quota[int'(wdata[9:8])] = int'(wdata[7:0]);
+        default: ;
+      endcase
+      return;
+    end
+    case (addr)
+      12'h004: begin
+        if (rdata[1:0] == 2'b11) fail($sformatf("DOMAIN_STS reads %h, both DONE and BUSY", rdata));
+        if (rdata[0] && leave_core >= 0) leave_done(leave_core);
+        if (rdata[0] && join_core >= 0) join_done(join_core);
+      end
+      12'h008, 12'h00C: begin
+        known = addr == 12'h008 ? ApbDataW'(dom_mask) : ApbDataW'(dom_mask >> 32);
+        c = addr == 12'h008 ? 0 : 32;
+        if ((rdata & ~ApbDataW'(dom_maybe >> c)) != (known & ~ApbDataW'(dom_maybe >> c)))
+          fail($sformatf("DOMAIN_MASK at %h reads %h, expected %h", addr, rdata, known));
+      end
+      12'h010:
+      if (rdata != ApbDataW'(retired))
+        fail($sformatf("WAY_RETIRE reads %h, expected %h", rdata, retired));
+      12'h014: begin
+        if (rdata[1:0] == 2'b11) fail($sformatf("WAY_STS reads %h, both SWEPT and BUSY", rdata));
+        if (rdata[0]) sweep_on = 1'b0;
+      end
+      12'h020:
+      if (rdata != 0) fail($sformatf("TRK_QUOTA reads %h, expected zero", rdata));
+      12'h024: begin
+        known = ApbDataW'({8'(quota[CLS_EVICT]), 8'(quota[CLS_IO]), 8'(quota[CLS_CORE])});
+        if (rdata != known)
+          fail($sformatf("TRK_QUOTA_STS reads %h, expected %h", rdata, known));
+      end
+      12'h028:
+      if (rdata[31:24] != 0 || int'(rdata[7:0]) + int'(rdata[15:8]) + int'(rdata[23:16]) >
+          int'(NumTrk))
+        fail($sformatf("TRK_USAGE reads %h", rdata));
+      default: ;
+    endcase
+  endfunction
+
+  // hooks for tests that injected a directory error through ECC_INJECT
+  function automatic void ecc_marker(chk_line_t line);
+    int set;
+    set = set_of(line);
+    if (dir.exists(line)) dir.delete(line);
+    else set_count[set] = count_of(set) + 1;
+    marker_count[set] = marker_count.exists(set) ? marker_count[set] + 1 : 1;
+  endfunction
+
+  function automatic void ecc_marker_clear(int set);
+    if (!marker_count.exists(set)) return;
+    set_count[set] = count_of(set) - marker_count[set];
+    marker_count.delete(set);
   endfunction
 
   // dirty lines die with a reset, so the latest value falls back to memory
@@ -1640,9 +1915,8 @@ module lhn_ref_model
       // blocks not built in this release
       if (hn_io_awready || hn_io_wready || hn_io_arready || hn_io_bvalid || hn_io_rvalid)
         model.fail("I/O slave port active");
-      if (hn_irq) model.fail("interrupt raised");
-      if (apb_hn_psel && apb_hn_penable && hn_apb_pready && (!hn_apb_pslverr || hn_apb_prdata != 0))
-        model.fail("APB access completed without PSLVERR");
+      if (apb_hn_psel && apb_hn_penable && hn_apb_pready)
+        model.on_apb(apb_hn_pwrite, apb_hn_paddr, apb_hn_pwdata, hn_apb_prdata, hn_apb_pslverr);
 
       if ((model.cycle & 255) == 0) model.check_slow();
       model.publish();
