@@ -606,6 +606,11 @@ module tb_top;
   `include "tb/lhn_tb_dir_backdoor.svh"
   `include "tests/lhn_top_tests.svh"
 
+  // reconfiguration, load and directory error tests
+  `include "tests/lhn_reconf_tests.svh"
+  `include "tests/lhn_load_tests.svh"
+  `include "tests/lhn_ecc_tests.svh"
+
   // a real falling edge at time zero, so that every asynchronous reset fires
   initial begin
     rst_n = 1'b1;
@@ -632,6 +637,9 @@ module tb_top;
         lines: 1
     };
     run_top_test();
+    run_reconf_test();
+    run_load_test();
+    run_ecc_test();
     #0;
     if (!test_claimed) begin
       repeat (2) @(posedge clk);
