@@ -113,3 +113,25 @@ $(eval $(call top_hot_set,2,_2))
 
 # directed protocol tests on the same build
 -include dv/ref/ref_tests.mk
+
+# reconfiguration, load and directory error tests
+$(BUILD)/sim/top/sim: dv/tests/lhn_reconf_tests.svh dv/tests/lhn_load_tests.svh \
+	dv/tests/lhn_ecc_tests.svh
+
+TOP_RECONF := reconf_regs reconf_leave_bcast reconf_leave_chain reconf_join_counted \
+	reconf_join_full reconf_retire_traffic reconf_retire_multi reconf_quota reconf_reset_sweep \
+	reconf_reset_leave load_saturation load_undisturbed load_sweep load_leave ecc_corr \
+	ecc_uncorr_shr ecc_uncorr_tag ecc_reset
+
+$(foreach t,$(TOP_RECONF),$(eval $(call top_directed,$(t))))
+
+define top_seeded
+TESTS += top_$(1)_$(2)
+top_$(1)_$(2)_TOP   := tb_top
+top_$(1)_$(2)_BUILD := top
+top_$(1)_$(2)_FILES = $$(TB_FILES)
+top_$(1)_$(2)_ARGS  := +test=$(1) +seed=$(2) +name=top_$(1)_$(2)
+endef
+
+$(foreach k,1 2 3,$(eval $(call top_seeded,random_load,$(k))))
+$(foreach k,1 2 3,$(eval $(call top_seeded,ecc_random,$(k))))
