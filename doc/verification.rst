@@ -38,7 +38,8 @@ Testbench models
    * - APB master
      - ``apb``
      - ``wr``, ``rd`` and ``poll`` tasks, with the wait states and PSLVERR of
-       the last access.
+       the last access. ``expect_wr`` and ``expect_rd`` check the outcome of
+       one access, and ``poll_bits`` polls masked bits up to a limit.
    * - Reference model
      - ``u_ref``
      - Predicts and checks every output of the slice (see below).
@@ -669,6 +670,218 @@ intended:
 
 A seed fails if any figure is outside its limit or a count is below its
 floor. The four seeds together must check at least 2,000 counted broadcasts.
+
+Reconfiguration
+~~~~~~~~~~~~~~~
+
+The reconfiguration tests drive the control block through the APB master in
+the sequences of the register chapter (Reconfiguration). A core that leaves is
+first stopped and flushed by the core model's flush, which evicts every held
+line one notice at a time and waits for each answer. After ``DONE`` the core
+model treats any snoop to the core as an error and expects ``RSPO_ERROR`` for
+its core-class requests. The directory backdoor is used only to read which
+way holds a line and to count the valid entries of a way, never to change an
+entry.
+
+The reference model follows the accepted ``DOMAIN_CTL``, ``WAY_RETIRE`` and
+``TRK_QUOTA`` writes seen at the APB port. From an accepted leave until
+``DONE`` is read, the leaving core's mask bit may or may not be in a
+broadcast, but once a broadcast has left it out no later one may include it.
+``RSPO_ERROR`` is accepted for a core-class request of a refused core that has
+not started, and a request that arrives after the leave write must be refused.
+When ``DONE`` of a leave is read, no predicted entry may name the core and no
+broadcast that included it may be undelivered. From an accepted join until
+``DONE``, the first broadcast that includes the joining core must find every
+older broadcast delivered. A back-invalidation that no allocation needs is
+accepted during a sweep, and during a leave scan when the entry names the
+leaving core. The model also refuses, with an error, any accepted access that
+the register chapter refuses whatever the state, and checks the read values
+of ``DOMAIN_MASK_LO``, ``DOMAIN_MASK_HI``, ``WAY_RETIRE``, ``TRK_QUOTA`` and
+``TRK_QUOTA_STS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 16 28
+
+   * - Test
+     - What it covers
+     - Finding or corner case
+     - Pass criterion
+   * - ``top_reconf_regs``
+     - Reset value of every register, misaligned and unmapped offsets, writes
+       to read-only registers, every refusal of ``DOMAIN_CTL``,
+       ``WAY_RETIRE``, ``TRK_QUOTA`` and ``ECC_INJECT``, reserved bits, W1C of
+       ``IRQ_STS``, ``ECC_STS`` and ``ECC_LOG``, ``IRQ_EN`` against
+       ``hn_irq``, and an access in the first cycle after reset.
+     -
+     - Each access ends with the PSLVERR the register chapter gives, refused
+       accesses read zero and change nothing, and ``hn_irq`` follows status
+       and enable. The refusal of a leave of the last core in the mask is not
+       tested, because it needs 63 leaves.
+   * - ``top_reconf_leave_bcast``
+     - Core 37 leaves while the copy of a counted broadcast to it is held in
+       the mesh. A second broadcast is sent during the leave.
+     - A core leaving while a broadcast to it is in flight
+     - The mask bit clears while the copy is held, ``DONE`` only after the
+       delivery report. A later broadcast leaves core 37 out, its ReadShared is
+       refused, and it is served again after a join.
+   * - ``top_reconf_leave_chain``
+     - Core 37's ReadShared waits in the chain of a line whose active
+       ReadUnique has its forward held, when the leave is written.
+     - L3
+     - No ``DONE`` while the request is chained. The request completes
+       normally, the scan then removes the entry with the owner's dirty data
+       written to memory, and a later request of core 37 is refused.
+   * - ``top_reconf_join_counted``, ``top_reconf_join_full``
+     - Core 40 joins while the copy of a counted (or full-ack) broadcast to
+       core 50 is held, and a second broadcast is requested meanwhile. The
+       unknown entries of the full-ack case are made with ``ECC_INJECT``.
+     - L8
+     - The second broadcast is not sent and the mask bit stays clear until
+       the first is delivered. The second then includes core 40, and the
+       full-ack one has all 64 cores in its mask.
+   * - ``top_reconf_retire_traffic``
+     - Way 11 is retired under random traffic of 32 cores while the entry in
+       way 11 of a full set is held by a ReadUnique whose forward is held.
+     - L7
+     - ``SWEPT`` not read while the entry is held. After it, no valid entry
+       is left in way 11, during and after the traffic, and the held line's
+       last holder was back-invalidated. Returning the way starts no sweep.
+   * - ``top_reconf_retire_multi``
+     - Ways 4 to 7 retired in a full set, four more lines read, then way 5
+       returned and one more line read.
+     -
+     - The lines of the retired ways are invalidated, the set keeps exactly 12
+       entries in the other ways, and the next miss after the return takes
+       way 5 without a back-invalidation.
+   * - ``top_reconf_quota``
+     - The core quota lowered from 64 to 16 while all 64 core trackers wait
+       for memory, traffic under 16, raised to 48 while 16 are busy. The
+       eviction quota lowered from 16 to 8 while write-backs with held data
+       fill the class, then raised again.
+     -
+     - ``TRK_USAGE`` keeps every busy tracker after a lowering, so nothing is
+       aborted, and every transaction completes with its data. Usage stays at
+       or below a lowered quota and rises above the old one after a raise.
+   * - ``top_reconf_reset_sweep``, ``top_reconf_reset_leave``
+     - Reset during a sweep under random traffic, and during a leave that
+       waits for a held broadcast copy. An APB read and a request in the first
+       cycle after reset.
+     -
+     - The first access completes, every register reads its reset value, no
+       sweep or leave continues, and the leaving core is served normally.
+
+Load
+~~~~
+
+Load is the offered request rate with the workload mix, as a fraction of the
+accepted request rate that the same test measures at saturation. The offered
+rate counts the ReadShared and ReadUnique requests that the generator places,
+one third ReadUnique, on the lines and with the sharer and broadcast steering
+of the workload mix (Workload mix above). A single offer stream for the whole
+slice places each offer at a random core, trying up to 16 cores, and an offer
+that finds no core able to take it is counted as unplaced. The accepted rate
+is the number of core-class requests completed per cycle, refused requests not
+counted.
+
+Each load test runs its phases from reset on the same seed, with the mesh and
+memory settings of the workload mix. The saturation phase offers one request
+per cycle and measures the accepted rate over 10,000 cycles after 3,000 cycles
+of warm-up. The 2,000-cycle wait check of the core models is off in this phase
+only. Every later phase offers 60% of that rate and measures the accepted
+rate and the longest wait from first send to completion over 20,000 cycles
+after 3,000 cycles of warm-up. A disturbance starts at the beginning of the
+window. A test prints every figure and fails if a 60% phase has a request
+waiting over 2,000 cycles, if the offered rate is off its intended value by
+more than 5%, or if the disturbed rate is below 80% of the undisturbed rate
+of the same run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Test
+     - Phases
+     - Pass criterion
+   * - ``top_load_saturation``
+     - Saturation.
+     - Some offers unplaced, so the phase was saturated.
+   * - ``top_load_undisturbed``
+     - Saturation, then 60% load.
+     - No wait over 2,000 cycles.
+   * - ``top_load_sweep``
+     - Saturation, 60% load, then 60% load with way 11 retired at the start of
+       the window.
+     - Disturbed rate at least 80% of the undisturbed one, no wait over 2,000
+       cycles.
+   * - ``top_load_leave``
+     - As above, core 37 stopped, flushed and removed from the domain at the
+       start of the window. Its share of the offers goes to the other cores.
+     - As above.
+   * - ``top_random_load_1`` to ``_3``
+     - Saturation, 60% load, then 60% load with random sweeps, leaves and
+       joins, and core and eviction quota changes during the window.
+     - As above, on seeds 1 to 3.
+
+Directory errors
+~~~~~~~~~~~~~~~~
+
+Errors are made only through ``ECC_INJECT``. A test reads the way of the
+target line through the directory backdoor, arms the register and makes one
+request that writes the row of the line's set (a request to the line or to
+another line of its set). Once ``ARM`` reads 0, the reference model is told the
+effect that the register chapter gives: the entry becomes unknown, or for a
+tag word error on an idle way the entry is lost and its set gets a marker,
+which serves every miss of the set as unknown and pulls a WriteBack that
+misses. Expected syndromes are computed with the code of the register chapter
+by the testbench's own encoder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 16 28
+
+   * - Test
+     - What it covers
+     - Finding or corner case
+     - Pass criterion
+   * - ``top_ecc_corr``
+     - One flipped bit found by a read pass (owner pointer), by a WriteBack
+       (owner pointer) and by a sweep (tag word).
+     -
+     - Every snoop and datum as without the error, ``CORR_COUNT`` 1 after the
+       pass and still 1 after a second read of the set, no log, no status.
+       W1C of the count.
+   * - ``top_ecc_uncorr_shr``
+     - Two flipped bits of the sharer word on a line in S, in M at another
+       core, in O with sharers (read and write), counted, and counted with a
+       dirty owner.
+     - L4
+     - The next access sends a full-ack broadcast and gets the latest data,
+       ``UNCORR_COUNT`` 1, the log holds set, way, word and syndrome, the
+       interrupt is raised, and the next read is served by name.
+   * - ``top_ecc_uncorr_tag``
+     - Two flipped bits of the tag word on an idle way of a dirty line, with
+       the owner's WriteBack next, two misses in the marked set, a marker
+       clear after a flush. Then the same on a way held by an active
+       ReadUnique.
+     - L4, S3
+     - Marker case: the WriteBack is pulled, misses send full-ack broadcasts,
+       the log has ``MARKER`` set, and after the clear a miss sends no
+       broadcast. Held case: ``MARKER`` clear, the entry is served as unknown
+       once and then by name.
+   * - ``top_ecc_random_1`` to ``_3``
+     - One flipped bit at a random entry bit and way, 24 times under random
+       traffic, never in a way that still has an unfound error. Then one
+       uncorrectable sharer word on a quiet slice.
+     -
+     - ``CORR_COUNT`` plus the damaged codewords left in the RAM equals the
+       injections, no log and no interrupt until the uncorrectable error,
+       which is logged and raises the interrupt.
+   * - ``top_ecc_reset``
+     - Reset with an injection armed.
+     -
+     - ``ECC_INJECT`` reads 0 in the first cycle after reset, and traffic
+       afterwards leaves no damaged codeword and counts no error.
 
 Pointer-mode tests
 ~~~~~~~~~~~~~~~~~~
