@@ -784,7 +784,8 @@ module lhn_ref_model
     if (form == BC_FULL) begin
       t.snp_slot = snp.slot;
       note_snoop(t, snp);
-      gchk_bcast(snp, $countones(snp.dest & (dom_mask | dom_maybe)), -1);
+      // a core in the middle of a leave or a join counts as the flit names it
+      gchk_bcast(snp, $countones((dom_mask & ~dom_maybe) | (snp.dest & dom_maybe)), -1);
     end else begin
       gchk_bcast(snp, t.counted_left, t.bc_owner);
     end
