@@ -1,6 +1,3 @@
-// load: requests offered with the workload mix, as a fraction of the accepted rate measured
-// at saturation in the same run
-
 localparam real LoadTarget = 0.6;
 localparam real LoadKeep = 0.8;
 localparam real LoadSaturationOffer = 1.0;
