@@ -686,13 +686,15 @@ entry.
 The reference model follows the accepted ``DOMAIN_CTL``, ``WAY_RETIRE`` and
 ``TRK_QUOTA`` writes seen at the APB port. From an accepted leave until
 ``DONE`` is read, the leaving core's mask bit may or may not be in a
-broadcast, but once a broadcast has left it out no later one may include it.
+broadcast, because the order of broadcasts from the pipeline and from the
+back-invalidation engine is free.
 ``RSPO_ERROR`` is accepted for a core-class request of a refused core that has
 not started, and a request that arrives after the leave write must be refused.
 When ``DONE`` of a leave is read, no predicted entry may name the core and no
 broadcast that included it may be undelivered. From an accepted join until
 ``DONE``, the first broadcast that includes the joining core must find every
-older broadcast delivered. A back-invalidation that no allocation needs is
+older broadcast delivered, and every later broadcast must include the core
+unless it owns the line. A back-invalidation that no allocation needs is
 accepted during a sweep, and during a leave scan when the entry names the
 leaving core. The model also refuses, with an error, any accepted access that
 the register chapter refuses whatever the state, and checks the read values
