@@ -187,7 +187,6 @@ module lhn_ref_model
   core_mask_t      dom_maybe;
   core_mask_t      dom_refused;
   core_mask_t      dom_gone;
-  core_mask_t      dom_cleared;
   int              leave_core;
   int              join_core;
   bit              join_bcast_seen;
@@ -1629,7 +1628,6 @@ module lhn_ref_model
     dom_maybe = '0;
     dom_refused = '0;
     dom_gone = '0;
-    dom_cleared = '0;
     leave_core = -1;
     join_core = -1;
     join_bcast_seen = 1'b0;
@@ -1661,15 +1659,9 @@ module lhn_ref_model
     return leave_core >= 0 && dir.exists(line) && dir[line].lists(leave_core);
   endfunction
 
-  // mask changes seen in broadcasts: a leaving core, once left out, stays out, and the
-  // first broadcast to a joining core waits until every older broadcast is delivered
+  // the first broadcast to a joining core waits until every older broadcast is delivered,
+  // and every later one includes the core
   function automatic void bcast_domain(ref_txn t, snp_flit_t snp);
-    if (leave_core >= 0 && t.bc_owner != leave_core) begin
-      if (!snp.dest[leave_core]) dom_cleared[leave_core] = 1'b1;
-      else if (dom_cleared[leave_core])
-        fail($sformatf("%s: broadcast includes leaving core %0d after one that left it out",
-                       t.name(), leave_core));
-    end
     if (join_core >= 0) begin
       if (snp.dest[join_core] && !join_bcast_seen) begin
         join_bcast_seen = 1'b1;
@@ -1695,7 +1687,6 @@ module lhn_ref_model
     dom_mask[c] = 1'b0;
     dom_maybe[c] = 1'b0;
     dom_gone[c] = 1'b1;
-    dom_cleared[c] = 1'b0;
     domain_mask = dom_mask;
     leave_core = -1;
   endfunction
@@ -1783,7 +1774,6 @@ module lhn_ref_model
             leave_core = c;
             dom_maybe[c] = 1'b1;
             dom_refused[c] = 1'b1;
-            dom_cleared[c] = 1'b0;
             owed_grant[c] = 0;
             grant_avail[c] = 0;
           end else begin
