@@ -1760,9 +1760,11 @@ module lhn_ref_model
     int c;
     logic [ApbDataW-1:0] known;
     refuse = must_refuse_access(write, addr, wdata);
-    if (refuse && !error)
+    if (refuse && !error) begin
       fail($sformatf("APB %s of %h (data %h) accepted, the register map refuses it",
                      write ? "write" : "read", addr, wdata));
+      return;
+    end
     if ((write || error) && rdata != 0)
       fail($sformatf("APB %s of %h returned PRDATA %h", write ? "write" : "read", addr, rdata));
     if (error) return;
