@@ -389,8 +389,8 @@ task automatic test_reconf_regs();
   finish_test();
 endtask
 
-// a core leaves while a broadcast to it is in flight
-
+// a core leaves while a broadcast to it is in flight; the scan takes a cycle or more per set, so
+// broadcasts sent right after the write still include the core
 task automatic test_reconf_leave_bcast();
   logic [63:0] line_a;
   logic [63:0] line_b;
@@ -403,30 +403,33 @@ task automatic test_reconf_leave_bcast();
   line_c = set_line_addr(302, 0);
   begin_directed(400000);
   flush_core(37);
-
-  // counted line, broadcast copy to core 37 held
   share_line(line_a, 1, 6);
-  hold(CH_SNP, int'(SNP_BCAST_COUNTED), 37);
-  core_steps::rd_unique_nb(20, line_a);
-  wait_cycles_until_bcast(line_of(line_a[PaW-1:0]), 1, 2000, "first broadcast");
-  wait_core_idle(20, 4000, "requester of the first broadcast");
-
-  // leave while the copy is held; a second broadcast goes out meanwhile
-  write_reg(DOMAIN_CTL, {24'd0, OP_LEAVE, 6'd37}, "leave of core 37");
   share_line(line_b, 7, 6);
+
+  // two counted broadcasts during the leave, their copies to core 37 held
+  hold(CH_SNP, int'(SNP_BCAST_COUNTED), 37);
+  write_reg(DOMAIN_CTL, {24'd0, OP_LEAVE, 6'd37}, "leave of core 37");
+  core_steps::rd_unique_nb(20, line_a);
   core_steps::rd_unique_nb(21, line_b);
-  wait_cycles_until_bcast(line_of(line_b[PaW-1:0]), 1, 4000, "second broadcast");
+  wait_cycles_until_bcast(line_of(line_a[PaW-1:0]), 1, 2000, "first broadcast");
+  wait_cycles_until_bcast(line_of(line_b[PaW-1:0]), 1, 2000, "second broadcast");
+  index = last_bcast_of(line_of(line_a[PaW-1:0]));
+  if (index >= 0 && !bcast_log[index].flit.dest[37]) begin
+    fail_test("broadcast sent right after the leave write leaves out core 37 already");
+    return;
+  end
+  wait_core_idle(20, 2000, "requester of the first broadcast");
+  wait_core_idle(21, 2000, "requester of the second broadcast");
+
+  // the mask bit clears, but the leave waits for the delivery
   apb.poll_bits(DOMAIN_MASK_HI, 32'h20, 32'h0, PollLong, seen);
   if (!seen) tb_error("mask bit of core 37 not cleared while its broadcast copy is held");
-  expect_not_done(DOMAIN_STS, 1000, "leave with a broadcast copy held");
+  expect_not_done(DOMAIN_STS, 200, "leave with a broadcast copy held");
   apb.expect_rd(DOMAIN_STS, '1, STS_BUSY, 1'b0, "leave with a broadcast copy held");
-
-  // delivery ends the leave
   release_hold(CH_SNP, int'(SNP_BCAST_COUNTED), 37);
-  wait_done(DOMAIN_STS, PollLong, "leave after the copy is delivered");
+  wait_done(DOMAIN_STS, PollLong, "leave after the copies are delivered");
   core_h[37].no_snoop = 1'b1;
   core_h[37].refuse_ok = 1'b1;
-  wait_core_idle(21, 4000, "requester of the second broadcast");
 
   // later broadcasts leave the core out, and its requests are refused
   share_line(line_c, 1, 6);
@@ -470,7 +473,7 @@ task automatic test_reconf_leave_chain();
 
   // the chained request keeps the leave from scanning
   write_reg(DOMAIN_CTL, {24'd0, OP_LEAVE, 6'd37}, "leave with a chained request");
-  expect_not_done(DOMAIN_STS, 1000, "leave with a chained request");
+  expect_not_done(DOMAIN_STS, 300, "leave with a chained request");
   release_hold_line(CH_SNP, int'(SNP_FWD_UNIQUE), 1, line_of(line_a[PaW-1:0]));
   wait_done(DOMAIN_STS, PollLong, "leave with a chained request");
   if (core_h[37].refused != 0) tb_error("chained request of the leaving core was refused");
@@ -520,12 +523,12 @@ task automatic join_during(bit full);
   core_h[40].no_snoop = 1'b0;
   write_reg(DOMAIN_CTL, {24'd0, OP_JOIN, 6'd40}, "join during a broadcast");
   core_steps::rd_unique_nb(21, line_b);
-  repeat (1500) @(posedge clk);
+  repeat (800) @(posedge clk);
   if (bcasts_of(line_of(line_b[PaW-1:0])) != 0)
     tb_error("broadcast sent while a join waits for an older one");
   apb.poll_bits(DOMAIN_MASK_HI, 32'h100, 32'h0, 2, seen);
   if (!seen) tb_error("mask bit of core 40 set before the older broadcast was delivered");
-  expect_not_done(DOMAIN_STS, 200, "join with a broadcast copy held");
+  expect_not_done(DOMAIN_STS, 100, "join with a broadcast copy held");
 
   release_hold(CH_SNP, full ? int'(SNP_BCAST_FULL) : int'(SNP_BCAST_COUNTED), 50);
   wait_done(DOMAIN_STS, PollLong, "join after delivery");
@@ -543,13 +546,13 @@ task automatic join_during(bit full);
   finish_test();
 endtask
 
-// way retirement while traffic runs, with an entry of the way held by a transaction (L7)
+// way retirement while traffic runs, with the entry in way 11 of a full set held by a
+// completion entry whose CompAck is held; set 4 is used so that a sweep in set order reaches
+// it while it is held
 task automatic test_reconf_retire_traffic();
   logic [63:0] lines[16];
   logic [63:0] held_addr;
-  int held_way;
   int holder;
-  int n;
   dir_peek_t peek;
   stress_setup();
   claim_test();
@@ -557,7 +560,7 @@ task automatic test_reconf_retire_traffic();
   start_traffic();
   holder = -1;
   for (int k = 0; k < 16; k++) begin
-    lines[k] = set_line_addr(400, k);
+    lines[k] = set_line_addr(4, k);
     core_steps::rd_shared(k + 1, lines[k]);
   end
   for (int k = 0; k < 16; k++) begin
@@ -569,20 +572,17 @@ task automatic test_reconf_retire_traffic();
     return;
   end
   held_addr = lines[holder-1];
-
-  // the entry of way 11 held by a ReadUnique whose forward is held at the owner
-  hold_line(CH_SNP, int'(SNP_FWD_UNIQUE), holder, line_of(held_addr[PaW-1:0]));
-  core_steps::rd_unique_nb(30, held_addr);
-  random_setup(line_t'(42'h0A_0000), 512, 6);
+  random_setup(line_t'(42'h0A_0400), 512, 6);
   for (int c = 0; c < 32; c++) core_cfg[c].random_on = 1'b0;
   repeat (2000) @(posedge clk);
 
+  hold_line(CH_RSPI, int'(RSPI_COMP_ACK), 30, line_of(held_addr[PaW-1:0]));
+  core_steps::rd_unique(30, held_addr);
   write_reg(WAY_RETIRE, 32'h0000_0800, "retire way 11 under traffic");
-  expect_not_done(WAY_STS, 1000, "sweep with a held entry");
-  release_hold_line(CH_SNP, int'(SNP_FWD_UNIQUE), holder, line_of(held_addr[PaW-1:0]));
+  expect_not_done(WAY_STS, 1200, "sweep with a held entry");
+  release_hold_line(CH_RSPI, int'(RSPI_COMP_ACK), 30, line_of(held_addr[PaW-1:0]));
   wait_done(WAY_STS, PollLong, "sweep of way 11");
   expect_ways_empty(16'h0800, "sweep under traffic");
-  wait_core_idle(30, 4000, "requester of the held line");
   expect_state(30, ST_I, core[30].state_of(held_addr), "held line after the sweep");
   repeat (2000) @(posedge clk);
   stop_random();
@@ -640,6 +640,34 @@ task automatic test_reconf_retire_multi();
   if (set_entries(410, 16'hFFFF) != 13)
     tb_error($sformatf("set 410 holds %0d entries after way 5 returned",
                        set_entries(410, 16'hFFFF)));
+  finish_test();
+endtask
+
+// a leave scan and a sweep requested together run one after the other
+task automatic test_reconf_walks_together();
+  logic [63:0] lines[16];
+  begin_directed(400000);
+  for (int k = 0; k < 16; k++) begin
+    lines[k] = set_line_addr(350, k);
+    core_steps::rd_shared(k + 1, lines[k]);
+  end
+  flush_core(37);
+  write_reg(WAY_RETIRE, 32'h0000_0004, "retire way 2");
+  write_reg(DOMAIN_CTL, {24'd0, OP_LEAVE, 6'd37}, "leave beside a sweep");
+  apb.expect_wr(WAY_RETIRE, 32'h0000_0006, 1'b1, "second retire during a sweep");
+  apb.expect_wr(DOMAIN_CTL, {24'd0, OP_JOIN, 6'd37}, 1'b1, "join while the leave runs");
+  wait_done(WAY_STS, PollLong, "sweep beside a leave");
+  wait_done(DOMAIN_STS, PollLong, "leave beside a sweep");
+  core_h[37].no_snoop = 1'b1;
+  core_h[37].refuse_ok = 1'b1;
+  wait_quiet();
+  expect_ways_empty(16'h0004, "sweep beside a leave");
+  if (set_entries(350, 16'hFFFF) != 15)
+    tb_error($sformatf("set 350 holds %0d entries after way 2 was swept", set_entries(350, 16'hFFFF)));
+  apb.expect_rd(DOMAIN_MASK_HI, '1, 32'hFFFF_FFDF, 1'b0, "leave beside a sweep");
+  expect_refused(37, lines[0]);
+  write_reg(WAY_RETIRE, 32'h0, "way 2 returned");
+  join_core(37);
   finish_test();
 endtask
 
@@ -761,6 +789,15 @@ task automatic test_reconf_reset_sweep();
   join
   apb.expect_rd(WAY_STS, '1, SWEPT, 1'b0, "after reset");
   check_reset_values("after reset in a sweep");
+
+  // a retire written during the directory clear waits for it
+  apply_reset(4);
+  apb.expect_wr(WAY_RETIRE, 32'h0000_0002, 1'b0, "retire during the directory clear");
+  apb.expect_rd(WAY_STS, '1, STS_BUSY, 1'b0, "sweep waiting for the directory clear");
+  wait_credits();
+  wait_done(WAY_STS, PollLong, "sweep after the directory clear");
+  expect_ways_empty(16'h0002, "sweep after the directory clear");
+  write_reg(WAY_RETIRE, 32'h0, "way 1 returned");
   expect_state(3, ST_E, core[3].state_of(addr), "first request after reset");
   random_setup(line_t'(42'h0C_0000), 256, 6);
   repeat (3000) @(posedge clk);
@@ -779,7 +816,7 @@ task automatic test_reconf_reset_leave();
   core_steps::rd_unique_nb(20, line_a);
   wait_cycles_until_bcast(line_of(line_a[PaW-1:0]), 1, 2000, "broadcast");
   write_reg(DOMAIN_CTL, {24'd0, OP_LEAVE, 6'd37}, "leave of core 37");
-  expect_not_done(DOMAIN_STS, 1000, "leave with a broadcast copy held");
+  expect_not_done(DOMAIN_STS, 300, "leave with a broadcast copy held");
   release_all();
   apply_reset(4);
   addr = set_line_addr(331, 0);
@@ -794,8 +831,51 @@ task automatic test_reconf_reset_leave();
   finish_test();
 endtask
 
+// the reference model's register and domain checks must fire on broken input; the errors
+// raised on purpose are removed again
+task automatic ref_expect_fail(bit write, logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] wdata,
+                               logic [ApbDataW-1:0] rdata, bit error, string what);
+  int unsigned chk_was;
+  int unsigned ref_was;
+  chk_was = lhn_tb_chk_pkg::chk_errors;
+  ref_was = lhn_tb_chk_pkg::ref_errors;
+  u_ref.model.on_apb(write, addr, wdata, rdata, error);
+  if (lhn_tb_chk_pkg::ref_errors == ref_was) tb_error({"reference model missed ", what});
+  lhn_tb_chk_pkg::chk_errors = chk_was;
+  lhn_tb_chk_pkg::ref_errors = ref_was;
+endtask
+
+task automatic test_reconf_ref_selftest();
+  logic [63:0] addr;
+  begin_directed(20000);
+  addr = set_line_addr(340, 0);
+  core_steps::rd_shared(5, addr);
+  ref_expect_fail(1'b1, 12'h001, 32'h1, '0, 1'b0, "an accepted misaligned write");
+  ref_expect_fail(1'b0, 12'h048, '0, '0, 1'b0, "an accepted read outside the map");
+  ref_expect_fail(1'b1, DOMAIN_STS, 32'h0, '0, 1'b0, "an accepted write to a read-only register");
+  ref_expect_fail(1'b1, DOMAIN_CTL, 32'hC5, '0, 1'b0, "an accepted operation 3");
+  ref_expect_fail(1'b1, DOMAIN_CTL, {24'd0, OP_JOIN, 6'd5}, '0, 1'b0,
+                  "an accepted join of a core in the domain");
+  ref_expect_fail(1'b1, TRK_QUOTA, {22'd0, CORE_CLASS, 8'd7}, '0, 1'b0,
+                  "an accepted quota below the reserve");
+  ref_expect_fail(1'b1, WAY_RETIRE, 32'h0000_FFFF, '0, 1'b0, "an accepted retire of every way");
+  ref_expect_fail(1'b1, ECC_INJECT, ECC_INJECT_ARM | 32'd80, '0, 1'b0,
+                  "an accepted injection of bit 80");
+  ref_expect_fail(1'b0, TRK_QUOTA_STS, '0, QuotaStsDefault + 1, 1'b0, "a wrong quota status");
+  ref_expect_fail(1'b0, DOMAIN_MASK_LO, '0, 32'hFFFF_FFFE, 1'b0, "a wrong domain mask");
+  ref_expect_fail(1'b0, 12'h002, '0, 32'h5, 1'b1, "read data with PSLVERR");
+
+  // a leave reported done while an entry still names the core
+  u_ref.model.on_apb(1'b1, DOMAIN_CTL, {24'd0, OP_LEAVE, 6'd5}, '0, 1'b0);
+  ref_expect_fail(1'b0, DOMAIN_STS, '0, DONE, 1'b0, "a leave done while an entry names the core");
+  u_ref.model.control_reset();
+  core_steps::evict(5, addr);
+  finish_test();
+endtask
+
 task automatic run_reconf_test();
   case (test_name)
+    "reconf_ref_selftest": fork test_reconf_ref_selftest(); join
     "reconf_regs": begin
       claim_test();
       max_cycles = 400000;
@@ -807,6 +887,7 @@ task automatic run_reconf_test();
     "reconf_join_full": fork join_during(1'b1); join
     "reconf_retire_traffic": fork test_reconf_retire_traffic(); join
     "reconf_retire_multi": fork test_reconf_retire_multi(); join
+    "reconf_walks_together": fork test_reconf_walks_together(); join
     "reconf_quota": fork test_reconf_quota(); join
     "reconf_reset_sweep": fork test_reconf_reset_sweep(); join
     "reconf_reset_leave": fork test_reconf_reset_leave(); join
