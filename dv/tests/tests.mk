@@ -118,10 +118,10 @@ $(eval $(call top_hot_set,2,_2))
 $(BUILD)/sim/top/sim: dv/tests/lhn_reconf_tests.svh dv/tests/lhn_load_tests.svh \
 	dv/tests/lhn_ecc_tests.svh
 
-TOP_RECONF := reconf_regs reconf_leave_bcast reconf_leave_chain reconf_join_counted \
-	reconf_join_full reconf_retire_traffic reconf_retire_multi reconf_quota reconf_reset_sweep \
-	reconf_reset_leave load_saturation load_undisturbed load_sweep load_leave ecc_corr \
-	ecc_uncorr_shr ecc_uncorr_tag ecc_reset
+TOP_RECONF := reconf_ref_selftest reconf_regs reconf_leave_bcast reconf_leave_chain \
+	reconf_join_counted reconf_join_full reconf_retire_traffic reconf_retire_multi \
+	reconf_walks_together reconf_quota reconf_reset_sweep reconf_reset_leave load_saturation \
+	load_undisturbed load_sweep load_leave ecc_corr ecc_uncorr_shr ecc_uncorr_tag ecc_reset
 
 $(foreach t,$(TOP_RECONF),$(eval $(call top_directed,$(t))))
 
