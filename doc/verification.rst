@@ -264,6 +264,14 @@ Hooks and tasks for tests
      - A notice, or a request, for the line is outstanding.
    * - ``bcast_acks``, ``bcast_ignored``, ``bcast_deferred``
      - Broadcast copies acked, ignored, and taken only after a notice answer.
+   * - ``core_h[i].flushing``, ``core_h[i].flushed()``
+     - Start a flush, which evicts every held line one notice at a time once
+       no request is outstanding, and test that it has finished.
+   * - ``core_h[i].refuse_ok``, ``core_h[i].no_snoop``, ``core_h[i].refused``
+     - Accept ``RSPO_ERROR`` for coherent requests and count them, and treat
+       any snoop as an error, for a core outside the domain.
+   * - ``core_model::wait_longest``
+     - Longest wait of any request from first send to completion.
 
 .. list-table:: Mesh hooks (``lhn_tb_pkg``)
    :header-rows: 1
@@ -709,6 +717,13 @@ of ``DOMAIN_MASK_LO``, ``DOMAIN_MASK_HI``, ``WAY_RETIRE``, ``TRK_QUOTA`` and
      - What it covers
      - Finding or corner case
      - Pass criterion
+   * - ``top_reconf_ref_selftest``
+     - Accesses that the register chapter refuses, wrong read values, and a
+       leave reported done while an entry names the core, handed to the
+       reference model alone.
+     -
+     - The reference model reports each, and the errors raised on purpose are
+       removed again.
    * - ``top_reconf_regs``
      - Reset value of every register, misaligned and unmapped offsets, writes
        to read-only registers, every refusal of ``DOMAIN_CTL``,
@@ -721,8 +736,8 @@ of ``DOMAIN_MASK_LO``, ``DOMAIN_MASK_HI``, ``WAY_RETIRE``, ``TRK_QUOTA`` and
        and enable. The refusal of a leave of the last core in the mask is not
        tested, because it needs 63 leaves.
    * - ``top_reconf_leave_bcast``
-     - Core 37 leaves while the copy of a counted broadcast to it is held in
-       the mesh. A second broadcast is sent during the leave.
+     - Core 37 leaves while the copies to it of two counted broadcasts, sent
+       right after the leave write, are held in the mesh.
      - A core leaving while a broadcast to it is in flight
      - The mask bit clears while the copy is held, ``DONE`` only after the
        delivery report. A later broadcast leaves core 37 out, its ReadShared is
@@ -744,11 +759,12 @@ of ``DOMAIN_MASK_LO``, ``DOMAIN_MASK_HI``, ``WAY_RETIRE``, ``TRK_QUOTA`` and
        full-ack one has all 64 cores in its mask.
    * - ``top_reconf_retire_traffic``
      - Way 11 is retired under random traffic of 32 cores while the entry in
-       way 11 of a full set is held by a ReadUnique whose forward is held.
+       way 11 of a full set (set 4, early in a sweep in set order) is held by
+       a completion entry whose CompAck is held.
      - L7
-     - ``SWEPT`` not read while the entry is held. After it, no valid entry
+     - ``SWEPT`` not read while the CompAck is held. After it, no valid entry
        is left in way 11, during and after the traffic, and the held line's
-       last holder was back-invalidated. Returning the way starts no sweep.
+       holder was back-invalidated. Returning the way starts no sweep.
    * - ``top_reconf_retire_multi``
      - Ways 4 to 7 retired in a full set, four more lines read, then way 5
        returned and one more line read.
@@ -756,6 +772,12 @@ of ``DOMAIN_MASK_LO``, ``DOMAIN_MASK_HI``, ``WAY_RETIRE``, ``TRK_QUOTA`` and
      - The lines of the retired ways are invalidated, the set keeps exactly 12
        entries in the other ways, and the next miss after the return takes
        way 5 without a back-invalidation.
+   * - ``top_reconf_walks_together``
+     - A retire of way 2 and a leave of core 37 written back to back over a
+       full set, with a second retire and a join written while both run.
+     -
+     - The second retire and the join are refused, both operations finish,
+       way 2 is empty, the set keeps 15 entries and core 37 is refused.
    * - ``top_reconf_quota``
      - The core quota lowered from 64 to 16 while all 64 core trackers wait
        for memory, traffic under 16, raised to 48 while 16 are busy. The
@@ -766,12 +788,14 @@ of ``DOMAIN_MASK_LO``, ``DOMAIN_MASK_HI``, ``WAY_RETIRE``, ``TRK_QUOTA`` and
        aborted, and every transaction completes with its data. Usage stays at
        or below a lowered quota and rises above the old one after a raise.
    * - ``top_reconf_reset_sweep``, ``top_reconf_reset_leave``
-     - Reset during a sweep under random traffic, and during a leave that
-       waits for a held broadcast copy. An APB read and a request in the first
-       cycle after reset.
+     - Reset during a sweep under random traffic, and during a leave. An APB
+       read and a request in the first cycle after reset. In the first test,
+       a retire is also written during the directory clear after a reset.
      -
      - The first access completes, every register reads its reset value, no
-       sweep or leave continues, and the leaving core is served normally.
+       sweep or leave continues, and the leaving core is served normally. The
+       retire written during the clear is accepted, reads busy and sweeps
+       the way after the clear.
 
 Load
 ~~~~
@@ -822,8 +846,10 @@ of the same run.
      - As above.
    * - ``top_random_load_1`` to ``_3``
      - Saturation, 60% load, then 60% load with random sweeps, leaves and
-       joins, and core and eviction quota changes during the window.
-     - As above, on seeds 1 to 3.
+       joins, core quotas of 40 to 64 and eviction quotas of 12 to 16 during
+       the window, on seeds 1 to 3.
+     - No wait over 2,000 cycles. The ratio is printed but not checked,
+       because the rate target does not cover a lowered quota.
 
 Directory errors
 ~~~~~~~~~~~~~~~~
