@@ -4,7 +4,12 @@ localparam real LoadSaturationOffer = 1.0;
 localparam longint LoadWaitLimit = 2000;
 localparam int LoadTries = 16;
 
+// the random traffic of top_random: 512 lines, one request in three a ReadUnique
+localparam line_t LoadPlainBase = 42'h0E_0000;
+localparam int LoadPlainLines = 512;
+
 bit load_on;
+bit load_plain;
 real load_rate;
 real load_credit;
 bit load_skip[NumCores];
@@ -13,8 +18,23 @@ longint load_unplaced;
 
 // the mix generator's line choice, driven by one offer stream for the whole slice
 class load_cores;
+  static function bit offer_plain(int c);
+    line_t line;
+    core_state_e state;
+    line = LoadPlainBase + line_t'($urandom_range(LoadPlainLines - 1));
+    if (!core_h[c].can_issue(line)) return 1'b0;
+    state = core_h[c].state_now(line);
+    if ($urandom_range(2) == 0) begin
+      if (state == ST_E || state == ST_M) return 1'b0;
+      return core_h[c].issue(line, PEND_READ_UNIQUE, 1'b1);
+    end
+    if (state != ST_I) return 1'b0;
+    return core_h[c].issue(line, PEND_READ_SHARED, 1'b0);
+  endfunction
+
   static function bit offer(int c);
     bit done;
+    if (load_plain) return offer_plain(c);
     done = 1'b0;
     if ($urandom_range(2) == 0) begin
       if (mix_ru_bcast * 10 < mix_ru_seen + 1) done = mix_cores::mix_write_miss(c, 1'b1);
@@ -30,7 +50,8 @@ class load_cores;
     bit placed;
     for (int k = 0; k < NumCores; k++) begin
       mix_cores::mix_retire(k);
-      if (!load_skip[k] && $urandom_range(9999) < 10) mix_cores::mix_random_evict(k);
+      if (!load_skip[k] && $urandom_range(9999) < (load_plain ? 40 : 10))
+        mix_cores::mix_random_evict(k);
     end
     load_credit += load_rate;
     while (load_credit >= 1.0) begin
@@ -82,7 +103,7 @@ task automatic load_phase_start(int unsigned run_seed);
   end
   wait_credits();
   repeat (10) @(posedge clk);
-  for (int c = 0; c < NumCores; c++) core_cfg[c].capacity = 24;
+  for (int c = 0; c < NumCores; c++) core_cfg[c].capacity = load_plain ? 8 : 24;
   mix_frozen_set = -1;
   mix_measure = 1'b1;
   load_credit = 0.0;
@@ -208,7 +229,7 @@ function automatic void load_limits(string name, load_result_t r);
                        LoadWaitLimit));
 endfunction
 
-task automatic test_load(int kind);
+task automatic test_load(int kind, bit plain);
   int unsigned run_seed;
   int unsigned warmup;
   int unsigned window;
@@ -224,6 +245,7 @@ task automatic test_load(int kind);
   if (!$value$plusargs("window=%d", window)) window = 20000;
   if (!$value$plusargs("warmup=%d", warmup)) warmup = 3000;
   run_seed = seed;
+  load_plain = plain;
 
   load_saturation(run_seed, warmup, window / 2, sat);
   if (sat.accepted <= 0.0) tb_error("no request accepted at saturation");
@@ -262,11 +284,12 @@ endtask
 
 task automatic run_load_test();
   case (test_name)
-    "load_saturation": fork test_load(-1); join
-    "load_undisturbed": fork test_load(0); join
-    "load_sweep": fork test_load(1); join
-    "load_leave": fork test_load(2); join
-    "random_load": fork test_load(3); join
+    "load_saturation": fork test_load(-1, 1'b0); join
+    "load_undisturbed": fork test_load(0, 1'b0); join
+    "load_sweep": fork test_load(1, 1'b0); join
+    "load_leave": fork test_load(2, 1'b0); join
+    "load_changes": fork test_load(3, 1'b0); join
+    "random_load": fork test_load(0, 1'b1); join
     default: ;
   endcase
 endtask
