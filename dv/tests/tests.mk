@@ -134,4 +134,5 @@ top_$(1)_$(2)_ARGS  := +test=$(1) +seed=$(2) +name=top_$(1)_$(2)
 endef
 
 $(foreach k,1 2 3,$(eval $(call top_seeded,random_load,$(k))))
+$(foreach k,1 2 3,$(eval $(call top_seeded,load_changes,$(k))))
 $(foreach k,1 2 3,$(eval $(call top_seeded,ecc_random,$(k))))
