@@ -695,8 +695,7 @@ The reference model follows the accepted ``DOMAIN_CTL``, ``WAY_RETIRE`` and
 ``TRK_QUOTA`` writes seen at the APB port. From an accepted leave until
 ``DONE`` is read, the leaving core's mask bit may or may not be in a
 broadcast, because the order of broadcasts from the pipeline and from the
-back-invalidation engine is free.
-``RSPO_ERROR`` is accepted for a core-class request of a refused core that has
+back-invalidation engine is free. ``RSPO_ERROR`` is accepted for a core-class request of a refused core that has
 not started, and a request that arrives after the leave write must be refused.
 When ``DONE`` of a leave is read, no predicted entry may name the core and no
 broadcast that included it may be undelivered. From an accepted join until
@@ -704,8 +703,8 @@ broadcast that included it may be undelivered. From an accepted join until
 older broadcast delivered, and every later broadcast must include the core
 unless it owns the line. A back-invalidation that no allocation needs is
 accepted during a sweep, and during a leave scan when the entry names the
-leaving core. The model also refuses, with an error, any accepted access that
-the register chapter refuses whatever the state, and checks the read values
+leaving core. The model also reports an accepted access that the register
+chapter refuses in the state the model knows, and checks the read values
 of ``DOMAIN_MASK_LO``, ``DOMAIN_MASK_HI``, ``WAY_RETIRE``, ``TRK_QUOTA`` and
 ``TRK_QUOTA_STS``.
 
@@ -739,8 +738,8 @@ of ``DOMAIN_MASK_LO``, ``DOMAIN_MASK_HI``, ``WAY_RETIRE``, ``TRK_QUOTA`` and
      - Core 37 leaves while the copies to it of two counted broadcasts, sent
        right after the leave write, are held in the mesh.
      - A core leaving while a broadcast to it is in flight
-     - The mask bit clears while the copy is held, ``DONE`` only after the
-       delivery report. A later broadcast leaves core 37 out, its ReadShared is
+     - The mask bit clears while the copies are held, ``DONE`` comes only
+       after the delivery reports. A later broadcast leaves core 37 out, its ReadShared is
        refused, and it is served again after a join.
    * - ``top_reconf_leave_chain``
      - Core 37's ReadShared waits in the chain of a line whose active
@@ -844,12 +843,18 @@ of the same run.
      - As above, core 37 stopped, flushed and removed from the domain at the
        start of the window. Its share of the offers goes to the other cores.
      - As above.
-   * - ``top_random_load_1`` to ``_3``
+   * - ``top_load_changes_1`` to ``_3``
      - Saturation, 60% load, then 60% load with random sweeps, leaves and
        joins, core quotas of 40 to 64 and eviction quotas of 12 to 16 during
        the window, on seeds 1 to 3.
      - No wait over 2,000 cycles. The ratio is printed but not checked,
        because the rate target does not cover a lowered quota.
+   * - ``top_random_load_1`` to ``_3``
+     - Saturation and 60% load with the random traffic of ``top_random``
+       instead of the workload mix: 512 lines, one request in three a
+       ReadUnique followed by a store, eight lines held per core, on seeds 1
+       to 3.
+     - No wait over 2,000 cycles.
 
 Directory errors
 ~~~~~~~~~~~~~~~~
