@@ -869,7 +869,15 @@ task automatic test_reconf_ref_selftest();
   u_ref.model.on_apb(1'b1, DOMAIN_CTL, {24'd0, OP_LEAVE, 6'd5}, '0, 1'b0);
   ref_expect_fail(1'b0, DOMAIN_STS, '0, DONE, 1'b0, "a leave done while an entry names the core");
   u_ref.model.control_reset();
-  core_steps::evict(5, addr);
+
+  // the core model's flush, with clean and dirty lines
+  core_steps::rd_shared(5, set_line_addr(340, 1));
+  core_steps::store(5, set_line_addr(340, 2));
+  core_steps::rd_shared(6, set_line_addr(340, 2));
+  flush_core(5);
+  if (core_h[5].held_lines.size() != 0) tb_error("core 5 holds lines after its flush");
+  wait_quiet();
+  expect_memory_latest(set_line_addr(340, 2), "dirty line after the flush");
   finish_test();
 endtask
 
