@@ -719,10 +719,12 @@ of ``DOMAIN_MASK_LO``, ``DOMAIN_MASK_HI``, ``WAY_RETIRE``, ``TRK_QUOTA`` and
    * - ``top_reconf_ref_selftest``
      - Accesses that the register chapter refuses, wrong read values, and a
        leave reported done while an entry names the core, handed to the
-       reference model alone.
+       reference model alone. Then a flush of a core with clean and dirty
+       lines, one of them shared.
      -
      - The reference model reports each, and the errors raised on purpose are
-       removed again.
+       removed again. The flushed core holds nothing and memory holds the
+       dirty line.
    * - ``top_reconf_regs``
      - Reset value of every register, misaligned and unmapped offsets, writes
        to read-only registers, every refusal of ``DOMAIN_CTL``,
