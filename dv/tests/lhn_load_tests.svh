@@ -167,6 +167,7 @@ task automatic load_run(int unsigned run_seed, real rate, int kind, int unsigned
           write_reg(WAY_RETIRE, 32'h0000_0800, "sweep under load");
           wait_done(WAY_STS, PollLong, "sweep under load");
           disturb_cycles = cyc - start;
+          expect_ways_empty(16'h0800, "sweep under load");
         end
         2: begin
           leaver = 37;
@@ -269,6 +270,7 @@ task automatic test_load(int kind, bit plain);
   end
 
   load_run(run_seed, rate, kind, warmup, window, hit, disturb_cycles);
+  if (kind == 2) expect_refused(37, addr_at(mix_line(1)));
   ratio = calm.accepted == 0.0 ? 0.0 : hit.accepted / calm.accepted;
   $display("load: disturbed %0.4f, undisturbed %0.4f requests/cycle, ratio %0.3f, longest wait %0d cycles, disturbance %0d cycles",
            hit.accepted, calm.accepted, ratio, hit.wait_longest, disturb_cycles);
