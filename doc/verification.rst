@@ -840,11 +840,12 @@ of the same run.
      - Saturation, 60% load, then 60% load with way 11 retired at the start of
        the window.
      - Disturbed rate at least 80% of the undisturbed one, no wait over 2,000
-       cycles.
+       cycles, no valid entry in way 11 once ``SWEPT`` reads 1.
    * - ``top_load_leave``
      - As above, core 37 stopped, flushed and removed from the domain at the
        start of the window. Its share of the offers goes to the other cores.
-     - As above.
+     - As above for rate and waits. Core 37 receives no snoop after ``DONE``,
+       and its ReadShared after the phase is refused.
    * - ``top_load_changes_1`` to ``_3``
      - Saturation, 60% load, then 60% load with random sweeps, leaves and
        joins, core quotas of 40 to 64 and eviction quotas of 12 to 16 during
