@@ -225,8 +225,16 @@ task automatic test_reset();
       if (!apb.last_error || apb.last_wait > 3 || rdata != 0)
         tb_error("APB access in the first cycle after reset did not end with PSLVERR");
     end
-    io.axi_wr(4'd1, 48'h9000_0080, 1, '1, io_ok);
-    io.axi_rd(4'd2, 48'h9000_00c0, 1, io_rd_ok);
+    begin
+      int wr_handle;
+      int rd_handle;
+      wr_handle = io.axi_wr_start(.id(1), .addr(64'h9000_0080), .len(1));
+      rd_handle = io.axi_rd_start(.id(2), .addr(64'h9000_00c0), .len(1));
+      repeat (io.timeout) @(posedge clk);
+      io_ok = io.done(wr_handle);
+      io_rd_ok = io.done(rd_handle);
+      io.abandon();
+    end
   join
   if (io_ok || io_rd_ok) tb_error("I/O transfer completed, but the I/O bridge is not built");
   credit_wait = u_mesh.first_credit_cycle - u_mesh.reset_end_cycle;
