@@ -88,8 +88,11 @@ module lhn_tb_core
     data = model.cache.exists(line) ? model.cache[line].data : 'x;
   endtask
 
-  task automatic amo(amo_op_e op, logic [63:0] addr, logic [AmoDataW-1:0] operand);
-    while (!model.issue_amo(line_of(addr[PaW-1:0]), op, addr, operand)) @(posedge clk);
+  // the old value lands in model.amo_result, or model.amo_refused is set by RSPO_ERROR
+  task automatic amo(amo_op_e op, logic [63:0] addr, logic [AmoDataW-1:0] operand,
+                     amo_size_e size = AMO_SIZE_D, logic [AmoDataW-1:0] compare = '0);
+    while (!model.issue_amo(line_of(addr[PaW-1:0]), op, addr, operand, size, compare))
+      @(posedge clk);
     while (model.pend.exists(line_of(addr[PaW-1:0]))) @(posedge clk);
   endtask
 

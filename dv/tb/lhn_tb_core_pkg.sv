@@ -21,6 +21,7 @@ package lhn_tb_core_pkg;
     bit               store_after;
     logic [HtagW-1:0] htag;
     longint           issued;
+    req_flit_t        amo_flit;
   } pend_t;
 
   typedef enum int {
@@ -73,6 +74,8 @@ package lhn_tb_core_pkg;
   int unsigned                bcast_ignored;
   int unsigned                bcast_deferred;
   logic        [AmoDataW-1:0] amo_result;
+  bit                         amo_refused;
+  bit                         amo_done;
 
   // checker hooks
   function automatic void set_state(line_t line, core_state_e state, line_data_t data);
@@ -124,6 +127,10 @@ package lhn_tb_core_pkg;
     flit.txn = pend[line].txn;
     flit.granted = granted;
     flit.addr = {line, 6'd0};
+    if (pend[line].kind == PEND_AMO) begin
+      flit = pend[line].amo_flit;
+      flit.granted = granted;
+    end
     send_req(flit);
   endfunction
 
@@ -153,7 +160,9 @@ package lhn_tb_core_pkg;
   endfunction
 
   function automatic bit issue_amo(line_t line, amo_op_e op, logic [63:0] addr,
-                                   logic [AmoDataW-1:0] operand);
+                                   logic [AmoDataW-1:0] operand,
+                                   amo_size_e size = AMO_SIZE_D,
+                                   logic [AmoDataW-1:0] compare = '0);
     req_flit_t flit;
     if (!issue(line, PEND_AMO, 1'b0)) return 1'b0;
     // the plain request went out already, replace it with the amo form
@@ -164,8 +173,11 @@ package lhn_tb_core_pkg;
     flit.txn = pend[line].txn;
     flit.addr = addr[PaW-1:0];
     flit.amo_op = op;
-    flit.amo_size = AMO_SIZE_D;
+    flit.amo_size = size;
     flit.amo_data = operand;
+    flit.amo_compare = compare;
+    pend[line].amo_flit = flit;
+    amo_done = 1'b0;
     send_req(flit);
     return 1'b1;
   endfunction
@@ -311,9 +323,8 @@ package lhn_tb_core_pkg;
     data  = cache.exists(line) ? cache[line].data : '0;
     case (snp.op)
       SNP_INV: begin
-        // an owner in O can be invalidated when the requester's own S copy carries the data
-        if (st == ST_E || st == ST_M)
-          error($sformatf("SnpInv to an exclusive owner, line %h state %0d", line, st));
+        // an owner loses its data to SnpInv when a sharer upgrades or a full-line I/O write
+        // replaces the line; the reference model checks which snoop was due
         if (st != ST_I) drop(line);
         snoop_ack(line, snp.htag, st != ST_I, 1'b0, 1'b0, '0, snp.slot);
       end
@@ -400,8 +411,6 @@ package lhn_tb_core_pkg;
     dirty = e.state == EV_M || e.state == EV_O;
     case (snp.op)
       SNP_INV: begin
-        if (e.state == EV_E || e.state == EV_M)
-          error($sformatf("SnpInv to an evicting exclusive owner, line %h", line));
         snoop_ack(line, snp.htag, e.state != EV_INV, 1'b1, 1'b0, '0, snp.slot);
         buffer_invalid(line);
       end
@@ -493,6 +502,8 @@ package lhn_tb_core_pkg;
         end
         if (pend[line].kind != PEND_AMO)
           error($sformatf("coherent request refused, line %h", line));
+        amo_refused = 1'b1;
+        amo_done = 1'b1;
         pend[line].refused = 1'b1;
         finish(line, rsp.htag, ST_I, '0);
       end
@@ -556,6 +567,8 @@ package lhn_tb_core_pkg;
     if (beat.op == DAT_AMO_RESULT) begin
       if (pend[line].kind != PEND_AMO) error($sformatf("AMO result for a read, line %h", line));
       amo_result = beat.data[AmoDataW-1:0];
+      amo_refused = 1'b0;
+      amo_done = 1'b1;
       finish(line, beat.htag, ST_I, '0);
       return;
     end
