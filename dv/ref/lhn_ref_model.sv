@@ -126,10 +126,35 @@ module lhn_ref_model
     input logic hn_irq
 );
 
+  // txn is set for an AMO or I/O write, whose line is known only when memory takes it
   typedef struct {
     chk_line_t line;
     chk_data_t data;
+    ref_txn    txn;
   } write_t;
+
+  // one burst at the I/O slave port, with a line operation for each line it touches
+  localparam int unsigned IoMaxLen = 7;
+  localparam int unsigned IoMaxOps = 5;
+
+  typedef struct {
+    ref_txn              ops         [IoMaxOps];
+    int                  op_count;
+    chk_line_t           first_line;
+    logic [IoIdW-1:0]    id;
+    logic [AxiAddrW-1:0] addr;
+    int                  len;
+    int                  size;
+    logic [1:0]          burst;
+    bit                  supported;
+    int                  beats;
+  } io_rec_t;
+
+  typedef struct {
+    logic [AxiDataW-1:0] data;
+    logic [AxiStrbW-1:0] strb;
+    logic                last;
+  } io_wbeat_t;
 
   typedef struct {
     int        id;
@@ -182,6 +207,11 @@ module lhn_ref_model
   int              w_beat;
   read_t           reads             [int];
 
+  // i/o slave port, bursts in address order
+  io_rec_t         io_wr             [         $];
+  io_rec_t         io_rd             [         $];
+  io_wbeat_t       io_wbeats         [         $];
+
   // outbound credits
   int              snp_credits;
   int              rsp_credits;
@@ -215,7 +245,7 @@ module lhn_ref_model
 
   // lookups
   function automatic ref_txn active_on(chk_line_t line);
-    foreach (act[i]) if (act[i].line == line && act[i].kind != TK_AMO) return act[i];
+    foreach (act[i]) if (act[i].line == line && !(act[i].kind == TK_AMO && act[i].amo_error)) return act[i];
     return null;
   endfunction
 
@@ -401,11 +431,64 @@ module lhn_ref_model
           t.named_inv = t.home_left | t.inv_left;
         end
       end
+      TK_AMO: begin
+        if (t.amo_error) begin
+          t.exp_ans = 1'b1;
+          t.ans_op  = RSPO_ERROR;
+        end else begin
+          t.exp_res = 1'b1;
+          t.exp_compack = 1'b1;
+          predict_recall(t, view, 1'b0);
+        end
+      end
+      TK_IOW: predict_recall(t, view, t.io_mask == '1);
+      TK_IOR: predict_io_read(t, view);
       default: begin
         t.exp_ans = 1'b1;
         t.ans_op  = RSPO_ERROR;
       end
     endcase
+  endfunction
+
+  // an AMO or I/O write: every holder goes, the owner with SnpToHome unless a full-line write
+  // makes its data worthless
+  function automatic void predict_recall(ref_txn t, ref_entry view, bit full);
+    if (view == null) begin
+      t.exp_ar = t.kind == TK_AMO;
+      return;
+    end
+    if (view.mode == MODE_UNKNOWN) begin
+      expect_full(t);
+      t.ar_optional = t.kind == TK_AMO;
+      return;
+    end
+    if (view.has_owner) begin
+      if (full) t.inv_left[view.owner()] = 1'b1;
+      else t.home_left[view.owner()] = 1'b1;
+    end
+    if (view.mode == MODE_COUNTED) expect_counted(t, view);
+    else t.inv_left |= view.sharers();
+    if (t.kind == TK_AMO) begin
+      if (view.has_owner) t.ar_optional = 1'b1;
+      else t.exp_ar = 1'b1;
+    end
+    t.named_inv = t.inv_left | t.home_left;
+  endfunction
+
+  // an I/O read copies from the owner, else reads memory; an unknown entry is recalled first
+  function automatic void predict_io_read(ref_txn t, ref_entry view);
+    if (view == null || (view.mode != MODE_UNKNOWN && !view.has_owner)) begin
+      t.exp_ar = 1'b1;
+      return;
+    end
+    if (view.mode == MODE_UNKNOWN) begin
+      expect_full(t);
+      t.ar_optional = 1'b1;
+      return;
+    end
+    t.home_left[view.owner()] = 1'b1;
+    t.home_copy = 1'b1;
+    t.ar_optional = 1'b1;
   endfunction
 
   // the answer of a notice taken by the transaction active on its line
@@ -531,6 +614,9 @@ module lhn_ref_model
       end
       TK_EVICT, TK_WB: apply_notice(t, e);
       TK_BI:   if (e != null) release_entry(t.line);
+      TK_AMO:  if (!t.amo_error && e != null) release_entry(t.line);
+      TK_IOW:  if (e != null) release_entry(t.line);
+      TK_IOR:  if (e != null && e.mode == MODE_UNKNOWN) release_entry(t.line);
       default: ;
     endcase
   endfunction
@@ -550,6 +636,7 @@ module lhn_ref_model
     t.alloc_ahead = 1'b0;
     t.started = 1'b0;
     t.tentative = 1'b0;
+    for (int i = write_due.size() - 1; i >= 0; i--) if (write_due[i].txn == t) write_due.delete(i);
     drop_act(t);
     pend.push_front(t);
   endfunction
@@ -578,7 +665,7 @@ module lhn_ref_model
     bit moved;
     if (t.started) return;
     moved = 1'b0;
-    if (t.kind != TK_AMO && !t.absorbed) begin
+    if (!(t.kind == TK_AMO && t.amo_error) && !t.absorbed) begin
       other = active_on(t.line);
       if (other != null) begin
         if (other.tentative && other.ar_seen) begin
@@ -598,6 +685,7 @@ module lhn_ref_model
       end
     end
     begin_txn(t);
+    start_line_write(t);
     if (t.exp_ar && orphan_ar.exists(t.line)) begin
       t.ar_seen  = 1'b1;
       t.exp_data = orphan_ar[t.line];
@@ -715,6 +803,7 @@ module lhn_ref_model
           break;
         end
       end
+      if (cand == null) cand = pending_match(snp);
       if (cand != null) begin
         start(cand);
         t = cand;
@@ -820,9 +909,11 @@ module lhn_ref_model
       end
       SNP_TO_HOME: begin
         t = active_on(snp.line);
+        if (t == null) t = pending_match(snp);
         if (t == null) t = start_bi(snp.line);
         if (t == null) return;
-        if (t.kind != TK_BI || (snp.dest & ~t.home_left) != 0) begin
+        t.tentative = 1'b0;
+        if (t.home_copy || (snp.dest & ~t.home_left) != 0) begin
           fail($sformatf("%s: unexpected SnpToHome to %h", t.name(), snp.dest));
         end
         t.home_left &= ~snp.dest;
@@ -845,7 +936,8 @@ module lhn_ref_model
         end
 
         if (t != null) begin
-          if (is_core_req(t) && (t.core != int'(snp.req_core) || t.txn != snp.req_txn))
+          if ((t.kind == TK_RS || t.kind == TK_RU) &&
+              (t.core != int'(snp.req_core) || t.txn != snp.req_txn))
             fail($sformatf("%s: SnpInv names requester %0d txn %0d", t.name(), snp.req_core,
                            snp.req_txn));
           t.tentative = 1'b0;
@@ -863,6 +955,7 @@ module lhn_ref_model
           if (cand == null || (pend[i].core == int'(snp.req_core) && pend[i].txn == snp.req_txn))
             cand = pend[i];
         end
+        if (cand == null) cand = pending_match(snp);
         if (cand != null) begin
           start(cand);
           take_inv(cand, snp);
@@ -877,6 +970,21 @@ module lhn_ref_model
           return;
         end
         fail($sformatf("line %h: SnpInv to %h matches no transaction", snp.line, snp.dest));
+      end
+      SNP_COPY: begin
+        t = active_on(snp.line);
+        if (t == null) t = pending_match(snp);
+        if (t == null) begin
+          fail($sformatf("line %h: SnpCopy to %h matches no I/O read", snp.line, snp.dest));
+          return;
+        end
+        t.tentative = 1'b0;
+        if (!t.home_copy || snp.dest != t.home_left)
+          fail($sformatf("%s: unexpected SnpCopy to %h", t.name(), snp.dest));
+        t.home_left &= ~snp.dest;
+        t.home_sent |= snp.dest;
+        t.snp_slot = snp.slot;
+        note_snoop(t, snp);
       end
       SNP_BCAST_COUNTED, SNP_BCAST_FULL: on_bcast(snp);
       default: fail($sformatf("line %h: %s not expected", snp.line, snp.op.name()));
@@ -1049,6 +1157,10 @@ module lhn_ref_model
     int beat;
     if (dat_credits <= 0) fail("data flit sent without a credit");
     else dat_credits--;
+    if (dat.op == DAT_AMO_RESULT) begin
+      on_amo_result(dat);
+      return;
+    end
     if (dat.op != DAT_READ) begin
       fail($sformatf("data out with op %s to core %0d", dat.op.name(), dat.dst));
       return;
@@ -1108,22 +1220,27 @@ module lhn_ref_model
            "line %h: AR burst addr %h len %0d size %0d burst %0d", line, addr, len, size, burst));
     if ((write_busy.exists(line) && write_busy[line] > 0))
       fail($sformatf("line %h: memory read while a write awaits BRESP", line));
-    foreach (write_due[i])
-    if (write_due[i].line == line)
-      fail($sformatf("line %h: memory read ahead of a captured write", line));
     t = active_on(line);
+    foreach (write_due[i])
+    if (write_due[i].line == line && (t == null || write_due[i].txn != t))
+      fail($sformatf("line %h: memory read ahead of a captured write", line));
     if (t != null) begin
-      if (!t.exp_ar || t.ar_seen) begin
+      if ((!t.exp_ar && !t.ar_optional) || t.ar_seen) begin
         fail($sformatf("%s: unexpected memory read", t.name()));
         return;
       end
+      if (t.ar_optional && t.data_core >= 0)
+        fail($sformatf("%s: memory read although core %0d sent its data", t.name(), t.data_core));
+      if (t.ar_optional && !t.mem_defer && (t.home_left != 0 || (t.ack_wait & t.home_sent) != 0))
+        fail($sformatf("%s: memory read before the owner's snoop ack", t.name()));
       if (t.mem_defer && !t.defer_done())
         fail($sformatf("%s: deferred memory read issued while waiting for%s", t.name(), t.waiting()));
     end else begin
       cand  = null;
       cands = 0;
       foreach (pend[i]) begin
-        if (pend[i].line != line || (pend[i].kind != TK_RS && pend[i].kind != TK_RU)) continue;
+        if (pend[i].line != line || !(pend[i].kind inside {TK_RS, TK_RU, TK_AMO, TK_IOR})) continue;
+        if (pend[i].kind == TK_AMO && pend[i].amo_error) continue;
         predict(pend[i]);
         if (!pend[i].exp_ar || pend[i].mem_defer) continue;
         cands++;
@@ -1139,7 +1256,7 @@ module lhn_ref_model
     end
     t.ar_seen  = 1'b1;
     t.exp_data = mem_value(line);
-    if (t.prior == null || t.prior.mode == MODE_UNKNOWN || !t.prior.has_owner) begin
+    if (t.prior == null || t.prior.mode == MODE_UNKNOWN || !t.prior.has_owner || t.ar_optional) begin
       latest_line = latest_value(line);
       if (t.exp_data !== latest_line)
         fail(
@@ -1175,7 +1292,9 @@ module lhn_ref_model
     addr_t aw;
     wburst_t burst;
     chk_data_t data;
-    bit found;
+    chk_data_t expected;
+    int match;
+    int first;
     while (aw_q.size() > 0 && w_q.size() > 0) begin
       aw = aw_q.pop_front();
       burst = w_q.pop_front();
@@ -1183,23 +1302,36 @@ module lhn_ref_model
       // memory keeps the bytes whose strobes are low
       data = mem_value(aw.line);
       for (int k = 0; k < 2 * AxiStrbW; k++) if (burst.strb[k]) data[k*8+:8] = burst.data[k*8+:8];
-      found = 1'b0;
+
+      // captured lines first, then AMO and I/O writes, whose values are taken now
+      match = -1;
+      first = -1;
       foreach (write_due[i]) begin
-        if (write_due[i].line == aw.line) begin
-          if (write_due[i].data !== data)
-            fail($sformatf(
-                 "line %h: memory line after the write %h, expected %h (strobes %h)",
-                 aw.line,
-                 data,
-                 write_due[i].data,
-                 burst.strb
-                 ));
-          write_due.delete(i);
-          found = 1'b1;
-          break;
-        end
+        if (write_due[i].line != aw.line) continue;
+        if (first < 0) first = i;
+        if (match < 0 && write_due[i].txn == null && write_due[i].data === data) match = i;
       end
-      if (!found) fail($sformatf("line %h: memory write that no transaction produced", aw.line));
+      if (match < 0) match = match_line_write(aw.line, data);
+      if (match < 0) begin
+        start_quiet_io_write(aw.line);
+        match = match_line_write(aw.line, data);
+        if (first < 0) foreach (write_due[i]) if (first < 0 && write_due[i].line == aw.line) first = i;
+      end
+      if (match >= 0) begin
+        write_due.delete(match);
+      end else if (first >= 0) begin
+        expected = write_due[first].txn == null ? write_due[first].data : line_write_value(write_due[first].txn);
+        fail($sformatf(
+             "line %h: memory line after the write %h, expected %h (strobes %h)",
+             aw.line,
+             data,
+             expected,
+             burst.strb
+             ));
+        write_due.delete(first);
+      end else begin
+        fail($sformatf("line %h: memory write that no transaction produced", aw.line));
+      end
       mem_img[aw.line] = data;
       ref_writes_checked++;
       b_q.push_back(aw);
@@ -1258,7 +1390,15 @@ module lhn_ref_model
     case (req.op)
       REQ_READ_SHARED: t.kind = TK_RS;
       REQ_READ_UNIQUE: t.kind = TK_RU;
-      REQ_AMO: t.kind = TK_AMO;
+      REQ_AMO: begin
+        t.kind = TK_AMO;
+        t.amo_op = req.amo_op;
+        t.amo_size = req.amo_size;
+        t.amo_offset = req.addr[LineOffW-1:0];
+        t.amo_data = req.amo_data;
+        t.amo_compare = req.amo_compare;
+        t.amo_error = !amo_valid(req.amo_op, req.amo_size, req.addr[LineOffW-1:0]);
+      end
       REQ_EVICT: t.kind = TK_EVICT;
       REQ_WRITEBACK: t.kind = TK_WB;
       default: begin
@@ -1338,7 +1478,8 @@ module lhn_ref_model
           fail($sformatf("%s: core %0d acks the full-ack broadcast with a notice pending",
                          t.name(), src));
         end else if (rsp.evict_pending &&
-                     !(t.exp_fwd && src == t.fwd_core && t.fwd_op == SNP_FWD_SHARED)) begin
+                     !(t.exp_fwd && src == t.fwd_core && t.fwd_op == SNP_FWD_SHARED) &&
+                     !(t.home_copy && t.home_sent[src])) begin
           notice = find_notice(src, t.line);
           if (t.await_done[src]) begin
             t.await_done[src] = 1'b0;
@@ -1478,11 +1619,277 @@ module lhn_ref_model
       t.snp_data[beat*BeatW+:BeatW] = dat.data;
       if (t.snp_beats == 2'b11) begin
         wr.data = t.snp_data;
-        write_due.push_back(wr);
+        if (capture_written(t)) write_due.push_back(wr);
         t.data_wait[src] = 1'b0;
       end
     end
     try_finish(t);
+  endfunction
+
+  // atomics and the i/o slave port
+
+  function automatic bit capture_written(ref_txn t);
+    return !(t.kind == TK_AMO || t.kind == TK_IOW || (t.kind == TK_IOR && t.home_copy));
+  endfunction
+
+  // an AMO or I/O write owes one memory write of its line
+  function automatic void start_line_write(ref_txn t);
+    write_t wr;
+    if (!(t.kind == TK_IOW || (t.kind == TK_AMO && !t.amo_error))) return;
+    if (t.kind == TK_IOW && !t.io_data_in)
+      fail($sformatf("%s: started before its write data was in", t.name()));
+    wr.line = t.line;
+    wr.data = '0;
+    wr.txn  = t;
+    write_due.push_back(wr);
+  endfunction
+
+  function automatic void amo_compute(ref_txn t);
+    if (t.amo_done) return;
+    t.amo_old = gchk_amo(t.line, t.amo_offset, t.amo_size, t.amo_op, t.amo_data, t.amo_compare,
+                         t.amo_line);
+    t.amo_done = 1'b1;
+  endfunction
+
+  // the line an AMO or I/O write leaves in memory, from the latest value before it
+  function automatic chk_data_t line_write_value(ref_txn t);
+    chk_data_t data;
+    if (t.kind == TK_AMO) begin
+      if (!t.amo_done) return latest_value(t.line);
+      return t.amo_line;
+    end
+    data = latest_value(t.line);
+    for (int k = 0; k < 64; k++) if (t.io_mask[k]) data[k*8+:8] = t.io_bytes[k*8+:8];
+    return data;
+  endfunction
+
+  function automatic int match_line_write(chk_line_t line, chk_data_t data);
+    ref_txn t;
+    foreach (write_due[i]) begin
+      t = write_due[i].txn;
+      if (write_due[i].line != line || t == null) continue;
+      if (t.kind == TK_AMO) begin
+        if (!t.data_ready() || !t.acks_in()) continue;
+        amo_compute(t);
+        if (t.amo_line === data) return i;
+      end else if (t.acks_in() && t.data_wait == 0 && line_write_value(t) === data) begin
+        void'(gchk_io_write(line, t.io_mask, t.io_bytes));
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // an I/O write to a line that no core holds has no output before its memory write
+  function automatic void start_quiet_io_write(chk_line_t line);
+    foreach (pend[i]) begin
+      if (pend[i].line != line || pend[i].kind != TK_IOW || !pend[i].io_data_in) continue;
+      predict(pend[i]);
+      if (pend[i].inv_left != 0 || pend[i].home_left != 0 || pend[i].bc_form != BC_NONE) continue;
+      start(pend[i]);
+      return;
+    end
+  endfunction
+
+  // a snoop that no active transaction explains may start a waiting AMO or I/O operation,
+  // preferring an AMO whose requester the flit names
+  function automatic ref_txn pending_match(snp_flit_t snp);
+    ref_txn found;
+    bcast_e form;
+    bit ok;
+    found = null;
+    form = snp.op == SNP_BCAST_COUNTED ? BC_COUNTED : snp.op == SNP_BCAST_FULL ? BC_FULL : BC_NONE;
+    foreach (pend[i]) begin
+      if (pend[i].line != snp.line || !(pend[i].kind inside {TK_AMO, TK_IOR, TK_IOW})) continue;
+      if (pend[i].kind == TK_AMO && pend[i].amo_error) continue;
+      if (pend[i].kind == TK_IOW && !pend[i].io_data_in) continue;
+      predict(pend[i]);
+      case (snp.op)
+        SNP_TO_HOME: ok = !pend[i].home_copy && (snp.dest & ~pend[i].home_left) == 0;
+        SNP_COPY: ok = pend[i].home_copy && snp.dest == pend[i].home_left;
+        SNP_INV: ok = covers_inv(pend[i], snp.dest);
+        default: ok = form != BC_NONE && pend[i].bc_form == form;
+      endcase
+      if (!ok) continue;
+      if (pend[i].kind == TK_AMO && pend[i].core == int'(snp.req_core) &&
+          pend[i].txn == snp.req_txn)
+        return pend[i];
+      if (found == null) found = pend[i];
+    end
+    if (found != null) start(found);
+    return found;
+  endfunction
+
+  function automatic void on_amo_result(dat_flit_t dat);
+    ref_txn t;
+    t = null;
+    foreach (act[i])
+    if (t == null && act[i].kind == TK_AMO && act[i].core == int'(dat.dst) &&
+          act[i].txn == dat.txn && !act[i].res_seen)
+      t = act[i];
+    foreach (pend[i])
+    if (t == null && pend[i].kind == TK_AMO && pend[i].core == int'(dat.dst) &&
+          pend[i].txn == dat.txn)
+      t = pend[i];
+    if (t == null) begin
+      fail($sformatf("AMO result to core %0d txn %0d, no such AMO", dat.dst, dat.txn));
+      return;
+    end
+    start(t);
+    t.tentative = 1'b0;
+    if (!t.exp_res || t.res_seen) begin
+      fail($sformatf("%s: unexpected AMO result", t.name()));
+      return;
+    end
+    if (!t.acks_in())
+      fail($sformatf("%s: AMO result before every ack, waiting for%s", t.name(), t.waiting()));
+    if (!t.data_ready() || (t.exp_ar && !t.ar_seen))
+      fail($sformatf("%s: AMO result before the line's data, waiting for%s", t.name(), t.waiting()));
+    amo_compute(t);
+    if (dat.data[AmoDataW-1:0] !== t.amo_old)
+      fail($sformatf("%s: AMO result %h, expected %h", t.name(), dat.data[AmoDataW-1:0],
+                     t.amo_old));
+    t.res_seen = 1'b1;
+    t.htags.push_back(dat.htag);
+    try_finish(t);
+  endfunction
+
+  // the bursts the bridge serves: INCR, 32-byte aligned beats, at most IoMaxLen + 1 beats, inside
+  // one 4 KiB page
+  function automatic bit io_supported(logic [AxiAddrW-1:0] addr, logic [7:0] len,
+                                      logic [2:0] size, logic [1:0] burst);
+    if (burst != 2'b01 || size != 3'd5 || addr[4:0] != 0 || int'(len) > int'(IoMaxLen)) return 1'b0;
+    return int'(addr[11:0]) + (int'(len) + 1) * 32 <= 4096;
+  endfunction
+
+  function automatic io_rec_t io_rec(int id, logic [AxiAddrW-1:0] addr, logic [7:0] len,
+                                     logic [2:0] size, logic [1:0] burst, txn_kind_e kind);
+    io_rec_t r;
+    logic [AxiAddrW-1:0] last;
+    ref_txn t;
+    r.id = IoIdW'(id);
+    r.addr = addr;
+    r.len = int'(len);
+    r.size = int'(size);
+    r.burst = burst;
+    r.beats = 0;
+    r.op_count = 0;
+    r.supported = io_supported(addr, len, size, burst);
+    r.first_line = addr[AxiAddrW-1:LineOffW];
+    if (!r.supported) return r;
+    last = addr + AxiAddrW'(32 * r.len);
+    r.op_count = int'(last[AxiAddrW-1:LineOffW] - r.first_line) + 1;
+    for (int i = 0; i < r.op_count; i++) begin
+      t = new();
+      t.id = next_id++;
+      t.kind = kind;
+      t.core = -1;
+      t.txn = '0;
+      t.line = r.first_line + chk_line_t'(i);
+      t.arrived = cycle;
+      t.io_mask = '0;
+      t.io_bytes = '0;
+      t.io_beats_left = 0;
+      for (int k = 0; k <= r.len; k++)
+        if ((addr + AxiAddrW'(32 * k)) >> LineOffW == {6'd0, t.line}) t.io_beats_left++;
+      r.ops[i] = t;
+      pend.push_back(t);
+    end
+    return r;
+  endfunction
+
+  function automatic void on_io_aw(int id, logic [AxiAddrW-1:0] addr, logic [7:0] len,
+                                   logic [2:0] size, logic [1:0] burst);
+    io_wr.push_back(io_rec(id, addr, len, size, burst, TK_IOW));
+    io_fill();
+  endfunction
+
+  function automatic void on_io_w(logic [AxiDataW-1:0] data, logic [AxiStrbW-1:0] strb,
+                                  logic last);
+    io_wbeats.push_back('{data: data, strb: strb, last: last});
+    io_fill();
+  endfunction
+
+  // write beats in address order, merged into the line operation of their line
+  function automatic void io_fill();
+    io_wbeat_t w;
+    logic [AxiAddrW-1:0] a;
+    ref_txn t;
+    for (int r = 0; r < io_wr.size() && io_wbeats.size() > 0; r++) begin
+      while (io_wr[r].beats <= io_wr[r].len && io_wbeats.size() > 0) begin
+        w = io_wbeats.pop_front();
+        if (w.last != (io_wr[r].beats == io_wr[r].len))
+          fail($sformatf("I/O write id %0d addr %h: WLAST %0d on beat %0d", io_wr[r].id,
+                         io_wr[r].addr, w.last, io_wr[r].beats));
+        if (io_wr[r].supported) begin
+          a = io_wr[r].addr + AxiAddrW'(32 * io_wr[r].beats);
+          t = io_wr[r].ops[int'(a[AxiAddrW-1:LineOffW] - io_wr[r].first_line)];
+          for (int k = 0; k < int'(AxiStrbW); k++) begin
+            if (!w.strb[k]) continue;
+            t.io_bytes[(int'(a[5:0])+k)*8+:8] = w.data[k*8+:8];
+            t.io_mask[int'(a[5:0])+k] = 1'b1;
+          end
+          t.io_beats_left--;
+          if (t.io_beats_left == 0) t.io_data_in = 1'b1;
+        end
+        io_wr[r].beats++;
+      end
+    end
+  endfunction
+
+  function automatic void on_io_b(int id, logic [1:0] resp);
+    ref_txn t;
+    foreach (io_wr[i]) begin
+      if (int'(io_wr[i].id) != id) continue;
+      if (io_wr[i].beats <= io_wr[i].len)
+        fail($sformatf("I/O write id %0d addr %h: BRESP before its last W beat", id, io_wr[i].addr));
+      if (!io_wr[i].supported) begin
+        if (resp != 2'b10)
+          fail($sformatf("I/O write id %0d addr %h len %0d size %0d burst %0d: BRESP %0d, expected SLVERR",
+                         id, io_wr[i].addr, io_wr[i].len, io_wr[i].size, io_wr[i].burst, resp));
+      end else begin
+        if (resp != 2'b00)
+          fail($sformatf("I/O write id %0d addr %h: BRESP %0d, expected OKAY", id, io_wr[i].addr,
+                         resp));
+        for (int k = 0; k < io_wr[i].op_count; k++) begin
+          t = io_wr[i].ops[k];
+          if (t.started && !t.acks_in())
+            fail($sformatf("%s: BRESP while waiting for%s", t.name(), t.waiting()));
+          if (!t.started && dir.exists(t.line))
+            fail($sformatf("%s: BRESP before any snoop, entry %s", t.name(), dir[t.line].show()));
+        end
+      end
+      io_wr.delete(i);
+      return;
+    end
+    fail($sformatf("BRESP for I/O id %0d with no write open", id));
+  endfunction
+
+  function automatic void on_io_ar(int id, logic [AxiAddrW-1:0] addr, logic [7:0] len,
+                                   logic [2:0] size, logic [1:0] burst);
+    io_rd.push_back(io_rec(id, addr, len, size, burst, TK_IOR));
+  endfunction
+
+  function automatic void on_io_r(int id, logic [1:0] resp, logic last);
+    ref_txn t;
+    foreach (io_rd[i]) begin
+      if (int'(io_rd[i].id) != id) continue;
+      if (resp != (io_rd[i].supported ? 2'b00 : 2'b10))
+        fail($sformatf("I/O read id %0d addr %h len %0d size %0d burst %0d: RRESP %0d", id,
+                       io_rd[i].addr, io_rd[i].len, io_rd[i].size, io_rd[i].burst, resp));
+      if (io_rd[i].supported) begin
+        t = io_rd[i].ops[int'((io_rd[i].addr + AxiAddrW'(32 * io_rd[i].beats)) >> LineOffW) -
+                         int'(io_rd[i].first_line)];
+        if (!t.started) fail($sformatf("%s: read data before the home served the read", t.name()));
+      end
+      if (last != (io_rd[i].beats == io_rd[i].len))
+        fail($sformatf("I/O read id %0d addr %h: RLAST %0d on beat %0d", id, io_rd[i].addr, last,
+                       io_rd[i].beats));
+      io_rd[i].beats++;
+      if (io_rd[i].beats > io_rd[i].len || last) io_rd.delete(i);
+      return;
+    end
+    fail($sformatf("read data for I/O id %0d with no read open", id));
   endfunction
 
   // backdoor hooks for the testbench
@@ -1569,6 +1976,9 @@ module lhn_ref_model
     w_q.delete();
     w_beat = 0;
     reads.delete();
+    io_wr.delete();
+    io_rd.delete();
+    io_wbeats.delete();
     snp_credits  = 0;
     rsp_credits  = 0;
     dat_credits  = 0;
@@ -1577,6 +1987,7 @@ module lhn_ref_model
 
   // dirty lines die with a reset, so the latest value falls back to memory
   function automatic void reset_latest();
+    gchk_history_reset();
     latest.delete();
     foreach (mem_img[line]) latest[line] = mem_img[line];
   endfunction
@@ -1633,13 +2044,18 @@ module lhn_ref_model
       if (hn_mem_wvalid && mem_hn_wready) model.on_w(hn_mem_wdata, hn_mem_wstrb, hn_mem_wlast);
       if (mem_hn_bvalid && hn_mem_bready) model.on_b(int'(mem_hn_bid));
       if (mem_hn_rvalid && hn_mem_rready) model.on_r(int'(mem_hn_rid), mem_hn_rdata, mem_hn_rlast);
+      if (hn_io_bvalid && io_hn_bready) model.on_io_b(int'(hn_io_bid), hn_io_bresp);
+      if (hn_io_rvalid && io_hn_rready) model.on_io_r(int'(hn_io_rid), hn_io_rresp, hn_io_rlast);
       if (mesh_hn_req_valid) model.on_req(mesh_hn_req_flit);
+      if (io_hn_awvalid && hn_io_awready)
+        model.on_io_aw(int'(io_hn_awid), io_hn_awaddr, io_hn_awlen, io_hn_awsize, io_hn_awburst);
+      if (io_hn_wvalid && hn_io_wready) model.on_io_w(io_hn_wdata, io_hn_wstrb, io_hn_wlast);
+      if (io_hn_arvalid && hn_io_arready)
+        model.on_io_ar(int'(io_hn_arid), io_hn_araddr, io_hn_arlen, io_hn_arsize, io_hn_arburst);
       if (mesh_hn_rsp_valid) model.on_rspi(mesh_hn_rsp_flit);
       if (mesh_hn_dat_valid) model.on_dati(mesh_hn_dat_flit);
 
       // blocks not built in this release
-      if (hn_io_awready || hn_io_wready || hn_io_arready || hn_io_bvalid || hn_io_rvalid)
-        model.fail("I/O slave port active");
       if (hn_irq) model.fail("interrupt raised");
       if (apb_hn_psel && apb_hn_penable && hn_apb_pready && (!hn_apb_pslverr || hn_apb_prdata != 0))
         model.fail("APB access completed without PSLVERR");

@@ -147,7 +147,7 @@ package lhn_tb_chk_pkg;
     state = cache_state(core, line);
     if (state != CacheE && state != CacheM)
       chk_error($sformatf("core %0d line %h: store in state %0d", core, line, state));
-    latest[line] = data;
+    set_latest(line, data);
   endfunction
 
   function automatic void gchk_notice(int core, logic [41:0] line, bit sent);
@@ -281,6 +281,8 @@ package lhn_tb_chk_pkg;
         gchk_stores);
     $display("checked: %0d counted and %0d full-ack broadcasts against the true holders",
              bcast_counted_checks, bcast_full_checks);
+    $display("checked: %0d AMOs, %0d I/O read beats, %0d I/O line writes", gchk_amos,
+             gchk_io_reads, gchk_io_writes);
     foreach (notices[line]) pending_notices += $countones(notices[line]);
     if (pending_notices != 0)
       chk_error($sformatf("end of test: %0d notices never answered", pending_notices));
@@ -301,6 +303,146 @@ package lhn_tb_chk_pkg;
     if (ref_victims_owed != 0)
       chk_error($sformatf(
                 "end of test: %0d directory victims never back-invalidated", ref_victims_owed));
+  endfunction
+
+  // value history of every line, for reads whose order point lies anywhere between their
+  // acceptance and their data
+  localparam int unsigned HistoryDepth = 16;
+  localparam longint HistoryKeep = 20000;
+
+  typedef struct {
+    longint    cycle;
+    chk_data_t data;
+  } version_t;
+
+  version_t history[chk_line_t][$];
+  int unsigned gchk_io_reads;
+  int unsigned gchk_io_writes;
+  int unsigned gchk_amos;
+
+  function automatic void set_latest(chk_line_t line, chk_data_t data);
+    version_t versions[$];
+    version_t v;
+    if (history.exists(line)) versions = history[line];
+    if (versions.size() == 0) begin
+      v.cycle = -1;
+      v.data  = latest_value(line);
+      versions.push_back(v);
+    end
+    latest[line] = data;
+    v.cycle = lhn_tb_pkg::cyc;
+    v.data = data;
+    versions.push_back(v);
+    while (versions.size() > HistoryDepth && versions[1].cycle < lhn_tb_pkg::cyc - HistoryKeep)
+      void'(versions.pop_front());
+    history[line] = versions;
+  endfunction
+
+  function automatic void gchk_history_reset();
+    history.delete();
+  endfunction
+
+  // an I/O read matches the value that was latest when the read was accepted, or a later one
+  function automatic void gchk_io_read(chk_line_t line, logic [63:0] mask, chk_data_t data,
+                                       longint since, string what);
+    version_t versions[$];
+    chk_data_t bytes;
+    int first;
+    gchk_io_reads++;
+    for (int k = 0; k < 64; k++) bytes[k*8+:8] = {8{mask[k]}};
+    if (history.exists(line)) versions = history[line];
+    if (versions.size() == 0) begin
+      if (((latest_value(line) ^ data) & bytes) != 0)
+        chk_error($sformatf("%s line %h: read %h, latest %h (byte mask %h)", what, line, data,
+                            latest_value(line), mask));
+      return;
+    end
+    first = 0;
+    foreach (versions[i]) if (versions[i].cycle <= since) first = i;
+    for (int i = first; i < versions.size(); i++)
+      if (((versions[i].data ^ data) & bytes) == 0) return;
+    chk_error($sformatf("%s line %h: read %h matches no value since cycle %0d, latest %h (mask %h)",
+                        what, line, data, since, latest_value(line), mask));
+  endfunction
+
+  // an I/O write merged into the latest value, when memory takes it; every copy must be gone
+  function automatic chk_data_t gchk_io_write(chk_line_t line, logic [63:0] mask,
+                                              chk_data_t bytes);
+    chk_data_t data;
+    gchk_io_writes++;
+    data = latest_value(line);
+    for (int k = 0; k < 64; k++) if (mask[k]) data[k*8+:8] = bytes[k*8+:8];
+    if (holders(line) != 0)
+      chk_error($sformatf("line %h: I/O write reaches memory while cores %h hold the line", line,
+                          holders(line)));
+    set_latest(line, data);
+    return data;
+  endfunction
+
+  function automatic bit amo_valid(amo_op_e op, amo_size_e size, logic [LineOffW-1:0] offset);
+    if (int'(op) > int'(AMO_CAS)) return 1'b0;
+    return size == AMO_SIZE_D ? offset[2:0] == 0 : offset[1:0] == 0;
+  endfunction
+
+  // RISC-V AMO arithmetic; 32-bit results keep the upper half zero
+  function automatic logic [63:0] amo_alu(amo_op_e op, bit word, logic [63:0] old,
+                                          logic [63:0] operand, logic [63:0] compare);
+    logic signed [63:0] signed_old;
+    logic signed [63:0] signed_operand;
+    logic [63:0] unsigned_old;
+    logic [63:0] unsigned_operand;
+    logic [63:0] unsigned_compare;
+    logic [63:0] result;
+    if (word) begin
+      signed_old = {{32{old[31]}}, old[31:0]};
+      signed_operand = {{32{operand[31]}}, operand[31:0]};
+      unsigned_old = {32'd0, old[31:0]};
+      unsigned_operand = {32'd0, operand[31:0]};
+      unsigned_compare = {32'd0, compare[31:0]};
+    end else begin
+      signed_old = old;
+      signed_operand = operand;
+      unsigned_old = old;
+      unsigned_operand = operand;
+      unsigned_compare = compare;
+    end
+    case (op)
+      AMO_SWAP: result = unsigned_operand;
+      AMO_ADD:  result = unsigned_old + unsigned_operand;
+      AMO_XOR:  result = unsigned_old ^ unsigned_operand;
+      AMO_AND:  result = unsigned_old & unsigned_operand;
+      AMO_OR:   result = unsigned_old | unsigned_operand;
+      AMO_MIN:  result = signed_old < signed_operand ? unsigned_old : unsigned_operand;
+      AMO_MAX:  result = signed_old > signed_operand ? unsigned_old : unsigned_operand;
+      AMO_MINU: result = unsigned_old < unsigned_operand ? unsigned_old : unsigned_operand;
+      AMO_MAXU: result = unsigned_old > unsigned_operand ? unsigned_old : unsigned_operand;
+      AMO_CAS:  result = unsigned_old == unsigned_compare ? unsigned_operand : unsigned_old;
+      default:  result = unsigned_old;
+    endcase
+    return word ? {32'd0, result[31:0]} : result;
+  endfunction
+
+  // one AMO applied to the latest value; returns the value the requester must receive
+  function automatic logic [63:0] gchk_amo(chk_line_t line, logic [LineOffW-1:0] offset,
+                                           amo_size_e size, amo_op_e op, logic [63:0] operand,
+                                           logic [63:0] compare, output chk_data_t new_line);
+    chk_data_t data;
+    logic [63:0] old;
+    logic [63:0] result;
+    bit word;
+    gchk_amos++;
+    word = size == AMO_SIZE_W;
+    data = latest_value(line);
+    old = word ? {32'd0, data[int'(offset)*8+:32]} : data[int'(offset)*8+:64];
+    result = amo_alu(op, word, old, operand, compare);
+    if (word) data[int'(offset)*8+:32] = result[31:0];
+    else data[int'(offset)*8+:64] = result;
+    if (holders(line) != 0)
+      chk_error($sformatf("line %h: AMO performed while cores %h hold the line", line,
+                          holders(line)));
+    set_latest(line, data);
+    new_line = data;
+    return word ? {{32{old[31]}}, old[31:0]} : old;
   endfunction
 
   // directory entry predicted by the reference model
@@ -394,7 +536,9 @@ package lhn_tb_chk_pkg;
     TK_AMO,
     TK_EVICT,
     TK_WB,
-    TK_BI
+    TK_BI,
+    TK_IOR,
+    TK_IOW
   } txn_kind_e;
 
   // one transaction as the model predicts it
@@ -480,6 +624,25 @@ package lhn_tb_chk_pkg;
     logic [WdbW-1:0] wb_slot;
     chk_data_t wb_data;
 
+    // atomics and i/o line operations
+    amo_op_e amo_op;
+    amo_size_e amo_size;
+    logic [LineOffW-1:0] amo_offset;
+    logic [AmoDataW-1:0] amo_data;
+    logic [AmoDataW-1:0] amo_compare;
+    bit amo_error;
+    bit amo_done;
+    logic [AmoDataW-1:0] amo_old;
+    chk_data_t amo_line;
+    bit exp_res;
+    bit res_seen;
+    bit ar_optional;
+    bit home_copy;
+    bit io_data_in;
+    int io_beats_left;
+    logic [63:0] io_mask;
+    chk_data_t io_bytes;
+
     function string name();
       return $sformatf("#%0d %s core %0d txn %0d line %h", id, kind.name(), core, txn, line);
     endfunction
@@ -525,7 +688,16 @@ package lhn_tb_chk_pkg;
       ans_seen = 0;
       exp_wb = 0;
       wb_beats = '0;
+      exp_res = 0;
+      res_seen = 0;
+      ar_optional = 0;
+      home_copy = 0;
       htags.delete();
+    endfunction
+
+    // a read whose memory access is needed only when no dirty data came home
+    function bit data_ready();
+      return ar_seen || (data_core >= 0 && data_wait == 0);
     endfunction
 
     function bit acks_in();
@@ -542,7 +714,8 @@ package lhn_tb_chk_pkg;
       return started && acks_in() && data_wait == 0 && notice_wait == 0 &&
           (!exp_ar || ar_seen) && (!exp_dat || dat_beats == 2'b11) && (!exp_comp || comp_seen) &&
           (!exp_grant || grant_seen) && (!exp_compack || compack_seen) && (!exp_ans || ans_seen) &&
-          (!exp_wb || wb_beats == 2'b11) && (!exp_bdone || bdone_seen) && pull_wait == 0;
+          (!exp_wb || wb_beats == 2'b11) && (!exp_bdone || bdone_seen) && pull_wait == 0 &&
+          (!exp_res || res_seen) && (!ar_optional || data_ready());
     endfunction
 
     function string waiting();
@@ -565,6 +738,8 @@ package lhn_tb_chk_pkg;
       if (exp_compack && !compack_seen) s = {s, " CompAck"};
       if (exp_ans && !ans_seen) s = {s, $sformatf(" %s", ans_op.name())};
       if (exp_wb && wb_beats != 2'b11) s = {s, " write-back data"};
+      if (exp_res && !res_seen) s = {s, " AMO result"};
+      if (ar_optional && !data_ready()) s = {s, " memory read or snoop data"};
       return s;
     endfunction
   endclass
