@@ -606,6 +606,16 @@ module tb_top;
   `include "tb/lhn_tb_dir_backdoor.svh"
   `include "tests/lhn_top_tests.svh"
 
+  // atomic and I/O tests, dispatched apart from the other top tests
+  `include "tests/lhn_amo_tests.svh"
+  `include "tests/lhn_io_tests.svh"
+
+  initial begin
+    @(posedge clk);
+    run_amo_test();
+    run_io_test();
+  end
+
   // a real falling edge at time zero, so that every asynchronous reset fires
   initial begin
     rst_n = 1'b1;
