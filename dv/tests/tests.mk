@@ -113,3 +113,29 @@ $(eval $(call top_hot_set,2,_2))
 
 # directed protocol tests on the same build
 -include dv/ref/ref_tests.mk
+
+# atomics and the I/O slave port, on the same build
+$(BUILD)/sim/top/sim: dv/tests/lhn_amo_tests.svh dv/tests/lhn_io_tests.svh
+
+define top_vhome_test
+TESTS += top_$(1)
+top_$(1)_TOP   := tb_top
+top_$(1)_BUILD := top
+top_$(1)_FILES = $$(TB_FILES)
+top_$(1)_ARGS  := +test=$(1) +name=top_$(1) $(2)
+endef
+
+$(foreach t,amo_owner_o amo_states amo_ops amo_refused,$(eval $(call top_vhome_test,$(t))))
+$(foreach t,io_same_id io_partial io_full io_read io_bursts io_backpressure io_reset,\
+	$(eval $(call top_vhome_test,$(t))))
+
+# the mixed random test on three seeds
+define top_amo_io_mix
+TESTS += top_amo_io_mix_$(1)
+top_amo_io_mix_$(1)_TOP   := tb_top
+top_amo_io_mix_$(1)_BUILD := top
+top_amo_io_mix_$(1)_FILES = $$(TB_FILES)
+top_amo_io_mix_$(1)_ARGS  := +test=amo_io_mix +seed=$(1) +name=top_amo_io_mix_$(1)
+endef
+
+$(foreach k,1 2 3,$(eval $(call top_amo_io_mix,$(k))))
