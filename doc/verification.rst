@@ -34,7 +34,8 @@ Testbench models
        channel. Its contents start from a fixed pattern per line.
    * - I/O master
      - ``io``
-     - AXI4 master with ``axi_wr`` and ``axi_rd`` tasks and a time-out.
+     - AXI4 master with bursts of any type, size and length, several IDs
+       outstanding, random R and B backpressure and per-ID order checks.
    * - APB master
      - ``apb``
      - ``wr``, ``rd`` and ``poll`` tasks, with the wait states and PSLVERR of
@@ -134,6 +135,28 @@ flags more than ``CoreQueueDepth``, ``EvictQueueDepth`` (64),
 counted by channel and opcode, and every broadcast is logged with its send
 cycle and the cycle of its delivery report.
 
+I/O master
+~~~~~~~~~~
+
+The I/O master (``io``) keeps a queue per AXI channel. A burst is queued by
+``axi_wr_start`` or ``axi_rd_start``, which return a handle, or by ``axi_wr``
+and ``axi_rd``, which wait for the response. Write data is either a given line
+pattern, placed by byte address, or random, and ``byte_mask`` clears strobes
+by line offset, so one mask gives the same partial write on every line of a
+burst. An address is presented in the cycle after it is queued, and the data
+of a write follows in AW order once its address is presented.
+``valid_gap_pct`` inserts idle cycles before addresses and data beats, and
+``bready_bp_pct`` and ``rready_bp_pct`` drop the response readies at random.
+
+Every B response and R beat is matched to the oldest open burst of its ID.
+The following are errors: a response for an ID with no open burst, RLAST on
+the wrong beat, a B response before the last W beat, a response code other
+than the one the test expects, data on a SLVERR read beat, and a burst open
+for more than ``timeout`` cycles (4,000). Each OKAY read beat is handed to the
+global checker with the bytes it carries. A reset cancels every burst already
+presented. Bursts queued but not yet presented stay queued, so a test can
+queue an access during reset and have it presented in the first cycle after.
+
 Reference model
 ---------------
 
@@ -203,6 +226,30 @@ expected acks by one, so the prediction differs only when that notice takes
 the count to zero, which the model then reports as a mismatch of the
 broadcast.
 
+AMOs and I/O line operations are predicted from the home actions for these
+operations. A misaligned AMO or one with an undefined ``amo_op`` must be
+answered ``RSPO_ERROR`` and changes nothing. Any other AMO invalidates every
+holder: the owner with SnpToHome, pointers with SnpInv, counted sharers with
+the counted broadcast to the mask less the owner, and an unknown entry with a
+full-ack broadcast. Memory may be read only when no dirty data came home, and
+not before the owner's ack. The result is one ``DAT_AMO_RESULT`` beat after
+every ack, followed by the requester's CompAck, and the entry becomes invalid.
+
+The I/O port is decoded by the rules of the AXI4 I/O slave section. A served
+burst makes one line operation per line it touches, and any other burst must
+be answered SLVERR with no snoop and no memory access. An I/O read copies from
+an owner with SnpCopy or reads memory, and changes no entry, except that an
+unknown entry is recalled with a full-ack broadcast and becomes invalid. An
+I/O write invalidates every holder, the owner with SnpInv for a full-line
+write and with SnpToHome for a partial one, and leaves the entry invalid. Its
+B response must follow every ack of each of its line operations. An I/O write
+to a line that no core holds has no output before its memory write, so the
+model starts it there.
+
+An AMO or an I/O write owes one memory write of its line. The expected line
+is formed when memory takes the write, from the latest value merged with the
+written bytes, or for an AMO from the global checker's own AMO result.
+
 Global checker
 --------------
 
@@ -236,6 +283,18 @@ reach every core in S and no owner, and a full-ack broadcast every holder.
 ``bcast_checks`` returns the number of counted and full-ack checks made, and
 the end-of-test summary prints both.
 
+The latest-value rule also covers AMOs and the I/O port. An AMO is applied to
+the latest value, with the checker's own implementation of the RISC-V
+operations and compare-and-swap, when its result leaves the slice or its
+memory write is seen, whichever comes first. The returned old value and the
+line in memory must match it, and no core may hold the line at that point. An
+I/O write updates the latest value when its memory write is seen, and no core
+may then hold the line. The point at which the home serves an I/O read is not
+visible at the ports, so each read beat must match, on the bytes it carries,
+the value that was latest when its address was accepted or any later one. The
+checker keeps the last 16 values of every line, and none younger than 20,000
+cycles is dropped.
+
 Hooks and tasks for tests
 -------------------------
 
@@ -250,8 +309,9 @@ Hooks and tasks for tests
      - Send the request and return.
    * - ``store(addr)``, ``load(addr, data)``
      - Store random data, gaining ownership first, or load, reading first.
-   * - ``amo(op, addr, operand)``
-     - Send an AMO and wait for its answer.
+   * - ``amo(op, addr, operand, size = AMO_SIZE_D, compare = 0)``
+     - Send an AMO and wait for its answer. ``model.amo_result`` holds the old
+       value, and ``model.amo_refused`` is set by ``RSPO_ERROR``.
    * - ``evict(addr)``, ``evict_nb(addr)``
      - Wait until no notice of the core is outstanding, send the notice and
        wait for its answer, or return.
@@ -263,6 +323,27 @@ Hooks and tasks for tests
      - A notice, or a request, for the line is outstanding.
    * - ``bcast_acks``, ``bcast_ignored``, ``bcast_deferred``
      - Broadcast copies acked, ignored, and taken only after a notice answer.
+
+.. list-table:: I/O master tasks and functions (``io``)
+   :header-rows: 1
+
+   * - Signature
+     - Action
+   * - ``axi_wr(id, addr, len, size = 5, burst = 1, data, use_data, byte_mask, expect_resp = 0)``
+     - Queue a write burst and wait for its B response.
+   * - ``axi_rd(id, addr, len, size = 5, burst = 1, expect_resp = 0)``
+     - Queue a read burst and wait for its last beat.
+   * - ``axi_wr_start(...)``, ``axi_rd_start(...)``
+     - The same, returning a handle at once.
+   * - ``wait_done(h)``, ``done(h)``, ``done_cycle(h)``, ``resp_of(h)``
+     - Wait for a burst, which is an error after twice the time-out, or ask
+       about it.
+   * - ``burst_line(h, line, data, mask)``
+     - The bytes of one line that a burst wrote or read.
+   * - ``drop_queued()``, ``abandon()``
+     - Cancel the bursts not yet presented, or every burst.
+   * - ``is_idle()``, ``outstanding()``
+     - No burst queued or open, and the number of them.
 
 .. list-table:: Mesh hooks (``lhn_tb_pkg``)
    :header-rows: 1
@@ -548,6 +629,130 @@ reference model. The line is held as the row says beforehand.
      - S3
      - ``RSPO_WB_PULL`` and memory holds the written-back data. Then as the
        Evict rows.
+
+Atomics
+~~~~~~~
+
+Each AMO test checks the returned value against an expectation written in the
+test, and every holder of the line, the memory line and the directory entry
+after the AMO.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 16 28
+
+   * - Test
+     - What it covers
+     - Finding or corner case
+     - Pass criterion
+   * - ``top_amo_owner_o``
+     - Line dirty at core 3 in O with counted sharers 10 to 15. Core 7 sends
+       AMO_ADD. SnpToHome to core 3 is held until the counted broadcast has
+       been delivered.
+     - AMO to a line held in O elsewhere, L5
+     - The broadcast leaves core 3 in O. One SnpToHome, the old value from
+       core 3's dirty data, every core in I, memory holds the sum, no entry,
+       and the next read gets the sum in E.
+   * - ``top_amo_states``
+     - AMO_ADD on a miss, on DST_S pointer entries with the requester listed
+       and not, on DST_EM with a clean and a dirty owner, on the requester's
+       own dirty line, on DST_O pointer and counted entries, on DST_S counted
+       entries with the requester a sharer and not, and on unknown entries
+       with a dirty holder and with clean holders.
+     - L5
+     - Old value from the latest data, every holder in I, memory holds the
+       sum, no entry.
+   * - ``top_amo_ops``
+     - Every operation on 64-bit and 32-bit words at several offsets, with
+       signed and unsigned edge values (most negative, -1, wrap-around,
+       upper operand bits set on word operations), and compare-and-swap with
+       equal and unequal compare values.
+     -
+     - The old value (32-bit values sign-extended), and the dword in memory,
+       as the table in the test gives them.
+   * - ``top_amo_refused``
+     - AMOs at offsets that are not a multiple of their size and with
+       ``amo_op`` 10, 12 and 15, on a line dirty at core 5.
+     -
+     - ``RSPO_ERROR`` each time, no snoop, core 5 still in M with its data,
+       memory unchanged, and a valid AMO afterwards returns core 5's data.
+
+I/O port
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 16 28
+
+   * - Test
+     - What it covers
+     - Finding or corner case
+     - Pass criterion
+   * - ``top_io_same_id``
+     - Two writes of ID 3. The first is to a line dirty at core 50, whose
+       snoops are held for 500 cycles, and the second to a DST_S counted line
+       with 40 sharers. Core 63 reads the second line meanwhile. Then twenty
+       writes of ID 5 behind a first one held the same way.
+     - Two same-ID I/O writes, the second to a line with 40 sharers, L6
+     - The 40 sharers are invalidated while the first write waits, but no B
+       response and no read of the second line completes before the hold is
+       released. Core 63 then reads the second write's data, and a read of
+       the first line returns the first write's data. B responses in AW
+       order and every line written.
+   * - ``top_io_partial``
+     - Partial writes to lines held in M, E, O with sharers, DST_S pointer,
+       counted with and without an owner, unknown with a dirty holder, and no
+       holder, single beats, one byte, and a burst across a line boundary.
+     -
+     - Every holder in I at the B response, memory holds the old value with
+       the written bytes replaced, no entry.
+   * - ``top_io_full``
+     - Full-line writes to the same states, bursts of two and four lines, and
+       a write whose owner's WriteBack is held in the mesh.
+     -
+     - As above, memory holds the written line.
+   * - ``top_io_read``
+     - Reads of lines in M, O with sharers, E, DST_S, counted with an owner,
+       no holder, unknown with a dirty holder, single beats, a burst over five
+       lines, and eight reads of one ID.
+     -
+     - The read returns the latest data, every holder keeps its state, and
+       the unknown entry heals with its dirty data in memory.
+   * - ``top_io_bursts``
+     - FIXED and WRAP bursts, narrow sizes, unaligned addresses, nine and ten
+       beats and a 4 KiB crossing, both directions. Then served bursts of one
+       to eight beats, each ID with refused bursts in between.
+     -
+     - SLVERR for every refused burst with no snoop and no change of any
+       cache or memory line, responses in order per ID, and memory as the
+       checker expects after the served bursts.
+   * - ``top_io_backpressure``
+     - 400 random bursts of four IDs on eight lines, with 70% R and B
+       backpressure and gaps in the valids, beside stores of eight cores.
+     -
+     - Memory holds the latest value of every line that no core holds dirty.
+   * - ``top_io_reset``
+     - Reset while I/O bursts and AMOs are in flight. A write and a read are
+       queued during reset, so they are presented in the first cycle after
+       it, then an AMO to the written line and more traffic.
+     -
+     - The bursts presented after reset complete with OKAY, the read returns
+       memory's data, the AMO returns the written data, and memory holds
+       the written line with the sum.
+   * - ``top_amo_io_mix_1`` to ``_3``
+     - 20,000 cycles of random core traffic on 64 lines, AMOs from eight
+       cores (5% of them refused) and I/O bursts of four IDs on the same
+       lines, with delays and backpressure, on seeds 1 to 3.
+     -
+     - No error, drained, memory holds the latest value of every line that
+       no core holds dirty, and AMOs and I/O traffic both occurred.
+
+The atomic unit and the I/O bridge are not yet part of this build, so every
+test of these two sections is listed in ``dv/tests/known_failures.txt``.
+
+The random I/O traffic keeps at most one open burst per line, because the
+reference model matches a snoop to a waiting I/O operation by its line.
+Concurrent same-line I/O operations are tested only in ``top_io_same_id``.
 
 Protocol model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
