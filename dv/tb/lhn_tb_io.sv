@@ -65,6 +65,9 @@ module lhn_tb_io
     bit                  finished;
     bit                  cancelled;
     bit                  slow;
+    line_t               read_line;
+    line_data_t          read_bytes;
+    logic [63:0]         read_mask;
   endclass
 
   // settings
@@ -145,6 +148,8 @@ module lhn_tb_io
     b.burst = burst;
     b.expect_resp = expect_resp;
     b.resp = RespOkay;
+    b.read_mask = '0;
+    b.read_bytes = '0;
     b.issued = cyc;
     by_handle[b.handle] = b;
     return b;
@@ -279,26 +284,27 @@ module lhn_tb_io
     return -1;
   endfunction
 
-  // read data against the latest values of the line since the read was accepted
-  function automatic void check_read_beat(io_burst b, int n, logic [AxiDataW-1:0] data);
-    line_t line;
-    line_data_t got;
-    logic [63:0] mask;
+  // read data against the latest values of the line since the read was accepted; the beats of
+  // one line are checked together, because a line is read whole
+  function automatic void check_read_line(io_burst b);
+    if (b.read_mask == 0) return;
+    reads_checked++;
+    lhn_tb_chk_pkg::gchk_io_read(b.read_line, b.read_mask, b.read_bytes, b.accepted, show(b));
+    b.read_mask = '0;
+  endfunction
+
+  function automatic void collect_read_beat(io_burst b, int n, logic [AxiDataW-1:0] data);
     logic [AxiAddrW-1:0] a;
     logic [AxiStrbW-1:0] lanes;
     lanes = beat_lanes(b, n);
-    line = line_of(lane_addr(b, n, int'(beat_addr(b, n) % AxiAddrW'(AxiStrbW))));
-    got = '0;
-    mask = '0;
     for (int k = 0; k < int'(AxiStrbW); k++) begin
       if (!lanes[k]) continue;
       a = lane_addr(b, n, k);
-      if (line_of(a) != line) continue;
-      got[int'(a[5:0])*8+:8] = data[k*8+:8];
-      mask[a[5:0]] = 1'b1;
+      if (b.read_mask != 0 && line_of(a) != b.read_line) check_read_line(b);
+      b.read_line = line_of(a);
+      b.read_bytes[int'(a[5:0])*8+:8] = data[k*8+:8];
+      b.read_mask[a[5:0]] = 1'b1;
     end
-    reads_checked++;
-    lhn_tb_chk_pkg::gchk_io_read(line, mask, got, b.accepted, show(b));
   endfunction
 
   function automatic void cancel(io_burst b);
@@ -374,7 +380,7 @@ module lhn_tb_io
       io_hn_rready <= 1'b0;
     end else begin
       // write address
-      if (io_hn_awvalid && hn_io_awready) begin
+      if (io_hn_awvalid && hn_io_awready && aw_cur != null) begin
         aw_cur.accepted = cyc;
         wr_open.push_back(aw_cur);
         aw_cur = null;
@@ -395,7 +401,7 @@ module lhn_tb_io
       end
 
       // write data in address order, each burst once its address is presented
-      if (io_hn_wvalid && hn_io_wready) begin
+      if (io_hn_wvalid && hn_io_wready && w_q.size() > 0) begin
         w_q[0].wbeats++;
         if (w_q[0].wbeats > w_q[0].len) void'(w_q.pop_front());
       end
@@ -427,7 +433,7 @@ module lhn_tb_io
       io_hn_bready <= bready_bp_pct == 0 || $urandom_range(99) >= bready_bp_pct;
 
       // read address
-      if (io_hn_arvalid && hn_io_arready) begin
+      if (io_hn_arvalid && hn_io_arready && ar_cur != null) begin
         ar_cur.accepted = cyc;
         rd_open.push_back(ar_cur);
         ar_cur = null;
@@ -458,11 +464,12 @@ module lhn_tb_io
           if (hn_io_rlast != (b.rbeats == b.len))
             tb_error($sformatf("%s: RLAST %0d on beat %0d", show(b), hn_io_rlast, b.rbeats));
           if (hn_io_rresp == RespOkay && b.expect_resp == RespOkay)
-            check_read_beat(b, b.rbeats, hn_io_rdata);
+            collect_read_beat(b, b.rbeats, hn_io_rdata);
           if (hn_io_rresp == RespSlvErr && hn_io_rdata != 0)
             tb_error($sformatf("%s: SLVERR beat %0d with data", show(b), b.rbeats));
           b.rbeats++;
           if (b.rbeats > b.len || hn_io_rlast) begin
+            check_read_line(b);
             rd_open.delete(i);
             finish(b);
           end
