@@ -703,6 +703,9 @@ module lhn_ref_model
 
   function automatic void try_finish(ref_txn t);
     if (t == null || !t.started || !t.finished()) return;
+
+    // an I/O read given a memory read that may be another request's stays until its data
+    if (t.kind == TK_IOR && t.tentative) return;
     drop_act(t);
     ref_txns_done++;
     if (t.kind != TK_AMO) closed_at[t.line] = cycle;
@@ -1144,6 +1147,12 @@ module lhn_ref_model
                "Error response to core %0d txn %0d line %h, no AMO", dst, rsp.txn, rsp.line));
           return;
         end
+        if (!t.amo_error) begin
+          fail($sformatf("%s: a valid AMO answered RSPO_ERROR", t.name()));
+          if (t.started) drop_act(t);
+          else drop_pend(t);
+          return;
+        end
         start(t);
         t.ans_seen = 1'b1;
         try_finish(t);
@@ -1269,6 +1278,7 @@ module lhn_ref_model
     rd.beats = 0;
     if (reads.exists(id)) fail($sformatf("ARID %0d reused before its read data", id));
     reads[id] = rd;
+    try_finish(t);
   endfunction
 
   function automatic void on_r(int id, logic [AxiDataW-1:0] data, logic last);
@@ -1669,11 +1679,12 @@ module lhn_ref_model
       t = write_due[i].txn;
       if (write_due[i].line != line || t == null) continue;
       if (t.kind == TK_AMO) begin
-        if (!t.data_ready() || !t.acks_in()) continue;
+        if (!t.data_ready() || !t.acks_in() || t.tentative) continue;
         amo_compute(t);
         if (t.amo_line === data) return i;
       end else if (t.acks_in() && t.data_wait == 0 && line_write_value(t) === data) begin
         void'(gchk_io_write(line, t.io_mask, t.io_bytes));
+        try_finish(t);
         return i;
       end
     end
@@ -1870,6 +1881,19 @@ module lhn_ref_model
     io_rd.push_back(io_rec(id, addr, len, size, burst, TK_IOR));
   endfunction
 
+  // read data at the port settles which request a shared memory read belonged to, and start()
+  // moves the read from a request that only guessed it
+  function automatic void io_read_data(ref_txn t);
+    if (!t.started) begin
+      start(t);
+      if (!t.exp_ar || !t.ar_seen)
+        fail($sformatf("%s: read data before the home served the read, waiting for%s", t.name(),
+                       t.waiting()));
+    end
+    t.tentative = 1'b0;
+    try_finish(t);
+  endfunction
+
   function automatic void on_io_r(int id, logic [1:0] resp, logic last);
     ref_txn t;
     foreach (io_rd[i]) begin
@@ -1880,7 +1904,7 @@ module lhn_ref_model
       if (io_rd[i].supported) begin
         t = io_rd[i].ops[int'((io_rd[i].addr + AxiAddrW'(32 * io_rd[i].beats)) >> LineOffW) -
                          int'(io_rd[i].first_line)];
-        if (!t.started) fail($sformatf("%s: read data before the home served the read", t.name()));
+        io_read_data(t);
       end
       if (last != (io_rd[i].beats == io_rd[i].len))
         fail($sformatf("I/O read id %0d addr %h: RLAST %0d on beat %0d", id, io_rd[i].addr, last,
