@@ -196,7 +196,7 @@ task automatic test_amo_states();
   core[6].rd_shared(amo_addr(12));
   wait_quiet();
   dir_set_unknown(line_of(amo_addr(12, 0)));
-  amo_on_state(12, 7, '{5, 6}, "unknown, clean holders");
+  amo_on_state(12, 7, '{5, 6}, "unknown, holders in O and S");
 
   finish_test();
 endtask

@@ -158,6 +158,36 @@ task automatic test_io_same_id();
   finish_test();
 endtask
 
+// L6: with the I/O quota raised above the write data buffer, sixteen four-line writes of one ID
+// queue behind a first write whose owner's snoop is held
+task automatic test_io_quota();
+  int handles[$];
+  line_t line;
+  start_traffic();
+  apb.wr(12'h020, {22'd0, 2'd1, 8'd48});
+  if (apb.last_error) tb_error("TRK_QUOTA write of I/O quota 48 refused");
+
+  core[50].store(io_addr(0));
+  hold_line(CH_SNP, -1, 50, io_line(0));
+  for (int i = 0; i < 16; i++)
+    handles.push_back(io.axi_wr_start(.id(6), .addr(io_addr(i)), .len(7)));
+  repeat (1000) @(posedge clk);
+  foreach (handles[i])
+  if (io.done(handles[i])) tb_error($sformatf("write %0d of ID 6 done before the first", i));
+  release_hold_line(CH_SNP, -1, 50, io_line(0));
+  foreach (handles[i]) io.wait_done(handles[i]);
+  for (int i = 1; i < handles.size(); i++)
+  if (io.done_cycle(handles[i]) < io.done_cycle(handles[i-1])) tb_error("BRESP of ID 6 out of order");
+  wait_quiet();
+  foreach (handles[i])
+  for (int k = 0; k < 4; k++) begin
+    line = io_line(i) + line_t'(k);
+    expect_data(u_mem.read_line(line), io_merged(init_line(line), handles[i], line),
+                $sformatf("memory after write %0d of ID 6, line %0d", i, k));
+  end
+  finish_test();
+endtask
+
 // one write burst on prepared lines; every holder of every line it touches must be gone and
 // memory must hold the merge
 task automatic io_write_on(int index, int holders[$], logic [63:0] byte_mask, string what,
@@ -658,6 +688,11 @@ task automatic run_io_test();
       claim_test();
       max_cycles = 60000;
       test_io_same_id();
+    end
+    "io_quota": begin
+      claim_test();
+      max_cycles = 60000;
+      test_io_quota();
     end
     "io_partial": begin
       claim_test();
