@@ -126,7 +126,7 @@ top_$(1)_ARGS  := +test=$(1) +name=top_$(1) $(2)
 endef
 
 $(foreach t,amo_owner_o amo_states amo_ops amo_refused,$(eval $(call top_vhome_test,$(t))))
-$(foreach t,io_same_id io_partial io_full io_read io_bursts io_backpressure io_reset,\
+$(foreach t,io_same_id io_quota io_partial io_full io_read io_bursts io_backpressure io_reset,\
 	$(eval $(call top_vhome_test,$(t))))
 
 # the mixed random test on three seeds
