@@ -152,8 +152,9 @@ Every B response and R beat is matched to the oldest open burst of its ID.
 The following are errors: a response for an ID with no open burst, RLAST on
 the wrong beat, a B response before the last W beat, a response code other
 than the one the test expects, data on a SLVERR read beat, and a burst open
-for more than ``timeout`` cycles (4,000). Each OKAY read beat is handed to the
-global checker with the bytes it carries. A reset cancels every burst already
+for more than ``timeout`` cycles (4,000). The OKAY read data of each line is
+handed to the global checker with the bytes it carries, once the burst has
+moved past the line. A reset cancels every burst already
 presented. Bursts queued but not yet presented stay queued, so a test can
 queue an access during reset and have it presented in the first cycle after.
 
@@ -290,8 +291,9 @@ memory write is seen, whichever comes first. The returned old value and the
 line in memory must match it, and no core may hold the line at that point. An
 I/O write updates the latest value when its memory write is seen, and no core
 may then hold the line. The point at which the home serves an I/O read is not
-visible at the ports, so each read beat must match, on the bytes it carries,
-the value that was latest when its address was accepted or any later one. The
+visible at the ports, so the data that a read burst returns for one line must
+match, on the bytes it carries, the value that was latest when its address was
+accepted or any later one. The
 checker keeps the last 16 values of every line, and none younger than 20,000
 cycles is dropped.
 
@@ -699,6 +701,13 @@ I/O port
        released. Core 63 then reads the second write's data, and a read of
        the first line returns the first write's data. B responses in AW
        order and every line written.
+   * - ``top_io_quota``
+     - The I/O quota is raised to 48 through ``TRK_QUOTA``, above the 32
+       lines of the write data buffer. Sixteen writes of four lines each, all
+       of ID 6, queue behind a first write whose owner's snoops are held.
+     - L6
+     - No B response while the first write waits, then every write completes
+       in AW order and memory holds every line.
    * - ``top_io_partial``
      - Partial writes to lines held in M, E, O with sharers, DST_S pointer,
        counted with and without an owner, unknown with a dirty holder, and no
