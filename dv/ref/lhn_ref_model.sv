@@ -1230,6 +1230,28 @@ module lhn_ref_model
     if ((write_busy.exists(line) && write_busy[line] > 0))
       fail($sformatf("line %h: memory read while a write awaits BRESP", line));
     t = active_on(line);
+
+    // a second read while the first is still only guessed: the first belonged to the other
+    // waiting request, which an I/O read is
+    if (t != null && t.tentative && t.ar_seen) begin
+      cand = null;
+      foreach (pend[i]) begin
+        if (cand != null || pend[i].line != line || pend[i].kind != TK_IOR) continue;
+        predict(pend[i]);
+        if (pend[i].exp_ar && !pend[i].mem_defer) cand = pend[i];
+      end
+      if (cand != null) begin
+        latest_line = t.exp_data;
+        undo(t);
+        start(cand);
+        cand.ar_seen = 1'b1;
+        cand.exp_data = latest_line;
+        cand.tentative = 1'b0;
+        try_finish(cand);
+        t = active_on(line);
+      end
+    end
+
     foreach (write_due[i])
     if (write_due[i].line == line && (t == null || write_due[i].txn != t))
       fail($sformatf("line %h: memory read ahead of a captured write", line));
