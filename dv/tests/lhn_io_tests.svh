@@ -605,7 +605,7 @@ task automatic test_io_reset();
   for (int c = 48; c < 56; c++) core_cfg[c].random_on = 1'b0;
   amo_traffic(48, 8, base, 8);
   fork
-    io_traffic(80, 4, 8, 8, base);
+    io_traffic(1 << 30, 4, 8, 8, base);
   join_none
   repeat (2000) @(posedge clk);
   if (io.outstanding() == 0) tb_error("no I/O burst in flight at the reset");
