@@ -1725,12 +1725,14 @@ module lhn_ref_model
   endfunction
 
   // a snoop that no active transaction explains may start a waiting AMO or I/O operation,
-  // preferring an AMO whose requester the flit names
+  // preferring one whose requester fields match the flit (an AMO's requester, zero for I/O)
   function automatic ref_txn pending_match(snp_flit_t snp);
     ref_txn found;
+    ref_txn named;
     bcast_e form;
     bit ok;
     found = null;
+    named = null;
     form = snp.op == SNP_BCAST_COUNTED ? BC_COUNTED : snp.op == SNP_BCAST_FULL ? BC_FULL : BC_NONE;
     foreach (pend[i]) begin
       if (pend[i].line != snp.line || !(pend[i].kind inside {TK_AMO, TK_IOR, TK_IOW})) continue;
@@ -1744,11 +1746,13 @@ module lhn_ref_model
         default: ok = form != BC_NONE && pend[i].bc_form == form;
       endcase
       if (!ok) continue;
-      if (pend[i].kind == TK_AMO && pend[i].core == int'(snp.req_core) &&
-          pend[i].txn == snp.req_txn)
-        return pend[i];
       if (found == null) found = pend[i];
+      if (named == null && (pend[i].kind == TK_AMO ?
+          pend[i].core == int'(snp.req_core) && pend[i].txn == snp.req_txn :
+          snp.req_core == 0 && snp.req_txn == 0))
+        named = pend[i];
     end
+    if (named != null) found = named;
     if (found != null) start(found);
     return found;
   endfunction
@@ -1779,6 +1783,10 @@ module lhn_ref_model
     if (!t.data_ready() || (t.exp_ar && !t.ar_seen))
       fail($sformatf("%s: AMO result before the line's data, waiting for%s", t.name(), t.waiting()));
     amo_compute(t);
+    if (dat.data[BeatW-1:AmoDataW] != 0 || dat.state != GRANT_S || dat.slot != 0 ||
+        dat.comp_follows || dat.beat)
+      fail($sformatf("%s: AMO result with upper data, state, slot, comp_follows or beat set",
+                     t.name()));
     if (dat.data[AmoDataW-1:0] !== t.amo_old)
       fail($sformatf("%s: AMO result %h, expected %h", t.name(), dat.data[AmoDataW-1:0],
                      t.amo_old));
