@@ -197,6 +197,7 @@ task automatic io_write_on(int index, int holders[$], logic [63:0] byte_mask, st
   int lines;
   line_data_t old_lines[$];
   int handle;
+  int read_handle;
   logic [63:0] addr;
   addr = io_addr(index, offset);
   first = line_of(addr[PaW-1:0]);
@@ -212,6 +213,15 @@ task automatic io_write_on(int index, int holders[$], logic [63:0] byte_mask, st
       tb_error($sformatf("%s: line %h still held by %h at BRESP", what, line,
                          lhn_tb_chk_pkg::holders(line)));
   end
+
+  // the write is visible once its B response is in, so a read issued now returns it
+  read_handle = io.axi_rd_start(.id((index + 1) % 16), .addr(io_addr(index, offset & 32)),
+                                .len(len));
+  io.wait_done(read_handle);
+  for (int i = 0; i < lines; i++)
+    expect_io_read(read_handle, first + line_t'(i),
+                   io_merged(old_lines[i], handle, first + line_t'(i)),
+                   $sformatf("%s, read after BRESP, line %0d of the burst", what, i));
   wait_quiet();
   for (int i = 0; i < lines; i++) begin
     line = first + line_t'(i);
