@@ -713,7 +713,8 @@ I/O port
        counted with and without an owner, unknown with a dirty holder, and no
        holder, single beats, one byte, and a burst across a line boundary.
      -
-     - Every holder in I at the B response, memory holds the old value with
+     - Every holder in I at the B response, an I/O read issued after the B
+       response returns the written bytes, memory holds the old value with
        the written bytes replaced, no entry.
    * - ``top_io_full``
      - Full-line writes to the same states, bursts of two and four lines, and
