@@ -564,8 +564,10 @@ task automatic test_io_backpressure();
   io_wait_idle(40000);
   wait_quiet(40000);
   expect_lines_latest(base, 8, "after backpressure traffic");
-  $display("io backpressure: %0d writes, %0d reads, %0d read beats checked", io.writes_done,
+  $display("io backpressure: %0d writes, %0d reads, %0d read lines checked", io.writes_done,
            io.reads_done, io.reads_checked);
+  if (lhn_tb_chk_pkg::gchk_io_writes == 0 || lhn_tb_chk_pkg::gchk_io_reads == 0)
+    tb_error("the checker saw no I/O line write or no I/O read");
   finish_test(40000);
 endtask
 
@@ -684,11 +686,12 @@ task automatic test_amo_io_mix();
   io_wait_idle(40000);
   wait_quiet(40000);
   expect_lines_latest(base, 64, "end of the mixed traffic");
-  $display("mix: %0d requests, %0d AMOs, %0d I/O writes, %0d I/O reads, %0d read beats checked",
+  $display("mix: %0d requests, %0d AMOs, %0d I/O writes, %0d I/O reads, %0d read lines checked",
            sum(core_issued), lhn_tb_chk_pkg::gchk_amos, io.writes_done, io.reads_done,
            io.reads_checked);
-  if (lhn_tb_chk_pkg::gchk_amos == 0 || io.writes_done == 0 || io.reads_done == 0)
-    tb_error("the mix ran without AMOs or I/O traffic");
+  if (lhn_tb_chk_pkg::gchk_amos == 0 || lhn_tb_chk_pkg::gchk_io_writes == 0 ||
+      lhn_tb_chk_pkg::gchk_io_reads == 0)
+    tb_error("the checker saw no AMO, no I/O line write or no I/O read");
   finish_test(40000);
 endtask
 
