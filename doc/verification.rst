@@ -154,9 +154,9 @@ the wrong beat, a B response before the last W beat, a response code other
 than the one the test expects, data on a SLVERR read beat, and a burst open
 for more than ``timeout`` cycles (4,000). The OKAY read data of each line is
 handed to the global checker with the bytes it carries, once the burst has
-moved past the line. A reset cancels every burst already
-presented. Bursts queued but not yet presented stay queued, so a test can
-queue an access during reset and have it presented in the first cycle after.
+moved past the line. A reset cancels every burst already presented. Bursts
+queued but not yet presented stay queued, so a test can queue an access during
+reset and have it presented in the first cycle after.
 
 Reference model
 ---------------
@@ -293,9 +293,8 @@ I/O write updates the latest value when its memory write is seen, and no core
 may then hold the line. The point at which the home serves an I/O read is not
 visible at the ports, so the data that a read burst returns for one line must
 match, on the bytes it carries, the value that was latest when its address was
-accepted or any later one. The
-checker keeps the last 16 values of every line, and none younger than 20,000
-cycles is dropped.
+accepted or any later one. The checker keeps the last 16 values of every line,
+and drops none younger than 20,000 cycles.
 
 Hooks and tasks for tests
 -------------------------
@@ -660,7 +659,7 @@ after the AMO.
        and not, on DST_EM with a clean and a dirty owner, on the requester's
        own dirty line, on DST_O pointer and counted entries, on DST_S counted
        entries with the requester a sharer and not, and on unknown entries
-       with a dirty holder and with clean holders.
+       with a dirty holder and with holders in O and S.
      - L5
      - Old value from the latest data, every holder in I, memory holds the
        sum, no entry.
