@@ -114,7 +114,12 @@ module lhn_directed_tests;
     expect_state(12, a, ST_I, "unique from a clean owner");
     expect_state(40, a, ST_E, "unique from a clean owner");
     tb_top.core[7].amo(AMO_ADD, a + 64'h8, 64'd5);
-    expect_state(40, a, ST_E, "AMO refused in this release");
+    expect_state(40, a, ST_I, "AMO recalls the owner");
+    if (tb_top.core_h[7].amo_refused ||
+        tb_top.core_h[7].amo_result !== lhn_tb_pkg::init_line(a[PaW-1:LineOffW]) [64+:64])
+      lhn_tb_chk_pkg::chk_error($sformatf("directed: AMO returned %h, refused %0d",
+                                          tb_top.core_h[7].amo_result,
+                                          tb_top.core_h[7].amo_refused));
     tb_top.core[40].store(a);
     tb_top.core[12].rd_shared(a);
     expect_state(40, a, ST_O, "shared from a dirty owner");
