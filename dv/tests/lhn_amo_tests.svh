@@ -28,7 +28,7 @@ function automatic void expect_amo(int c, logic [63:0] expected, string what);
     tb_error($sformatf("%s: AMO returned %h, expected %h", what, core_h[c].amo_result, expected));
 endfunction
 
-function automatic void expect_refused(int c, string what);
+function automatic void expect_amo_refused(int c, string what);
   if (!core_h[c].amo_done || !core_h[c].amo_refused)
     tb_error($sformatf("%s: AMO of core %0d not answered with RSPO_ERROR", what, c));
 endfunction
@@ -338,17 +338,17 @@ task automatic test_amo_refused();
   snoops = snoops_sent();
 
   core[7].amo(AMO_ADD, base + 64'd4, 64'd1, AMO_SIZE_D);
-  expect_refused(7, "doubleword AMO at offset 4");
+  expect_amo_refused(7, "doubleword AMO at offset 4");
   core[7].amo(AMO_ADD, base + 64'd2, 64'd1, AMO_SIZE_W);
-  expect_refused(7, "word AMO at offset 2");
+  expect_amo_refused(7, "word AMO at offset 2");
   core[7].amo(AMO_SWAP, base + 64'd63, 64'd1, AMO_SIZE_W);
-  expect_refused(7, "word AMO at offset 63");
+  expect_amo_refused(7, "word AMO at offset 63");
   core[7].amo(amo_op_e'(4'd10), base + 64'd8, 64'd1, AMO_SIZE_D);
-  expect_refused(7, "operation 10");
+  expect_amo_refused(7, "operation 10");
   core[7].amo(amo_op_e'(4'd15), base + 64'd8, 64'd1, AMO_SIZE_W);
-  expect_refused(7, "operation 15");
+  expect_amo_refused(7, "operation 15");
   core[8].amo(amo_op_e'(4'd12), base + 64'd16, 64'd1, AMO_SIZE_D);
-  expect_refused(8, "operation 12");
+  expect_amo_refused(8, "operation 12");
 
   wait_quiet();
   if (snoops_sent() != snoops) tb_error("a refused AMO sent a snoop");
