@@ -35,6 +35,7 @@ module lhn_tb_apb
   // setup phase now, access phase on the next edge
   task automatic access (bit write, logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] wdata,
                          output logic [ApbDataW-1:0] rdata);
+    logic ready;
     apb_hn_psel <= 1'b1;
     apb_hn_penable <= 1'b0;
     apb_hn_pwrite <= write;
@@ -43,16 +44,20 @@ module lhn_tb_apb
     @(posedge clk);
     apb_hn_penable <= 1'b1;
     last_wait = 0;
+    // The slave's outputs are read at the falling edge inside the access cycle, because
+    // reading them after the rising edge that ends it races with the slave's flops.
     do begin
+      @(negedge clk);
+      ready = hn_apb_pready;
+      rdata = hn_apb_prdata;
+      last_error = hn_apb_pslverr;
       @(posedge clk);
       last_wait++;
-      if (last_wait > ReadyLimit) begin
+      if (!ready && last_wait > ReadyLimit) begin
         tb_error($sformatf("APB access to %h got no PREADY in %0d cycles", addr, ReadyLimit));
         break;
       end
-    end while (!hn_apb_pready);
-    rdata = hn_apb_prdata;
-    last_error = hn_apb_pslverr;
+    end while (!ready);
     accesses++;
     apb_hn_psel <= 1'b0;
     apb_hn_penable <= 1'b0;
