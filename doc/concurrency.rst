@@ -21,11 +21,11 @@ Control registers against traffic
      - No transaction is aborted. Allocations from the cycle after the write
        are checked against the new quota, so a class above a lowered quota
        shrinks as its trackers free.
-     - Not built
+     - Built
    * - Lowered core quota while credit grants are outstanding
      - Every grant already sent is honored. Its resend waits in the
        granted-request buffer until a tracker within the new quota is free.
-     - Not built
+     - Built
    * - ``WAY_RETIRE`` write while an allocation to that way is in the pipeline
      - An allocation chosen before the cycle after the write stands, and the
        sweep back-invalidates it. No later allocation chooses the way.
@@ -38,7 +38,7 @@ Control registers against traffic
      - A core-class request of the core that has no tracker by the cycle after
        the write is answered with ``RSPO_ERROR``, and the core is removed from
        the retry list.
-     - Not built
+     - Built
    * - ``DOMAIN_CTL`` leave while the core has requests active or chained
      - They complete normally, and the scan starts only after the last of
        them has left its completion entry.
@@ -115,8 +115,9 @@ Trackers and credits
        ordered by their oldest ungranted retry, and a core that still has
        retried requests after a grant goes back to the tail, so cores are
        served round-robin. A grant is sent while the grants outstanding plus
-       the resends in the granted-request buffer are fewer than the free core
-       trackers plus ``GrantBufDepth``.
+       the resends in the granted-request buffer are fewer than
+       ``GrantBufDepth``. A refused core gets no grant, and its place in the
+       list is passed over.
      - Built
    * - ``RSPO_CREDIT_GRANT`` arriving at a core before its ``RSPO_RETRY``
      - The mesh keeps no order between them, so a core must hold a grant until

@@ -474,6 +474,30 @@ notice entered D3.
 Claimed notices need no tracker, so an eviction class full of counted
 back-invalidations waiting for crossing notices still receives them.
 
+Class usage and core activity
+-----------------------------
+
+The tracker unit reads ``ctrl_trk_quota`` in every cycle. A quota written in
+cycle w applies to allocations from cycle w+1, and nothing is aborted, so a
+class above a lowered quota allocates nothing until its usage has fallen below
+the new quota. ``trk_ing_core_free`` is the smaller of the core quota's room
+(zero at or above the quota) and the pool's room after the other classes'
+reserves, so the ingress never counts on a tracker that a lowered quota has
+taken away, and a raised quota is seen by the ingress in the same cycle as by
+the allocator. The I/O class has its own usage count and reserve in the same
+accounting.
+
+``trk_ctrl_usage`` gives the usage counters of the three classes, from flops.
+
+``trk_ctrl_core_busy`` is a flop that is set in cycle t+1 when the core named
+by ``ctrl_query_core`` in cycle t is the requester of a valid core-class
+tracker at the start of cycle t, or of a completion entry whose CompAck or
+broadcast delivery report has not arrived. A shadow keeps one entry per home
+tag (generation and tracker), filled when the tracker moves into a completion
+entry, because the completion entries themselves do not keep the requester. The
+shadow entry is dropped when both messages are in, and the lock unit frees the
+completion entry a few cycles later. The line stays locked until then.
+
 Ingress
 -------
 
@@ -555,7 +579,8 @@ granted-request buffer ahead of the head of the core queue.
 tracker for it and issues it. A granted resend (``granted`` set) goes straight
 into the granted-request buffer when it arrives, and its link credit is
 returned at once. A new request at the core queue head is presented when no
-buffered resend can be presented, ``trk_ing_core_free`` exceeds the number
+buffered resend can be presented or is waiting to be refused (see Domain
+leave), ``trk_ing_core_free`` exceeds the number
 of buffered resends and its set is not blocked (see below). It is answered
 with ``RSPO_RETRY``, and its requester is placed on the retry list, when the
 free trackers do not exceed the buffered resends or when its set is blocked.
@@ -598,8 +623,50 @@ for the response path while its set is blocked can be presented once the block
 ends. An AMO head is answered with ``RSPO_ERROR`` whatever its set.
 
 A staged re-issue goes as soon as no operation of its set is between D1 and
-D4, and no new operation of its set can enter meanwhile, so a resend waits for
-its set for a bounded time.
+D5, and no new operation of its set can enter meanwhile, so a resend waits for
+its set for a bounded time. An operation in D5 counts because its row write is
+posted in that cycle, and the re-issue would meet the posted write in D1 and
+replay on the set hazard.
+
+Domain leave
+~~~~~~~~~~~~
+
+``ctrl_ing_refuse`` names the cores being taken out of the domain. A
+core-class request of a refused core is answered with ``RSPO_ERROR`` and has
+no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Refusal
+   * - At the core queue head
+     - From the cycle the core's bit is set. A refused head is never presented
+       or retried.
+   * - In the granted-request buffer
+     - From the cycle after the bit is set. The oldest refused resend is picked
+       even when its set is busy and answered on the response path instead of
+       being presented, and its grant is retired. No request is presented from
+       the buffer or the core queue while it waits for the response path.
+   * - Resend arriving for a grant already sent
+     - Enters the buffer as a refused resend, and is answered as above.
+   * - Retried, not yet granted
+     - Dropped in the cycle after the bit is set. The core's entry on the retry
+       list is passed over without a grant when it reaches the head. A core
+       retried again before that keeps its place in the list.
+
+Eviction notices of a refused core are accepted and answered as before. The
+grant accounting counts a retired grant as an issued one, so the grant window
+stays exact.
+
+Per-core counts of the requests held in the core queue and the granted-request
+buffer, of the retried requests not yet granted and of the grants whose resend
+has not arrived give ``ing_ctrl_core_busy``. It is a flop, and in cycle t+1 it
+describes the core named by ``ctrl_query_core`` in cycle t as the counts stood
+at the start of cycle t. ``trk_ctrl_core_busy`` has the same timing, so a
+request that moves from the ingress to a tracker is seen by one or the other in
+every cycle. After ``ctrl_ing_refuse`` rises in cycle r, both reports are
+final for the core from cycle r+2.
 
 Snoop issue
 -----------
