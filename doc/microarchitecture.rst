@@ -623,10 +623,8 @@ for the response path while its set is blocked can be presented once the block
 ends. An AMO head is answered with ``RSPO_ERROR`` whatever its set.
 
 A staged re-issue goes as soon as no operation of its set is between D1 and
-D5, and no new operation of its set can enter meanwhile, so a resend waits for
-its set for a bounded time. An operation in D5 counts because its row write is
-posted in that cycle, and the re-issue would meet the posted write in D1 and
-replay on the set hazard.
+D4, and no new operation of its set can enter meanwhile, so a resend waits for
+its set for a bounded time.
 
 Domain leave
 ~~~~~~~~~~~~

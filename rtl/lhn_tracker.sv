@@ -159,7 +159,10 @@ module lhn_tracker
   logic                                             op_valid_d2_q;
   logic                                             op_valid_d3_q;
   logic                                             op_valid_d4_q;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                             op_valid_d5_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [   TrkW-1:0]                         op_trk_d2_q;
   logic       [   TrkW-1:0]                         op_trk_d3_q;
   logic       [   TrkW-1:0]                         op_trk_d4_q;
@@ -179,7 +182,6 @@ module lhn_tracker
   logic       [   SetW-1:0]                         op_set_d2_q;
   logic       [   SetW-1:0]                         op_set_d3_q;
   logic       [   SetW-1:0]                         op_set_d4_q;
-  logic       [   SetW-1:0]                         op_set_d5_q;
   logic       [   SetW-1:0]                         stage_set;
   logic                                             stage_conflict;
   logic                                             core_stage_set;
@@ -289,14 +291,12 @@ module lhn_tracker
 
   // a re-issue waits until no operation of its set is ahead of it, because back-to-back
   // re-issues of one set would replay each other on the set hazard forever
-  // An operation in d5 posts its row write, which the re-issue would meet in d1, so d5
-  // counts as well.
   assign stage_set = la_set(stage_issue_q.line);
   assign stage_conflict = stage_valid_q && ((trk_dir_issue_valid_d1 && (la_set(
       trk_dir_issue_d1.line
   ) == stage_set)) || (op_valid_d2_q && (op_set_d2_q == stage_set)) ||
-      (op_valid_d3_q && (op_set_d3_q == stage_set)) || (op_valid_d4_q && (op_set_d4_q == stage_set))
-      || (op_valid_d5_q && (op_set_d5_q == stage_set)));
+      (op_valid_d3_q && (op_set_d3_q == stage_set)) ||
+      (op_valid_d4_q && (op_set_d4_q == stage_set)));
 
   // new requests of that set wait behind it, so it cannot starve
   assign core_stage_set = stage_valid_q && (la_set(
@@ -445,12 +445,10 @@ module lhn_tracker
       op_set_d2_q <= '0;
       op_set_d3_q <= '0;
       op_set_d4_q <= '0;
-      op_set_d5_q <= '0;
     end else begin
       op_set_d2_q <= la_set(trk_dir_issue_d1.line);
       op_set_d3_q <= op_set_d2_q;
       op_set_d4_q <= op_set_d3_q;
-      op_set_d5_q <= op_set_d4_q;
       op_valid_d2_q <= trk_dir_issue_valid_d1;
       op_valid_d3_q <= op_valid_d2_q;
       op_valid_d4_q <= op_valid_d3_q;
