@@ -643,7 +643,7 @@ no effect.
        or retried.
    * - In the granted-request buffer
      - From the cycle after the bit is set. The oldest refused resend is picked
-       even when its set is busy and answered on the response path instead of
+       even when its set is blocked and answered on the response path instead of
        being presented, and its grant is retired. No request is presented from
        the buffer or the core queue while it waits for the response path.
    * - Resend arriving for a grant already sent
