@@ -4,7 +4,8 @@ module lhn_dir_ecc_log
     input logic clk,
     input logic rst_n,
 
-    // d4 flags of a pass that writes its row
+    // d4 flags, loaded for a pass that may write its row
+    input logic                              load_d4,
     input logic                              write_d4,
     input logic [   SetW-1:0]                set_d4,
     input logic [DirWays-1:0]                tag_corrected_d4,
@@ -67,7 +68,7 @@ module lhn_dir_ecc_log
   end
 
   always_ff @(posedge clk) begin
-    if (write_d4) begin
+    if (load_d4) begin
       set_d5 <= set_d4;
       corr_flags_d5 <= {shr_corrected_d4, tag_corrected_d4};
       uncorr_flags_d5 <= {shr_uncorrectable_d4, tag_uncorrectable_d4};

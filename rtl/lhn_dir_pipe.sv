@@ -77,6 +77,7 @@ module lhn_dir_pipe
   logic marked_miss_d4;
   logic alloc_d4;
   logic entry_write_d4;
+  logic load_d4;
   logic errors_d4;
   logic [DirWays-1:0] clear_d4;
   logic way_line_d4;
@@ -565,7 +566,10 @@ module lhn_dir_pipe
     end
   end
 
-  assign write_d4 = active_d4 && (entry_write_d4 || errors_d4 || (|clear_d4));
+  // The row is loaded for D5 whether or not the pass becomes active, so the
+  // disposition does not drive the enables of the 1280-bit row register.
+  assign load_d4 = valid_d4 && !hazard_d4 && (entry_write_d4 || errors_d4 || (|clear_d4));
+  assign write_d4 = active_d4 && load_d4;
 
   // the recorded way holds the line, or is invalid, after this pass
   assign way_line_d4 = !hazard_d4 && (hit_any_d4 || (active_d4 && alloc_d4));
@@ -588,6 +592,7 @@ module lhn_dir_pipe
   lhn_dir_ecc_log u_ecc_log (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .load_d4             (load_d4),
       .write_d4            (write_d4),
       .set_d4              (set_d4),
       .tag_corrected_d4    (tag_corr_d4),
@@ -631,7 +636,7 @@ module lhn_dir_pipe
       issue_d5 <= issue_d4;
       way_d5   <= way_d4;
     end
-    if (write_d4) begin
+    if (load_d4) begin
       entry_d5 <= entry_d4;
       for (int unsigned way = 0; way < DirWays; way++) begin
         row_d5[way] <= clear_d4[way] ? '0 : row_d4[way];
