@@ -873,10 +873,37 @@ D3 keeps its work of one decode and one tag compare per way. The repair is a
 three-way select per codeword, driven by the uncorrectable flags, and runs
 beside the tag compare, whose 31-bit compare after the correction is the
 longer path. The flags, syndromes and the repaired row are registered for D4.
-D4 adds a 16-bit OR (any error), a priority select of the logged way and a
-two-way select in front of the encoder for a miss in a marked set. The
-population counts of the report are in D5, beside the row build, and are
-registered before they leave the unit.
+D4 adds a 16-bit OR (any error), a priority select of the logged way, one OR
+gate on the mode bits in front of the encoder for a miss in a marked set, and
+a select of the allocation for that case. The row register for D5 is loaded
+for every pass that may write, not only for an active one, so its 1280 enables
+do not load the disposition and the victim claim. The population counts of the
+report are in D5, beside the row build, and are registered before they leave
+the unit.
+
+``lhn_dir_pipe`` alone was synthesized with ``syn/synth.sh lhn_dir_pipe`` at
+the slow corner, with and without the error handling, under the block's
+constraints (so a path to an output port carries the 375 ps output delay).
+The line-lock unit with its held-tag search was not synthesized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Without error handling
+     - With error handling
+   * - Area
+     - 122,910
+     - 124,410
+   * - Worst slack, register to register
+     - 83.8 ps
+     - 110.6 ps
+   * - Slack, register to ``dir_trk_bi_claim_d4``
+     - -203.5 ps
+     - -177.0 ps
+   * - Slack, register to ``dir_trk_bi_line_d4``
+     - -229.7 ps
+     - -181.3 ps
 
 Back-invalidation engine
 ------------------------
