@@ -882,27 +882,22 @@ report are in D5, beside the row build, and are registered before they leave
 the unit.
 
 ``lhn_dir_pipe`` alone was synthesized with ``syn/synth.sh lhn_dir_pipe`` at
-the slow corner, with and without the error handling, under the block's
-constraints (so a path to an output port carries the 375 ps output delay).
-The line-lock unit with its held-tag search was not synthesized.
+the slow corner under the block's constraints, so a path to an output port
+carries the 375 ps output delay and ends where the tracker's logic would
+continue it. The line-lock unit with its held-tag search was not synthesized.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Without error handling
-     - With error handling
-   * - Area
-     - 122,910
-     - 124,410
+     - Value
+   * - Cell area
+     - 124,410 square micrometres
    * - Worst slack, register to register
-     - 83.8 ps
      - 110.6 ps
    * - Slack, register to ``dir_trk_bi_claim_d4``
-     - -203.5 ps
      - -177.0 ps
    * - Slack, register to ``dir_trk_bi_line_d4``
-     - -229.7 ps
      - -181.3 ps
 
 Back-invalidation engine
