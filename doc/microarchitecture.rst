@@ -891,7 +891,7 @@ continue it. The line-lock unit with its held-tag search was not synthesized.
 
    * - Figure
      - Value
-   * - Cell area
+   * - Area, the 40 macros included
      - 124,410 square micrometres
    * - Worst slack, register to register
      - 110.6 ps
