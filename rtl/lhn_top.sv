@@ -242,7 +242,10 @@ module lhn_top
   logic                                    out_mem_dat_ready;
   logic                                    trk_mem_fetch_valid;
   mem_fetch_t                              trk_mem_fetch;
+  // read by the trackers, which are wired at merge
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                    mem_trk_fetch_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                    amo_mem_wdb_fill_valid;
   wdb_fill_t                               amo_mem_wdb_fill;
   // read by the atomic unit, which is wired at merge
@@ -254,13 +257,16 @@ module lhn_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   // i/o bridge
+  // read by the trackers, which are wired at merge
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                    io_trk_req_valid;
   io_req_t                                 io_trk_req;
+  logic                                    io_trk_go_valid;
+  logic          [    IoTagW-1:0]          io_trk_go_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                    trk_io_req_ready;
   logic                                    trk_io_ready_valid;
   logic          [    IoTagW-1:0]          trk_io_ready_tag;
-  logic                                    io_trk_go_valid;
-  logic          [    IoTagW-1:0]          io_trk_go_tag;
   logic                                    trk_io_done_valid;
   logic          [    IoTagW-1:0]          trk_io_done_tag;
   logic                                    mem_io_rdat_valid;
@@ -617,11 +623,6 @@ module lhn_top
   // driven here until the unit's port is wired
   // The tracker side of the i/o flow, the buffer fetch, the atomic unit's fill
   // and the class of a pipeline line take come from units that are not wired yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic io_trk_unwired;
-  assign io_trk_unwired = io_trk_req_valid || (|io_trk_req) || io_trk_go_valid ||
-      (|io_trk_go_tag) || mem_trk_fetch_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   assign trk_io_req_ready = 1'b0;
   assign trk_io_ready_valid = 1'b0;
   assign trk_io_ready_tag = '0;
