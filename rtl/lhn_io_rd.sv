@@ -91,6 +91,8 @@ module lhn_io_rd
   // issue and return each use their own fields of the burst record
   /* verilator lint_off UNUSEDSIGNAL */
   burst_t                                                issue_burst;
+  burst_t                                                ret_burst;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                  issue_pending;
   logic     [     BurstW-1:0]                            issue_entry;
   logic     [   OpIndexW-1:0]                            issue_index_q;
@@ -119,8 +121,6 @@ module lhn_io_rd
   logic                                                  ret_load;
 
   // return
-  burst_t                                                ret_burst;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                  ret_active_q;
   logic     [     BurstW-1:0]                            ret_entry_q;
   logic     [            7:0]                            ret_beat_q;
