@@ -131,7 +131,8 @@ module lhn_mem_wr
   logic       [    NumWdb-1:0]                                  release_mask;
 
   // class usage
-  logic       [NumClasses-1:0][  SlotCountW-1:0]                used;
+  logic       [NumClasses-1:0][  SlotCountW-1:0]                used_q;
+  logic       [NumClasses-1:0][             1:0]                released;
   logic       [NumClasses-1:0][  SlotCountW-1:0]                used_next;
   logic       [NumClasses-1:0][  SlotCountW-1:0]                used_dir;
   logic       [SlotCountW-1:0]                                  over_io;
@@ -317,21 +318,25 @@ module lhn_mem_wr
   end
 
   // class usage
-  // Counts come from the held mask and this cycle's takes, and releases count a
-  // cycle late. Each port assumes that the other port's open offer is taken and
-  // spends a shared line, so one cycle's two takes never overrun a reserve. The
-  // pipeline never takes in two consecutive cycles, so its own offer needs no
-  // such allowance.
+  // The held count of each class is kept in a counter, and this cycle's
+  // releases reach it a cycle late. Each port assumes that the other port's
+  // open offer is taken and spends a shared line, so one cycle's two takes
+  // never overrun a reserve. The pipeline never takes in two consecutive
+  // cycles, so its own offer needs no such allowance.
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      used[c] = '0;
-      for (int s = 0; s < NumWdb; s++) begin
-        if (!free_q[s] && (cls_q[s] == 2'(c))) begin
-          used[c] = used[c] + SlotCountW'(1);
-        end
+      released[c] = '0;
+      if (bresp_fire && (cls_q[bresp_slot] == 2'(c))) begin
+        released[c] = released[c] + 2'd1;
+      end
+      if (discard_fire && (cls_q[trk_mem_wr_req.slot] == 2'(c))) begin
+        released[c] = released[c] + 2'd1;
+      end
+      if (fetch_release && (cls_q[fetch_q.slot] == 2'(c))) begin
+        released[c] = released[c] + 2'd1;
       end
     end
-    used_next = used;
+    used_next = used_q;
     if (dir_take) begin
       used_next[dir_mem_wdb_take_cls_d5] = used_next[dir_mem_wdb_take_cls_d5] + SlotCountW'(1);
     end
@@ -341,6 +346,16 @@ module lhn_mem_wr
     used_dir = used_next;
     if (io_valid_next) begin
       used_dir[CLS_IO] = used_dir[CLS_IO] + SlotCountW'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        used_q[c] <= used_next[c] - SlotCountW'(released[c]);
+      end
     end
   end
 
