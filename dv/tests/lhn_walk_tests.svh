@@ -1,7 +1,7 @@
-// way-retirement sweep under random traffic
+// way-retirement sweep and leave scan under random traffic
 //
-// The control block is not in this testbench's build yet, so the test retires ways and starts
-// the sweep by forcing the retired-way mask and the engine's walk command port by hierarchical
+// The control block is not in this testbench's build yet, so the tests retire ways and start
+// walks by forcing the retired-way mask and the engine's walk command port by hierarchical
 // reference. The APB-driven tests of the register chapter replace this once it is merged.
 
 localparam line_t WalkBase = 42'h3_0000;
@@ -16,6 +16,10 @@ int unsigned walk_claims;
 int unsigned walk_queues;
 int unsigned walk_passes;
 bit walk_hot_on;
+
+// forced values live in the module, because a force must not name an automatic variable
+walk_cmd_t walk_force_cmd;
+logic [DirWays-1:0] walk_force_retired;
 
 // a few lines kept busy by their own cores, so that their entries are held when swept
 function automatic line_t walk_hot_line(int index);
@@ -49,6 +53,18 @@ always @(posedge clk) begin
     if (u_dut.u_dir_pipe.dir_bi_walk_valid_d5) walk_passes++;
   end
 end
+
+// the command is forced and released between clock edges, so that no edge sees half of it
+task automatic walk_start(walk_cmd_t cmd);
+  @(negedge clk);
+  while (!u_dut.bi_ctrl_walk_ready) @(negedge clk);
+  walk_force_cmd = cmd;
+  force u_dut.u_bi_engine.ctrl_bi_walk = walk_force_cmd;
+  force u_dut.u_bi_engine.ctrl_bi_walk_valid = 1'b1;
+  @(negedge clk);
+  release u_dut.u_bi_engine.ctrl_bi_walk_valid;
+  release u_dut.u_bi_engine.ctrl_bi_walk;
+endtask
 
 // valid entries of the retired ways, read from the directory RAM
 function automatic int walk_left_in(logic [DirWays-1:0] retired);
@@ -135,17 +151,18 @@ task automatic test_walk_sweep();
   end
   if (hot_ways == '0) tb_error("walk_sweep: no busy line has an entry");
   $display("walk_sweep: retired ways %h, later %h", retired, retired_later);
-  force u_dut.ctrl_dir_retired_ways = retired;
+  walk_force_retired = retired;
+  force u_dut.ctrl_dir_retired_ways = walk_force_retired;
   @(posedge clk);
   left_before = walk_left_in(retired);
-  while (!u_dut.bi_ctrl_walk_ready) @(posedge clk);
   cmd = '0;
   cmd.kind = WALK_SWEEP;
-  force u_dut.ctrl_bi_walk = cmd;
-  force u_dut.ctrl_bi_walk_valid = 1'b1;
-  @(posedge clk);
-  release u_dut.ctrl_bi_walk_valid;
-  release u_dut.ctrl_bi_walk;
+  walk_start(cmd);
+  if (u_dut.u_bi_engine.u_walk.kind_q != cmd.kind || u_dut.u_bi_engine.u_walk.core_q != cmd.core ||
+      u_dut.ctrl_dir_retired_ways != walk_force_retired)
+    tb_error($sformatf("walk: the engine runs kind %0d core %0d with retired ways %h",
+                       u_dut.u_bi_engine.u_walk.kind_q, u_dut.u_bi_engine.u_walk.core_q,
+                       u_dut.ctrl_dir_retired_ways));
   start = cyc;
   done_start = sum(core_done);
   sweep_worst = 0;
@@ -160,7 +177,8 @@ task automatic test_walk_sweep();
 
     // one way is taken back into use halfway, and later sets leave it alone
     if (!changed && walk_passes > DirSets / 2) begin
-      force u_dut.ctrl_dir_retired_ways = retired_later;
+      walk_force_retired = retired_later;
+      force u_dut.ctrl_dir_retired_ways = walk_force_retired;
       changed = 1'b1;
     end
     if ((cyc - start) % 64 == 0) begin
@@ -209,10 +227,103 @@ task automatic test_walk_sweep();
   finish_test(40000);
 endtask
 
+// entries that name the core as a pointer, or as owner of a counted entry
+function automatic int walk_naming(logic [CoreW-1:0] core);
+  logic [DirRowW-1:0] row;
+  dir_code_t code;
+  dir_shr_t shr;
+  int n;
+  n = 0;
+  for (int s = 0; s < int'(DirSets); s++) begin
+    row = dir_row_read(SetW'(s));
+    for (int w = 0; w < int'(DirWays); w++) begin
+      code = row[w*EntryW+:EntryW];
+      shr  = code.shr_word.data;
+      if (!code.tag_word.data.valid) continue;
+      if (shr.mode == MODE_POINTER) begin
+        for (int i = 0; i < int'(NumPtrs); i++) if (int'(shr.count) > i && shr.ptr[i] == core) n++;
+      end else if (shr.mode == MODE_COUNTED && shr.state != DST_S && shr.ptr[0] == core) begin
+        n++;
+      end
+    end
+  end
+  return n;
+endfunction
+
+// a scan of a core that still holds lines, while the other cores keep working on them
+task automatic test_walk_scan();
+  int unsigned rate;
+  int unsigned window;
+  int scan_core;
+  int named_before;
+  int named_after;
+  int waited;
+  longint start;
+  walk_cmd_t cmd;
+  if (!$value$plusargs("rate=%d", rate)) rate = 5;
+  if (!$value$plusargs("window=%d", window)) window = 20000;
+  scan_core = 5;
+  stress_setup();
+  start_traffic();
+  random_setup(WalkBase, WalkLines, rate);
+  for (int c = 0; c < NumCores; c++) core_cfg[c].capacity = 16;
+  for (int c = WalkHotFirst; c < NumCores; c++) core_cfg[c].random_on = 1'b0;
+  walk_hot_on = 1'b1;
+  repeat (window) @(posedge clk);
+
+  // the scanned core stops issuing and keeps its lines
+  core_cfg[scan_core].random_on = 1'b0;
+  waited = 0;
+  while (core_h[scan_core].pend.num() != 0 || core_h[scan_core].evb.num() != 0) begin
+    @(posedge clk);
+    waited++;
+    if (waited > 20000) begin
+      tb_error("walk_scan: the scanned core did not go quiet");
+      break;
+    end
+  end
+  named_before = walk_naming(CoreW'(scan_core));
+  walk_force_retired = '0;
+  cmd = '0;
+  cmd.kind = WALK_SCAN;
+  cmd.core = CoreW'(scan_core);
+  walk_start(cmd);
+  if (u_dut.u_bi_engine.u_walk.kind_q != cmd.kind || u_dut.u_bi_engine.u_walk.core_q != cmd.core ||
+      u_dut.ctrl_dir_retired_ways != walk_force_retired)
+    tb_error($sformatf("walk: the engine runs kind %0d core %0d with retired ways %h",
+                       u_dut.u_bi_engine.u_walk.kind_q, u_dut.u_bi_engine.u_walk.core_q,
+                       u_dut.ctrl_dir_retired_ways));
+  start = cyc;
+  while (!u_dut.bi_ctrl_walk_done) begin
+    @(posedge clk);
+    if (cyc - start > 200000) begin
+      tb_error("walk_scan: the scan did not finish");
+      break;
+    end
+  end
+  named_after = walk_naming(CoreW'(scan_core));
+  $display("walk_scan: core %0d named by %0d entries before, %0d after, %0d passes in %0d cycles",
+           scan_core, named_before, named_after, walk_passes, cyc - start);
+  $display("walk_scan: %0d back-invalidations claimed, %0d queued behind a held line",
+           walk_claims, walk_queues);
+  if (named_before == 0) tb_error("walk_scan: no entry named the core");
+  if (named_after != 0)
+    tb_error($sformatf("walk_scan: %0d entries still name core %0d", named_after, scan_core));
+  if (walk_passes < DirSets) tb_error("walk_scan: fewer passes than sets");
+  repeat (window / 4) @(posedge clk);
+  walk_hot_on = 1'b0;
+  finish_test(40000);
+endtask
+
 task automatic run_walk_test();
   if (test_name == "walk_sweep") begin
     claim_test();
     max_cycles = 400000;
     fork test_walk_sweep(); join
+  end
+  if (test_name == "walk_scan") begin
+    claim_test();
+    max_cycles = 400000;
+    fork test_walk_scan(); join
   end
 endtask

@@ -111,7 +111,8 @@ endef
 $(eval $(call top_hot_set,1,))
 $(eval $(call top_hot_set,2,_2))
 
-# way-retirement sweep under random traffic, started through the engine's command port
+# way-retirement sweep and leave scan under random traffic, started through the engine's command
+# port
 $(BUILD)/sim/top/sim: dv/tests/lhn_walk_tests.svh
 
 TESTS += top_walk_sweep
@@ -119,6 +120,12 @@ top_walk_sweep_TOP   := tb_top
 top_walk_sweep_BUILD := top
 top_walk_sweep_FILES = $(TB_FILES)
 top_walk_sweep_ARGS  := +test=walk_sweep +seed=1 +name=top_walk_sweep
+
+TESTS += top_walk_scan
+top_walk_scan_TOP   := tb_top
+top_walk_scan_BUILD := top
+top_walk_scan_FILES = $(TB_FILES)
+top_walk_scan_ARGS  := +test=walk_scan +seed=1 +name=top_walk_scan
 
 # directed protocol tests on the same build
 -include dv/ref/ref_tests.mk
