@@ -813,8 +813,10 @@ tracker into its completion entry by home tag, and reports
 quota and the eviction class, counting the spare, leaves at least
 ``EvictKeepFromBi`` trackers of the quota to notices.
 
-The walker starts a sweep or scan pass only while ``trk_bi_walk_room`` is high
-and the held count is below the response-in limit. The limit is computed from
+The walker loads a pass at most every fourth cycle, so passes take at most a
+quarter of the issue slots and a walk of 2048 sets takes at least 8192 cycles.
+It starts a sweep or scan pass only while ``trk_bi_walk_room`` is high and the
+held count is below the response-in limit. The limit is computed from
 the response-in flits (``mesh_hn_rsp_valid``) of the last complete window of
 64 cycles since reset, B:
 

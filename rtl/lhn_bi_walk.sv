@@ -33,6 +33,10 @@ module lhn_bi_walk
   localparam int unsigned OpenW = $clog2(SetsOpen + 1);
   localparam int unsigned NextW = SetW + 1;
 
+  // a pass issues at most every fourth cycle, so passes take at most a quarter of issue
+  localparam int unsigned PassGap = 4;
+  localparam int unsigned GapW = $clog2(PassGap);
+
   // response-in window, in flits of 64 cycles
   localparam int unsigned RspWindowW = 6;
   localparam int unsigned RspCountW = RspWindowW + 1;
@@ -66,6 +70,7 @@ module lhn_bi_walk
   dir_issue_t                  pass_q;
   logic                        pass_free;
   logic                        paced;
+  logic       [      GapW-1:0] gap_q;
   logic                        issue_new;
   logic                        issue_revisit;
   logic       [      SetW-1:0] issue_set;
@@ -107,7 +112,8 @@ module lhn_bi_walk
 
   // A pass starts only with room in the eviction class and spare response-in capacity.
   // A marker clear starts no back-invalidation, so it is not paced.
-  assign paced = (kind_q == WALK_CLEAR) || (trk_bi_walk_room && (trk_bi_walk_held < rsp_limit_q));
+  assign paced = (gap_q == '0) &&
+      ((kind_q == WALK_CLEAR) || (trk_bi_walk_room && (trk_bi_walk_held < rsp_limit_q)));
   assign pass_free = !pass_valid_q || trk_bi_walk_ready;
   assign visited = next_set_q[SetW];
   assign issue_revisit = busy_q && pass_free && paced && revisit_valid;
@@ -136,6 +142,16 @@ module lhn_bi_walk
       pass_q.full <= 1'b0;
     end else if (trk_bi_walk_ready) begin
       pass_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q <= '0;
+    end else if (issue_new || issue_revisit) begin
+      gap_q <= GapW'(PassGap - 1);
+    end else if (gap_q != '0) begin
+      gap_q <= gap_q - 1'b1;
     end
   end
 
