@@ -148,6 +148,7 @@ module lhn_ref_model
     logic [1:0]          burst;
     bit                  supported;
     int                  beats;
+    int                  burst_no;
   } io_rec_t;
 
   typedef struct {
@@ -211,6 +212,7 @@ module lhn_ref_model
   io_rec_t         io_wr             [         $];
   io_rec_t         io_rd             [         $];
   io_wbeat_t       io_wbeats         [         $];
+  int              io_bursts;
 
   // outbound credits
   int              snp_credits;
@@ -1705,12 +1707,42 @@ module lhn_ref_model
         amo_compute(t);
         if (t.amo_line === data) return i;
       end else if (t.acks_in() && t.data_wait == 0 && line_write_value(t) === data) begin
+        check_write_order(t);
         void'(gchk_io_write(line, t.io_mask, t.io_bytes));
         try_finish(t);
         return i;
       end
     end
     return -1;
+  endfunction
+
+  // a line operation reaches memory only once it is visible, and it is visible only after
+  // every earlier line operation of its burst and of earlier bursts of its ID, each of which
+  // must therefore have invalidated every copy
+  function automatic void check_write_order(ref_txn t);
+    int id;
+    ref_txn e;
+    id = -1;
+    foreach (io_wr[r]) if (io_wr[r].burst_no == t.io_burst) id = int'(io_wr[r].id);
+    if (id < 0) return;
+    foreach (io_wr[r]) begin
+      if (int'(io_wr[r].id) != id || io_wr[r].burst_no > t.io_burst || !io_wr[r].supported)
+        continue;
+      for (int k = 0; k < io_wr[r].op_count; k++) begin
+        e = io_wr[r].ops[k];
+        if (e == t || (io_wr[r].burst_no == t.io_burst && k > t.io_op)) continue;
+        if (!e.io_data_in) begin
+          fail($sformatf("%s: written to memory before the data of %s, earlier in its ID's order",
+                         t.name(), e.name()));
+          continue;
+        end
+        if (!e.started) predict(e);
+        if (e.started ? !e.acks_in() :
+            (e.inv_left != 0 || e.home_left != 0 || e.bc_form != BC_NONE))
+          fail($sformatf("%s: written to memory while %s, earlier in its ID's order, waits for%s",
+                         t.name(), e.name(), e.started ? e.waiting() : " its snoops"));
+      end
+    end
   endfunction
 
   // an I/O write to a line that no core holds has no output before its memory write
@@ -1815,6 +1847,7 @@ module lhn_ref_model
     r.burst = burst;
     r.beats = 0;
     r.op_count = 0;
+    r.burst_no = io_bursts++;
     r.supported = io_supported(addr, len, size, burst);
     r.first_line = addr[AxiAddrW-1:LineOffW];
     if (!r.supported) return r;
@@ -1831,6 +1864,8 @@ module lhn_ref_model
       t.io_mask = '0;
       t.io_bytes = '0;
       t.io_beats_left = 0;
+      t.io_burst = r.burst_no;
+      t.io_op = i;
       for (int k = 0; k <= r.len; k++)
         if ((addr + AxiAddrW'(32 * k)) >> LineOffW == {6'd0, t.line}) t.io_beats_left++;
       r.ops[i] = t;
@@ -2033,6 +2068,7 @@ module lhn_ref_model
     io_wr.delete();
     io_rd.delete();
     io_wbeats.delete();
+    io_bursts = 0;
     snp_credits  = 0;
     rsp_credits  = 0;
     dat_credits  = 0;

@@ -640,6 +640,8 @@ package lhn_tb_chk_pkg;
     bit home_copy;
     bit io_data_in;
     int io_beats_left;
+    int io_burst;
+    int io_op;
     logic [63:0] io_mask;
     chk_data_t io_bytes;
 
