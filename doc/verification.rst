@@ -243,7 +243,9 @@ an owner with SnpCopy or reads memory, and changes no entry, except that an
 unknown entry is recalled with a full-ack broadcast and becomes invalid. An
 I/O write invalidates every holder, the owner with SnpInv for a full-line
 write and with SnpToHome for a partial one, and leaves the entry invalid. Its
-B response must follow every ack of each of its line operations. An I/O write
+B response must follow every ack of each of its line operations. When a line
+operation reaches memory it is visible, so every earlier line operation of its
+burst and of earlier bursts of its ID must by then have every ack in. An I/O write
 to a line that no core holds has no output before its memory write, so the
 model starts it there.
 
