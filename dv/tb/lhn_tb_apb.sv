@@ -32,20 +32,22 @@ module lhn_tb_apb
     apb_hn_pwdata = '0;
   end
 
-  // setup phase now, access phase on the next edge
+  // The bus changes only after rising edges, where the slave has already sampled it, and the
+  // slave's outputs are read at the falling edge inside the access cycle, so neither side
+  // races the other's flops. Blocking assignments are used because two nonblocking
+  // assignments to one signal in one time step, at the end of one access and the start of the
+  // next, do not reliably keep their order in this simulator.
   task automatic access (bit write, logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] wdata,
                          output logic [ApbDataW-1:0] rdata);
     logic ready;
-    apb_hn_psel <= 1'b1;
-    apb_hn_penable <= 1'b0;
-    apb_hn_pwrite <= write;
-    apb_hn_paddr <= addr;
-    apb_hn_pwdata <= wdata;
+    apb_hn_psel = 1'b1;
+    apb_hn_penable = 1'b0;
+    apb_hn_pwrite = write;
+    apb_hn_paddr = addr;
+    apb_hn_pwdata = wdata;
     @(posedge clk);
-    apb_hn_penable <= 1'b1;
+    apb_hn_penable = 1'b1;
     last_wait = 0;
-    // The slave's outputs are read at the falling edge inside the access cycle, because
-    // reading them after the rising edge that ends it races with the slave's flops.
     do begin
       @(negedge clk);
       ready = hn_apb_pready;
@@ -59,8 +61,8 @@ module lhn_tb_apb
       end
     end while (!ready);
     accesses++;
-    apb_hn_psel <= 1'b0;
-    apb_hn_penable <= 1'b0;
+    apb_hn_psel = 1'b0;
+    apb_hn_penable = 1'b0;
   endtask
 
   task automatic wr(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] data);

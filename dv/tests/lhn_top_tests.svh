@@ -217,13 +217,14 @@ task automatic test_reset();
 
   stop_random();
   apply_reset(4);
-  io.timeout = 400;
+  io.timeout = 3000;
   fork
     core[3].rd_shared(64'h9000_0040);
     begin
-      apb.rd(12'h000, rdata);
-      if (!apb.last_error || apb.last_wait > 3 || rdata != 0)
-        tb_error("APB access in the first cycle after reset did not end with PSLVERR");
+      apb.rd(12'h008, rdata);
+      if (apb.last_error || apb.last_wait > 3 || rdata != 32'hFFFF_FFFF)
+        tb_error($sformatf("APB read of DOMAIN_MASK_LO in the first cycle after reset: pslverr %0d, %0d wait cycles, data %h",
+                           apb.last_error, apb.last_wait, rdata));
     end
     begin
       int wr_handle;
@@ -236,7 +237,7 @@ task automatic test_reset();
       io.abandon();
     end
   join
-  if (io_ok || io_rd_ok) tb_error("I/O transfer completed, but the I/O bridge is not built");
+  if (!io_ok || !io_rd_ok) tb_error("I/O transfer started in the first cycle after reset did not complete");
   credit_wait = u_mesh.first_credit_cycle - u_mesh.reset_end_cycle;
   $display("first request credit %0d cycles after reset", credit_wait);
   if (credit_wait < 256) tb_error("request credit returned before directory initialization");
@@ -251,25 +252,30 @@ task automatic test_reset();
   finish_test(40000);
 endtask
 
-// the control block is not built, so every access ends with PSLVERR
+// every access completes in its first access cycle, and an address outside the map is refused
+// with zero read data; writes go only to unmapped offsets, so that no setting changes
 task automatic test_apb();
   logic [ApbDataW-1:0] rdata;
   logic [ApbAddrW-1:0] addr;
+  bit mapped;
   int bad;
   apply_reset();
   bad = 0;
   for (int n = 0; n < 64; n++) begin
     if (n == 16) wait_credits();
-    addr = ApbAddrW'($urandom_range(1023) * 4);
-    if (n[0]) apb.wr(addr, $urandom);
+    addr = ApbAddrW'($urandom_range(1023) * 4 + (n % 8 == 7 ? $urandom_range(3, 1) : 0));
+    mapped = (addr[1:0] == 0) && ((addr <= 12'h014) || (addr >= 12'h020 && addr <= 12'h028) ||
+                                  (addr >= 12'h030 && addr <= 12'h044));
+    if (n[0] && !mapped) apb.wr(addr, $urandom);
     else apb.rd(addr, rdata);
     // the first access starts in the first cycle after reset, while the reset synchronizer
     // still holds the slice, so it may take the two synchronizer cycles longer
-    if (!apb.last_error || apb.last_wait > (n == 0 ? 3 : 1) || (!n[0] && rdata != 0)) begin
+    if (apb.last_error == mapped || apb.last_wait > (n == 0 ? 3 : 1) ||
+        (!mapped && !(n[0]) && rdata != 0)) begin
       bad++;
       tb_error($sformatf(
                "APB %s of %h: pslverr %0d, %0d wait cycles, prdata %h",
-               n[0] ? "write" : "read",
+               n[0] && !mapped ? "write" : "read",
                addr,
                apb.last_error,
                apb.last_wait,
@@ -277,7 +283,7 @@ task automatic test_apb();
                ));
     end
   end
-  $display("apb: %0d accesses, %0d without PSLVERR", apb.accesses, bad);
+  $display("apb: %0d accesses, %0d with a wrong outcome", apb.accesses, bad);
   finish_test();
 endtask
 
