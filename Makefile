@@ -3,12 +3,18 @@ SEEDS ?= 1
 JOBS ?= 2
 MUTANTS ?= 1
 VERILATOR ?= verilator
-# a debug build may use SIM_OPT=-O0, which compiles several times faster and runs slower
+# a debug build may use SIM_OPT=-O0, which compiles about twice as fast and runs up to six
+# times slower
 SIM_OPT ?= -O1
+# builds whose tests run long enough to repay the -O1 compile; the others compile at -O0
+SIM_OPT_BUILDS ?= top trk
+TEST_TIMEOUT ?= 1800
+PROTOCOL_THREADS ?= 1
+MUTANT_TABLE := dv/mutants/mutants.tsv
 # functions are inlined late, so that each test task is not expanded into one huge function
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
 	-Wno-UNUSEDPARAM -Irtl -Idv -j $(JOBS) --x-assign unique --x-initial unique -O2 \
-	-fno-inline-funcs-eager -CFLAGS $(SIM_OPT)
+	-fno-inline-funcs-eager
 
 TESTS :=
 -include $(wildcard dv/unit/*/unit.mk)
@@ -16,29 +22,27 @@ TESTS :=
 
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/lhn.f 2>/dev/null)
 
-.PHONY: all ci lint elab test sim simbuild builds test-files protocol mutants mutant-proofs synth clean
+.PHONY: all ci ci-runs lint elab test test-runs sim simbuild builds test-files protocol \
+	protocol-runs mutants mutant-runs mutant-proofs proof-runs proof-report synth clean FORCE
 
 all: lint elab test
 
-# what continuous integration runs: the protocol models and the mutants run beside the
-# tests, and the test count is printed last
-ci: lint elab
-	mkdir -p $(BUILD)
-	rm -f $(BUILD)/protocol.status $(BUILD)/mutants.status $(BUILD)/test.status
-	{ $(MAKE) --no-print-directory protocol > $(BUILD)/protocol.log 2>&1; \
-		echo $$? > $(BUILD)/protocol.status; } & \
+# builds, tests, model runs, mutants and proofs in one make, so that they share one job limit
+ci:
+	@mkdir -p $(BUILD)
+	@rm -rf $(BUILD)/ci.status $(BUILD)/sim/*/*.status $(BUILD)/protocol $(BUILD)/eqy $(BUILD)/mutants
+	$(MAKE) --no-print-directory -k -j $(JOBS) ci-runs > $(BUILD)/ci.log 2>&1; echo $$? > $(BUILD)/ci.status
+	@cat $(BUILD)/ci.log
+	@status=$$(cat $(BUILD)/ci.status); \
+	dv/protocol/run.sh --report $(BUILD)/protocol || status=1; \
 	if [ "$(MUTANTS)" = 1 ]; then \
-		{ $(MAKE) --no-print-directory mutants > $(BUILD)/mutants.log 2>&1; \
-			echo $$? > $(BUILD)/mutants.status; } & \
+		$(MAKE) --no-print-directory -s proof-report || status=1; \
+		dv/mutants/run.sh report $(MUTANT_TABLE) $(BUILD)/mutants || status=1; \
 	else \
-		echo "mutants not run (MUTANTS=0)" > $(BUILD)/mutants.log; echo 0 > $(BUILD)/mutants.status; \
+		echo "mutants and their proofs not run (MUTANTS=0)"; \
 	fi; \
-	$(MAKE) --no-print-directory test > $(BUILD)/test.log 2>&1; \
-	echo $$? > $(BUILD)/test.status; wait; \
-	cat $(BUILD)/protocol.log $(BUILD)/mutants.log $(BUILD)/test.log; \
-	for part in protocol mutants test; do \
-		test "$$(cat $(BUILD)/$$part.status)" = 0 || exit 1; \
-	done
+	dv/run_tests.sh $(BUILD) $(TESTS) || status=1; \
+	exit $$status
 
 # verilator and slang over the shipped build
 lint:
@@ -55,49 +59,144 @@ elab:
 synth:
 	syn/synth.sh $(SYN_TOP)
 
-protocol:
-	dv/protocol/run.sh $(BUILD)/protocol
+# simulation builds, one for each build directory, made from the first test that names it
+build_of = $(or $($(1)_BUILD),$(1))
+SIM_DIRS := $(sort $(foreach t,$(TESTS),$(call build_of,$(t))))
+first_test = $(firstword $(foreach t,$(TESTS),$(if $(filter $(1),$(call build_of,$(t))),$(t))))
+sim_opt = $(if $(filter $(SIM_OPT_BUILDS),$(1)),$(SIM_OPT),-O0)
+
+define sim_build
+$(BUILD)/sim/$(1)/sim: $$($(2)_FILES) Makefile
+	@mkdir -p $$(@D)
+	$$(VERILATOR) $$(VFLAGS) -CFLAGS $$(call sim_opt,$(1)) --top-module $$($(2)_TOP) \
+		-Mdir $$(@D) -o sim $$($(2)_FILES) > $$(@D)/build.log 2>&1 || \
+		{ tail -40 $$(@D)/build.log; echo "RESULT $(2) FAIL build"; exit 1; }
+endef
+
+$(foreach d,$(SIM_DIRS),$(eval $(call sim_build,$(d),$(call first_test,$(d)))))
+
+# one test run beside its build, its log and status (0 for a pass) in the build directory
+define sim_run
+$(BUILD)/sim/$(call build_of,$(1))/$(1).status: $(BUILD)/sim/$(call build_of,$(1))/sim FORCE
+	@cd $$(@D) && timeout $(TEST_TIMEOUT) ./sim $$($(1)_ARGS) +verilator+rand+reset+2 \
+		+verilator+seed+$(SEEDS) > $(1).log 2>&1; rc=$$$$?; \
+		[ $$$$rc -eq 124 ] && echo "time-out after $(TEST_TIMEOUT) s" >> $(1).log; \
+		[ $$$$rc -ne 124 ] && grep -q "^RESULT $(1) PASS" $(1).log; echo $$$$? > $(1).status
+endef
+
+$(foreach t,$(TESTS),$(eval $(call sim_run,$(t))))
+
+status_of = $(BUILD)/sim/$(call build_of,$(1))/$(1).status
+
+# tests on the build that most tests share start first, its random traffic runs at their head
+TOP_TESTS := $(foreach t,$(TESTS),$(if $(filter tb_top,$($(t)_TOP)),$(t)))
+top_named = $(foreach t,$(TOP_TESTS),$(if $(findstring $(1),$(t)),$(t)))
+LONG_TESTS := $(call top_named,_mix_) $(call top_named,_hot_set) $(call top_named,_random_)
+TEST_ORDER := $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(filter-out $(TOP_TESTS),$(TESTS))
 
 # one test: make sim T=name
-SIMDIR = $(BUILD)/sim/$(or $($(T)_BUILD),$(T))
-
 sim: simbuild
-	cd $(SIMDIR) && ./sim $($(T)_ARGS) +verilator+rand+reset+2 +verilator+seed+$(SEEDS) > $(T).log 2>&1; \
-		status=$$?; tail -20 $(T).log; exit 0
-	@grep -q "^RESULT $(T) PASS" $(SIMDIR)/$(T).log
+	@rm -f $(call status_of,$(T))
+	@$(MAKE) --no-print-directory $(call status_of,$(T))
+	@tail -20 $(BUILD)/sim/$(call build_of,$(T))/$(T).log
+	@test "$$(cat $(call status_of,$(T)))" = 0
 
 simbuild:
 	@test -n "$(T)" || { echo "usage: make sim T=<test>"; exit 2; }
 	@test -n "$($(T)_TOP)" || { echo "RESULT $(T) FAIL unknown test"; exit 2; }
-	mkdir -p $(SIMDIR)
-	flock $(SIMDIR)/.lock $(MAKE) --no-print-directory $(SIMDIR)/sim T=$(T)
-
-$(SIMDIR)/sim: $($(T)_FILES) Makefile
-	$(VERILATOR) $(VFLAGS) --top-module $($(T)_TOP) -Mdir $(SIMDIR) \
-		-o sim $($(T)_FILES) > $(SIMDIR)/build.log 2>&1 || \
-		{ tail -40 $(SIMDIR)/build.log; echo "RESULT $(T) FAIL build"; exit 1; }
+	mkdir -p $(BUILD)/sim/$(call build_of,$(T))
+	flock $(BUILD)/sim/$(call build_of,$(T))/.lock $(MAKE) --no-print-directory \
+		$(BUILD)/sim/$(call build_of,$(T))/sim
 
 # each test with its build directory, or with its source files, one test a line
 builds:
-	@$(foreach t,$(TESTS),echo $(t) $(or $($(t)_BUILD),$(t));)
+	@$(foreach t,$(TESTS),echo $(t) $(call build_of,$(t));)
 
 test-files:
 	@$(foreach t,$(TESTS),echo $(t) $($(t)_FILES);)
 
 # every test, counted
 test:
-	JOBS=$(JOBS) dv/run_tests.sh $(BUILD) $(TESTS)
+	@rm -f $(BUILD)/sim/*/*.status
+	-$(MAKE) --no-print-directory -k -j $(JOBS) test-runs
+	dv/run_tests.sh $(BUILD) $(TESTS)
 
-# planted faults in copies of the source, from the table dv/mutants/mutants.tsv
+test-runs: $(foreach t,$(TEST_ORDER),$(call status_of,$(t)))
+
+# rumur runs, one target each, the longest first
+PROTOCOL_RUNS := $(shell awk '$$1 == "check" && NF > 2 { print $$2 }' dv/protocol/run.sh)
+PROTOCOL_ORDER := $(filter pipe_%,$(PROTOCOL_RUNS)) $(filter %_live %_two_lines,$(PROTOCOL_RUNS))
+PROTOCOL_ORDER += $(filter-out $(PROTOCOL_ORDER),$(PROTOCOL_RUNS))
+
+protocol:
+	@rm -rf $(BUILD)/protocol
+	-$(MAKE) --no-print-directory -k -j $(JOBS) protocol-runs
+	dv/protocol/run.sh --report $(BUILD)/protocol
+
+protocol-runs: $(PROTOCOL_ORDER:%=$(BUILD)/protocol/%.status)
+
+$(BUILD)/protocol/%.status: FORCE
+	@PROTOCOL_THREADS=$(PROTOCOL_THREADS) dv/protocol/run.sh $(BUILD)/protocol $* > /dev/null
+
+# planted faults in copies of the source, from the mutant table; a fault whose test runs on
+# the top-level build starts first, because that build is the longest
+MUTANT_ROWS := $(shell awk -F'\t' '!/^\#/ && NF >= 6 { print $$1 "=" $$6 }' $(MUTANT_TABLE))
+MUTANT_TOP := $(foreach r,$(MUTANT_ROWS),$(if $(filter $(TOP_TESTS),$(lastword $(subst =, ,$(r)))),$(firstword $(subst =, ,$(r)))))
+MUTANT_ORDER := $(MUTANT_TOP) $(filter-out $(MUTANT_TOP),$(foreach r,$(MUTANT_ROWS),$(firstword $(subst =, ,$(r)))))
+
 mutants: mutant-proofs
-	JOBS=$(JOBS) dv/mutants/run.sh dv/mutants/mutants.tsv $(BUILD)/mutants
+	@rm -rf $(BUILD)/mutants
+	-$(MAKE) --no-print-directory -k -j $(JOBS) mutant-runs
+	dv/mutants/run.sh report $(MUTANT_TABLE) $(BUILD)/mutants
+
+mutant-runs: $(MUTANT_ORDER:%=$(BUILD)/mutants/%/result)
+
+$(BUILD)/mutants/%/result: FORCE
+	@dv/mutants/run.sh run $(MUTANT_TABLE) $(BUILD)/mutants $*
 
 # formal runs for surviving mutants, one sby file each, every run must end in its expected status
+PROOFS := $(basename $(notdir $(wildcard dv/mutants/eqy/*.sby)))
+
 mutant-proofs:
-	mkdir -p $(BUILD)/eqy
-	cd dv/mutants/eqy && ls *.sby | xargs -P $(JOBS) -I{} sh -c 'id=$$(basename {} .sby); \
-		TMPDIR=/tmp timeout 1800 sby -f -d $(abspath $(BUILD))/eqy/$$id {} > $(abspath $(BUILD))/eqy/$$id.log 2>&1; \
-		rc=$$?; echo "$$id $$(tail -1 $(abspath $(BUILD))/eqy/$$id.log | sed "s/.*DONE/DONE/")"; exit $$(( rc != 0 ))'
+	@rm -rf $(BUILD)/eqy
+	-$(MAKE) --no-print-directory -k -j $(JOBS) proof-runs
+	@$(MAKE) --no-print-directory -s proof-report
+
+proof-runs: $(PROOFS:%=$(BUILD)/eqy/%.status)
+
+$(BUILD)/eqy/%.status: FORCE
+	@mkdir -p $(@D)
+	@cd dv/mutants/eqy && TMPDIR=/tmp timeout 1800 sby -f -d $(abspath $(@D))/$* $*.sby \
+		> $(abspath $(@D))/$*.log 2>&1; echo $$? > $(abspath $@)
+
+proof-report:
+	@status=0; \
+	for id in $(PROOFS); do \
+		if [ "$$(cat $(BUILD)/eqy/$$id.status 2> /dev/null)" = 0 ]; then \
+			echo "$$id $$(tail -1 $(BUILD)/eqy/$$id.log | sed 's/.*DONE/DONE/')"; \
+		else \
+			echo "FAIL $$id: $$(tail -1 $(BUILD)/eqy/$$id.log 2> /dev/null || echo no result)"; \
+			status=1; \
+		fi; \
+	done; \
+	[ -n "$(PROOFS)" ] || { echo "FAIL no proof files"; status=1; }; \
+	exit $$status
+
+# everything that continuous integration runs, in the order in which it should start
+CI_RUNS := $(call status_of,$(firstword $(TEST_ORDER)))
+ifeq ($(MUTANTS),1)
+CI_RUNS += $(MUTANT_TOP:%=$(BUILD)/mutants/%/result)
+endif
+CI_RUNS += $(foreach t,$(TEST_ORDER),$(call status_of,$(t)))
+CI_RUNS += $(PROTOCOL_ORDER:%=$(BUILD)/protocol/%.status)
+ifeq ($(MUTANTS),1)
+CI_RUNS += $(PROOFS:%=$(BUILD)/eqy/%.status) $(MUTANT_ORDER:%=$(BUILD)/mutants/%/result)
+endif
+CI_RUNS += lint elab
+
+ci-runs: $(CI_RUNS)
+
+FORCE:
 
 clean:
 	rm -rf build

@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/run.sh table out-dir
-# plants each row of the table alone in a copy of rtl/ and dv/ and runs the row's test
+# usage: dv/mutants/run.sh run table out-dir id
+#        dv/mutants/run.sh report table out-dir
+# run plants one row of the table alone in a copy of rtl/ and dv/ and runs the row's test;
+# report prints one line per row and the count
 set -u
-table=$1
-out=$2
-jobs=${JOBS:-$(nproc)}
+mode=$1
+table=$2
+out=$3
 limit=${MUTANT_TIMEOUT:-1200}
-export out limit
 
 [ -f "$table" ] || { echo "FAIL mutant table $table not found"; exit 1; }
 rows=$(grep -v '^#' "$table" | awk -F'\t' 'NF')
@@ -15,15 +16,15 @@ if printf '%s\n' "$rows" | awk -F'\t' 'NF < 6 || $1 == "" || $3 !~ /^[0-9]+$/' |
   echo "FAIL mutant table $table has a malformed row"
   exit 1
 fi
-rm -rf "$out"
-mkdir -p "$out"
 
 # one mutant: copy, plant, build, run
-printf '%s\n' "$rows" | tr '\t' '\037' | xargs -P "$jobs" -d '\n' -I{} sh -c '
-  IFS=$(printf "\037") read -r id file line old new test reason << EOF
-$1
-EOF
+if [ "$mode" = run ]; then
+  row=$(printf '%s\n' "$rows" | awk -F'\t' -v id="$4" '$1 == id')
+  [ -n "$row" ] || { echo "FAIL mutant $4 not in $table"; exit 1; }
+  # fields are split on a character that is not white space, so that an empty field is kept
+  IFS=$'\037' read -r id file line old new test reason <<< "$(printf '%s' "$row" | tr '\t' '\037')"
   dir=$out/$id
+  rm -rf "$dir"
   mkdir -p "$dir/src"
   cp -r Makefile rtl dv "$dir/src/"
   if ! OLD=$old NEW=$new awk -v n="$line" "
@@ -34,15 +35,17 @@ EOF
     exit 0
   fi
   mv "$dir/planted.sv" "$dir/src/$file"
-  if ! make -C "$dir/src" --no-print-directory simbuild T="$test" BUILD=build JOBS=1 \
+
+  # each mutant runs one test once, so every build is compiled at -O0
+  if ! make -C "$dir/src" --no-print-directory simbuild T="$test" BUILD=build JOBS=1 SIM_OPT=-O0 \
       > "$dir/build.log" 2>&1; then
     echo "build error" > "$dir/result"
     exit 0
   fi
   timeout "$limit" make -C "$dir/src" --no-print-directory sim T="$test" BUILD=build \
-    > "$dir/run.log" 2>&1
+    TEST_TIMEOUT="$limit" > "$dir/run.log" 2>&1
   rc=$?
-  if [ "$rc" -eq 124 ]; then
+  if [ "$rc" -eq 124 ] || grep -q "^time-out after" "$dir/run.log"; then
     echo "time-out" > "$dir/result"
   elif grep -q "^RESULT $test PASS" "$dir/run.log"; then
     echo "survived" > "$dir/result"
@@ -50,7 +53,11 @@ EOF
     echo "killed" > "$dir/result"
   else
     echo "no verdict" > "$dir/result"
-  fi' _ {}
+  fi
+  exit 0
+fi
+
+[ "$mode" = report ] || { echo "usage: $0 run|report table out-dir [id]"; exit 2; }
 
 # one line per mutant, then the count
 printf '%s\n' "$rows" | awk -F'\t' -v out="$out" '

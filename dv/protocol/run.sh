@@ -1,6 +1,14 @@
 #!/usr/bin/env bash
 # usage: dv/protocol/run.sh [build-dir [run ...]]
+#        dv/protocol/run.sh --report build-dir
 set -u
+
+# the report prints the results that earlier runs left, in the order below
+report=0
+if [ "${1:-}" = --report ]; then
+  report=1
+  shift
+fi
 
 out=${1:-build/protocol}
 [ $# -gt 0 ] && shift
@@ -83,6 +91,7 @@ names=()
 check() {
   [ "$only" = "  " ] || case $only in *" $1 "*) ;; *) return ;; esac
   names+=("$1")
+  [ "$report" = 1 ] && return
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   { check_one "$@"; echo "$status" > "$out/$1.status"; } > "$out/$1.result" 2>&1 &
 }
@@ -128,7 +137,12 @@ check pipe_no_port_rule lhn_pipe.m "posted write lost" NSET=3 NLPS=1 PORT_RULE=f
 
 wait
 for name in "${names[@]}"; do
-  cat "$out/$name.result"
+  if [ -f "$out/$name.status" ]; then
+    cat "$out/$name.result"
+  else
+    echo "FAIL $name: no result"
+  fi
   [ "$(cat "$out/$name.status" 2>/dev/null)" = 0 ] || status=1
 done
+[ "${#names[@]}" -gt 0 ] || { echo "FAIL no model run"; status=1; }
 exit $status
