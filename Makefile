@@ -9,7 +9,6 @@ SIM_OPT ?= -O1
 # builds whose tests run long enough to repay the -O1 compile; the others compile at -O0
 SIM_OPT_BUILDS ?= top trk
 TEST_TIMEOUT ?= 1800
-PROTOCOL_THREADS ?= 1
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # functions are inlined late, so that each test task is not expanded into one huge function
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
@@ -23,17 +22,18 @@ TESTS :=
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/lhn.f 2>/dev/null)
 
 .PHONY: all ci ci-runs lint elab test test-runs sim simbuild builds test-files protocol \
-	protocol-runs mutants mutant-runs mutant-proofs proof-runs proof-report synth clean FORCE
+	protocol-runs ci-top ci-rest mutants mutant-runs mutant-proofs proof-runs proof-report synth clean FORCE
 
 all: lint elab test
 
-# builds, tests, model runs, mutants and proofs in one make, so that they share one job limit
+# builds, tests, model runs, mutants and proofs as targets of one make, so that they share one
+# job limit, then every result
 ci:
 	@mkdir -p $(BUILD)
 	@rm -rf $(BUILD)/ci.status $(BUILD)/sim/*/*.status $(BUILD)/protocol $(BUILD)/eqy $(BUILD)/mutants
 	$(MAKE) --no-print-directory -k -j $(JOBS) ci-runs > $(BUILD)/ci.log 2>&1; echo $$? > $(BUILD)/ci.status
 	@cat $(BUILD)/ci.log
-	@status=$$(cat $(BUILD)/ci.status); \
+	@status=$$(cat $(BUILD)/ci.status); [ "$$status" = 0 ] || status=1; \
 	dv/protocol/run.sh --report $(BUILD)/protocol || status=1; \
 	if [ "$(MUTANTS)" = 1 ]; then \
 		$(MAKE) --no-print-directory -s proof-report || status=1; \
@@ -92,7 +92,8 @@ status_of = $(BUILD)/sim/$(call build_of,$(1))/$(1).status
 TOP_TESTS := $(foreach t,$(TESTS),$(if $(filter tb_top,$($(t)_TOP)),$(t)))
 top_named = $(foreach t,$(TOP_TESTS),$(if $(findstring $(1),$(t)),$(t)))
 LONG_TESTS := $(call top_named,_mix_) $(call top_named,_hot_set) $(call top_named,_random_)
-TEST_ORDER := $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(filter-out $(TOP_TESTS),$(TESTS))
+TOP_ORDER := $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS))
+TEST_ORDER := $(TOP_ORDER) $(filter-out $(TOP_TESTS),$(TESTS))
 
 # one test: make sim T=name
 sim: simbuild
@@ -123,10 +124,12 @@ test:
 
 test-runs: $(foreach t,$(TEST_ORDER),$(call status_of,$(t)))
 
-# rumur runs, one target each, the longest first
+# rumur runs, one target each. Runs that must pass explore every state and start first, the
+# pipeline model ahead because its state space is the largest.
 PROTOCOL_RUNS := $(shell awk '$$1 == "check" && NF > 2 { print $$2 }' dv/protocol/run.sh)
-PROTOCOL_ORDER := $(filter pipe_%,$(PROTOCOL_RUNS)) $(filter %_live %_two_lines,$(PROTOCOL_RUNS))
-PROTOCOL_ORDER += $(filter-out $(PROTOCOL_ORDER),$(PROTOCOL_RUNS))
+PROTOCOL_PASS := $(shell awk '$$1 == "check" && $$4 == "pass" { print $$2 }' dv/protocol/run.sh)
+PROTOCOL_ORDER := $(filter pipe_%,$(PROTOCOL_PASS)) $(filter-out pipe_%,$(PROTOCOL_PASS))
+PROTOCOL_ORDER += $(filter-out $(PROTOCOL_PASS),$(PROTOCOL_RUNS))
 
 protocol:
 	@rm -rf $(BUILD)/protocol
@@ -136,7 +139,7 @@ protocol:
 protocol-runs: $(PROTOCOL_ORDER:%=$(BUILD)/protocol/%.status)
 
 $(BUILD)/protocol/%.status: FORCE
-	@PROTOCOL_THREADS=$(PROTOCOL_THREADS) dv/protocol/run.sh $(BUILD)/protocol $* > /dev/null
+	@dv/protocol/run.sh $(BUILD)/protocol $* > /dev/null
 
 # planted faults in copies of the source, from the mutant table; a fault whose test runs on
 # the top-level build starts first, because that build is the longest
@@ -182,19 +185,29 @@ proof-report:
 	[ -n "$(PROOFS)" ] || { echo "FAIL no proof files"; status=1; }; \
 	exit $$status
 
-# everything that continuous integration runs, in the order in which it should start
-CI_RUNS := $(call status_of,$(firstword $(TEST_ORDER)))
+# everything that continuous integration runs, in two makes that share the job limit. Make
+# starts every target that it can before it looks again at those whose prerequisites were
+# busy, so the top-level tests have a make of their own and start as soon as their build
+# is done. The model runs take minutes each and start first in the other.
+CI_TOP := $(foreach t,$(TOP_ORDER),$(call status_of,$(t)))
+CI_REST := $(PROTOCOL_ORDER:%=$(BUILD)/protocol/%.status)
 ifeq ($(MUTANTS),1)
-CI_RUNS += $(MUTANT_TOP:%=$(BUILD)/mutants/%/result)
+CI_TOP += $(MUTANT_TOP:%=$(BUILD)/mutants/%/result)
+CI_REST += $(PROOFS:%=$(BUILD)/eqy/%.status)
 endif
-CI_RUNS += $(foreach t,$(TEST_ORDER),$(call status_of,$(t)))
-CI_RUNS += $(PROTOCOL_ORDER:%=$(BUILD)/protocol/%.status)
+CI_REST += $(foreach t,$(filter-out $(TOP_TESTS),$(TESTS)),$(call status_of,$(t)))
 ifeq ($(MUTANTS),1)
-CI_RUNS += $(PROOFS:%=$(BUILD)/eqy/%.status) $(MUTANT_ORDER:%=$(BUILD)/mutants/%/result)
+CI_REST += $(filter-out $(MUTANT_TOP:%=$(BUILD)/mutants/%/result),$(MUTANT_ORDER:%=$(BUILD)/mutants/%/result))
 endif
-CI_RUNS += lint elab
+CI_REST += lint elab
 
-ci-runs: $(CI_RUNS)
+ci-runs: ci-top ci-rest
+
+ci-top:
+	$(MAKE) --no-print-directory $(CI_TOP)
+
+ci-rest:
+	$(MAKE) --no-print-directory $(CI_REST)
 
 FORCE:
 
