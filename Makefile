@@ -22,7 +22,7 @@ TESTS :=
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/lhn.f 2>/dev/null)
 
 .PHONY: all ci ci-runs lint elab test test-runs sim simbuild builds test-files protocol \
-	protocol-runs ci-top ci-rest mutants mutant-runs mutant-proofs proof-runs proof-report synth clean FORCE
+	protocol-runs ci-top mutants mutant-runs mutant-proofs proof-runs proof-report synth clean FORCE
 
 all: lint elab test
 
@@ -185,29 +185,26 @@ proof-report:
 	[ -n "$(PROOFS)" ] || { echo "FAIL no proof files"; status=1; }; \
 	exit $$status
 
-# everything that continuous integration runs, in two makes that share the job limit. Make
-# starts every target that it can before it looks again at those whose prerequisites were
-# busy, so the top-level tests have a make of their own and start as soon as their build
-# is done. The model runs take minutes each and start first in the other.
+# everything that continuous integration runs. Make starts every target that it can before it
+# looks again at those whose prerequisites were busy, so the top-level tests have a make of
+# their own, which shares the job limit and starts them as soon as their build is done. The
+# model runs take minutes each and start next.
 CI_TOP := $(foreach t,$(TOP_ORDER),$(call status_of,$(t)))
-CI_REST := $(PROTOCOL_ORDER:%=$(BUILD)/protocol/%.status)
+CI_RUNS := ci-top $(PROTOCOL_ORDER:%=$(BUILD)/protocol/%.status)
 ifeq ($(MUTANTS),1)
 CI_TOP += $(MUTANT_TOP:%=$(BUILD)/mutants/%/result)
-CI_REST += $(PROOFS:%=$(BUILD)/eqy/%.status)
+CI_RUNS += $(PROOFS:%=$(BUILD)/eqy/%.status)
 endif
-CI_REST += $(foreach t,$(filter-out $(TOP_TESTS),$(TESTS)),$(call status_of,$(t)))
+CI_RUNS += $(foreach t,$(filter-out $(TOP_TESTS),$(TESTS)),$(call status_of,$(t)))
 ifeq ($(MUTANTS),1)
-CI_REST += $(filter-out $(MUTANT_TOP:%=$(BUILD)/mutants/%/result),$(MUTANT_ORDER:%=$(BUILD)/mutants/%/result))
+CI_RUNS += $(filter-out $(MUTANT_TOP:%=$(BUILD)/mutants/%/result),$(MUTANT_ORDER:%=$(BUILD)/mutants/%/result))
 endif
-CI_REST += lint elab
+CI_RUNS += lint elab
 
-ci-runs: ci-top ci-rest
+ci-runs: $(CI_RUNS)
 
 ci-top:
 	$(MAKE) --no-print-directory $(CI_TOP)
-
-ci-rest:
-	$(MAKE) --no-print-directory $(CI_REST)
 
 FORCE:
 
