@@ -507,7 +507,7 @@ module lhn_ref_model
     end
     if (view.mode == MODE_UNKNOWN) begin
       expect_full(t);
-      t.ar_optional = 1'b1;
+      t.exp_ar = 1'b1;
       return;
     end
     t.home_left[view.owner()] = 1'b1;
@@ -1278,6 +1278,13 @@ module lhn_ref_model
 
     // a second read while the first is still only guessed: the first belonged to the other
     // waiting request, which an I/O read is
+    // an I/O read releases its line before its data reaches the port, so a guessed read of
+    // one is taken as its own once the next read of the line comes
+    if (t != null && t.kind == TK_IOR && t.tentative && t.ar_seen) begin
+      t.tentative = 1'b0;
+      try_finish(t);
+      t = active_on(line);
+    end
     if (t != null && t.tentative && t.ar_seen) begin
       cand = null;
       foreach (pend[i]) begin
