@@ -241,7 +241,8 @@ The I/O port is decoded by the rules of the AXI4 I/O slave section. A served
 burst makes one line operation per line it touches, and any other burst must
 be answered SLVERR with no snoop and no memory access. An I/O read copies from
 an owner with SnpCopy or reads memory, and changes no entry, except that an
-unknown entry is recalled with a full-ack broadcast and becomes invalid. An
+unknown entry is recalled with a full-ack broadcast, after which memory is
+read, and becomes invalid. An
 I/O write invalidates every holder, the owner with SnpInv for a full-line
 write and with SnpToHome for a partial one, and leaves the entry invalid. Its
 B response must follow every ack of each of its line operations. When a line
@@ -767,8 +768,9 @@ I/O port
      - No error, drained, memory holds the latest value of every line that
        no core holds dirty, and AMOs and I/O traffic both occurred.
 
-The atomic unit and the I/O bridge are not yet part of this build, so every
-test of these two sections is listed in ``dv/tests/known_failures.txt``.
+In this build every valid AMO is answered ``RSPO_ERROR``, so the atomic
+tests, ``top_io_reset`` and the mixed tests are listed in
+``dv/tests/known_failures.txt``. The other I/O tests pass.
 
 The random I/O traffic keeps at most one open burst per line, because the
 reference model matches a snoop to a waiting I/O operation by its line.
