@@ -841,7 +841,7 @@ module lhn_ref_model
       if (cand != null) begin
         start(cand);
         t = cand;
-      end else if (set_needs_victim(snp.line)) begin
+      end else if (set_needs_victim(snp.line) || walk_takes(snp.line)) begin
         t = start_bi(snp.line);
         if (t == null) return;
       end else begin
@@ -1000,7 +1000,7 @@ module lhn_ref_model
           take_inv(cand, snp);
           return;
         end
-        if (set_needs_victim(snp.line)) begin
+        if (set_needs_victim(snp.line) || walk_takes(snp.line)) begin
           t = start_bi(snp.line);
           if (t == null) return;
           if (!covers_inv(t, snp.dest))
