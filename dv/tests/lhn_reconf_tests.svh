@@ -902,3 +902,12 @@ task automatic run_reconf_test();
     default: ;
   endcase
 endtask
+
+// APB trace for debugging, with +apb_trace
+bit apb_trace_on;
+initial apb_trace_on = $test$plusargs("apb_trace");
+always @(posedge clk)
+  if (apb_trace_on)
+    $display("[%0d] apb psel %0d penable %0d pwrite %0d paddr %h pready %0d pslverr %0d rst_n %0d",
+             cyc, apb_hn_psel, apb_hn_penable, apb_hn_pwrite, apb_hn_paddr, hn_apb_pready,
+             hn_apb_pslverr, rst_n);
