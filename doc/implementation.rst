@@ -196,24 +196,74 @@ Continuous integration
 error when any other tool it needs is not on the path, and runs
 ``make ci JOBS=$(nproc)``.
 
-``make ci`` runs ``make lint`` and ``make elab`` and then three parts at the
-same time:
+``make ci`` makes every check a target of one make (``make -k -j JOBS
+ci-runs``), so all checks share one limit of ``JOBS`` jobs:
 
-* ``make protocol``, the rumur models, each run under its own time limit;
-* ``make mutants``, when ``MUTANTS=1`` is set (see below);
-* ``make test``.
+* ``make lint`` and ``make elab``;
+* every simulation build and every test;
+* every rumur model run;
+* every mutant and every formal run of a surviving mutant, unless
+  ``MUTANTS=0`` is given.
 
-``make test`` (``dv/run_tests.sh``) first compiles every build that its tests
-need, ``JOBS`` builds at a time, with the top-level build started first
-because most tests share it. The shared build takes ``JOBS`` compile jobs and
-each unit build two. A test never waits for a build in a run slot.
-The tests then run ``JOBS`` at a time. A test whose build failed is reported
-as failed without a run. Tests named in ``dv/tests/known_failures.txt`` run
-and are reported with their reason, but do not fail the run.
+Verilator finds the make jobserver and compiles its C++ within the same
+limit, so a build takes as many compile jobs as are free. Every target frees
+its job when it ends. Make starts every target that it can before it returns
+to those whose prerequisites were busy. The top-level build, its tests and the
+mutant whose test runs on that build are therefore made by a second make,
+which shares the job limit, so that the top-level tests start as soon as
+their build is done. The workload mix, hot-set and random tests start first
+among them. Beside it, targets start in this order:
 
-The logs are printed in the order protocol, mutants, tests, so the last line
-of the output reads ``N passed, N failed``. The run fails if any of the three
-parts fails.
+#. the model runs that must pass, the pipeline model first because its state
+   space is the largest;
+#. the model runs that must find a counterexample;
+#. the formal runs;
+#. the unit builds, then the other mutants, lint and elaboration;
+#. the unit tests, once every target above has started.
+
+A model run that must pass uses two threads (``PROTOCOL_THREADS``) but counts
+as one job. On two threads ``pipe_two_lines`` took 268 s of processor time in
+all, most of the 300 s that one thread would be allowed. A run that must find
+a counterexample uses one thread, so that the error it reports is always the
+same.
+
+Each test writes ``<test>.log`` and ``<test>.status`` into its build
+directory. A test passes when its log holds ``RESULT <test> PASS``. A test
+that runs past ``TEST_TIMEOUT`` (1800 s) fails. Tests named in
+``dv/tests/known_failures.txt`` run and are reported with their reason, but
+do not fail the run.
+
+When every target has ended, ``make ci`` prints the make log and then the
+results of the model runs, the formal runs, the mutants and the tests, so the
+last line of the output reads ``N passed, N failed``. The run fails if make
+reports an error (lint, elaboration or a build), or if any model run, formal
+run, mutant or test fails or left no result. A test whose build failed is
+counted as failed. ``make test``, ``make protocol``, ``make mutants`` and
+``make mutant-proofs`` run their own targets in the same way, each with its
+own limit of ``JOBS``.
+
+The C++ optimization of a build is chosen by how long its tests run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Builds
+     - C++ optimization
+     - Reason
+   * - ``top`` and ``trk`` (``SIM_OPT_BUILDS``)
+     - ``SIM_OPT``, ``-O1`` by default
+     - At ``-O0`` the top-level build takes 123 s of processor time instead
+       of 253 s, but ``top_mix_1`` runs 145 s instead of 28 s. The tracker
+       build takes 57 s instead of 121 s, but its seven tests take 120 s
+       instead of 24 s.
+   * - Every other unit build
+     - ``-O0``
+     - The compile takes about 15% to 65% less processor time (``ing_tb`` 54 s
+       instead of 157 s, ``shr_enc`` 63 s instead of 171 s), and every test
+       still runs in under two seconds.
+   * - Every mutant build
+     - ``-O0``
+     - Each mutant runs its test once, so the shorter compile always wins.
 
 Mutants
 -------

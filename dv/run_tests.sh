@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: dv/run_tests.sh build-dir test...
-# counts the results that make test-runs left beside each build; tests named in
-# dv/tests/known_failures.txt are run and reported but do not fail the run
+# counts the results that the test runs left beside each build. Tests named in
+# dv/tests/known_failures.txt are run and reported but do not fail the run.
 set -u
 build=$1
 shift

@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run.sh run table out-dir id
 #        dv/mutants/run.sh report table out-dir
-# run plants one row of the table alone in a copy of rtl/ and dv/ and runs the row's test;
-# report prints one line per row and the count
+# run plants one row of the table alone in a copy of rtl/ and dv/ and runs the row's test.
+# report prints one line per row and the count.
 set -u
 mode=$1
 table=$2
