@@ -67,6 +67,8 @@ module lhn_ingress
   localparam logic [EvictCountW-1:0] EvictCredits = EvictCountW'(EvictQueueDepth);
   localparam int unsigned CreditCore = 0;
   localparam int unsigned CreditEvict = 1;
+  localparam int unsigned WordOffW = 2;
+  localparam int unsigned DwordOffW = 3;
 
   // request class split
   logic                                         req_is_evict;
@@ -76,10 +78,12 @@ module lhn_ingress
   req_flit_t                                    core_head;
 
   // head decode and tracker headroom
-  logic                                         head_is_read;
+  logic                                         arrival_amo_legal;
+  logic                                         head_amo_legal;
+  logic                                         head_is_core_op;
   logic                                         head_is_refused;
   logic                                         head_core_refused;
-  logic                                         head_is_live_read;
+  logic                                         head_is_live;
   logic                                         blocked_valid_q;
   logic          [         SetW-1:0]            blocked_set_q;
   logic                                         head_blocked;
@@ -118,10 +122,8 @@ module lhn_ingress
   logic          [GrantBufDepth-1:0]            grant_buf_fill;
   logic          [GrantBufDepth-1:0]            grant_buf_match;
   logic                                         arrival_match;
-  logic          [GrantBufDepth-1:0]            grant_buf_unique_q;
-  logic          [GrantBufDepth-1:0][CoreW-1:0] grant_buf_src_q;
-  logic          [GrantBufDepth-1:0][ TxnW-1:0] grant_buf_txn_q;
-  logic          [GrantBufDepth-1:0][  LaW-1:0] grant_buf_line_q;
+  req_flit_t     [GrantBufDepth-1:0]            grant_buf_req_q;
+  logic          [         ReqW-1:0]            grant_buf_pick_bits;
 
   // refusals and grants
   logic                                         head_retry;
@@ -226,12 +228,26 @@ module lhn_ingress
     return NumCores'(1) << core;
   endfunction
 
+  // naturally aligned and a defined operation
+  function automatic logic amo_legal(input amo_op_e op, input amo_size_e size,
+                                     input logic [DwordOffW-1:0] offset);
+    logic aligned;
+    aligned = (size == AMO_SIZE_D) ? (offset == '0) : (offset[WordOffW-1:0] == '0);
+    return aligned && (op <= AMO_CAS);
+  endfunction
+
   // request class split
   assign req_is_evict = (mesh_hn_req_flit.op == REQ_EVICT) || (mesh_hn_req_flit.op == REQ_WRITEBACK);
   // A granted resend goes straight into the granted-request buffer, whose room its
-  // grant reserved, so it never waits behind new requests in the core queue.
+  // grant reserved, so it never waits behind new requests in the core queue. A granted
+  // atomic that fails the operand check goes to the core queue instead, where its error
+  // retires the grant.
+  assign arrival_amo_legal = amo_legal(
+      mesh_hn_req_flit.amo_op, mesh_hn_req_flit.amo_size, mesh_hn_req_flit.addr[DwordOffW-1:0]
+  );
   assign req_is_resend = mesh_hn_req_valid && !req_is_evict && mesh_hn_req_flit.granted &&
-      ((mesh_hn_req_flit.op == REQ_READ_SHARED) || (mesh_hn_req_flit.op == REQ_READ_UNIQUE));
+      ((mesh_hn_req_flit.op == REQ_READ_SHARED) || (mesh_hn_req_flit.op == REQ_READ_UNIQUE) ||
+       ((mesh_hn_req_flit.op == REQ_AMO) && arrival_amo_legal));
   assign core_queue_push = mesh_hn_req_valid && !req_is_evict && !req_is_resend;
   assign notice_arrive = mesh_hn_req_valid && req_is_evict;
 
@@ -375,12 +391,18 @@ module lhn_ingress
   assign answer_line = evq_line_q[answer_head.core];
 
   // head decode
-  // A request of a refused core is answered with an error, whatever its set or class room.
-  assign head_is_read = core_head_valid &&
-      ((core_head.op == REQ_READ_SHARED) || (core_head.op == REQ_READ_UNIQUE));
+  // A request of a refused core, and an atomic that is misaligned or undefined, is
+  // answered with an error, whatever its set or class room. A legal atomic is handled as
+  // a read.
+  assign head_amo_legal = amo_legal(
+      core_head.amo_op, core_head.amo_size, core_head.addr[DwordOffW-1:0]
+  );
+  assign head_is_core_op = core_head_valid &&
+      ((core_head.op == REQ_READ_SHARED) || (core_head.op == REQ_READ_UNIQUE) ||
+       ((core_head.op == REQ_AMO) && head_amo_legal));
   assign head_core_refused = ctrl_ing_refuse[core_head.src];
-  assign head_is_live_read = head_is_read && !head_core_refused;
-  assign head_is_refused = core_head_valid && (!head_is_read || head_core_refused);
+  assign head_is_live = head_is_core_op && !head_core_refused;
+  assign head_is_refused = core_head_valid && (!head_is_core_op || head_core_refused);
 
   // blocked set, registered as for the granted buffer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -413,7 +435,7 @@ module lhn_ingress
 
   // presentation, granted resends first
   assign present_buffer = grant_buf_valid;
-  assign present_head = !grant_buf_any && head_is_live_read && new_has_tracker && !head_blocked;
+  assign present_head = !grant_buf_any && head_is_live && new_has_tracker && !head_blocked;
   assign ing_trk_core_valid = present_buffer || present_head;
   assign ing_trk_core_req = present_buffer ? grant_buf_head : core_head;
   assign core_taken = ing_trk_core_valid && trk_ing_core_ready;
@@ -449,20 +471,17 @@ module lhn_ingress
   // entries at or above the pick
   assign grant_buf_below = grant_buf_pick - 1'b1;
 
+  // one-hot and-or pick
   always_comb begin
-    grant_buf_head = '0;
-    grant_buf_head.op = REQ_READ_SHARED;
+    grant_buf_pick_bits = '0;
     for (int index = 0; index < GrantBufDepth; index++) begin
-      if (grant_buf_pick[index]) begin
-        grant_buf_head.src = grant_buf_head.src | grant_buf_src_q[index];
-        grant_buf_head.txn = grant_buf_head.txn | grant_buf_txn_q[index];
-        grant_buf_head.addr[PaW-1:LineOffW] = grant_buf_head.addr[PaW-1:LineOffW] |
-            grant_buf_line_q[index];
-        if (grant_buf_unique_q[index]) begin
-          grant_buf_head.op = REQ_READ_UNIQUE;
-        end
-      end
+      grant_buf_pick_bits = grant_buf_pick_bits |
+          ({ReqW{grant_buf_pick[index]}} & grant_buf_req_q[index]);
     end
+  end
+
+  always_comb begin
+    grant_buf_head = grant_buf_pick_bits;
     grant_buf_head.granted = 1'b1;
   end
 
@@ -474,8 +493,8 @@ module lhn_ingress
     for (int index = 0; index < GrantBufDepth; index++) begin
       grant_buf_fill[index] = grant_buf_push && (grant_buf_append == GrantCountW'(index));
       grant_buf_match[index] = trk_ing_blocked_set_valid &&
-          (la_set(grant_buf_line_q[index]) == trk_ing_blocked_set);
-      grant_buf_refuse_now[index] = ctrl_ing_refuse[grant_buf_src_q[index]];
+          (la_set(grant_buf_req_q[index].addr[PaW-1:LineOffW]) == trk_ing_blocked_set);
+      grant_buf_refuse_now[index] = ctrl_ing_refuse[grant_buf_req_q[index].src];
     end
   end
 
@@ -486,15 +505,9 @@ module lhn_ingress
   always_ff @(posedge clk) begin
     for (int index = 0; index < GrantBufDepth; index++) begin
       if (grant_buf_fill[index]) begin
-        grant_buf_unique_q[index] <= (mesh_hn_req_flit.op == REQ_READ_UNIQUE);
-        grant_buf_src_q[index]    <= mesh_hn_req_flit.src;
-        grant_buf_txn_q[index]    <= mesh_hn_req_flit.txn;
-        grant_buf_line_q[index]   <= mesh_hn_req_flit.addr[PaW-1:LineOffW];
+        grant_buf_req_q[index] <= mesh_hn_req_flit;
       end else if (grant_buf_shift[index] && (index < GrantBufDepth - 1)) begin
-        grant_buf_unique_q[index] <= grant_buf_unique_q[index+1];
-        grant_buf_src_q[index]    <= grant_buf_src_q[index+1];
-        grant_buf_txn_q[index]    <= grant_buf_txn_q[index+1];
-        grant_buf_line_q[index]   <= grant_buf_line_q[index+1];
+        grant_buf_req_q[index] <= grant_buf_req_q[index+1];
       end
     end
   end
@@ -544,7 +557,7 @@ module lhn_ingress
 
   // refusals, a refused resend of the buffer ahead of the queue head
   assign buf_answer_go = buf_answer && core_rsp_allow && !grant_go;
-  assign head_retry = head_is_live_read && (!new_has_tracker || head_blocked);
+  assign head_retry = head_is_live && (!new_has_tracker || head_blocked);
   assign head_answer = head_retry || head_is_refused;
   assign head_answer_go = head_answer && core_rsp_allow && !grant_go && !buf_answer;
   assign retry_fire = head_answer_go && head_retry;

@@ -61,6 +61,8 @@ module lhn_ingress_chk
     input logic                                        rsp_push,
     input logic                                        rsp_push_ready,
     input logic          [       CoreW-1:0]            core_head_src,
+    input logic                                        core_head_valid,
+    input req_flit_t                                   core_head,
     input logic          [    NumCores-1:0][PendW-1:0] pending_q,
     input logic                                        retry_list_push,
     input logic          [       CoreW-1:0]            retry_list_push_core,
@@ -90,40 +92,59 @@ module lhn_ingress_chk
   } slot_e;
 
   // credits held by the mesh
-  logic          [ CoreHeldW-1:0]          core_held_q;
-  logic          [EvictHeldW-1:0]          evict_held_q;
-  logic                                    core_arrival;
-  logic                                    evict_arrival;
-  logic          [  NumCores-1:0]          listed_q;
+  logic          [    CoreHeldW-1:0]          core_held_q;
+  logic          [   EvictHeldW-1:0]          evict_held_q;
+  logic                                       core_arrival;
+  logic                                       evict_arrival;
+  logic          [     NumCores-1:0]          listed_q;
 
   // eviction queue shadow, kept from the ports alone
-  slot_e         [  NumCores-1:0]          slot_q;
-  logic          [  NumCores-1:0][LaW-1:0] slot_line_q;
-  logic          [  NumCores-1:0]          slot_wb_q;
-  notice_claim_t [  NumCores-1:0]          slot_claim_q;
-  logic                                    claim_fire;
-  logic                                    take_fire;
-  logic                                    answer_out;
-  logic          [     CoreW-1:0]          arrival_core;
-  logic          [     CoreW-1:0]          claim_core;
-  logic          [     CoreW-1:0]          take_core;
-  logic          [     CoreW-1:0]          answer_core;
-  logic          [  NumCores-1:0]          shadow_open;
-  logic          [  NumCores-1:0]          contents_bad;
-  logic          [  NumCores-1:0]          shadow_claimed;
+  slot_e         [     NumCores-1:0]          slot_q;
+  logic          [     NumCores-1:0][LaW-1:0] slot_line_q;
+  logic          [     NumCores-1:0]          slot_wb_q;
+  notice_claim_t [     NumCores-1:0]          slot_claim_q;
+  logic                                       claim_fire;
+  logic                                       take_fire;
+  logic                                       answer_out;
+  logic          [        CoreW-1:0]          arrival_core;
+  logic          [        CoreW-1:0]          claim_core;
+  logic          [        CoreW-1:0]          take_core;
+  logic          [        CoreW-1:0]          answer_core;
+  logic          [     NumCores-1:0]          shadow_open;
+  logic          [     NumCores-1:0]          contents_bad;
+  logic          [     NumCores-1:0]          shadow_claimed;
 
   // per-core requests and grants, kept from the ports and the response pushes
-  logic          [  NumCores-1:0][    7:0] req_in_q;
-  logic          [  NumCores-1:0][    7:0] grant_out_q;
-  logic          [  NumCores-1:0]          shadow_busy;
-  logic                                    core_issue;
-  logic                                    core_answer;
-  logic                                    grant_push;
-  int unsigned                             grants_total;
-  logic          [  NumCores-1:0]          pending_live;
-  logic          [  NumCores-1:0]          count_bad;
-  logic                                    shadow_query_q;
-  logic          [  NumCores-1:0]          refuse_seen_q;
+  logic          [     NumCores-1:0][    7:0] req_in_q;
+  logic          [     NumCores-1:0][    7:0] grant_out_q;
+  logic          [     NumCores-1:0]          shadow_busy;
+  logic                                       core_issue;
+  logic                                       core_answer;
+  logic                                       grant_push;
+  int unsigned                                grants_total;
+  logic          [     NumCores-1:0]          pending_live;
+  logic          [     NumCores-1:0]          count_bad;
+  logic                                       shadow_query_q;
+  logic          [     NumCores-1:0]          refuse_seen_q;
+
+  // granted-request buffer shadow, kept from the ports
+  req_flit_t     [GrantBufDepth-1:0]          shadow_req_q;
+  logic          [GrantBufDepth-1:0]          shadow_used_q;
+  logic                                       resend_arrival;
+  logic                                       resend_issue;
+  logic          [GrantBufDepth-1:0]          issue_hit;
+  logic          [GrantBufDepth-1:0]          answer_hit;
+  logic          [GrantBufDepth-1:0]          shadow_fill;
+  logic                                       head_amo_illegal;
+  logic          [  GrantCountW-1:0]          granted_queued_q;
+
+  // naturally aligned and a defined operation
+  function automatic logic amo_legal(input req_flit_t req);
+    logic aligned;
+    aligned = (req.amo_size == AMO_SIZE_D) ? (req.addr[2:0] == '0) : (req.addr[1:0] == '0);
+    return aligned && (req.amo_op inside {AMO_SWAP, AMO_ADD, AMO_XOR, AMO_AND, AMO_OR, AMO_MIN,
+                                          AMO_MAX, AMO_MINU, AMO_MAXU, AMO_CAS});
+  endfunction
 
   assign core_arrival = mesh_hn_req_valid && !req_is_evict;
   assign evict_arrival = mesh_hn_req_valid && req_is_evict;
@@ -234,6 +255,71 @@ module lhn_ingress_chk
     end
   end
 
+  // granted-request buffer shadow
+  // A granted read or legal atomic enters the buffer. It leaves when it issues, and must
+  // then match the flit it arrived with field for field, or when its error is pushed.
+  assign resend_arrival = core_arrival && mesh_hn_req_flit.granted &&
+      ((mesh_hn_req_flit.op == REQ_READ_SHARED) || (mesh_hn_req_flit.op == REQ_READ_UNIQUE) ||
+       ((mesh_hn_req_flit.op == REQ_AMO) && amo_legal(
+      mesh_hn_req_flit
+  )));
+  assign resend_issue = core_issue && ing_trk_core_req.granted;
+
+  always_comb begin
+    issue_hit   = '0;
+    answer_hit  = '0;
+    shadow_fill = '0;
+    for (int index = GrantBufDepth - 1; index >= 0; index--) begin
+      if (shadow_used_q[index] && (shadow_req_q[index] == ing_trk_core_req)) begin
+        issue_hit = GrantBufDepth'(1) << index;
+      end
+    end
+    for (int index = GrantBufDepth - 1; index >= 0; index--) begin
+      if (shadow_used_q[index] && (shadow_req_q[index].src == rsp_flit.dst) &&
+          (shadow_req_q[index].txn == rsp_flit.txn) &&
+          (shadow_req_q[index].addr[PaW-1:LineOffW] == rsp_flit.line)) begin
+        answer_hit = GrantBufDepth'(1) << index;
+      end
+    end
+    for (int index = GrantBufDepth - 1; index >= 0; index--) begin
+      if (!shadow_used_q[index]) begin
+        shadow_fill = GrantBufDepth'(1) << index;
+      end
+    end
+    if (!resend_arrival) begin
+      shadow_fill = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_used_q <= '0;
+      shadow_req_q  <= '0;
+    end else begin
+      for (int index = 0; index < GrantBufDepth; index++) begin
+        if (shadow_fill[index]) begin
+          shadow_used_q[index] <= 1'b1;
+          shadow_req_q[index]  <= mesh_hn_req_flit;
+        end else if ((resend_issue && issue_hit[index]) || (buf_answer_go && answer_hit[index])) begin
+          shadow_used_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // a granted request that fails the operand check waits in the core queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_queued_q <= '0;
+    end else begin
+      granted_queued_q <= granted_queued_q +
+          GrantCountW'(core_arrival && mesh_hn_req_flit.granted && !resend_arrival) -
+          GrantCountW'(core_queue_pop && core_head.granted);
+    end
+  end
+
+  assign head_amo_illegal = core_head_valid && (core_head.op == REQ_AMO) && !amo_legal(core_head);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_query_q <= 1'b0;
@@ -248,10 +334,11 @@ module lhn_ingress_chk
   held_matches_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) count_bad == '0);
 
-  // grants outstanding plus buffered resends are exactly the promises
+  // grants outstanding, buffered resends and granted requests in the core queue are
+  // exactly the promises
   promised_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(promised_q) == grants_total + 32'(grant_buf_count));
+    32'(promised_q) == grants_total + 32'(grant_buf_count) + 32'(granted_queued_q));
 
   grant_never_negative :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -280,6 +367,31 @@ module lhn_ingress_chk
 
   listed_covers_pending :
   assert property (@(posedge clk) disable iff (!rst_n) (pending_live & ~listed_q) == '0);
+
+  // granted resends and atomics
+  buffer_takes_resends :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_buf_push == resend_arrival);
+
+  buffer_matches_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(grant_buf_count) == 32'($countones(
+      shadow_used_q
+  )));
+
+  resend_leaves_as_it_came :
+  assert property (@(posedge clk) disable iff (!rst_n) resend_issue |-> issue_hit != '0);
+
+  buffer_refusal_names_resend :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_answer_go |-> answer_hit != '0);
+
+  issued_amo_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_issue && (ing_trk_core_req.op == REQ_AMO) |-> amo_legal(
+      ing_trk_core_req
+  ));
+
+  illegal_amo_is_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_answer_go && head_amo_illegal |-> rsp_flit.op == RSPO_ERROR);
 
   // link credits
   core_flit_has_credit :
@@ -488,6 +600,8 @@ bind lhn_ingress lhn_ingress_chk #(
     .rsp_push             (rsp_push),
     .rsp_push_ready       (rsp_push_ready),
     .core_head_src        (core_head.src),
+    .core_head_valid      (core_head_valid),
+    .core_head            (core_head),
     .pending_q            (pending_q),
     .retry_list_push      (retry_list_push),
     .retry_list_push_core (retry_list_push_core),

@@ -16,7 +16,8 @@ module tb_ing;
     TXN_RETRIED,
     TXN_GRANTED,
     TXN_RESENT,
-    TXN_REFUSED
+    TXN_REFUSED,
+    TXN_BAD_RESENT
   } txn_state_e;
 
   typedef enum int {
@@ -101,6 +102,9 @@ module tb_ing;
   int unsigned              load_pct;
   int unsigned              evict_pct;
   int unsigned              amo_pct;
+  int unsigned              amo_bad_pct;
+  int unsigned              bad_resend_permil;
+  int unsigned              need_amo;
   int unsigned              traffic_cycles;
   int unsigned              reset_at;
   int unsigned              no_retry;
@@ -126,6 +130,16 @@ module tb_ing;
   bit                       rsp_hist              [       2];
   longint                   query_since;
   int                       refused_new_count;
+
+  // atomics: issued new and from the buffer, retried, refused for their operands
+  int                       amo_new_count;
+  int                       amo_resend_count;
+  int                       amo_retry_count;
+  int                       amo_misaligned_count;
+  int                       amo_undefined_count;
+  int                       amo_refused_count;
+  int                       bad_resend_count;
+  int                       bad_resend_phase;
   int                       refused_resend_count;
   int                       dropped_count;
   int                       dropped_phase;
@@ -253,6 +267,40 @@ module tb_ing;
     return {line, LineOffW'(0)};
   endfunction
 
+  // naturally aligned for its size, with one of the ten defined operations
+  function automatic bit amo_aligned(req_flit_t req);
+    int unsigned bytes = (req.amo_size == AMO_SIZE_D) ? 8 : 4;
+    return (int'(req.addr[LineOffW-1:0]) % bytes) == 0;
+  endfunction
+
+  function automatic bit amo_defined(req_flit_t req);
+    return int'(req.amo_op) <= int'(AMO_CAS);
+  endfunction
+
+  function automatic bit amo_illegal(req_flit_t req);
+    return req.op == REQ_AMO && !(amo_aligned(req) && amo_defined(req));
+  endfunction
+
+  // an atomic of random size, operation and offset, some of them misaligned or undefined
+  function automatic req_flit_t random_amo(req_flit_t flit);
+    int unsigned bytes;
+    flit.op = REQ_AMO;
+    flit.amo_size = chance(50) ? AMO_SIZE_D : AMO_SIZE_W;
+    bytes = (flit.amo_size == AMO_SIZE_D) ? 8 : 4;
+    if (chance(amo_bad_pct)) begin
+      flit.amo_op = amo_op_e'(10 + ($urandom % 6));
+    end else begin
+      flit.amo_op = amo_op_e'($urandom % 10);
+    end
+    flit.addr[LineOffW-1:0] = LineOffW'(($urandom % (64 / bytes)) * bytes);
+    if (chance(amo_bad_pct)) begin
+      flit.addr[LineOffW-1:0] = flit.addr[LineOffW-1:0] + LineOffW'(1 + ($urandom % (bytes - 1)));
+    end
+    flit.amo_data = {$urandom, $urandom};
+    flit.amo_compare = {$urandom, $urandom};
+    return flit;
+  endfunction
+
   function automatic bit set_blocked(logic [PaW-1:0] addr, bit valid, logic [SetW-1:0] set);
     return valid && (la_set(addr[PaW-1:LineOffW]) == set);
   endfunction
@@ -349,6 +397,7 @@ module tb_ing;
     refused_count = 0;
     dropped_phase = 0;
     refused_resend_phase = 0;
+    bad_resend_phase = 0;
     busy_hist = '{1'b0, 1'b0};
     rsp_hist = '{1'b1, 1'b1};
     busy_low_seen = 0;
@@ -424,8 +473,16 @@ module tb_ing;
       int t = key % NumTxn;
       flit = txn_req[c][t];
       flit.granted = 1'b1;
-      txn_req[c][t] = flit;
       txn_state[c][t] = TXN_RESENT;
+      // A resend whose operands fail the check is refused at the queue head, and its grant
+      // is retired there.
+      if (($urandom % 1000) < bad_resend_permil) begin
+        flit = random_amo(flit);
+        flit.amo_op = amo_op_e'(int'(AMO_CAS) + 1);
+        txn_state[c][t] = TXN_BAD_RESENT;
+        new_queue.push_back(c * NumTxn + t);
+      end
+      txn_req[c][t]  = flit;
       txn_sent[c][t] = cycle;
       core_credits--;
       mesh_hn_req_valid = 1'b1;
@@ -456,12 +513,7 @@ module tb_ing;
       flit.granted = 1'b0;
       flit.addr = random_addr();
       if (!probe_armed && chance(amo_pct)) begin
-        flit.op = REQ_AMO;
-        flit.addr[5:0] = 6'($urandom & 32'h38);
-        flit.amo_op = AMO_ADD;
-        flit.amo_size = AMO_SIZE_D;
-        flit.amo_data = {$urandom, $urandom};
-        flit.amo_compare = {$urandom, $urandom};
+        flit = random_amo(flit);
       end else begin
         flit.op = chance(50) ? REQ_READ_SHARED : REQ_READ_UNIQUE;
       end
@@ -720,7 +772,9 @@ module tb_ing;
     if (new_queue.size() != 0) begin
       int c = new_queue[0] / NumTxn;
       int t = new_queue[0] % NumTxn;
-      if (txn_sent[c][t] < cycle && txn_req[c][t].op != REQ_AMO && set_blocked(
+      if (txn_sent[c][t] < cycle && !amo_illegal(
+              txn_req[c][t]
+          ) && set_blocked(
               txn_req[c][t].addr, block_prev_valid, block_prev_set
           )) begin
         blocked_head[c][t] = 1'b1;
@@ -760,8 +814,18 @@ module tb_ing;
       if (got != txn_req[c][t]) begin
         fail("issued request differs from the one sent");
       end
-      if (got.op != REQ_READ_SHARED && got.op != REQ_READ_UNIQUE) begin
-        fail("non-read request issued");
+      if (got.op != REQ_READ_SHARED && got.op != REQ_READ_UNIQUE && got.op != REQ_AMO) begin
+        fail("request other than a read or an atomic issued");
+      end
+      if (amo_illegal(got)) begin
+        fail("misaligned or undefined atomic issued");
+      end
+      if (got.op == REQ_AMO) begin
+        if (got.granted) begin
+          amo_resend_count++;
+        end else begin
+          amo_new_count++;
+        end
       end
       if (!got.granted && resends_waiting() != 0 && !block_prev_valid) begin
         fail($sformatf("new request issued ahead of %0d buffered resends", resends_waiting()));
@@ -805,8 +869,11 @@ module tb_ing;
           if (txn_state[c][t] != TXN_SENT) begin
             fail($sformatf("retry for core %0d txn %0d in state %s", c, t, txn_state[c][t].name()));
           end
+          if (amo_illegal(txn_req[c][t])) begin
+            fail("misaligned or undefined atomic retried");
+          end
           if (txn_req[c][t].op == REQ_AMO) begin
-            fail("amo retried");
+            amo_retry_count++;
           end
           if (rsp.line != txn_req[c][t].addr[PaW-1:LineOffW]) begin
             fail("retry line wrong");
@@ -857,10 +924,12 @@ module tb_ing;
           promised++;
         end
         RSPO_ERROR: begin
-          if (!((txn_state[c][t] == TXN_SENT && (txn_req[c][t].op == REQ_AMO || refused[c])) ||
-                (txn_state[c][t] == TXN_REFUSED))) begin
+          if (!((txn_state[c][t] == TXN_SENT && (amo_illegal(
+                  txn_req[c][t]
+              ) || refused[c])) || (txn_state[c][t] == TXN_REFUSED) ||
+                  (txn_state[c][t] == TXN_BAD_RESENT))) begin
             fail($sformatf(
-                 "error response to core %0d txn %0d in state %s, not an amo or refused",
+                 "error response to core %0d txn %0d in state %s, not a bad atomic or refused",
                  c,
                  t,
                  txn_state[c][t].name()
@@ -873,10 +942,24 @@ module tb_ing;
             promised--;
             refused_resend_count++;
             refused_resend_phase++;
+          end else if (txn_state[c][t] == TXN_BAD_RESENT) begin
+            leave_new_queue(c, t);
+            promised--;
+            bad_resend_count++;
+            bad_resend_phase++;
           end else begin
             leave_new_queue(c, t);
-            if (txn_req[c][t].op != REQ_AMO) begin
+            if (!amo_aligned(txn_req[c][t]) && txn_req[c][t].op == REQ_AMO) begin
+              amo_misaligned_count++;
+            end
+            if (!amo_defined(txn_req[c][t]) && txn_req[c][t].op == REQ_AMO) begin
+              amo_undefined_count++;
+            end
+            if (!amo_illegal(txn_req[c][t])) begin
               refused_new_count++;
+              if (txn_req[c][t].op == REQ_AMO) begin
+                amo_refused_count++;
+              end
             end
           end
           txn_state[c][t] = TXN_IDLE;
@@ -1108,6 +1191,9 @@ module tb_ing;
     load_pct = arg_or("load=%d", 90);
     evict_pct = arg_or("evict=%d", 30);
     amo_pct = arg_or("amo=%d", 5);
+    amo_bad_pct = arg_or("amo_bad=%d", 15);
+    bad_resend_permil = arg_or("bad_resend=%d", 0);
+    need_amo = arg_or("need_amo=%d", 0);
     traffic_cycles = arg_or("cycles=%d", 20000);
     reset_at = arg_or("reset_at=%d", 0);
     no_retry = arg_or("no_retry=%d", 0);
@@ -1125,6 +1211,13 @@ module tb_ing;
     need_refused = arg_or("need_refused=%d", 0);
     leave_hold = arg_or("leave_hold=%d", 200);
     refused_new_count = 0;
+    amo_new_count = 0;
+    amo_resend_count = 0;
+    amo_retry_count = 0;
+    amo_misaligned_count = 0;
+    amo_undefined_count = 0;
+    amo_refused_count = 0;
+    bad_resend_count = 0;
     refused_resend_count = 0;
     dropped_count = 0;
     join_count = 0;
@@ -1193,14 +1286,15 @@ module tb_ing;
       fail("cores still waiting for a credit grant");
     end
     if (retry_count != grant_count + dropped_phase ||
-        grant_count != resend_count + refused_resend_phase) begin
+        grant_count != resend_count + refused_resend_phase + bad_resend_phase) begin
       fail($sformatf(
-           "retries %0d (%0d dropped), grants %0d, resends issued %0d (%0d refused)",
+           "retries %0d (%0d dropped), grants %0d, resends issued %0d (%0d refused, %0d bad)",
            retry_count,
            dropped_phase,
            grant_count,
            resend_count,
-           refused_resend_phase
+           refused_resend_phase,
+           bad_resend_phase
            ));
     end
     if (claim_count != answer_count + claims_lost) begin
@@ -1225,6 +1319,18 @@ module tb_ing;
         name, blocked_retry_count, pass_count);
     $display("%s: %0d new and %0d granted requests refused, %0d retries dropped, %0d joins", name,
              refused_new_count, refused_resend_count, dropped_count, join_count);
+    $display(
+        "%s: atomics %0d issued new, %0d from the buffer, %0d retried, %0d misaligned, %0d undefined, %0d refused with their core, %0d bad resends",
+        name, amo_new_count, amo_resend_count, amo_retry_count, amo_misaligned_count,
+        amo_undefined_count, amo_refused_count, bad_resend_count);
+    if (need_amo != 0 && (amo_new_count < int'(need_amo) || amo_resend_count < int'(need_amo) ||
+                          amo_retry_count < int'(need_amo) ||
+                          amo_misaligned_count < int'(need_amo) ||
+                          amo_undefined_count < int'(need_amo) ||
+                          (bad_resend_permil != 0 && bad_resend_count == 0) ||
+                          (leave_permil != 0 && amo_refused_count == 0))) begin
+      fail($sformatf("atomic coverage short of %0d", need_amo));
+    end
     if (need_refused != 0 && (refused_new_count < int'(need_refused) ||
                               refused_resend_count == 0 || dropped_count == 0 || join_count < 2)) begin
       fail($sformatf("refusal coverage short of %0d", need_refused));

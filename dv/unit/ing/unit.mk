@@ -65,7 +65,7 @@ TESTS += ing_blocked_head
 ing_blocked_head_TOP := tb_ing
 ing_blocked_head_BUILD := ing_tb
 ing_blocked_head_FILES := $(ING_FILES)
-ing_blocked_head_ARGS := +name=ing_blocked_head +seed=9 +trackers=24 +accept=80 +release=20 \
+ing_blocked_head_ARGS := +name=ing_blocked_head +seed=19 +trackers=24 +accept=80 +release=20 \
 	+hot_sets=4 +block=30 +block_len=12 +cycles=20000 +need_blocked_retry=500 +need_pass=50
 
 # random lines with short blocks beside every other stimulus, reset in mid-traffic
@@ -96,5 +96,24 @@ TESTS += ing_leave_reset
 ing_leave_reset_TOP := tb_ing
 ing_leave_reset_BUILD := ing_tb
 ing_leave_reset_FILES := $(ING_FILES)
-ing_leave_reset_ARGS := +name=ing_leave_reset +seed=12 +trackers=12 +load=60 +rsp_ready=95 \
+ing_leave_reset_ARGS := +name=ing_leave_reset +seed=22 +trackers=12 +load=60 +rsp_ready=95 \
 	+accept=70 +release=20 +leave=10 +cycles=20000 +reset_at=9000 +need_refused=40
+
+# atomics of every size, operation and offset, a fifth of them misaligned or undefined, on
+# few trackers so that legal ones are retried and wait in the granted buffer, with a few
+# granted resends whose operands fail the check
+TESTS += ing_amo
+ing_amo_TOP := tb_ing
+ing_amo_BUILD := ing_tb
+ing_amo_FILES := $(ING_FILES)
+ing_amo_ARGS := +name=ing_amo +seed=13 +trackers=10 +accept=60 +release=25 +amo=40 \
+	+amo_bad=12 +bad_resend=20 +hot_sets=4 +block=20 +block_len=8 +cycles=20000 \
+	+need_amo=100
+
+# atomics beside cores refused and joined again, with a reset in mid-traffic
+TESTS += ing_amo_leave
+ing_amo_leave_TOP := tb_ing
+ing_amo_leave_BUILD := ing_tb
+ing_amo_leave_FILES := $(ING_FILES)
+ing_amo_leave_ARGS := +name=ing_amo_leave +seed=14 +trackers=10 +accept=60 +release=25 +amo=30 \
+	+amo_bad=10 +bad_resend=10 +leave=8 +cycles=24000 +reset_at=12000 +need_amo=40
