@@ -602,8 +602,26 @@ free trackers do not exceed the buffered resends or when its set is blocked.
 not yet issued to a tracker are fewer than ``GrantBufDepth``, so every resend
 finds a buffer entry. The retry list holds each waiting core
 once, with a count of its retried requests, and a core that still has retried
-requests after a grant goes back to the tail. An AMO request is answered with
-``RSPO_ERROR`` until the atomic unit is built.
+requests after a grant goes back to the tail.
+
+An AMO is checked at the core queue head. One whose ``addr`` is not a multiple
+of its size, or whose ``amo_op`` is above ``AMO_CAS``, is answered with
+``RSPO_ERROR`` and leaves the queue without a tracker, a retry or a grant. A
+legal AMO is presented, retried and granted exactly as a ReadShared or
+ReadUnique is, within the same core-class headroom. The tracker unit passes the
+presented flit to the atomic unit in the allocation cycle
+(``trk_amo_alloc_req``), so every presented AMO carries its operands.
+
+Each granted-request buffer entry therefore keeps the whole request flit, the
+operands of an AMO included (``amo_op``, ``amo_size``, the line offset,
+``amo_data`` and ``amo_compare``). The 16 entries of 195 bits are 3,120 bits
+of flops, below the size at which an array goes into a RAM wrapper. The
+presented entry is selected with its one-hot pick and an AND-OR over the
+entries, so the pick path does not grow with the entry width. A granted AMO
+resend that fails the check does not enter the buffer. It enters the core
+queue instead and is answered with ``RSPO_ERROR`` at the head, which retires
+its grant as for a refused core. A well-behaved core never sends one, because
+only a legal AMO is retried.
 
 Blocked sets
 ~~~~~~~~~~~~
@@ -634,7 +652,8 @@ no longer blocked. Without this rule a head of the blocked set would hold every
 new request behind it for the whole block. The tracker unit must still refuse
 a head of its blocked set in the first cycle of a block. A head that waits
 for the response path while its set is blocked can be presented once the block
-ends. An AMO head is answered with ``RSPO_ERROR`` whatever its set.
+ends. A legal AMO of the blocked set is retried in the same way, and a
+misaligned or undefined AMO is answered with ``RSPO_ERROR`` whatever its set.
 
 A staged re-issue goes as soon as no operation of its set is between D1 and
 D4, and no new operation of its set can enter meanwhile, so a resend waits for
@@ -1390,6 +1409,10 @@ Atomic unit
 operands in an operand table of one row per tracker (``lhn_ram_1r1w``, 96 rows
 of 148 bits), written when the tracker is allocated
 (``trk_amo_alloc_valid``), because the trackers do not keep the request flit.
+Only legal atomics reach it. The ingress answers a misaligned or undefined
+AMO with ``RSPO_ERROR`` at the core queue head, and a granted resend reaches
+the tracker unit from the granted-request buffer with the operands it arrived
+with.
 The old line arrives on ``mem_amo_rdat_*``, two beats keyed by the tracker
 number, either read from memory or fetched from the tracker's slot. The unit
 accepts one beat per cycle and never refuses one, so atomics to different
@@ -1430,8 +1453,9 @@ The trackers sequence atomics and I/O operations in ``lhn_trk_home``, which
 keeps one phase per tracker and uses the write and read registers of
 ``lhn_trk_state`` for their memory writes and deferred reads. Acks, broadcasts,
 notices, the beats of captured data and completion are handled as for every
-other transaction. An atomic is allocated in the core class and moves its lock
-to a completion entry, which waits for the requester's CompAck. An I/O
+other transaction. An atomic comes from the ingress like a read, is allocated
+in the core class within the core quota and moves its lock to a completion
+entry, which waits for the requester's CompAck. An I/O
 operation comes from ``io_trk_req`` and is allocated in the I/O class when an
 I/O-class tracker is free within the I/O quota and the reserves of the other
 classes. It takes turns with new core requests in the issue cycle, and the
