@@ -245,6 +245,13 @@ I/O port
        read line operation returns all or none of the bytes of a write line
        operation.
      - Built
+   * - I/O read and a later core request to the same line
+     - The I/O read holds the line lock until its data has been read from
+       memory, or from the owner's copy, into the bridge. The core request is
+       ordered after it, and may be served and complete before the read data
+       leaves the I/O port. The order of the R beats at the port against the
+       core's completion is free.
+     - Built
 
 Memory port
 ~~~~~~~~~~~
