@@ -693,6 +693,11 @@ module lhn_ref_model
     moved = 1'b0;
     if (!(t.kind == TK_AMO && t.amo_error) && !t.absorbed) begin
       other = active_on(t.line);
+      if (other != null && !other.tentative) begin
+        absorb_unanswered(other);
+        try_finish(other);
+        other = active_on(t.line);
+      end
       if (other != null) begin
         if (other.tentative && other.ar_seen) begin
           data = other.exp_data;
@@ -985,14 +990,16 @@ module lhn_ref_model
           take_inv(t, snp);
           return;
         end
+        // a core request's SnpInv names its requester, so one naming another core (an I/O
+        // operation names core 0 txn 0) cannot start it
         cand = null;
         foreach (pend[i]) begin
           if (pend[i].line != snp.line || (pend[i].kind != TK_RS && pend[i].kind != TK_RU))
             continue;
+          if (pend[i].core != int'(snp.req_core) || pend[i].txn != snp.req_txn) continue;
           predict(pend[i]);
           if (!covers_inv(pend[i], snp.dest)) continue;
-          if (cand == null || (pend[i].core == int'(snp.req_core) && pend[i].txn == snp.req_txn))
-            cand = pend[i];
+          if (cand == null) cand = pend[i];
         end
         if (cand == null) cand = pending_match(snp);
         if (cand != null) begin
@@ -1057,6 +1064,27 @@ module lhn_ref_model
     n.absorber = h;
   endfunction
 
+  // the home may lower a counted broadcast's acks for an Evict of a counted sharer before its
+  // answer leaves, and the order of that answer and the transaction's outputs is free, so a
+  // waiting Evict is absorbed once an output shows the count complete
+  function automatic void absorb_unanswered(ref_txn t);
+    if (t == null || t.bc_form != BC_COUNTED || !t.bc_seen) return;
+    foreach (pend[i]) begin
+      if (t.counted_left == 0) return;
+      if (pend[i].line != t.line || pend[i].kind != TK_EVICT || pend[i].started ||
+          pend[i].absorb_kind != ABS_NONE)
+        continue;
+      if (pend[i].core == t.core || pend[i].core == t.bc_owner || !t.bc_dest[pend[i].core] ||
+          t.bc_acked[pend[i].core])
+        continue;
+      pend[i].absorb_kind = ABS_COUNTED;
+      pend[i].absorbed = 1'b1;
+      pend[i].absorber = t;
+      t.counted_left--;
+      t.absorbed_count++;
+    end
+  endfunction
+
   function automatic void on_rspo(rspo_flit_t rsp, bit injected);
     ref_txn t;
     int dst;
@@ -1105,6 +1133,7 @@ module lhn_ref_model
           return;
         end
         t.tentative = 1'b0;
+        absorb_unanswered(t);
         if (!t.exp_comp || t.comp_seen) fail($sformatf("%s: unexpected Comp", t.name()));
         else if (!t.acks_in())
           fail($sformatf("%s: Comp before every ack, waiting for%s", t.name(), t.waiting()));
@@ -1131,6 +1160,7 @@ module lhn_ref_model
                  t.exp_state.name(),
                  rsp.state.name()
                  ));
+          absorb_unanswered(t);
           if (!t.acks_in())
             fail($sformatf("%s: Grant before every ack, waiting for%s", t.name(), t.waiting()));
         end
@@ -1316,6 +1346,7 @@ module lhn_ref_model
         fail($sformatf("%s: memory read although core %0d sent its data", t.name(), t.data_core));
       if (t.ar_optional && !t.mem_defer && (t.home_left != 0 || (t.ack_wait & t.home_sent) != 0))
         fail($sformatf("%s: memory read before the owner's snoop ack", t.name()));
+      if (t.mem_defer) absorb_unanswered(t);
       if (t.mem_defer && !t.defer_done())
         fail($sformatf("%s: deferred memory read issued while waiting for%s", t.name(), t.waiting()));
     end else begin
@@ -1753,6 +1784,7 @@ module lhn_ref_model
     foreach (write_due[i]) begin
       t = write_due[i].txn;
       if (write_due[i].line != line || t == null) continue;
+      absorb_unanswered(t);
       if (t.kind == TK_AMO) begin
         if (!t.data_ready() || !t.acks_in() || t.tentative) continue;
         amo_compute(t);
@@ -1861,6 +1893,7 @@ module lhn_ref_model
       fail($sformatf("%s: unexpected AMO result", t.name()));
       return;
     end
+    absorb_unanswered(t);
     if (!t.acks_in())
       fail($sformatf("%s: AMO result before every ack, waiting for%s", t.name(), t.waiting()));
     if (!t.data_ready() || (t.exp_ar && !t.ar_seen))
