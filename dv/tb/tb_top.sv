@@ -610,6 +610,7 @@ module tb_top;
   `include "tests/lhn_reconf_tests.svh"
   `include "tests/lhn_load_tests.svh"
   `include "tests/lhn_ecc_tests.svh"
+  `include "tests/lhn_walk_tests.svh"
 
   // atomic and I/O tests, dispatched apart from the other top tests
   `include "tests/lhn_amo_tests.svh"

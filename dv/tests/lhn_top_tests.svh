@@ -333,4 +333,3 @@ endtask
 `include "tests/lhn_counted_tests.svh"
 `include "tests/lhn_mix_tests.svh"
 `include "tests/lhn_hot_set_tests.svh"
-`include "tests/lhn_walk_tests.svh"

@@ -1,8 +1,4 @@
-// way-retirement sweep and leave scan under random traffic
-//
-// The control block is not in this testbench's build yet, so the tests retire ways and start
-// walks by forcing the retired-way mask and the engine's walk command port by hierarchical
-// reference. The APB-driven tests of the register chapter replace this once it is merged.
+// way-retirement sweep and leave scan under random traffic, started through the APB port
 
 localparam line_t WalkBase = 42'h3_0000;
 localparam int unsigned WalkLines = 1024;
@@ -16,10 +12,6 @@ int unsigned walk_claims;
 int unsigned walk_queues;
 int unsigned walk_passes;
 bit walk_hot_on;
-
-// forced values live in the module, because a force must not name an automatic variable
-walk_cmd_t walk_force_cmd;
-logic [DirWays-1:0] walk_force_retired;
 
 // a few lines kept busy by their own cores, so that their entries are held when swept
 function automatic line_t walk_hot_line(int index);
@@ -53,18 +45,6 @@ always @(posedge clk) begin
     if (u_dut.u_dir_pipe.dir_bi_walk_valid_d5) walk_passes++;
   end
 end
-
-// the command is forced and released between clock edges, so that no edge sees half of it
-task automatic walk_start(walk_cmd_t cmd);
-  @(negedge clk);
-  while (!u_dut.bi_ctrl_walk_ready) @(negedge clk);
-  walk_force_cmd = cmd;
-  force u_dut.u_bi_engine.ctrl_bi_walk = walk_force_cmd;
-  force u_dut.u_bi_engine.ctrl_bi_walk_valid = 1'b1;
-  @(negedge clk);
-  release u_dut.u_bi_engine.ctrl_bi_walk_valid;
-  release u_dut.u_bi_engine.ctrl_bi_walk;
-endtask
 
 // valid entries of the retired ways, read from the directory RAM
 function automatic int walk_left_in(logic [DirWays-1:0] retired);
@@ -117,7 +97,7 @@ task automatic test_walk_sweep();
   real quiet_rate;
   real sweep_rate;
   bit changed;
-  walk_cmd_t cmd;
+  logic [ApbDataW-1:0] status;
   logic [DirWays-1:0] retired;
   logic [DirWays-1:0] retired_later;
   logic [DirWays-1:0] hot_ways;
@@ -151,25 +131,16 @@ task automatic test_walk_sweep();
   end
   if (hot_ways == '0) tb_error("walk_sweep: no busy line has an entry");
   $display("walk_sweep: retired ways %h, later %h", retired, retired_later);
-  walk_force_retired = retired;
-  force u_dut.ctrl_dir_retired_ways = walk_force_retired;
-  @(posedge clk);
   left_before = walk_left_in(retired);
-  cmd = '0;
-  cmd.kind = WALK_SWEEP;
-  walk_start(cmd);
-  if (u_dut.u_bi_engine.u_walk.kind_q != cmd.kind || u_dut.u_bi_engine.u_walk.core_q != cmd.core ||
-      u_dut.ctrl_dir_retired_ways != walk_force_retired)
-    tb_error($sformatf("walk: the engine runs kind %0d core %0d with retired ways %h",
-                       u_dut.u_bi_engine.u_walk.kind_q, u_dut.u_bi_engine.u_walk.core_q,
-                       u_dut.ctrl_dir_retired_ways));
+  write_reg(WAY_RETIRE, ApbDataW'(retired), "walk_sweep: retire");
   start = cyc;
   done_start = sum(core_done);
   sweep_worst = 0;
   changed = 1'b0;
   limit = 200000;
-  while (!u_dut.bi_ctrl_walk_done) begin
-    @(posedge clk);
+  forever begin
+    read_reg(WAY_STS, status);
+    if (status[1:0] == 2'b01) break;
     if (cyc - start > longint'(limit)) begin
       tb_error("walk_sweep: the sweep did not finish");
       break;
@@ -177,18 +148,15 @@ task automatic test_walk_sweep();
 
     // one way is taken back into use halfway, and later sets leave it alone
     if (!changed && walk_passes > DirSets / 2) begin
-      walk_force_retired = retired_later;
-      force u_dut.ctrl_dir_retired_ways = walk_force_retired;
+      write_reg(WAY_RETIRE, ApbDataW'(retired_later), "walk_sweep: re-enable during the sweep");
       changed = 1'b1;
     end
-    if ((cyc - start) % 64 == 0) begin
-      age = 0;
-      for (int c = 0; c < NumCores; c++) begin
-        foreach (core_h[c].pend[line])
-          if (cyc - core_h[c].pend[line].issued > age) age = cyc - core_h[c].pend[line].issued;
-      end
-      if (age > sweep_worst) sweep_worst = age;
+    age = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      foreach (core_h[c].pend[line])
+        if (cyc - core_h[c].pend[line].issued > age) age = cyc - core_h[c].pend[line].issued;
     end
+    if (age > sweep_worst) sweep_worst = age;
   end
   sweep_cycles = cyc - start;
   sweep_rate = 1000.0 * real'(sum(core_done) - done_start) / real'(sweep_cycles);
@@ -223,7 +191,7 @@ task automatic test_walk_sweep();
   left_after = walk_left_in(retired_later);
   if (left_after != 0)
     tb_error($sformatf("walk_sweep: %0d entries allocated in retired ways", left_after));
-  release u_dut.ctrl_dir_retired_ways;
+  if (!changed) tb_error("walk_sweep: no way was re-enabled during the sweep");
   finish_test(40000);
 endtask
 
@@ -250,16 +218,17 @@ function automatic int walk_naming(logic [CoreW-1:0] core);
   return n;
 endfunction
 
-// a scan of a core that still holds lines, while the other cores keep working on them
+// a leave scan while the other cores keep working on the lines the leaving core held; the
+// core is flushed first, as software must, so no entry may name it when the scan starts
 task automatic test_walk_scan();
   int unsigned rate;
   int unsigned window;
   int scan_core;
   int named_before;
   int named_after;
-  int waited;
+  int passes_before;
   longint start;
-  walk_cmd_t cmd;
+  logic [ApbDataW-1:0] status;
   if (!$value$plusargs("rate=%d", rate)) rate = 5;
   if (!$value$plusargs("window=%d", window)) window = 20000;
   scan_core = 5;
@@ -271,47 +240,36 @@ task automatic test_walk_scan();
   walk_hot_on = 1'b1;
   repeat (window) @(posedge clk);
 
-  // the scanned core stops issuing and keeps its lines
-  core_cfg[scan_core].random_on = 1'b0;
-  waited = 0;
-  while (core_h[scan_core].pend.num() != 0 || core_h[scan_core].evb.num() != 0) begin
-    @(posedge clk);
-    waited++;
-    if (waited > 20000) begin
-      tb_error("walk_scan: the scanned core did not go quiet");
-      break;
-    end
-  end
+  // the leaving core stops issuing and gives up every line
+  flush_core(scan_core);
   named_before = walk_naming(CoreW'(scan_core));
-  walk_force_retired = '0;
-  cmd = '0;
-  cmd.kind = WALK_SCAN;
-  cmd.core = CoreW'(scan_core);
-  walk_start(cmd);
-  if (u_dut.u_bi_engine.u_walk.kind_q != cmd.kind || u_dut.u_bi_engine.u_walk.core_q != cmd.core ||
-      u_dut.ctrl_dir_retired_ways != walk_force_retired)
-    tb_error($sformatf("walk: the engine runs kind %0d core %0d with retired ways %h",
-                       u_dut.u_bi_engine.u_walk.kind_q, u_dut.u_bi_engine.u_walk.core_q,
-                       u_dut.ctrl_dir_retired_ways));
+  if (named_before != 0)
+    tb_error($sformatf("walk_scan: %0d entries name core %0d after its flush", named_before,
+                       scan_core));
+  passes_before = walk_passes;
+  write_reg(DOMAIN_CTL, {24'd0, OP_LEAVE, 6'(scan_core)}, "walk_scan: leave");
   start = cyc;
-  while (!u_dut.bi_ctrl_walk_done) begin
-    @(posedge clk);
+  forever begin
+    read_reg(DOMAIN_STS, status);
+    if (status[1:0] == 2'b01) break;
     if (cyc - start > 200000) begin
-      tb_error("walk_scan: the scan did not finish");
+      tb_error("walk_scan: the leave did not finish");
       break;
     end
   end
+  core_h[scan_core].no_snoop = 1'b1;
+  core_h[scan_core].refuse_ok = 1'b1;
   named_after = walk_naming(CoreW'(scan_core));
-  $display("walk_scan: core %0d named by %0d entries before, %0d after, %0d passes in %0d cycles",
-           scan_core, named_before, named_after, walk_passes, cyc - start);
-  $display("walk_scan: %0d back-invalidations claimed, %0d queued behind a held line",
-           walk_claims, walk_queues);
-  if (named_before == 0) tb_error("walk_scan: no entry named the core");
+  $display("walk_scan: core %0d named by %0d entries after the leave, %0d passes in %0d cycles",
+           scan_core, named_after, walk_passes - passes_before, cyc - start);
   if (named_after != 0)
     tb_error($sformatf("walk_scan: %0d entries still name core %0d", named_after, scan_core));
-  if (walk_passes < DirSets) tb_error("walk_scan: fewer passes than sets");
+  if (walk_passes - passes_before < DirSets) tb_error("walk_scan: fewer passes than sets");
   repeat (window / 4) @(posedge clk);
   walk_hot_on = 1'b0;
+  stop_random();
+  wait_quiet(40000);
+  expect_refused(scan_core, {WalkBase, 6'd0});
   finish_test(40000);
 endtask
 

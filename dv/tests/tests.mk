@@ -111,8 +111,7 @@ endef
 $(eval $(call top_hot_set,1,))
 $(eval $(call top_hot_set,2,_2))
 
-# way-retirement sweep and leave scan under random traffic, started through the engine's command
-# port
+# way-retirement sweep and leave scan under random traffic, started through the APB port
 $(BUILD)/sim/top/sim: dv/tests/lhn_walk_tests.svh
 
 TESTS += top_walk_sweep
