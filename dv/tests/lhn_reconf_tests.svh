@@ -787,6 +787,7 @@ task automatic test_reconf_reset_sweep();
     apb.expect_rd(WAY_RETIRE, '1, 32'h0, 1'b0, "first cycle after reset");
     core[3].rd_shared(addr);
   join
+  expect_state(3, ST_E, core[3].state_of(addr), "first request after reset");
   apb.expect_rd(WAY_STS, '1, SWEPT, 1'b0, "after reset");
   check_reset_values("after reset in a sweep");
 
@@ -798,7 +799,6 @@ task automatic test_reconf_reset_sweep();
   wait_done(WAY_STS, PollLong, "sweep after the directory clear");
   expect_ways_empty(16'h0002, "sweep after the directory clear");
   write_reg(WAY_RETIRE, 32'h0, "way 1 returned");
-  expect_state(3, ST_E, core[3].state_of(addr), "first request after reset");
   random_setup(line_t'(42'h0C_0000), 256, 6);
   repeat (3000) @(posedge clk);
   finish_test(40000);
