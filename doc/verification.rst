@@ -228,6 +228,21 @@ expected acks by one, so the prediction differs only when that notice takes
 the count to zero, which the model then reports as a mismatch of the
 broadcast.
 
+The home may count an absorbed Evict before its answer leaves, and the order
+of that answer and the transaction's Comp, Grant, result, memory read or
+memory write is free. When one of these outputs, or the start of the next
+transaction on the line, finds counted acks still owed, the model therefore
+takes as absorbed every Evict of the line that has reached the home
+unanswered from a core in the broadcast mask that has not acked and is
+neither the requester nor the owner. Its answer is then expected as
+``RSPO_EVICT_ACK`` at any later time.
+
+A named SnpInv of a ReadShared or ReadUnique carries its requester in
+``req_core`` and ``req_txn``, so a SnpInv that no active transaction explains
+starts a waiting core request only if the flit names it. Otherwise it starts
+a waiting AMO or I/O line operation (I/O snoops name core 0 with
+transaction 0), or a back-invalidation.
+
 AMOs and I/O line operations are predicted from the home actions for these
 operations. A misaligned AMO or one with an undefined ``amo_op`` must be
 answered ``RSPO_ERROR`` and changes nothing. Any other AMO invalidates every
@@ -458,8 +473,12 @@ that a test makes on top of these.
 
 A test that fails and is not yet expected to pass is listed with its reason in
 ``dv/tests/known_failures.txt``. It still runs, but does not fail the suite.
-In the run of every top-level test on this build, every test passed except
-the two hot-set seeds, which are listed there with their first failure.
+On the current build the list holds the atomic tests and the mixed AMO and
+I/O tests (every valid AMO is refused), the reconfiguration, walk, load and
+directory error tests that stop on the control block, the sweep or error
+injection, and ``top_mix_1`` and the two hot-set seeds, each with its first
+failure. Tests listed as not rerun keep their place until a run on the
+current build decides them.
 
 Ordering races
 ~~~~~~~~~~~~~~
@@ -770,7 +789,7 @@ I/O port
 
 In this build every valid AMO is answered ``RSPO_ERROR``, so the atomic
 tests, ``top_io_reset`` and the mixed tests are listed in
-``dv/tests/known_failures.txt``. The other I/O tests pass.
+``dv/tests/known_failures.txt``. The other I/O tests are not listed.
 
 The random I/O traffic keeps at most one open burst per line, because the
 reference model matches a snoop to a waiting I/O operation by its line.
@@ -997,6 +1016,24 @@ of ``DOMAIN_MASK_LO``, ``DOMAIN_MASK_HI``, ``WAY_RETIRE``, ``TRK_QUOTA`` and
      -
      - The second retire and the join are refused, both operations finish,
        way 2 is empty, the set keeps 15 entries and core 37 is refused.
+   * - ``top_walk_sweep``
+     - Random traffic of 56 cores on 1,024 lines, with cores 56 to 63 keeping
+       four lines busy. Ways 0 to 7 and the ways of the busy lines are retired
+       through ``WAY_RETIRE`` after 40,000 cycles, the last 20,000 of which
+       give the undisturbed rate, and one of ways 0 to 7 is re-enabled once
+       the sweep has passed half the sets.
+     - L7
+     - ``SWEPT`` within 200,000 cycles, no valid entry left in a retired way
+       then or after more traffic, held entries queued and free ones claimed,
+       and the request rate during the sweep at least 80% of the rate before
+       it with no wait over 2,000 cycles.
+   * - ``top_walk_scan``
+     - The same traffic. Core 5 is stopped and flushed, then leaves through
+       ``DOMAIN_CTL`` while the others keep working on its former lines.
+     -
+     - No entry names core 5 after its flush or after ``DONE``, the scan
+       passes every set, core 5 gets no snoop after ``DONE`` and its
+       ReadShared is refused.
    * - ``top_reconf_quota``
      - The core quota lowered from 64 to 16 while all 64 core trackers wait
        for memory, traffic under 16, raised to 48 while 16 are busy. The
