@@ -7,7 +7,7 @@ build=$1
 shift
 known_file=dv/tests/known_failures.txt
 
-make -s --no-print-directory builds BUILD="$build" > "$build/builds.txt" || exit 1
+mkdir -p "$build" && make -s --no-print-directory builds BUILD="$build" > "$build/builds.txt" || exit 1
 
 passed=0
 failed=0
