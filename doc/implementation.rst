@@ -402,12 +402,73 @@ assertion that an issue is made only while snoop issue has room.
 Run time of continuous integration
 ----------------------------------
 
-``.ci/run`` on a clean clone of this build, on the eight-core machine, took
-16.5 minutes (99 tests passed, 0 failed, every model run and mutant as
-expected), against the aim of ten. An earlier run of the same steps took 27
-minutes while other builds shared the machine. The tests take about 11
-minutes, and the mutants (whose builds run one compile job each, and one of
-which builds the top-level testbench) and the protocol models run beside
-them. That earlier run failed because ``pipe_two_lines`` passed five minutes
-of wall-clock time on the loaded machine, so the model limit now counts
-processor time per thread.
+Every figure below was taken on the eight-core machine while other builds and
+simulations loaded it (load average 6 to 27), so wall-clock times are upper
+bounds and processor times are the better guide.
+
+The flow as it stood before the shared job limit (commit ``210dee7``) was
+timed target by target with ``JOBS=3`` and ``/usr/bin/time``: lint,
+elaboration, every build and test of ``make test``, every model run, the
+formal runs and 11 of the 30 mutants. The other 19 mutants are estimated from
+the processor time of their build at ``-O1`` and of their test. In that flow
+``make test`` alone took 11.4 minutes, of which the builds took 10.0 minutes
+before the first test could start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Targets
+     - Processor time
+     - Largest
+   * - Lint and elaboration
+     - 2
+     - 35 s
+     - elaboration 32 s
+   * - Test builds, ``-O1``
+     - 14
+     - 953 s
+     - ``top`` 253 s, ``shr_enc`` 171 s, ``ing_tb`` 157 s, ``trk`` 121 s
+   * - Test runs
+     - 101
+     - 207 s
+     - ``top_mix_1`` to ``top_mix_4``, 28 to 30 s each
+   * - Model runs
+     - 18
+     - 1,543 s
+     - ``pipe_two_lines`` 268 s on two threads
+   * - Formal runs of survivors
+     - 4
+     - 240 s
+     - ``m21``, ``m24`` and ``m25``, about 2.5 minutes of wall-clock time each
+   * - Mutants, each built at ``-O1``
+     - 30
+     - about 3,050 s
+     - ``m02`` 263 s (top-level build), the 13 tracker mutants about 115 s each
+   * - Total
+     - 169
+     - about 6,030 s (100 min)
+     - mutants and model runs
+
+The mutants were the largest part, because each builds its own copy of a
+testbench at ``-O1`` for one test. The model runs come next. About 50 to 65 s
+of every model run is the ``-O2`` compile of the C that rumur generates, so a
+run that stops at its expected counterexample still costs about a minute.
+
+With the present flow, ``make ci JOBS=3`` on a clean clone of commit
+``5d2fc60`` with an empty ``HOME`` took 37.8 minutes of wall-clock time and
+74.0 minutes (4,441 s) of processor time, while the load average stood
+between 13 and 27. Every one of the 18 model runs and 4 formal runs gave its
+expected result, the mutants gave 26 killed, 3 proved equivalent and 1
+waived, and the tests gave 99 passed, 0 failed, with the 2 known failures
+run. The processor time is about 26% below the flow before. It is spent
+within three jobs, where a model run that must pass counts as one job on two
+threads, while the flow before let its three parts take ``JOBS`` jobs each,
+up to twelve threads in all.
+
+An earlier clean-clone run of ``.ci/run`` with the flow before took 16.5
+minutes on eight jobs. The aim of ten minutes is not met by any measured run.
+``.ci/run`` with ``JOBS=8`` was not run on the present flow, because the
+machine was shared. Its processor time divided by eight gives 9.3 minutes, a
+lower bound that an idle machine could approach. The model runs (about 1,550 s, unchanged) and
+the mutant builds are now the largest parts.
