@@ -91,7 +91,8 @@ status_of = $(BUILD)/sim/$(call build_of,$(1))/$(1).status
 # tests on the build that most tests share start first, its random traffic runs at their head
 TOP_TESTS := $(foreach t,$(TESTS),$(if $(filter tb_top,$($(t)_TOP)),$(t)))
 top_named = $(foreach t,$(TOP_TESTS),$(if $(findstring $(1),$(t)),$(t)))
-LONG_TESTS := $(call top_named,_mix_) $(call top_named,_hot_set) $(call top_named,_random_)
+LONG_TESTS := $(call top_named,_load_) $(call top_named,_mix_) $(call top_named,_hot_set) \
+	$(call top_named,_random_)
 TOP_ORDER := $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS))
 TEST_ORDER := $(TOP_ORDER) $(filter-out $(TOP_TESTS),$(TESTS))
 
