@@ -9,74 +9,84 @@ module tb_dir_ecc;
   localparam logic [HtagW-1:0] BiHtag = HtagW'(8'h45);
   localparam logic [WdbW-1:0] OfferSlot = WdbW'(7);
 
-  logic                                  clk;
-  logic                                  rst_n;
-  logic                                  dir_init_done;
-  logic          [DirWays-1:0]           ctrl_dir_retired_ways;
-  logic                                  trk_dir_issue_valid_d1;
-  dir_issue_t                            trk_dir_issue_d1;
-  logic          [DirWays-1:0]           trk_dir_locked_ways_d2;
-  logic          [DirWays-1:0]           trk_dir_held_ways_d2;
-  logic          [DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2;
-  logic                                  trk_dir_lock_held_d4;
-  logic                                  trk_dir_bi_avail;
-  logic                                  mem_dir_wdb_avail;
-  logic                                  dir_trk_hazard_d4;
-  logic                                  dir_trk_bi_claim_d4;
-  logic          [    LaW-1:0]           dir_trk_bi_line_d4;
-  logic                                  dir_trk_disp_valid_d5;
-  dir_trk_disp_t                         dir_trk_disp_d5;
-  logic                                  dir_trk_way_line_d5;
-  logic                                  dir_trk_bi_valid_d5;
-  dir_trk_disp_t                         dir_trk_bi_d5;
-  logic                                  dir_snp_valid_d5;
-  snp_disp_t                             dir_snp_disp_d5;
-  logic                                  dir_bi_valid_d5;
-  snp_disp_t                             dir_bi_snp_d5;
-  logic                                  dir_mem_rd_valid_d5;
-  mem_rd_disp_t                          dir_mem_rd_d5;
-  logic                                  dir_mem_wdb_take_d5;
-  logic                                  dir_ctrl_ecc_valid;
-  ecc_report_t                           dir_ctrl_ecc;
-  logic                                  ctrl_dir_inject_valid;
-  ecc_inject_t                           ctrl_dir_inject;
-  logic                                  dir_ctrl_inject_done;
+  logic                                     clk;
+  logic                                     rst_n;
+  logic                                     dir_init_done;
+  logic          [   DirWays-1:0]           ctrl_dir_retired_ways;
+  logic                                     trk_dir_issue_valid_d1;
+  dir_issue_t                               trk_dir_issue_d1;
+  logic          [   DirWays-1:0]           trk_dir_locked_ways_d2;
+  logic          [   DirWays-1:0]           trk_dir_held_ways_d2;
+  logic          [   DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2;
+  logic                                     trk_dir_lock_held_d4;
+  logic                                     trk_dir_bi_avail;
+  logic          [NumClasses-1:0]           mem_dir_wdb_avail;
+  logic                                     dir_trk_hazard_d4;
+  logic                                     dir_trk_bi_claim_d4;
+  logic          [       LaW-1:0]           dir_trk_bi_line_d4;
+  logic                                     dir_trk_disp_valid_d5;
+  dir_trk_disp_t                            dir_trk_disp_d5;
+  logic                                     dir_trk_way_line_d5;
+  logic                                     dir_trk_bi_valid_d5;
+  dir_trk_disp_t                            dir_trk_bi_d5;
+  logic                                     dir_snp_valid_d5;
+  snp_disp_t                                dir_snp_disp_d5;
+  logic                                     dir_bi_valid_d5;
+  snp_disp_t                                dir_bi_snp_d5;
+  logic                                     dir_mem_rd_valid_d5;
+  mem_rd_disp_t                             dir_mem_rd_d5;
+  logic                                     dir_mem_wdb_take_d5;
+  logic                                     dir_ctrl_ecc_valid;
+  ecc_report_t                              dir_ctrl_ecc;
+  logic                                     ctrl_dir_inject_valid;
+  ecc_inject_t                              ctrl_dir_inject;
+  logic                                     dir_ctrl_inject_done;
 
   lhn_dir_pipe u_dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .dir_init_done         (dir_init_done),
-      .ctrl_dir_retired_ways (ctrl_dir_retired_ways),
-      .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
-      .trk_dir_issue_d1      (trk_dir_issue_d1),
-      .trk_dir_locked_ways_d2(trk_dir_locked_ways_d2),
-      .trk_dir_held_ways_d2  (trk_dir_held_ways_d2),
-      .trk_dir_held_tags_d2  (trk_dir_held_tags_d2),
-      .trk_dir_lock_held_d4  (trk_dir_lock_held_d4),
-      .trk_dir_bi_avail      (trk_dir_bi_avail),
-      .trk_dir_bi_htag       (BiHtag),
-      .mem_dir_wdb_avail     (mem_dir_wdb_avail),
-      .mem_dir_wdb_slot      (OfferSlot),
-      .dir_trk_hazard_d4     (dir_trk_hazard_d4),
-      .dir_trk_bi_claim_d4   (dir_trk_bi_claim_d4),
-      .dir_trk_bi_line_d4    (dir_trk_bi_line_d4),
-      .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
-      .dir_trk_disp_d5       (dir_trk_disp_d5),
-      .dir_trk_way_line_d5   (dir_trk_way_line_d5),
-      .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
-      .dir_trk_bi_d5         (dir_trk_bi_d5),
-      .dir_snp_valid_d5      (dir_snp_valid_d5),
-      .dir_snp_disp_d5       (dir_snp_disp_d5),
-      .dir_bi_valid_d5       (dir_bi_valid_d5),
-      .dir_bi_snp_d5         (dir_bi_snp_d5),
-      .dir_mem_rd_valid_d5   (dir_mem_rd_valid_d5),
-      .dir_mem_rd_d5         (dir_mem_rd_d5),
-      .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5),
-      .dir_ctrl_ecc_valid    (dir_ctrl_ecc_valid),
-      .dir_ctrl_ecc          (dir_ctrl_ecc),
-      .ctrl_dir_inject_valid (ctrl_dir_inject_valid),
-      .ctrl_dir_inject       (ctrl_dir_inject),
-      .dir_ctrl_inject_done  (dir_ctrl_inject_done)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .dir_init_done          (dir_init_done),
+      .ctrl_dir_retired_ways  (ctrl_dir_retired_ways),
+      .trk_dir_issue_valid_d1 (trk_dir_issue_valid_d1),
+      .trk_dir_issue_d1       (trk_dir_issue_d1),
+      .trk_dir_locked_ways_d2 (trk_dir_locked_ways_d2),
+      .trk_dir_held_ways_d2   (trk_dir_held_ways_d2),
+      .trk_dir_held_tags_d2   (trk_dir_held_tags_d2),
+      .trk_dir_lock_held_d4   (trk_dir_lock_held_d4),
+      .trk_dir_bi_avail       (trk_dir_bi_avail),
+      .trk_dir_bi_htag        (BiHtag),
+      .mem_dir_wdb_avail      (mem_dir_wdb_avail),
+      .mem_dir_wdb_slot       (OfferSlot),
+      .dir_trk_hazard_d4      (dir_trk_hazard_d4),
+      .dir_trk_bi_claim_d4    (dir_trk_bi_claim_d4),
+      .dir_trk_bi_line_d4     (dir_trk_bi_line_d4),
+      .dir_trk_disp_valid_d5  (dir_trk_disp_valid_d5),
+      .dir_trk_disp_d5        (dir_trk_disp_d5),
+      .dir_trk_way_line_d5    (dir_trk_way_line_d5),
+      .dir_trk_bi_valid_d5    (dir_trk_bi_valid_d5),
+      .dir_trk_bi_d5          (dir_trk_bi_d5),
+      .dir_snp_valid_d5       (dir_snp_valid_d5),
+      .dir_snp_disp_d5        (dir_snp_disp_d5),
+      .dir_bi_valid_d5        (dir_bi_valid_d5),
+      .dir_bi_snp_d5          (dir_bi_snp_d5),
+      .dir_mem_rd_valid_d5    (dir_mem_rd_valid_d5),
+      .dir_mem_rd_d5          (dir_mem_rd_d5),
+      .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
+      .dir_ctrl_ecc_valid     (dir_ctrl_ecc_valid),
+      .dir_ctrl_ecc           (dir_ctrl_ecc),
+      .ctrl_dir_inject_valid  (ctrl_dir_inject_valid),
+      .ctrl_dir_inject        (ctrl_dir_inject),
+      .dir_ctrl_inject_done   (dir_ctrl_inject_done),
+      .dir_mem_wdb_take_cls_d5(),
+      .trk_dir_pass_valid_d1  (1'b0),
+      .trk_dir_walk_ways_d2   ('0),
+      .trk_dir_walk_room      (1'b0),
+      .dir_trk_bi_queue_d4    (),
+      .dir_trk_bi_way_d4      (),
+      .dir_bi_walk_valid_d5   (),
+      .dir_bi_walk_replay_d5  (),
+      .dir_bi_walk_set_d5     (),
+      .dir_bi_walk_left_d5    ()
   );
 
   initial clk = 1'b0;
@@ -332,7 +342,7 @@ module tb_dir_ecc;
     trk_dir_held_tags_d2 = '0;
     trk_dir_lock_held_d4 = 1'b0;
     trk_dir_bi_avail = 1'b1;
-    mem_dir_wdb_avail = 1'b1;
+    mem_dir_wdb_avail = '1;
     ctrl_dir_retired_ways = '0;
   endtask
 
