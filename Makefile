@@ -11,7 +11,7 @@ SIM_OPT_BUILDS ?= top trk
 TEST_TIMEOUT ?= 1800
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # functions are inlined late, so that each test task is not expanded into one huge function
-VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
+VFLAGS := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
 	-Wno-UNUSEDPARAM -Irtl -Idv -j $(JOBS) --x-assign unique --x-initial unique -O2 \
 	-fno-inline-funcs-eager
 

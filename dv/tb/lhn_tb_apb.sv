@@ -32,20 +32,23 @@ module lhn_tb_apb
     apb_hn_pwdata = '0;
   end
 
-  // The bus changes only after rising edges, where the slave has already sampled it, and the
-  // slave's outputs are read at the falling edge inside the access cycle, so neither side
-  // races the other's flops. Blocking assignments are used because two nonblocking
-  // assignments to one signal in one time step, at the end of one access and the start of the
-  // next, do not reliably keep their order in this simulator.
+  // The bus is driven a tenth of a nanosecond after a rising edge, when every flop of the
+  // slave has taken that edge, and the slave's outputs are read at the falling edge inside
+  // the access cycle, where the reference model samples too. Driving in the time step of the
+  // edge itself raced the slave's flops.
+  localparam realtime DriveDelay = 0.1ns;
+
   task automatic access (bit write, logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] wdata,
                          output logic [ApbDataW-1:0] rdata);
     logic ready;
+    if (clk) #(DriveDelay);
     apb_hn_psel = 1'b1;
     apb_hn_penable = 1'b0;
     apb_hn_pwrite = write;
     apb_hn_paddr = addr;
     apb_hn_pwdata = wdata;
     @(posedge clk);
+    #(DriveDelay);
     apb_hn_penable = 1'b1;
     last_wait = 0;
     do begin
@@ -61,6 +64,7 @@ module lhn_tb_apb
       end
     end while (!ready);
     accesses++;
+    #(DriveDelay);
     apb_hn_psel = 1'b0;
     apb_hn_penable = 1'b0;
   endtask
