@@ -10,6 +10,7 @@ module tb_dir_pipe;
   localparam int unsigned NumMacros = DirRowW / MacroW;
   localparam int unsigned NumTags = 22;
   localparam int unsigned NumSets = 10;
+  localparam int unsigned MarkClearRate = 12;
 
   logic                                     clk;
   logic                                     rst_n;
@@ -43,6 +44,15 @@ module tb_dir_pipe;
   logic                                     dir_ctrl_ecc_valid;
   ecc_report_t                              dir_ctrl_ecc;
   logic                                     dir_ctrl_inject_done;
+  logic                                     trk_dir_pass_valid_d1;
+  logic          [   DirWays-1:0]           trk_dir_walk_ways_d2;
+  logic                                     trk_dir_walk_room;
+  logic                                     dir_trk_bi_queue_d4;
+  logic          [      WayW-1:0]           dir_trk_bi_way_d4;
+  logic                                     dir_bi_walk_valid_d5;
+  logic                                     dir_bi_walk_replay_d5;
+  logic          [      SetW-1:0]           dir_bi_walk_set_d5;
+  logic          [        WayW:0]           dir_bi_walk_left_d5;
 
   lhn_dir_pipe u_dut (
       .clk                   (clk),
@@ -79,15 +89,15 @@ module tb_dir_pipe;
       .ctrl_dir_inject_valid (1'b0),
       .ctrl_dir_inject       ('0),
       .dir_ctrl_inject_done  (dir_ctrl_inject_done),
-      .trk_dir_pass_valid_d1 (1'b0),
-      .trk_dir_walk_ways_d2  ('0),
-      .trk_dir_walk_room     (1'b0),
-      .dir_trk_bi_queue_d4   (),
-      .dir_trk_bi_way_d4     (),
-      .dir_bi_walk_valid_d5  (),
-      .dir_bi_walk_replay_d5 (),
-      .dir_bi_walk_set_d5    (),
-      .dir_bi_walk_left_d5   ()
+      .trk_dir_pass_valid_d1 (trk_dir_pass_valid_d1),
+      .trk_dir_walk_ways_d2  (trk_dir_walk_ways_d2),
+      .trk_dir_walk_room     (trk_dir_walk_room),
+      .dir_trk_bi_queue_d4   (dir_trk_bi_queue_d4),
+      .dir_trk_bi_way_d4     (dir_trk_bi_way_d4),
+      .dir_bi_walk_valid_d5  (dir_bi_walk_valid_d5),
+      .dir_bi_walk_replay_d5 (dir_bi_walk_replay_d5),
+      .dir_bi_walk_set_d5    (dir_bi_walk_set_d5),
+      .dir_bi_walk_left_d5   (dir_bi_walk_left_d5)
   );
 
   initial clk = 1'b0;
@@ -123,6 +133,12 @@ module tb_dir_pipe;
     int                           corr;
     int                           uncorr;
     int                           log_way;
+    logic                         pass;
+    logic [DirWays-1:0]           walk_ways;
+    logic                         queue;
+    logic [WayW:0]                left;
+    logic                         way_write;
+    logic [DirWays-1:0]           clear;
   } model_op_t;
 
   // model state
@@ -180,6 +196,21 @@ module tb_dir_pipe;
   int unsigned                 n_unknown_written;
   int unsigned                 n_bcast_disp       [       3];
   int unsigned                 n_bcast_victims    [       3];
+  int unsigned                 n_passes           [       2];
+  int unsigned                 n_pass_claims      [       2];
+  int unsigned                 n_pass_queues      [       2];
+  int unsigned                 n_pass_left;
+  int unsigned                 n_pass_replays;
+  int unsigned                 n_pass_no_room;
+  int unsigned                 n_pass_skipped;
+  int unsigned                 n_pass_repairs;
+  int unsigned                 n_walk_bi_match;
+  int unsigned                 n_walk_bi_stale;
+  int unsigned                 n_walk_bi_repairs;
+  int unsigned                 n_retired_changes;
+  int unsigned                 n_clear_passes;
+  int unsigned                 n_clear_writes;
+  int unsigned                 n_markers_cleared;
 
   // backdoor to the behavioural macros
   event                        inject_event;
@@ -262,6 +293,12 @@ module tb_dir_pipe;
     op.corr = 0;
     op.uncorr = 0;
     op.log_way = 0;
+    op.pass = 1'b0;
+    op.walk_ways = '0;
+    op.queue = 1'b0;
+    op.left = '0;
+    op.way_write = 1'b0;
+    op.clear = '0;
     return op;
   endfunction
 
@@ -308,7 +345,47 @@ module tb_dir_pipe;
     issue.req_core = CoreW'($urandom_range(7));
     issue.req_txn = TxnW'($urandom());
     issue.lock_owned = 1'($urandom());
+    // a back-invalidation queued by a pass carries the kind of its walk
+    if ($urandom_range(19) == 0) begin
+      issue.op  = ($urandom_range(1) == 0) ? OP_SWEEP : OP_SCAN;
+      issue.cls = CLS_EVICT;
+    end
     return issue;
+  endfunction
+
+  function automatic dir_issue_t random_pass();
+    dir_issue_t issue;
+    issue = '0;
+    if ($urandom_range(MarkClearRate - 1) == 0) issue.op = OP_MARK_CLEAR;
+    else issue.op = ($urandom_range(1) == 0) ? OP_SWEEP : OP_SCAN;
+    issue.cls = CLS_EVICT;
+    issue.line = la_from('0, set_pool[$urandom_range(NumSets-1)]);
+    issue.req_core = CoreW'($urandom_range(7));
+    return issue;
+  endfunction
+
+  // the entry names the core in a pointer, or as owner of a counted entry
+  function automatic logic entry_names(input dir_shr_t shr, input logic [CoreW-1:0] core);
+    if (shr.mode == MODE_POINTER) begin
+      for (int i = 0; i < int'(NumPtrs); i++) begin
+        if (int'(shr.count) > i && shr.ptr[i] == core) return 1'b1;
+      end
+      return 1'b0;
+    end
+    if (shr.mode == MODE_COUNTED) return (shr.state != DST_S) && (shr.ptr[0] == core);
+    return 1'b0;
+  endfunction
+
+  // ways a sweep or scan acts on, with the retired mask of this cycle
+  function automatic logic [DirWays-1:0] walk_matches(
+      input dir_issue_t issue, input logic [SetW-1:0] set, input logic [DirWays-1:0] bad_ways);
+    logic [DirWays-1:0] match;
+    for (int w = 0; w < int'(DirWays); w++) begin
+      match[w] = golden[set][w].tag.valid && !bad_ways[w] &&
+          ((issue.op == OP_SWEEP && ctrl_dir_retired_ways[w]) ||
+           (issue.op == OP_SCAN && entry_names(golden[set][w].shr, issue.req_core)));
+    end
+    return match;
   endfunction
 
   task automatic inject_error();
@@ -387,8 +464,16 @@ module tb_dir_pipe;
     op = stage[5];
     post_valid = op.valid && op.write;
     post_row = '0;
-    if (dir_trk_disp_valid_d5 !== op.valid) mismatch("disposition valid");
-    if (op.valid) begin
+    if (dir_trk_disp_valid_d5 !== (op.valid && !op.pass)) mismatch("disposition valid");
+    if (dir_bi_walk_valid_d5 !== (op.valid && op.pass)) mismatch("pass result valid");
+    if (op.valid && op.pass) begin
+      if (dir_bi_walk_replay_d5 !== op.hazard) mismatch("pass replay");
+      if (dir_bi_walk_set_d5 !== op_set(op)) mismatch("pass set");
+      if (!op.hazard && dir_bi_walk_left_d5 !== op.left) begin
+        mismatch($sformatf("pass left %0d expected %0d", dir_bi_walk_left_d5, op.left));
+      end
+    end
+    if (op.valid && !op.pass) begin
       expected = '0;
       expected.trk = op.issue.trk;
       expected.disp = op.disp;
@@ -431,7 +516,7 @@ module tb_dir_pipe;
     if (dir_mem_rd_valid_d5 !== (op.valid && op.active && op.enc.mem_read))
       mismatch("mem read valid");
     if (dir_mem_rd_valid_d5 && dir_mem_rd_d5 !== op.enc.mem_rd) mismatch("mem read dispatch");
-    if (dir_mem_wdb_take_d5 !== (op.valid && op.active && op.take)) mismatch("slot take");
+    if (dir_mem_wdb_take_d5 !== (op.valid && op.take)) mismatch("slot take");
 
     // back-invalidation of the victim
     victim_issue = '0;
@@ -475,7 +560,8 @@ module tb_dir_pipe;
     end
 
     // row write, checked against the whole set re-encoded from the model
-    if (dir_trk_way_line_d5 !== (op.valid && !op.hazard && (op.hit || (op.active && op.enc.alloc))))
+    if (dir_trk_way_line_d5 !== (op.valid && !op.pass && !op.hazard &&
+                                 (op.hit || (op.active && op.enc.alloc))))
       mismatch("way holds line flag");
 
     // error report of the previous row write
@@ -525,7 +611,11 @@ module tb_dir_pipe;
           bad_tag[op_set(op)][w] = 1'b0;
         end
       end
-      if (op.enc.alloc || op.enc.entry_write) golden[op_set(op)][op.way] = op.entry;
+      // a marker clear zeroes the markers it read, not those it made
+      for (int w = 0; w < int'(DirWays); w++) begin
+        if (op.clear[w]) golden[op_set(op)][w] = '0;
+      end
+      if (op.way_write) golden[op_set(op)][op.way] = op.entry;
       post_row = encode_row(op_set(op));
       if (u_dut.post_data_d5 !== post_row) begin
         for (int w = 0; w < int'(DirWays); w++) begin
@@ -538,9 +628,18 @@ module tb_dir_pipe;
       end
       n_writes++;
       if (op.snap_corrected) n_corrected_writes++;
-      if (!op.entry.tag.valid) n_invalidations++;
-      else if (op.entry.shr.mode == MODE_COUNTED) n_counted_written++;
-      else if (op.entry.shr.mode == MODE_UNKNOWN) n_unknown_written++;
+      if (op.pass && !op.claim && op.issue.op != OP_MARK_CLEAR) n_pass_repairs++;
+      if (!op.pass && !op.way_write && (op.issue.op == OP_SWEEP || op.issue.op == OP_SCAN))
+        n_walk_bi_repairs++;
+      if (op.clear != '0) begin
+        n_clear_writes++;
+        for (int w = 0; w < int'(DirWays); w++) n_markers_cleared += int'(op.clear[w]);
+      end
+      if (op.way_write) begin
+        if (!op.entry.tag.valid) n_invalidations++;
+        else if (op.entry.shr.mode == MODE_COUNTED) n_counted_written++;
+        else if (op.entry.shr.mode == MODE_UNKNOWN) n_unknown_written++;
+      end
     end
   endtask
 
@@ -558,27 +657,41 @@ module tb_dir_pipe;
     logic resource_replay;
     logic [DirWays-1:0] bad_ways;
     logic [DirWays-1:0] markers;
+    logic [DirWays-1:0] markers_read;
     logic weighed;
+    logic walk_bi;
+    logic [DirWays-1:0] cand;
+    logic [DirWays-1:0] free;
+    logic [DirWays-1:0] held;
+    int pick;
+    logic pick_slot;
     op = stage[4];
     if (dir_trk_hazard_d4 !== (op.valid && op.hazard)) mismatch("hazard");
     if (!op.valid) begin
       if (dir_trk_bi_claim_d4 !== 1'b0) mismatch("claim without an operation");
+      if (dir_trk_bi_queue_d4 !== 1'b0) mismatch("queue without an operation");
       return;
     end
     set = op_set(op);
     op.active = 1'b0;
     op.write = 1'b0;
+    op.way_write = 1'b0;
     op.claim = 1'b0;
+    op.queue = 1'b0;
     op.take = 1'b0;
     op.victim_slot = 1'b0;
     op.snap_corrected = 1'b0;
+    op.clear = '0;
+    walk_bi = !op.pass && (op.issue.op == OP_SWEEP || op.issue.op == OP_SCAN);
     if (op.hazard) begin
       op.disp = DISP_REPLAY;
+      if (op.pass) n_pass_replays++;
     end else begin
       // the row read must be the model directory, after correction
       hit_way = -1;
       bad_ways = '0;
       markers = '0;
+      markers_read = '0;
       op.corr = 0;
       op.uncorr = 0;
       op.log_way = -1;
@@ -607,8 +720,8 @@ module tb_dir_pipe;
         end
         if (status == 1) op.snap_corrected = 1'b1;
         if (status == 1) op.corr++;
-        markers[w] = (bad_ways[w] && !op.held[w]) ||
-            (!bad_tag[set][w] && entry_is_marker(golden[set][w]));
+        markers_read[w] = !bad_tag[set][w] && entry_is_marker(golden[set][w]);
+        markers[w] = (bad_ways[w] && !op.held[w]) || markers_read[w];
         valid_ways[w] = (golden[set][w].tag.valid && !bad_ways[w]) || (bad_ways[w] && op.held[w]);
         holders[w] = bad_ways[w] ? 64 : ref_holders(golden[set][w].shr);
         if (!bad_ways[w] && golden[set][w].tag.valid && golden[set][w].tag.tag == la_tag(
@@ -639,9 +752,23 @@ module tb_dir_pipe;
       op.marked = (markers != '0);
       op.bad_ways = bad_ways;
       op.slot = mem_dir_wdb_slot;
-      // a miss in a marked set is served as an unknown entry, and allocates
-      // where the encoding keeps an entry
-      if (!op.hit && op.marked) begin
+      if (walk_bi) begin
+        // a queued back-invalidation acts only on a hit that still matches
+        dir_issue_t bi_issue;
+        logic still;
+        bi_issue = op.issue;
+        bi_issue.op = OP_BACK_INV;
+        still = op.hit && walk_matches(op.issue, set, bad_ways) [hit_way];
+        op.enc = enc_double(bi_issue, still, still ? hit_shr : '0, op.marked, mem_dir_wdb_slot);
+        op.enc.entry_write = still;
+        if (!op.hit && op.marked) op.enc.alloc = op.enc.entry_write && op.enc.entry_keep;
+        if (!trk_dir_lock_held_d4) begin
+          if (still) n_walk_bi_match++;
+          else n_walk_bi_stale++;
+        end
+      end else if (!op.hit && op.marked) begin
+        // a miss in a marked set is served as an unknown entry, and allocates
+        // where the encoding keeps an entry
         hit_shr = '0;
         hit_shr.mode = MODE_UNKNOWN;
         op.enc = enc_double(op.issue, 1'b1, hit_shr, 1'b1, mem_dir_wdb_slot);
@@ -657,11 +784,66 @@ module tb_dir_pipe;
             golden[set][w].shr.mode != MODE_POINTER)
           weighed = 1'b1;
       end
+
+      // A pass writes its row when it claims a way, clears a marker or found an
+      // error, whether or not it starts a back-invalidation.
+      if (op.pass) begin
+        cand = walk_matches(op.issue, set, bad_ways) & ~op.walk_ways;
+        free = cand & ~op.locked;
+        held = cand & op.locked;
+        pick = -1;
+        for (int w = int'(DirWays) - 1; w >= 0; w--) if (held[w]) pick = w;
+        for (int w = int'(DirWays) - 1; w >= 0; w--) if (free[w]) pick = w;
+        op.left = '0;
+        for (int w = 0; w < int'(DirWays); w++) op.left += (WayW + 1)'(cand[w]);
+        pick_slot = (pick >= 0) && !op.locked[pick] &&
+            (golden[set][pick].shr.state != DST_S || golden[set][pick].shr.mode == MODE_UNKNOWN);
+        slot_free = mem_dir_wdb_avail[CLS_EVICT] && !(stage[5].valid && stage[5].take);
+        if (op.issue.op == OP_MARK_CLEAR) begin
+          op.clear = markers_read;
+          n_clear_passes++;
+        end else begin
+          n_passes[op.issue.op==OP_SCAN]++;
+        end
+        if (pick < 0) begin
+          if (op.issue.op != OP_MARK_CLEAR) n_pass_skipped++;
+        end else if (!trk_dir_bi_avail || !trk_dir_walk_room || (pick_slot && !slot_free)) begin
+          n_pass_no_room++;
+        end else begin
+          op.left--;
+          if (op.locked[pick]) begin
+            op.queue = 1'b1;
+            n_pass_queues[op.issue.op==OP_SCAN]++;
+          end else begin
+            op.claim = 1'b1;
+            op.way_write = 1'b1;
+            op.take = pick_slot;
+            op.victim_slot = pick_slot;
+            op.entry = '0;
+            op.victim_shr = golden[set][pick].shr;
+            op.bi_htag = trk_dir_bi_htag;
+            n_pass_claims[op.issue.op==OP_SCAN]++;
+          end
+          op.way = WayW'(pick);
+          op.victim_way = WayW'(pick);
+          op.victim_line = la_from(golden[set][pick].tag.tag, set);
+        end
+        op.write = op.claim || op.corr > 0 || op.uncorr > 0 || op.clear != '0;
+        if (op.left != 0) n_pass_left++;
+        if (dir_trk_bi_claim_d4 !== op.claim) mismatch("pass claim");
+        if (dir_trk_bi_queue_d4 !== op.queue) mismatch("pass queue");
+        if ((op.claim || op.queue) && dir_trk_bi_line_d4 !== op.victim_line) mismatch("pass line");
+        if ((op.claim || op.queue) && dir_trk_bi_way_d4 !== op.victim_way) mismatch("pass way");
+        stage[4] = op;
+        return;
+      end
+
       needs_bi = op.enc.alloc && victim >= 0 && valid_ways[victim];
       op.victim_slot = needs_bi && (golden[set][victim].shr.state != DST_S ||
                                     golden[set][victim].shr.mode == MODE_UNKNOWN ||
                                     bad_ways[victim]);
-      slot_free = mem_dir_wdb_avail[0] && !(stage[5].valid && stage[5].active && stage[5].take);
+      slot_free = mem_dir_wdb_avail[op.victim_slot ? CLS_EVICT : op.issue.cls] &&
+          !(stage[5].valid && stage[5].take);
       resource_replay = 1'b0;
       if (op.enc.alloc && victim < 0) begin
         resource_replay = 1'b1;
@@ -680,13 +862,14 @@ module tb_dir_pipe;
       end else if (resource_replay) begin
         op.disp = DISP_REPLAY;
       end else begin
-        op.disp   = DISP_ACTIVE;
+        op.disp = DISP_ACTIVE;
         op.active = 1'b1;
         n_active++;
-        op.write = op.enc.alloc || op.enc.entry_write || op.corr > 0 || op.uncorr > 0;
-        op.way   = op.enc.alloc ? WayW'(victim) : WayW'((hit_way >= 0) ? hit_way : 0);
+        op.way_write = op.enc.alloc || op.enc.entry_write;
+        op.write = op.way_write || op.corr > 0 || op.uncorr > 0;
+        op.way = op.enc.alloc ? WayW'(victim) : WayW'((hit_way >= 0) ? hit_way : 0);
         op.entry = '0;
-        if (op.enc.alloc || op.enc.entry_keep) begin
+        if (!walk_bi && (op.enc.alloc || op.enc.entry_keep)) begin
           op.entry.tag.valid = 1'b1;
           op.entry.tag.tag = la_tag(op.issue.line);
           op.entry.shr = op.enc.shr_next;
@@ -706,6 +889,7 @@ module tb_dir_pipe;
       end
     end
     if (dir_trk_bi_claim_d4 !== op.claim) mismatch("back-invalidation claim");
+    if (dir_trk_bi_queue_d4 !== 1'b0) mismatch("queue from an operation");
     if (op.claim && dir_trk_bi_line_d4 !== op.victim_line) mismatch("victim line");
     stage[4] = op;
   endtask
@@ -718,7 +902,8 @@ module tb_dir_pipe;
     logic [RowW-1:0] row;
     logic [BankW-1:0] post_bank;
     op = empty_op();
-    op.valid = trk_dir_issue_valid_d1;
+    op.valid = trk_dir_issue_valid_d1 || trk_dir_pass_valid_d1;
+    op.pass = trk_dir_pass_valid_d1;
     op.issue = trk_dir_issue_d1;
     set = la_set(op.issue.line);
     bank = set_bank(set);
@@ -796,6 +981,9 @@ module tb_dir_pipe;
     end
     n_bcast_disp = '{0, 0, 0};
     n_bcast_victims = '{0, 0, 0};
+    n_passes = '{0, 0};
+    n_pass_claims = '{0, 0};
+    n_pass_queues = '{0, 0};
     inject_two = 1'b0;
     for (int s = 2; s <= 5; s++) stage[s] = empty_op();
     victim_start = 0;
@@ -819,6 +1007,9 @@ module tb_dir_pipe;
     ctrl_dir_retired_ways = '0;
     trk_dir_issue_valid_d1 = 1'b0;
     trk_dir_issue_d1 = '0;
+    trk_dir_pass_valid_d1 = 1'b0;
+    trk_dir_walk_ways_d2 = '0;
+    trk_dir_walk_room = 1'b0;
     trk_dir_locked_ways_d2 = '0;
     trk_dir_lock_held_d4 = 1'b0;
     trk_dir_bi_avail = 1'b0;
@@ -848,11 +1039,23 @@ module tb_dir_pipe;
       if (!draining && $urandom_range(39) == 0) inject_error();
       // one injection a cycle, because the backdoor event fires once per time step
       else if (!draining && $urandom_range(499) == 0) inject_double_error();
-      if ($urandom_range(299) == 0) begin
+      // retired ways change while passes are in flight
+      if ($urandom_range(299) == 0 || (stage[3].valid && stage[3].pass && $urandom_range(29) == 0))
+      begin
         ctrl_dir_retired_ways = ($urandom_range(1) == 0) ? '0 : sparse_mask(6);
+        n_retired_changes++;
       end
       trk_dir_issue_valid_d1 = !draining && ($urandom_range(99) < 85);
       trk_dir_issue_d1 = random_issue();
+      trk_dir_pass_valid_d1 = 1'b0;
+      if (trk_dir_issue_valid_d1 && $urandom_range(7) == 0) begin
+        trk_dir_issue_valid_d1 = 1'b0;
+        trk_dir_pass_valid_d1 = 1'b1;
+        trk_dir_issue_d1 = random_pass();
+      end
+      trk_dir_walk_ways_d2 = ($urandom_range(3) == 0) ? sparse_mask(8) : '0;
+      stage[2].walk_ways = trk_dir_walk_ways_d2;
+      trk_dir_walk_room = ($urandom_range(9) != 0);
       trk_dir_locked_ways_d2 = ($urandom_range(24) == 0) ? '1 : sparse_mask(5);
       // now and then only counted and unknown ways are left for the victim
       if (stage[2].valid && $urandom_range(5) == 0) begin
@@ -929,6 +1132,15 @@ module tb_dir_pipe;
              n_counted_written, n_unknown_written, n_weighed, n_bcast_disp, n_bcast_victims);
     $display("error reports %0d, tags rebuilt %0d, hits on rebuilt ways %0d", n_reports, n_rebuilt,
              n_rebuilt_hits);
+    $display("passes %p claims %p queues %p left %0d replays %0d no room %0d nothing %0d",
+             n_passes, n_pass_claims, n_pass_queues, n_pass_left, n_pass_replays, n_pass_no_room,
+             n_pass_skipped);
+    $display("queued back-invalidations matching %0d stale %0d, retired mask changes %0d",
+             n_walk_bi_match, n_walk_bi_stale, n_retired_changes);
+    $display("repair writes: passes %0d, queued back-invalidations %0d", n_pass_repairs,
+             n_walk_bi_repairs);
+    $display("marker clears %0d, clears written %0d, markers cleared %0d", n_clear_passes,
+             n_clear_writes, n_markers_cleared);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
     if (n_double_injected == 0 || n_marked_pulls == 0 || n_rebuilt == 0 || n_counted_written == 0 ||
         n_unknown_written == 0 || n_weighed == 0 || n_bcast_disp[BC_COUNTED] == 0 ||
@@ -940,6 +1152,18 @@ module tb_dir_pipe;
         n_claims == 0 || n_claim_slot == 0 || n_no_bi == 0 || n_slot_replay == 0 ||
         n_corrected_writes == 0 || n_invalidations == 0) begin
       fail("a pipeline case was never exercised");
+    end
+    for (int kind = 0; kind < 2; kind++) begin
+      if (n_passes[kind] == 0 || n_pass_claims[kind] == 0 || n_pass_queues[kind] == 0) begin
+        fail("a sweep or scan pass case was never exercised");
+      end
+    end
+    if (n_pass_left == 0 || n_pass_replays == 0 || n_pass_no_room == 0 || n_pass_skipped == 0 ||
+        n_walk_bi_match == 0 || n_walk_bi_stale == 0) begin
+      fail("a walk case was never exercised");
+    end
+    if (n_pass_repairs == 0 || n_clear_writes == 0 || n_clear_passes == n_clear_writes) begin
+      fail("a repair or marker clear pass case was never exercised");
     end
     if (mode == "bank" && (n_port_conflict == 0 || n_no_victim == 0)) begin
       fail("port conflict or full set never exercised");
