@@ -41,6 +41,7 @@ module tb_dir_pipe;
   logic                                     dir_mem_rd_valid_d5;
   mem_rd_disp_t                             dir_mem_rd_d5;
   logic                                     dir_mem_wdb_take_d5;
+  cls_e                                     dir_mem_wdb_take_cls_d5;
   logic                                     dir_ctrl_ecc_valid;
   ecc_report_t                              dir_ctrl_ecc;
   logic                                     dir_ctrl_inject_done;
@@ -84,6 +85,7 @@ module tb_dir_pipe;
       .dir_mem_rd_valid_d5   (dir_mem_rd_valid_d5),
       .dir_mem_rd_d5         (dir_mem_rd_d5),
       .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5),
+      .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
       .dir_ctrl_ecc_valid    (dir_ctrl_ecc_valid),
       .dir_ctrl_ecc          (dir_ctrl_ecc),
       .ctrl_dir_inject_valid (1'b0),
@@ -168,7 +170,7 @@ module tb_dir_pipe;
   int unsigned                 errors;
   logic          [ NumWdb-1:0] wdb_free;
   logic          [   WdbW-1:0] previous_slot;
-  logic                        previous_avail;
+  logic          [NumClasses-1:0] previous_avail;
   bit                          trace;
 
   // coverage counters
@@ -182,6 +184,8 @@ module tb_dir_pipe;
   int unsigned                 n_no_victim;
   int unsigned                 n_no_bi;
   int unsigned                 n_slot_replay;
+  int unsigned                 n_class_replay;
+  int unsigned                 n_takes            [       3];
   int unsigned                 n_claims;
   int unsigned                 n_claim_slot;
   int unsigned                 n_corrected_writes;
@@ -517,6 +521,16 @@ module tb_dir_pipe;
       mismatch("mem read valid");
     if (dir_mem_rd_valid_d5 && dir_mem_rd_d5 !== op.enc.mem_rd) mismatch("mem read dispatch");
     if (dir_mem_wdb_take_d5 !== (op.valid && op.take)) mismatch("slot take");
+    // a victim or a pass takes an eviction-class line, an operation one of its own class
+    if (op.valid && op.take) begin
+      cls_e take_cls;
+      take_cls = (op.victim_slot || op.pass) ? CLS_EVICT : op.issue.cls;
+      n_takes[take_cls]++;
+      if (dir_mem_wdb_take_cls_d5 !== take_cls) begin
+        mismatch($sformatf("slot taken for class %s, expected %s", dir_mem_wdb_take_cls_d5.name(),
+                           take_cls.name()));
+      end
+    end
 
     // back-invalidation of the victim
     victim_issue = '0;
@@ -844,6 +858,9 @@ module tb_dir_pipe;
                                     bad_ways[victim]);
       slot_free = mem_dir_wdb_avail[op.victim_slot ? CLS_EVICT : op.issue.cls] &&
           !(stage[5].valid && stage[5].take);
+      if ((op.enc.need_slot || op.victim_slot) && !slot_free && mem_dir_wdb_avail != '0 &&
+          !(stage[5].valid && stage[5].take) && !trk_dir_lock_held_d4)
+        n_class_replay++;
       resource_replay = 1'b0;
       if (op.enc.alloc && victim < 0) begin
         resource_replay = 1'b1;
@@ -981,6 +998,7 @@ module tb_dir_pipe;
     end
     n_bcast_disp = '{0, 0, 0};
     n_bcast_victims = '{0, 0, 0};
+    n_takes = '{0, 0, 0};
     n_passes = '{0, 0};
     n_pass_claims = '{0, 0};
     n_pass_queues = '{0, 0};
@@ -1086,7 +1104,7 @@ module tb_dir_pipe;
       trk_dir_bi_htag = HtagW'($urandom());
       // write buffer: slots free slowly, the offer moves only now and then
       previous_slot = mem_dir_wdb_slot;
-      previous_avail = mem_dir_wdb_avail[0];
+      previous_avail = mem_dir_wdb_avail;
       if ($urandom_range(3) == 0) wdb_free[$urandom_range(NumWdb-1)] = 1'b1;
       if (!wdb_free[mem_dir_wdb_slot] || $urandom_range(7) == 0) begin
         for (int k = 0; k < int'(NumWdb); k++) begin
@@ -1098,12 +1116,20 @@ module tb_dir_pipe;
           end
         end
       end
+      // Now and then one class is refused a line that the others may take. Never
+      // in a cycle in which D5 takes, because the bound checker a_take_has_slot
+      // reads the offer of that cycle rather than the one taken.
       mem_dir_wdb_avail = {NumClasses{wdb_free[mem_dir_wdb_slot]}};
+      if (!(stage[5].valid && stage[5].take) && $urandom_range(7) == 0) begin
+        mem_dir_wdb_avail[$urandom_range(NumClasses-1)] = 1'b0;
+      end
       #1;
       check_d5(post_row, post_valid);
       // a take in d5 claims the slot offered in the previous cycle
       if (dir_mem_wdb_take_d5) begin
-        if (!previous_avail) mismatch("slot taken while none was offered");
+        if (!previous_avail[dir_mem_wdb_take_cls_d5]) begin
+          mismatch("slot taken while none was offered to its class");
+        end
         wdb_free[previous_slot] = 1'b0;
       end
       evaluate_d4();
@@ -1124,6 +1150,7 @@ module tb_dir_pipe;
              n_active, n_writes, n_chained, n_claims, n_claim_slot);
     $display("hazards: stage %0d slot %0d port %0d; replays: no victim %0d no tracker %0d slot %0d",
              n_stage_hazard, n_slot_hazard, n_port_conflict, n_no_victim, n_no_bi, n_slot_replay);
+    $display("slot takes by class %p, replays for a refused class %0d", n_takes, n_class_replay);
     $display("errors injected %0d, corrected rows written %0d, invalidations %0d", n_injected,
              n_corrected_writes, n_invalidations);
     $display("uncorrectable tags %0d, operations in marked sets %0d, pulled misses %0d",
@@ -1150,6 +1177,8 @@ module tb_dir_pipe;
     end
     if (n_writes == 0 || n_stage_hazard == 0 || n_slot_hazard == 0 || n_chained == 0 ||
         n_claims == 0 || n_claim_slot == 0 || n_no_bi == 0 || n_slot_replay == 0 ||
+        n_class_replay == 0 || n_takes[CLS_CORE] == 0 || n_takes[CLS_IO] == 0 ||
+        n_takes[CLS_EVICT] == 0 ||
         n_corrected_writes == 0 || n_invalidations == 0) begin
       fail("a pipeline case was never exercised");
     end
