@@ -1088,7 +1088,8 @@ module tb_dir_pipe;
       trk_dir_held_tags_d2 = '0;
       if (stage[2].valid) begin
         for (int w = 0; w < int'(DirWays); w++) begin
-          if ($urandom_range(3) == 0) begin
+          // a way with a lost tag is held more often, so that every seed rebuilds some
+          if ($urandom_range(bad_tag[op_set(stage[2])][w] ? 1 : 3) == 0) begin
             trk_dir_held_ways_d2[w] = 1'b1;
             trk_dir_held_tags_d2[w] = golden[op_set(stage[2])][w].tag.valid ?
                 golden[op_set(stage[2])][w].tag.tag : TagW'($urandom());
