@@ -10,7 +10,7 @@ module tb_dir_pipe;
   localparam int unsigned NumMacros = DirRowW / MacroW;
   localparam int unsigned NumTags = 22;
   localparam int unsigned NumSets = 10;
-  localparam int unsigned MarkClearRate = 12;
+  localparam int unsigned MarkClearRate = 32;
 
   logic                                     clk;
   logic                                     rst_n;
@@ -56,50 +56,50 @@ module tb_dir_pipe;
   logic          [        WayW:0]           dir_bi_walk_left_d5;
 
   lhn_dir_pipe u_dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .dir_init_done         (dir_init_done),
-      .ctrl_dir_retired_ways (ctrl_dir_retired_ways),
-      .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
-      .trk_dir_issue_d1      (trk_dir_issue_d1),
-      .trk_dir_locked_ways_d2(trk_dir_locked_ways_d2),
-      .trk_dir_held_ways_d2  (trk_dir_held_ways_d2),
-      .trk_dir_held_tags_d2  (trk_dir_held_tags_d2),
-      .trk_dir_lock_held_d4  (trk_dir_lock_held_d4),
-      .trk_dir_bi_avail      (trk_dir_bi_avail),
-      .trk_dir_bi_htag       (trk_dir_bi_htag),
-      .mem_dir_wdb_avail     (mem_dir_wdb_avail),
-      .mem_dir_wdb_slot      (mem_dir_wdb_slot),
-      .dir_trk_hazard_d4     (dir_trk_hazard_d4),
-      .dir_trk_bi_claim_d4   (dir_trk_bi_claim_d4),
-      .dir_trk_bi_line_d4    (dir_trk_bi_line_d4),
-      .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
-      .dir_trk_disp_d5       (dir_trk_disp_d5),
-      .dir_trk_way_line_d5   (dir_trk_way_line_d5),
-      .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
-      .dir_trk_bi_d5         (dir_trk_bi_d5),
-      .dir_snp_valid_d5      (dir_snp_valid_d5),
-      .dir_snp_disp_d5       (dir_snp_disp_d5),
-      .dir_bi_valid_d5       (dir_bi_valid_d5),
-      .dir_bi_snp_d5         (dir_bi_snp_d5),
-      .dir_mem_rd_valid_d5   (dir_mem_rd_valid_d5),
-      .dir_mem_rd_d5         (dir_mem_rd_d5),
-      .dir_mem_wdb_take_d5   (dir_mem_wdb_take_d5),
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .dir_init_done          (dir_init_done),
+      .ctrl_dir_retired_ways  (ctrl_dir_retired_ways),
+      .trk_dir_issue_valid_d1 (trk_dir_issue_valid_d1),
+      .trk_dir_issue_d1       (trk_dir_issue_d1),
+      .trk_dir_locked_ways_d2 (trk_dir_locked_ways_d2),
+      .trk_dir_held_ways_d2   (trk_dir_held_ways_d2),
+      .trk_dir_held_tags_d2   (trk_dir_held_tags_d2),
+      .trk_dir_lock_held_d4   (trk_dir_lock_held_d4),
+      .trk_dir_bi_avail       (trk_dir_bi_avail),
+      .trk_dir_bi_htag        (trk_dir_bi_htag),
+      .mem_dir_wdb_avail      (mem_dir_wdb_avail),
+      .mem_dir_wdb_slot       (mem_dir_wdb_slot),
+      .dir_trk_hazard_d4      (dir_trk_hazard_d4),
+      .dir_trk_bi_claim_d4    (dir_trk_bi_claim_d4),
+      .dir_trk_bi_line_d4     (dir_trk_bi_line_d4),
+      .dir_trk_disp_valid_d5  (dir_trk_disp_valid_d5),
+      .dir_trk_disp_d5        (dir_trk_disp_d5),
+      .dir_trk_way_line_d5    (dir_trk_way_line_d5),
+      .dir_trk_bi_valid_d5    (dir_trk_bi_valid_d5),
+      .dir_trk_bi_d5          (dir_trk_bi_d5),
+      .dir_snp_valid_d5       (dir_snp_valid_d5),
+      .dir_snp_disp_d5        (dir_snp_disp_d5),
+      .dir_bi_valid_d5        (dir_bi_valid_d5),
+      .dir_bi_snp_d5          (dir_bi_snp_d5),
+      .dir_mem_rd_valid_d5    (dir_mem_rd_valid_d5),
+      .dir_mem_rd_d5          (dir_mem_rd_d5),
+      .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
       .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
-      .dir_ctrl_ecc_valid    (dir_ctrl_ecc_valid),
-      .dir_ctrl_ecc          (dir_ctrl_ecc),
-      .ctrl_dir_inject_valid (1'b0),
-      .ctrl_dir_inject       ('0),
-      .dir_ctrl_inject_done  (dir_ctrl_inject_done),
-      .trk_dir_pass_valid_d1 (trk_dir_pass_valid_d1),
-      .trk_dir_walk_ways_d2  (trk_dir_walk_ways_d2),
-      .trk_dir_walk_room     (trk_dir_walk_room),
-      .dir_trk_bi_queue_d4   (dir_trk_bi_queue_d4),
-      .dir_trk_bi_way_d4     (dir_trk_bi_way_d4),
-      .dir_bi_walk_valid_d5  (dir_bi_walk_valid_d5),
-      .dir_bi_walk_replay_d5 (dir_bi_walk_replay_d5),
-      .dir_bi_walk_set_d5    (dir_bi_walk_set_d5),
-      .dir_bi_walk_left_d5   (dir_bi_walk_left_d5)
+      .dir_ctrl_ecc_valid     (dir_ctrl_ecc_valid),
+      .dir_ctrl_ecc           (dir_ctrl_ecc),
+      .ctrl_dir_inject_valid  (1'b0),
+      .ctrl_dir_inject        ('0),
+      .dir_ctrl_inject_done   (dir_ctrl_inject_done),
+      .trk_dir_pass_valid_d1  (trk_dir_pass_valid_d1),
+      .trk_dir_walk_ways_d2   (trk_dir_walk_ways_d2),
+      .trk_dir_walk_room      (trk_dir_walk_room),
+      .dir_trk_bi_queue_d4    (dir_trk_bi_queue_d4),
+      .dir_trk_bi_way_d4      (dir_trk_bi_way_d4),
+      .dir_bi_walk_valid_d5   (dir_bi_walk_valid_d5),
+      .dir_bi_walk_replay_d5  (dir_bi_walk_replay_d5),
+      .dir_bi_walk_set_d5     (dir_bi_walk_set_d5),
+      .dir_bi_walk_left_d5    (dir_bi_walk_left_d5)
   );
 
   initial clk = 1'b0;
@@ -144,87 +144,89 @@ module tb_dir_pipe;
   } model_op_t;
 
   // model state
-  ref_code_t                   tag_ref;
-  ref_code_t                   shr_ref;
-  logic          [DirRowW-1:0] ram_model          [DirBanks] [DirRows];
-  dir_entry_t                  golden             [ DirSets] [DirWays];
-  logic                        bad_tag            [ DirSets] [DirWays];
-  dir_tag_word_t               bad_tag_word       [ DirSets] [DirWays];
-  logic                        slot_valid         [DirBanks];
-  logic          [   RowW-1:0] slot_row           [DirBanks];
-  dir_row_t                    slot_data          [DirBanks];
-  model_op_t                   stage              [     2:5];
-  int                          victim_start;
-  logic                        report_due;
-  ecc_report_t                 report_expected;
-  int unsigned                 n_reports;
-  int unsigned                 n_rebuilt;
-  int unsigned                 n_rebuilt_hits;
+  ref_code_t                      tag_ref;
+  ref_code_t                      shr_ref;
+  logic          [   DirRowW-1:0] ram_model           [DirBanks] [DirRows];
+  dir_entry_t                     golden              [ DirSets] [DirWays];
+  logic                           bad_tag             [ DirSets] [DirWays];
+  dir_tag_word_t                  bad_tag_word        [ DirSets] [DirWays];
+  logic                           slot_valid          [DirBanks];
+  logic          [      RowW-1:0] slot_row            [DirBanks];
+  dir_row_t                       slot_data           [DirBanks];
+  model_op_t                      stage               [     2:5];
+  int                             victim_start;
+  logic                           report_due;
+  ecc_report_t                    report_expected;
+  int unsigned                    n_reports;
+  int unsigned                    n_rebuilt;
+  int unsigned                    n_rebuilt_hits;
 
   // stimulus pools
-  logic          [   TagW-1:0] tag_pool           [ NumTags];
-  logic          [   SetW-1:0] set_pool           [ NumSets];
-  string                       mode;
-  string                       test_name;
-  int unsigned                 seed;
-  int unsigned                 errors;
-  logic          [ NumWdb-1:0] wdb_free;
-  logic          [   WdbW-1:0] previous_slot;
+  logic          [      TagW-1:0] tag_pool            [ NumTags];
+  logic          [      SetW-1:0] set_pool            [ NumSets];
+  string                          mode;
+  string                          test_name;
+  int unsigned                    seed;
+  int unsigned                    errors;
+  logic          [    NumWdb-1:0] wdb_free;
+  logic          [      WdbW-1:0] previous_slot;
   logic          [NumClasses-1:0] previous_avail;
-  bit                          trace;
+  bit                             trace;
+  bit                             refuse_on_take;
 
   // coverage counters
-  int unsigned                 n_issued;
-  int unsigned                 n_active;
-  int unsigned                 n_writes;
-  int unsigned                 n_stage_hazard;
-  int unsigned                 n_slot_hazard;
-  int unsigned                 n_port_conflict;
-  int unsigned                 n_chained;
-  int unsigned                 n_no_victim;
-  int unsigned                 n_no_bi;
-  int unsigned                 n_slot_replay;
-  int unsigned                 n_class_replay;
-  int unsigned                 n_takes            [       3];
-  int unsigned                 n_claims;
-  int unsigned                 n_claim_slot;
-  int unsigned                 n_corrected_writes;
-  int unsigned                 n_injected;
-  int unsigned                 n_invalidations;
-  int unsigned                 n_mismatch_rows;
-  int unsigned                 n_double_injected;
-  int unsigned                 n_marked_ops;
-  int unsigned                 n_marked_pulls;
-  int unsigned                 n_weighed;
-  int unsigned                 n_counted_written;
-  int unsigned                 n_unknown_written;
-  int unsigned                 n_bcast_disp       [       3];
-  int unsigned                 n_bcast_victims    [       3];
-  int unsigned                 n_passes           [       2];
-  int unsigned                 n_pass_claims      [       2];
-  int unsigned                 n_pass_queues      [       2];
-  int unsigned                 n_pass_left;
-  int unsigned                 n_pass_replays;
-  int unsigned                 n_pass_no_room;
-  int unsigned                 n_pass_skipped;
-  int unsigned                 n_pass_repairs;
-  int unsigned                 n_walk_bi_match;
-  int unsigned                 n_walk_bi_stale;
-  int unsigned                 n_walk_bi_repairs;
-  int unsigned                 n_retired_changes;
-  int unsigned                 n_clear_passes;
-  int unsigned                 n_clear_writes;
-  int unsigned                 n_markers_cleared;
+  int unsigned                    n_issued;
+  int unsigned                    n_active;
+  int unsigned                    n_writes;
+  int unsigned                    n_stage_hazard;
+  int unsigned                    n_slot_hazard;
+  int unsigned                    n_port_conflict;
+  int unsigned                    n_chained;
+  int unsigned                    n_no_victim;
+  int unsigned                    n_no_bi;
+  int unsigned                    n_slot_replay;
+  int unsigned                    n_class_replay;
+  int unsigned                    n_takes             [       3];
+  int unsigned                    n_claims;
+  int unsigned                    n_claim_slot;
+  int unsigned                    n_corrected_writes;
+  int unsigned                    n_injected;
+  int unsigned                    n_invalidations;
+  int unsigned                    n_mismatch_rows;
+  int unsigned                    n_double_injected;
+  int unsigned                    n_marked_ops;
+  int unsigned                    n_marked_pulls;
+  int unsigned                    n_weighed;
+  int unsigned                    n_counted_written;
+  int unsigned                    n_unknown_written;
+  int unsigned                    n_bcast_disp        [       3];
+  int unsigned                    n_bcast_victims     [       3];
+  int unsigned                    n_passes            [       2];
+  int unsigned                    n_pass_claims       [       2];
+  int unsigned                    n_pass_queues       [       2];
+  int unsigned                    n_pass_left;
+  int unsigned                    n_pass_replays;
+  int unsigned                    n_pass_no_room;
+  int unsigned                    n_pass_skipped;
+  int unsigned                    n_pass_repairs;
+  int unsigned                    n_pass_queue_writes;
+  int unsigned                    n_walk_bi_match;
+  int unsigned                    n_walk_bi_stale;
+  int unsigned                    n_walk_bi_repairs;
+  int unsigned                    n_retired_changes;
+  int unsigned                    n_clear_passes;
+  int unsigned                    n_clear_writes;
+  int unsigned                    n_markers_cleared;
 
   // backdoor to the behavioural macros
-  event                        inject_event;
-  event                        compare_event;
-  event                        scramble_event;
-  logic          [  BankW-1:0] inject_bank;
-  logic          [   RowW-1:0] inject_row;
-  int unsigned                 inject_pos;
-  int unsigned                 inject_pos2;
-  logic                        inject_two;
+  event                           inject_event;
+  event                           compare_event;
+  event                           scramble_event;
+  logic          [     BankW-1:0] inject_bank;
+  logic          [      RowW-1:0] inject_row;
+  int unsigned                    inject_pos;
+  int unsigned                    inject_pos2;
+  logic                           inject_two;
 
   for (genvar bank = 0; bank < DirBanks; bank++) begin : g_hook_bank
     for (genvar macro = 0; macro < NumMacros; macro++) begin : g_hook_macro
@@ -357,13 +359,23 @@ module tb_dir_pipe;
     return issue;
   endfunction
 
+  // a marker clear goes to a set with a marker half of the time, as after an error report
   function automatic dir_issue_t random_pass();
     dir_issue_t issue;
     issue = '0;
     if ($urandom_range(MarkClearRate - 1) == 0) issue.op = OP_MARK_CLEAR;
     else issue.op = ($urandom_range(1) == 0) ? OP_SWEEP : OP_SCAN;
-    issue.cls = CLS_EVICT;
+    issue.cls  = CLS_EVICT;
     issue.line = la_from('0, set_pool[$urandom_range(NumSets-1)]);
+    if (issue.op == OP_MARK_CLEAR && $urandom_range(1) == 0) begin
+      for (int s = 0; s < int'(NumSets); s++) begin
+        for (int w = 0; w < int'(DirWays); w++) begin
+          if (!bad_tag[set_pool[s]][w] && entry_is_marker(golden[set_pool[s]][w])) begin
+            issue.line = la_from('0, set_pool[s]);
+          end
+        end
+      end
+    end
     issue.req_core = CoreW'($urandom_range(7));
     return issue;
   endfunction
@@ -527,8 +539,10 @@ module tb_dir_pipe;
       take_cls = (op.victim_slot || op.pass) ? CLS_EVICT : op.issue.cls;
       n_takes[take_cls]++;
       if (dir_mem_wdb_take_cls_d5 !== take_cls) begin
-        mismatch($sformatf("slot taken for class %s, expected %s", dir_mem_wdb_take_cls_d5.name(),
-                           take_cls.name()));
+        mismatch(
+            $sformatf(
+            "slot taken for class %s, expected %s", dir_mem_wdb_take_cls_d5.name(), take_cls.name()
+            ));
       end
     end
 
@@ -643,6 +657,7 @@ module tb_dir_pipe;
       n_writes++;
       if (op.snap_corrected) n_corrected_writes++;
       if (op.pass && !op.claim && op.issue.op != OP_MARK_CLEAR) n_pass_repairs++;
+      if (op.pass && op.queue) n_pass_queue_writes++;
       if (!op.pass && !op.way_write && (op.issue.op == OP_SWEEP || op.issue.op == OP_SCAN))
         n_walk_bi_repairs++;
       if (op.clear != '0) begin
@@ -879,7 +894,7 @@ module tb_dir_pipe;
       end else if (resource_replay) begin
         op.disp = DISP_REPLAY;
       end else begin
-        op.disp = DISP_ACTIVE;
+        op.disp   = DISP_ACTIVE;
         op.active = 1'b1;
         n_active++;
         op.way_write = op.enc.alloc || op.enc.entry_write;
@@ -977,7 +992,10 @@ module tb_dir_pipe;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("mode=%s", mode)) mode = "spread";
     trace = $test$plusargs("trace");
-    test_name = (mode == "bank") ? "dir_pipe_bank" : "dir_pipe";
+    refuse_on_take = $test$plusargs("refuse_on_take");
+    if (!$value$plusargs("name=%s", test_name)) begin
+      test_name = (mode == "bank") ? "dir_pipe_bank" : "dir_pipe";
+    end
     $display("tb_dir_pipe seed %0d mode %s", seed, mode);
     void'($urandom(seed));
     errors  = 0;
@@ -1056,10 +1074,13 @@ module tb_dir_pipe;
       draining = (cycle >= Cycles);
       if (!draining && $urandom_range(39) == 0) inject_error();
       // one injection a cycle, because the backdoor event fires once per time step
-      else if (!draining && $urandom_range(499) == 0) inject_double_error();
+      else if (!draining && $urandom_range(299) == 0) inject_double_error();
       // retired ways change while passes are in flight
-      if ($urandom_range(299) == 0 || (stage[3].valid && stage[3].pass && $urandom_range(29) == 0))
-      begin
+      if ($urandom_range(
+              299
+          ) == 0 || (stage[3].valid && stage[3].pass && $urandom_range(
+              29
+          ) == 0)) begin
         ctrl_dir_retired_ways = ($urandom_range(1) == 0) ? '0 : sparse_mask(6);
         n_retired_changes++;
       end
@@ -1117,11 +1138,11 @@ module tb_dir_pipe;
           end
         end
       end
-      // Now and then one class is refused a line that the others may take. Never
-      // in a cycle in which D5 takes, because the bound checker a_take_has_slot
-      // reads the offer of that cycle rather than the one taken.
+      // Now and then one class is refused a line that the others may take. Only
+      // +refuse_on_take does so in a cycle in which D5 takes, because the bound
+      // checker a_take_has_slot reads the offer of that cycle, not the one taken.
       mem_dir_wdb_avail = {NumClasses{wdb_free[mem_dir_wdb_slot]}};
-      if (!(stage[5].valid && stage[5].take) && $urandom_range(7) == 0) begin
+      if ((refuse_on_take || !(stage[5].valid && stage[5].take)) && $urandom_range(7) == 0) begin
         mem_dir_wdb_avail[$urandom_range(NumClasses-1)] = 1'b0;
       end
       #1;
@@ -1165,8 +1186,8 @@ module tb_dir_pipe;
              n_pass_skipped);
     $display("queued back-invalidations matching %0d stale %0d, retired mask changes %0d",
              n_walk_bi_match, n_walk_bi_stale, n_retired_changes);
-    $display("repair writes: passes %0d, queued back-invalidations %0d", n_pass_repairs,
-             n_walk_bi_repairs);
+    $display("repair writes: passes %0d (queueing %0d), queued back-invalidations %0d",
+             n_pass_repairs, n_pass_queue_writes, n_walk_bi_repairs);
     $display("marker clears %0d, clears written %0d, markers cleared %0d", n_clear_passes,
              n_clear_writes, n_markers_cleared);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));

@@ -33,3 +33,10 @@ dir_ecc_FILES := $(filter-out rtl/lhn_dir_pipe.sv rtl/lhn_dir_pipe_chk.sv,$(DIR_
 	rtl/lhn_sharer_enc.sv dv/unit/dir/tb_dir_pkg.sv rtl/lhn_dir_pipe.sv rtl/lhn_dir_pipe_chk.sv \
 	dv/unit/dir/tb_dir_ecc.sv
 dir_ecc_ARGS  := +seed=1
+
+# the slot offer of a class may also drop in the cycle of a take
+TESTS += dir_pipe_take_class
+dir_pipe_take_class_TOP   := tb_dir_pipe
+dir_pipe_take_class_FILES := $(dir_pipe_FILES)
+dir_pipe_take_class_ARGS  := +seed=1 +mode=spread +refuse_on_take +name=dir_pipe_take_class
+dir_pipe_take_class_BUILD := dir_pipe
