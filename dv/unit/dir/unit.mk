@@ -40,3 +40,10 @@ dir_pipe_take_class_TOP   := tb_dir_pipe
 dir_pipe_take_class_FILES := $(dir_pipe_FILES)
 dir_pipe_take_class_ARGS  := +seed=1 +mode=spread +refuse_on_take +name=dir_pipe_take_class
 dir_pipe_take_class_BUILD := dir_pipe
+
+# a sweep pass claims a way while the conflict victim choice, unused, names a marker
+TESTS += dir_pipe_marker_claim
+dir_pipe_marker_claim_TOP   := tb_dir_pipe
+dir_pipe_marker_claim_FILES := $(dir_pipe_FILES)
+dir_pipe_marker_claim_ARGS  := +seed=3 +mode=spread +name=dir_pipe_marker_claim
+dir_pipe_marker_claim_BUILD := dir_pipe
