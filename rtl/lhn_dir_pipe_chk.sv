@@ -124,8 +124,14 @@ module lhn_dir_pipe_chk
   a_no_issue_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !dir_init_done |-> !trk_dir_issue_valid_d1);
 
+  // a d5 take uses the line offered to its class in d4
+  logic [NumClasses-1:0] avail_q;
+
+  always_ff @(posedge clk) avail_q <= mem_dir_wdb_avail;
+
   a_take_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) dir_mem_wdb_take_d5 |-> mem_dir_wdb_avail[dir_mem_wdb_take_cls_d5]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dir_mem_wdb_take_d5 |-> avail_q[dir_mem_wdb_take_cls_d5]);
 
   a_hit_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) (valid_d4 && !hazard_d4) |-> $onehot0(
@@ -256,8 +262,7 @@ module lhn_dir_pipe_chk
 
   a_marker_not_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((active_d4 && alloc_d4) || dir_trk_bi_claim_d4) |->
-      !marker_d4[victim_way_d4]);
+    (active_d4 && alloc_d4) |-> !marker_d4[victim_way_d4]);
 
   // a held way holds its line or is invalid, which makes the tag rebuild exact
   for (genvar way = 0; way < DirWays; way++) begin : g_held

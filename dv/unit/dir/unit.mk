@@ -33,3 +33,17 @@ dir_ecc_FILES := $(filter-out rtl/lhn_dir_pipe.sv rtl/lhn_dir_pipe_chk.sv,$(DIR_
 	rtl/lhn_sharer_enc.sv dv/unit/dir/tb_dir_pkg.sv rtl/lhn_dir_pipe.sv rtl/lhn_dir_pipe_chk.sv \
 	dv/unit/dir/tb_dir_ecc.sv
 dir_ecc_ARGS  := +seed=1
+
+# the slot offer of a class may also drop in the cycle of a take
+TESTS += dir_pipe_take_class
+dir_pipe_take_class_TOP   := tb_dir_pipe
+dir_pipe_take_class_FILES := $(dir_pipe_FILES)
+dir_pipe_take_class_ARGS  := +seed=1 +mode=spread +refuse_on_take +name=dir_pipe_take_class
+dir_pipe_take_class_BUILD := dir_pipe
+
+# a sweep pass claims a way while the conflict victim choice, unused, names a marker
+TESTS += dir_pipe_marker_claim
+dir_pipe_marker_claim_TOP   := tb_dir_pipe
+dir_pipe_marker_claim_FILES := $(dir_pipe_FILES)
+dir_pipe_marker_claim_ARGS  := +seed=3 +mode=spread +name=dir_pipe_marker_claim
+dir_pipe_marker_claim_BUILD := dir_pipe
