@@ -99,47 +99,50 @@ Limits, errors and mode changes
        passes its set, and then sets a pointer to a core outside the domain.
      - Serious
      - The sequencer refuses the core's new requests, cancels its grants and
-       waits until none of its transactions remains before it scans. Not
-       built in this release.
-     - Planned with the control block.
+       waits until the ingress and the trackers report no transaction of the
+       core before it scans.
+     - ``top_reconf_leave_chain``, ``ctrl_domain``, ``ing_leave``,
+       ``ing_leave_reset``, ``trk_quota_live``
    * - L4
      - A double-bit error in a tag word drops a way whose line is held in M,
        and a later read is granted E from stale memory.
      - Serious
-     - A held way gets its tag rebuilt and becomes unknown. Otherwise the way
-       becomes an unknown-tag marker served as unknown. Not built: this
-       release keeps a way with an uncorrectable tag out of hit and victim
-       choice.
-     - Planned with ECC recovery.
+     - A held way gets its tag rebuilt from the held line and becomes
+       unknown. Otherwise the way becomes an unknown-tag marker, and misses in
+       its set are served as unknown until a marker clear.
+     - ``top_ecc_uncorr_tag``, ``dir_ecc``, ``dir_pipe``,
+       ``dir_pipe_marker_claim``
    * - L5
      - A counted broadcast reaches the owner of an O line before SnpToHome,
        so an AMO computes on stale memory.
      - Serious
-     - The counted broadcast mask excludes the owner. The atomic unit is not
-       built.
-     - Counted part: ``top_cnt_cross_owned``, ``top_cnt_backinv``,
-       ``shr_enc``, ``shr_snp``. The AMO case is planned with atomics.
+     - The counted broadcast mask excludes the owner, and the owner is
+       recalled with SnpToHome before the atomic unit computes.
+     - ``top_amo_owner_o``, ``top_cnt_cross_owned``, ``top_cnt_backinv``,
+       ``shr_enc``, ``shr_snp``
    * - L6
      - A raised I/O quota lets later same-ID writes hold every write buffer
        line while the earlier write waits.
      - Moderate
      - Every class has a reserved share of the write buffer and I/O writes
-       take lines in AW order. Not built.
-     - Planned with the I/O bridge.
+       take lines in AW order.
+     - ``top_io_same_id``, ``top_io_quota``, ``mem_wdb``, ``io_bridge``
    * - L7
      - A sweep revisits a set whose retired-way entry is always held by some
        transaction.
      - Moderate
-     - A held entry gets a back-invalidation queued on its line's wait chain.
-       Not built.
-     - Planned with way retirement.
+     - A held entry gets a back-invalidation queued on its line's wait chain,
+       which acts only if the entry still matches when it runs.
+     - ``top_reconf_retire_traffic``, ``top_reconf_retire_multi``,
+       ``dir_pipe``, ``shr_bi``
    * - L8
      - A join between taking a full-ack broadcast's mask and its count gives
        one ack too many or too few.
      - Moderate
      - Snoop issue takes the mask and the full-ack count from the same flit
-       register. Domain join is not built.
-     - ``shr_snp`` (domain mask changed at random), ``msg_full_count``
+       register, and a join waits until no broadcast is in flight.
+     - ``shr_snp`` (domain mask changed at random), ``ctrl_snp``,
+       ``msg_full_count``, ``top_reconf_join_full`` (failing)
 
 Budgets
 -------
@@ -187,9 +190,11 @@ Budgets
      - Eight concurrent sweep back-invalidations push response-in to 1.12
        flits per cycle at 60% load.
      - Serious
-     - The engine starts a back-invalidation only with spare response-in
-       capacity and eviction-class headroom. Not built.
-     - Planned with way retirement.
+     - The engine starts a pass at most every fourth cycle, and a
+       back-invalidation only while the walk's trackers stay below a limit set
+       by the response-in traffic of the last 64 cycles and below half the
+       eviction quota.
+     - ``shr_bi``, ``top_load_sweep``
 
 Second review
 -------------
@@ -227,9 +232,8 @@ Second review
      - Serious
      - Such a WriteBack is pulled, as is a WriteBack that finds a counted
        entry without being its owner or misses in a set with an unknown tag.
-       Marked sets are not built.
      - ``top_unk_wb_m``, ``top_unk_wb_o``, ``top_full_cross_wb``,
-       ``shr_enc``. Marked sets are planned with ECC recovery.
+       ``shr_enc``, ``dir_ecc`` (WriteBack missing in a marked set)
    * - S4
      - An Evict delayed past a full-ack broadcast lowers a later counted
        sharer count.
