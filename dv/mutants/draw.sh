@@ -60,7 +60,8 @@ test_of() {
     END { if (top) print "top_random_1" }' | head -1
 }
 
-next_id=$(awk -F'\t' '!/^#/ && NF { n++ } END { print n + 1 }' "$table")
+# numbers continue after the highest one drawn, because a row that left keeps its number
+next_id=$(awk -F'\t' '!/^#/ && NF { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
 {
   grep '^control' "$candidates" | shuf --random-source=<(random) | head -n $(((count + 1) / 2))
   grep '^datapath' "$candidates" | shuf --random-source=<(random) | head -n $((count / 2))
