@@ -2,33 +2,44 @@
 
 Longitude-HN is the home node for one address slice of a 64-core MOESI
 processor. It keeps a sparse directory of 32,768 entries (2048 sets of 16
-ways, four sharer pointers per entry), orders every coherent transaction to
-its lines with 96 transaction trackers, snoops the cores that may hold a line
-and moves line data between the mesh and a 256-bit AXI4 memory master. The
-target is ASAP7 at 533 MHz.
+ways, four sharer pointers per entry and an exact count beyond them), orders
+every coherent transaction to its lines with 96 transaction trackers, snoops
+the cores that may hold a line, executes atomics at home, serves an
+I/O-coherent AXI4 slave and moves line data between the mesh and a 256-bit
+AXI4 memory master. An APB register block changes the coherence domain, the
+retired directory ways and the tracker quotas while traffic runs, and logs
+directory errors. The target is ASAP7 at 533 MHz.
 
 ```
-   mesh request in                                       APB (not built)
-        |
-  +-----v------+    +-------------------+
-  | ingress    |--->| trackers and      |<---------------------------+
-  | queues,    |    | point of coherence|                            |
-  | retry      |    +----+---------^----+                            |
-  +-----+------+         | issue   | dispositions                    |
-        |           +----v---------+----+      +------------------+  |
-        |           | directory pipeline|----->| back-invalidation|  |
-        |           | 8 banks, SECDED,  |      | engine           |  |
-        |           | sharer encoder    |      +--------+---------+  |
-        |           +----+---------+----+               |            |
-        |                |         |           +--------v---------+  |
-        |                |         +---------->| snoop issue      |--+--> mesh snoop out
-        |                v                     +------------------+  |
-  +-----v------+   +-----------+   AXI4        +------------------+  |
-  | output     |<--| memory    |<------------->| response         |<-+--- mesh response in
-  | arbiter    |   | interface |   master      | collection       |<----- mesh data in
-  +-----+------+   +-----------+               +------------------+
-        |
-   mesh response out, mesh data out
+   mesh request in         AXI4 I/O slave                    APB
+        |                       |                             |
+  +-----v------+   +------------v--+                    +-----v------+
+  | ingress    |   | I/O bridge    |                    | control    |--> hn_irq
+  | queues,    |   | bursts, order |                    | registers, |
+  | retry      |   +---+-------^---+                    | sequencer  |
+  +-----+------+       |       | read data              +--+------+--+
+        |              v       |                   domain |      | walks
+        |   +----------+-------+----+   quotas, busy      |      |
+        +-->| trackers and point of |<--------------------+      |
+            | coherence, atomic and |                            |
+            | I/O flows             |<-----------+               |
+            +--+--------^-------+---+            |               |
+        issue  |        |       |       +--------+---------+     |
+            +--v--------+---+   |       | back-invalidation|<----+
+            | directory     |---+------>| engine, sweeps,  |
+            | pipeline, ECC,|   |       | leave scans      |
+            | sharer encoder|   |       +--------+---------+
+            +--+--------+---+   |                |
+               |        |   +---v------+  +------v---------+
+               |        |   | atomic   |  | snoop issue    |--> mesh snoop out
+               |        |   | unit     |  +----------------+
+               v        |   +----+-----+  +----------------+
+        +------+-----+  |        |        | response       |<-- mesh response in
+        | memory     |<-+--------+        | collection     |<-- mesh data in
+        | interface  |<--------------------------------------+
+        +--+------+--+   AXI4 memory master
+           |      |
+   output arbiter: mesh response out, mesh data out
 ```
 
 ## Features
@@ -38,34 +49,35 @@ failing tests listed under Known issues.
 
 - Four credited mesh channels (request with CORE and EVICT classes, snoop,
   response, data) in the formats of `doc/interface.rst`.
-- Pointer-mode directory with MOESI states, direct cache-to-cache forwarding
-  and upgrades without data.
-- Directory pipeline of six stages with a 2-cycle SRAM read, SECDED
-  correction of every codeword read, 16-way tag match and victim choice with
-  back-invalidation of conflict victims.
-- 96 trackers in one pool with class quotas, 32 completion entries, one
-  active transaction per line with wait chains, Retry with later CreditGrant
-  and a granted-request buffer.
-- 256-bit AXI4 memory master with one read per tracker in flight and ordered
-  writes per line.
-- Counted broadcast. The fifth holder of a line turns its entry counted, with
-  an exact count of the sharers besides the owner. A ReadUnique of a counted
-  entry sends one broadcast to the domain mask less the owner and waits for
-  acks from the counted sharers only.
-- Full-ack broadcast for unknown entries. One broadcast goes to the whole
-  domain mask, every core acks, and dirty data returns to the home and is
-  written to memory before the requester's data is read.
-- Eviction notices that cross a broadcast are absorbed, lowering the expected
-  count, or awaited, and a transaction that broadcast holds its line until
-  the mesh reports the broadcast delivered.
-- One eviction notice outstanding per core, with a 64-entry eviction queue
-  (one entry per core) that the trackers search by line.
-
-Not built in this release: the I/O bridge, the atomic unit, the APB control
-block (domain join and leave, way retirement, quota registers, ECC log), and
-uncorrectable-error recovery. Their ports are held inactive as
-`doc/interface.rst` describes. Until recovery is built, an entry becomes
-unknown only through the testbench's directory backdoor.
+- Directory of six pipeline stages with a 2-cycle SRAM read, 16-way tag match,
+  victim choice with back-invalidation of conflict victims, and MOESI states
+  with direct cache-to-cache forwarding and upgrades without data.
+- Pointer mode with four pointers, counted broadcast beyond them (one
+  broadcast to the domain mask less the owner, acks from the counted sharers
+  only) and full-ack broadcast for unknown entries, with eviction notices that
+  cross a broadcast absorbed or awaited.
+- 96 trackers in one pool with live class quotas and reserves, 32 completion
+  entries, one active transaction per line with wait chains, Retry with later
+  CreditGrant and a granted-request buffer.
+- Control block on APB with the register map of `doc/registers.rst` and
+  `sw/lhn_regs.h`: domain leave and join sequencer, way retirement with
+  sweeps that queue a back-invalidation behind a held line, tracker quotas,
+  directory error counters, log, injection and interrupt.
+- Back-invalidation engine for conflict victims, way sweeps, domain-leave
+  scans and marker clears, paced by eviction-class headroom and the recent
+  response-in traffic.
+- Far atomics (RISC-V AMO operations and compare-and-swap, 32 and 64 bits)
+  executed at home after the owner's data is recalled, in every directory
+  mode.
+- I/O-coherent 256-bit AXI4 slave: INCR bursts split into line operations,
+  coherent reads, full-line and merged partial writes, same-ID writes visible
+  in AW order, with a reserved share of the write data buffer.
+- SECDED on both codewords of every directory entry, corrected and written
+  back on every pass. An uncorrectable sharer word makes the entry unknown, an
+  uncorrectable tag word is rebuilt from a held line or becomes an
+  unknown-tag marker.
+- 256-bit AXI4 memory master with one read per tracker in flight, ordered
+  writes per line and byte-masked writes.
 
 ## Use
 
@@ -81,8 +93,8 @@ units, `doc/verification.rst` the testbench and the test plan, and
 | `make protocol` | rumur model checks of the protocol in `dv/protocol/` |
 | `make test` | Every unit and top-level test; the last line reads `N passed, N failed` |
 | `make sim T=<test>` | One test, for example `top_read_bw`; the tests are declared in `dv/tests/tests.mk`, `dv/ref/ref_tests.mk` and `dv/unit/*/unit.mk` |
-| `make ci` | Lint and elaboration, then the protocol models beside the tests; this is what `.ci/run` calls |
-| `make ci MUTANTS=1` | As `make ci`, with the mutants beside the tests |
+| `make ci` | Lint, elaboration, every test, the protocol models, the mutants and their proofs as targets of one make under one job limit; this is what `.ci/run` calls |
+| `make ci MUTANTS=0` | As `make ci`, without the mutants and their proofs |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` applied to a copy of the source and run against its test (`doc/implementation.rst`) |
 | `make sim T=<test> SIM_OPT=-O0 BUILD=build/debug` | One test on a debug build in its own directory, which compiles several times faster and runs slower |
 | `make synth` | ASAP7 synthesis and slow-corner timing of `lhn_top` (`doc/implementation.rst`) |
