@@ -380,12 +380,22 @@ row, then changes ``rd_data`` in the faulty copy only. ``lhn_mem_rd`` takes
 ports, and the behavioral branch that the unit tests build does not contain
 the changed line.
 
-The run of ``make mutants`` on this build, with the table as committed, gave
-the following result. m01, m09 and m17 were first run against the first test
-whose build holds their file (``trk_rand``, ``mem_rd`` and ``trk_rand``) and
-survived. Their rows now name ``trk_quota``, ``mem_wr`` and ``trk_bcast``,
-which exercise those lines, and for m01 the tracker checker gained the
-assertion that an issue is made only while snoop issue has room.
+m10 left the table because the ingress rewrote its line for domain-leave
+refusals, and m20 follows its statement, which the formatter reflowed from two
+spaces to one. Six rows (m31 to m36) were drawn with seed 2 for the control
+block, the atomic unit and the I/O bridge once their unit tests passed. The
+draw named ``ctrl_regs`` for m36 in the sequencer, and the row names
+``ctrl_walk``, the unit test that starts walks, instead. The proofs of m21,
+m24 and m25 read the tracker with its walk, busy and home units.
+
+m34 survives ``amo_alu`` and is waived as equivalent. It forces the sign
+extension of word operands for MINU and MAXU. An unsigned compare of two
+sign-extended words orders them as the words themselves, an equality compare is
+unchanged, and every word result uses the low word of the operands only. No
+formal proof was written for it.
+
+The results of the new rows, each run alone with ``dv/mutants/run.sh run`` on
+this build, and the results of the earlier rows from the previous build:
 
 .. list-table::
    :header-rows: 1
@@ -393,11 +403,12 @@ assertion that an issue is made only while snoop issue has room.
    * - Result
      - Mutants
    * - killed
-     - 26 (m01 to m20, m23, m26 to m30)
+     - 30 (m01 to m09, m11 to m20, m23, m26 to m33, m35, m36)
    * - survived, proved equivalent
      - 3 (m21, m24, m25)
    * - survived, waived
-     - 1 (m22, the macro mapping that only synthesis compiles)
+     - 2 (m22, the macro mapping that only synthesis compiles, and m34, an
+       equivalent sign extension)
 
 Run time of continuous integration
 ----------------------------------
