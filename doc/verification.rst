@@ -220,7 +220,11 @@ not the requester, and absorbed by a counted broadcast if it is an Evict from
 neither the requester nor the owner. Any other notice answered while the line
 is held is an error. At the end of a test every transaction must have
 finished, every Retry must have been followed by a CreditGrant and every
-captured line must have been written.
+captured line must have been written. A transaction that is open, or not
+started, 5,000 cycles after its arrival is reported. While a test holds
+messages in the mesh this limit is paused, and it restarts for every open
+transaction when the hold is released, because a held broadcast copy can keep
+its transaction open for a whole leave scan (at least 8,192 cycles).
 
 The model resolves a notice answered before the first output of the counted
 broadcast that absorbs it as a notice that ran on its own. Both lower the

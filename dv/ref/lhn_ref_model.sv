@@ -196,6 +196,7 @@ module lhn_ref_model
   longint unsigned cycle;
   longint unsigned reset_cycles;
   bit              been_out_of_reset;
+  longint unsigned held_until;
 
   // memory image
   chk_data_t       mem_img           [chk_line_t];
@@ -2115,16 +2116,26 @@ module lhn_ref_model
     end
   endfunction
 
+  // A test may hold mesh messages for as long as it likes, so the limit pauses while a hold
+  // rule is in force and restarts for every open transaction at the release.
+  function automatic longint unsigned open_for(ref_txn t);
+    return cycle - (t.arrived > held_until ? t.arrived : held_until);
+  endfunction
+
   function automatic void check_slow();
+    if (ref_mesh_held) begin
+      held_until = cycle;
+      return;
+    end
     foreach (act[i]) begin
-      if (!act[i].reported_slow && cycle - act[i].arrived > SlowLimit) begin
+      if (!act[i].reported_slow && open_for(act[i]) > SlowLimit) begin
         act[i].reported_slow = 1'b1;
         fail($sformatf(
              "%s open for %0d cycles, waiting for%s", act[i].name(), SlowLimit, act[i].waiting()));
       end
     end
     foreach (pend[i]) begin
-      if (!pend[i].reported_slow && cycle - pend[i].arrived > SlowLimit) begin
+      if (!pend[i].reported_slow && open_for(pend[i]) > SlowLimit) begin
         pend[i].reported_slow = 1'b1;
         fail($sformatf("%s not started after %0d cycles", pend[i].name(), SlowLimit));
       end

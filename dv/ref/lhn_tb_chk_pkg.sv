@@ -51,6 +51,9 @@ package lhn_tb_chk_pkg;
   int unsigned ref_writes_checked;
   int unsigned ref_errors;
 
+  // set by the mesh while a test's hold rule is in force
+  bit ref_mesh_held;
+
   // responses handed to the reference model as if seen at the port, for its own test
   rspo_flit_t ref_inject_rspo[$];
   int unsigned gchk_loads;

@@ -226,6 +226,7 @@ module lhn_tb_mesh
       reset_end_cycle = -1;
     end else begin
       if (reset_end_cycle < 0) reset_end_cycle = cyc;
+      lhn_tb_chk_pkg::ref_mesh_held = hold_rules.size() != 0;
 
       // credits from the home
       if (hn_mesh_req_credit != 0 && first_credit_cycle < 0) first_credit_cycle = cyc;
