@@ -942,12 +942,14 @@ When ``DONE`` of a leave is read, no predicted entry may name the core and no
 broadcast that included it may be undelivered. From an accepted join until
 ``DONE``, the first broadcast that includes the joining core must find every
 older broadcast delivered, and every later broadcast must include the core
-unless it owns the line. A back-invalidation that no allocation needs is
-accepted during a sweep, and during a leave scan when the entry names the
-leaving core. The model also reports an accepted access that the register
-chapter refuses in the state the model knows, and checks the read values
-of ``DOMAIN_MASK_LO``, ``DOMAIN_MASK_HI``, ``WAY_RETIRE``, ``TRK_QUOTA`` and
-``TRK_QUOTA_STS``.
+unless it owns the line. Because the mask bit is set before ``DONE``, the
+joining core may receive broadcasts from the join write on, and its
+core-class requests in that time may be served or refused. A
+back-invalidation that no allocation needs is accepted during a sweep, and
+during a leave scan when the entry names the leaving core. The model also
+reports an accepted access that the register chapter refuses in the state the
+model knows, and checks the read values of ``DOMAIN_MASK_LO``,
+``DOMAIN_MASK_HI``, ``WAY_RETIRE``, ``TRK_QUOTA`` and ``TRK_QUOTA_STS``.
 
 .. list-table::
    :header-rows: 1

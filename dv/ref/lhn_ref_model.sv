@@ -1211,7 +1211,7 @@ module lhn_ref_model
       end
       RSPO_ERROR: begin
         t = find_req(dst, rsp.txn, rsp.line);
-        if (t != null && t.kind != TK_AMO && dom_refused[dst]) begin
+        if (t != null && t.kind != TK_AMO && (dom_refused[dst] || dst == join_core)) begin
           if (t.started) fail($sformatf("%s: refused after it started", t.name()));
           must_refuse.delete(t.id);
           refused_seen++;
@@ -2329,9 +2329,13 @@ module lhn_ref_model
             owed_grant[c] = 0;
             grant_avail[c] = 0;
           end else begin
+            // the mask bit can be set in any cycle from here to DONE, and a broadcast or a
+            // served request may follow it at once, so the core counts as joining, not gone
             join_core = c;
             join_bcast_seen = 1'b0;
             dom_maybe[c] = 1'b1;
+            dom_refused[c] = 1'b0;
+            dom_gone[c] = 1'b0;
           end
           domain_mask = dom_mask | dom_maybe;
         end
