@@ -1169,7 +1169,9 @@ by the testbench's own encoder.
    * - ``top_ecc_random_1`` to ``_3``
      - One flipped bit at a random entry bit and way, 24 times under random
        traffic, never in a way that still has an unfound error. Then one
-       uncorrectable sharer word on a quiet slice.
+       uncorrectable sharer word, armed only once every notice of the core
+       models has been answered and the slice is idle, because a notice that
+       follows a fill over a core model's capacity would write the next row.
      -
      - ``CORR_COUNT`` plus the damaged codewords left in the RAM equals the
        injections, no log and no interrupt until the uncorrectable error,

@@ -49,6 +49,9 @@ endtask
 
 // the entry of a line made unknown by an uncorrectable sharer word, through the register
 task automatic ecc_make_unknown(logic [63:0] addr, int trigger_core);
+  // a fill can push a core model over its capacity, and the notice that follows would write
+  // the next row, so every notice is answered and the slice idle before the injection is armed
+  wait_quiet();
   ecc_inject(way_of_addr(addr), ShrDataBit, ShrDataBit + 1, 1'b1, trigger_core, addr,
              "uncorrectable sharer word");
   u_ref.model.backdoor_unknown(line_of(addr[PaW-1:0]));
