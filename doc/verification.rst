@@ -209,7 +209,8 @@ the requester as owner by its next ReadShared or ReadUnique.
        transaction that broadcast holds the line until its delivery report
    * - victim
      - a back-invalidation only in a full set, on the entry with the fewest
-       holders (counted: sharers and owner, unknown: 64)
+       holders (counted: sharers and owner, unknown: 64). A set is full when
+       its entries and markers fill every way that is not retired.
 
 A counted broadcast expects the entry's count, lowered by one for each Evict
 from a core other than the requester and the owner that the home answers

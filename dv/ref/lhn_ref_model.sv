@@ -533,7 +533,10 @@ module lhn_ref_model
   function automatic void allocate(ref_txn t);
     int set;
     set = set_of(t.line);
-    if (count_of(set) >= int'(DirWays)) begin
+    // during a sweep the count still includes entries of retired ways that the sweep has not
+    // reached, so a full set cannot be told apart and every back-invalidation is taken as the
+    // sweep's
+    if (!sweep_on && count_of(set) >= capacity(set)) begin
       if (victims_ahead.exists(set) && victims_ahead[set] > 0) begin
         victims_ahead[set]--;
         t.alloc_ahead = 1'b1;
@@ -781,7 +784,7 @@ module lhn_ref_model
       walk_bis++;
     end else if (count_of(set) < capacity(set)) begin
       fail($sformatf("line %h: back-invalidation while set %0d has a free way", line, set));
-    end else if (count_of(set) >= int'(DirWays)) begin
+    end else if (count_of(set) >= capacity(set)) begin
       victims_ahead[set] = victims_ahead.exists(set) ? victims_ahead[set] + 1 : 1;
     end
     if (!walk && !sweep_on) check_victim(line);
@@ -820,7 +823,7 @@ module lhn_ref_model
     int set;
     set = set_of(line);
     return dir.exists(line) &&
-        (count_of(set) >= int'(DirWays) || (victims_owed.exists(set) && victims_owed[set] > 0));
+        (count_of(set) >= capacity(set) || (victims_owed.exists(set) && victims_owed[set] > 0));
   endfunction
 
   // a broadcast flit: the transaction it belongs to, its mask, slot and expected acks
@@ -2191,11 +2194,9 @@ module lhn_ref_model
     domain_mask = '1;
   endfunction
 
+  // ways a set can allocate; set_count includes the markers, so they are not taken off here
   function automatic int capacity(int set);
-    int ways;
-    ways = int'(DirWays) - $countones(retired);
-    if (marker_count.exists(set)) ways -= marker_count[set];
-    return ways;
+    return int'(DirWays) - $countones(retired);
   endfunction
 
   function automatic bit marked(chk_line_t line);
