@@ -478,12 +478,10 @@ that a test makes on top of these.
 
 A test that fails and is not yet expected to pass is listed with its reason in
 ``dv/tests/known_failures.txt``. It still runs, but does not fail the suite.
-On the current build the list holds the atomic tests and the mixed AMO and
-I/O tests (every valid AMO is refused), the reconfiguration, walk, load and
-directory error tests that stop on the control block, the sweep or error
-injection, and ``top_mix_1`` and the two hot-set seeds, each with its first
-failure. Tests listed as not rerun keep their place until a run on the
-current build decides them.
+On the current build the list holds the mixed AMO and I/O tests, the two
+hot-set seeds and the load and directory error tests that have not yet been
+rerun, each with its first failure. Tests listed as not rerun keep their
+place until a run on the current build decides them.
 
 Ordering races
 ~~~~~~~~~~~~~~
@@ -792,9 +790,8 @@ I/O port
      - No error, drained, memory holds the latest value of every line that
        no core holds dirty, and AMOs and I/O traffic both occurred.
 
-In this build every valid AMO is answered ``RSPO_ERROR``, so the atomic
-tests, ``top_io_reset`` and the mixed tests are listed in
-``dv/tests/known_failures.txt``. The other I/O tests are not listed.
+The mixed tests are listed in ``dv/tests/known_failures.txt`` with their
+first failure. The atomic tests and the other I/O tests pass.
 
 The random I/O traffic keeps at most one open burst per line, because the
 reference model matches a snoop to a waiting I/O operation by its line.
