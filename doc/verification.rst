@@ -209,7 +209,8 @@ the requester as owner by its next ReadShared or ReadUnique.
        transaction that broadcast holds the line until its delivery report
    * - victim
      - a back-invalidation only in a full set, on the entry with the fewest
-       holders (counted: sharers and owner, unknown: 64)
+       holders (counted: sharers and owner, unknown: 64). A set is full when
+       its entries and markers fill every way that is not retired.
 
 A counted broadcast expects the entry's count, lowered by one for each Evict
 from a core other than the requester and the owner that the home answers
@@ -220,7 +221,11 @@ not the requester, and absorbed by a counted broadcast if it is an Evict from
 neither the requester nor the owner. Any other notice answered while the line
 is held is an error. At the end of a test every transaction must have
 finished, every Retry must have been followed by a CreditGrant and every
-captured line must have been written.
+captured line must have been written. A transaction that is open, or not
+started, 5,000 cycles after its arrival is reported. While a test holds
+messages in the mesh this limit is paused, and it restarts for every open
+transaction when the hold is released, because a held broadcast copy can keep
+its transaction open for a whole leave scan (at least 8,192 cycles).
 
 The model resolves a notice answered before the first output of the counted
 broadcast that absorbs it as a notice that ran on its own. Both lower the
@@ -473,12 +478,10 @@ that a test makes on top of these.
 
 A test that fails and is not yet expected to pass is listed with its reason in
 ``dv/tests/known_failures.txt``. It still runs, but does not fail the suite.
-On the current build the list holds the atomic tests and the mixed AMO and
-I/O tests (every valid AMO is refused), the reconfiguration, walk, load and
-directory error tests that stop on the control block, the sweep or error
-injection, and ``top_mix_1`` and the two hot-set seeds, each with its first
-failure. Tests listed as not rerun keep their place until a run on the
-current build decides them.
+On the current build the list holds the mixed AMO and I/O tests, the two
+hot-set seeds and the load and directory error tests that have not yet been
+rerun, each with its first failure. Tests listed as not rerun keep their
+place until a run on the current build decides them.
 
 Ordering races
 ~~~~~~~~~~~~~~
@@ -787,9 +790,8 @@ I/O port
      - No error, drained, memory holds the latest value of every line that
        no core holds dirty, and AMOs and I/O traffic both occurred.
 
-In this build every valid AMO is answered ``RSPO_ERROR``, so the atomic
-tests, ``top_io_reset`` and the mixed tests are listed in
-``dv/tests/known_failures.txt``. The other I/O tests are not listed.
+The mixed tests are listed in ``dv/tests/known_failures.txt`` with their
+first failure. The atomic tests and the other I/O tests pass.
 
 The random I/O traffic keeps at most one open burst per line, because the
 reference model matches a snoop to a waiting I/O operation by its line.
@@ -938,12 +940,14 @@ When ``DONE`` of a leave is read, no predicted entry may name the core and no
 broadcast that included it may be undelivered. From an accepted join until
 ``DONE``, the first broadcast that includes the joining core must find every
 older broadcast delivered, and every later broadcast must include the core
-unless it owns the line. A back-invalidation that no allocation needs is
-accepted during a sweep, and during a leave scan when the entry names the
-leaving core. The model also reports an accepted access that the register
-chapter refuses in the state the model knows, and checks the read values
-of ``DOMAIN_MASK_LO``, ``DOMAIN_MASK_HI``, ``WAY_RETIRE``, ``TRK_QUOTA`` and
-``TRK_QUOTA_STS``.
+unless it owns the line. Because the mask bit is set before ``DONE``, the
+joining core may receive broadcasts from the join write on, and its
+core-class requests in that time may be served or refused. A
+back-invalidation that no allocation needs is accepted during a sweep, and
+during a leave scan when the entry names the leaving core. The model also
+reports an accepted access that the register chapter refuses in the state the
+model knows, and checks the read values of ``DOMAIN_MASK_LO``,
+``DOMAIN_MASK_HI``, ``WAY_RETIRE``, ``TRK_QUOTA`` and ``TRK_QUOTA_STS``.
 
 .. list-table::
    :header-rows: 1
@@ -1163,7 +1167,9 @@ by the testbench's own encoder.
    * - ``top_ecc_random_1`` to ``_3``
      - One flipped bit at a random entry bit and way, 24 times under random
        traffic, never in a way that still has an unfound error. Then one
-       uncorrectable sharer word on a quiet slice.
+       uncorrectable sharer word, armed only once every notice of the core
+       models has been answered and the slice is idle, because a notice that
+       follows a fill over a core model's capacity would write the next row.
      -
      - ``CORR_COUNT`` plus the damaged codewords left in the RAM equals the
        injections, no log and no interrupt until the uncorrectable error,

@@ -196,6 +196,7 @@ module lhn_ref_model
   longint unsigned cycle;
   longint unsigned reset_cycles;
   bit              been_out_of_reset;
+  longint unsigned held_until;
 
   // memory image
   chk_data_t       mem_img           [chk_line_t];
@@ -532,7 +533,10 @@ module lhn_ref_model
   function automatic void allocate(ref_txn t);
     int set;
     set = set_of(t.line);
-    if (count_of(set) >= int'(DirWays)) begin
+    // during a sweep the count still includes entries of retired ways that the sweep has not
+    // reached, so a full set cannot be told apart and every back-invalidation is taken as the
+    // sweep's
+    if (!sweep_on && count_of(set) >= capacity(set)) begin
       if (victims_ahead.exists(set) && victims_ahead[set] > 0) begin
         victims_ahead[set]--;
         t.alloc_ahead = 1'b1;
@@ -780,7 +784,7 @@ module lhn_ref_model
       walk_bis++;
     end else if (count_of(set) < capacity(set)) begin
       fail($sformatf("line %h: back-invalidation while set %0d has a free way", line, set));
-    end else if (count_of(set) >= int'(DirWays)) begin
+    end else if (count_of(set) >= capacity(set)) begin
       victims_ahead[set] = victims_ahead.exists(set) ? victims_ahead[set] + 1 : 1;
     end
     if (!walk && !sweep_on) check_victim(line);
@@ -819,7 +823,7 @@ module lhn_ref_model
     int set;
     set = set_of(line);
     return dir.exists(line) &&
-        (count_of(set) >= int'(DirWays) || (victims_owed.exists(set) && victims_owed[set] > 0));
+        (count_of(set) >= capacity(set) || (victims_owed.exists(set) && victims_owed[set] > 0));
   endfunction
 
   // a broadcast flit: the transaction it belongs to, its mask, slot and expected acks
@@ -1210,7 +1214,7 @@ module lhn_ref_model
       end
       RSPO_ERROR: begin
         t = find_req(dst, rsp.txn, rsp.line);
-        if (t != null && t.kind != TK_AMO && dom_refused[dst]) begin
+        if (t != null && t.kind != TK_AMO && (dom_refused[dst] || dst == join_core)) begin
           if (t.started) fail($sformatf("%s: refused after it started", t.name()));
           must_refuse.delete(t.id);
           refused_seen++;
@@ -2115,16 +2119,26 @@ module lhn_ref_model
     end
   endfunction
 
+  // A test may hold mesh messages for as long as it likes, so the limit pauses while a hold
+  // rule is in force and restarts for every open transaction at the release.
+  function automatic longint unsigned open_for(ref_txn t);
+    return cycle - (t.arrived > held_until ? t.arrived : held_until);
+  endfunction
+
   function automatic void check_slow();
+    if (ref_mesh_held) begin
+      held_until = cycle;
+      return;
+    end
     foreach (act[i]) begin
-      if (!act[i].reported_slow && cycle - act[i].arrived > SlowLimit) begin
+      if (!act[i].reported_slow && open_for(act[i]) > SlowLimit) begin
         act[i].reported_slow = 1'b1;
         fail($sformatf(
              "%s open for %0d cycles, waiting for%s", act[i].name(), SlowLimit, act[i].waiting()));
       end
     end
     foreach (pend[i]) begin
-      if (!pend[i].reported_slow && cycle - pend[i].arrived > SlowLimit) begin
+      if (!pend[i].reported_slow && open_for(pend[i]) > SlowLimit) begin
         pend[i].reported_slow = 1'b1;
         fail($sformatf("%s not started after %0d cycles", pend[i].name(), SlowLimit));
       end
@@ -2180,11 +2194,9 @@ module lhn_ref_model
     domain_mask = '1;
   endfunction
 
+  // ways a set can allocate; set_count includes the markers, so they are not taken off here
   function automatic int capacity(int set);
-    int ways;
-    ways = int'(DirWays) - $countones(retired);
-    if (marker_count.exists(set)) ways -= marker_count[set];
-    return ways;
+    return int'(DirWays) - $countones(retired);
   endfunction
 
   function automatic bit marked(chk_line_t line);
@@ -2318,9 +2330,13 @@ module lhn_ref_model
             owed_grant[c] = 0;
             grant_avail[c] = 0;
           end else begin
+            // the mask bit can be set in any cycle from here to DONE, and a broadcast or a
+            // served request may follow it at once, so the core counts as joining, not gone
             join_core = c;
             join_bcast_seen = 1'b0;
             dom_maybe[c] = 1'b1;
+            dom_refused[c] = 1'b0;
+            dom_gone[c] = 1'b0;
           end
           domain_mask = dom_mask | dom_maybe;
         end
