@@ -478,10 +478,8 @@ that a test makes on top of these.
 
 A test that fails and is not yet expected to pass is listed with its reason in
 ``dv/tests/known_failures.txt``. It still runs, but does not fail the suite.
-On the current build the list holds the mixed AMO and I/O tests, the two
-hot-set seeds and the load and directory error tests that have not yet been
-rerun, each with its first failure. Tests listed as not rerun keep their
-place until a run on the current build decides them.
+On the current build the list holds the mixed AMO and I/O tests and the two
+hot-set seeds, each with its first failure.
 
 Ordering races
 ~~~~~~~~~~~~~~
