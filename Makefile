@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 # times slower
 SIM_OPT ?= -O1
 # builds whose tests run long enough to repay the -O1 compile; the others compile at -O0
-SIM_OPT_BUILDS ?= top trk
+SIM_OPT_BUILDS ?= trk
 TEST_TIMEOUT ?= 1800
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # functions are inlined late, so that each test task is not expanded into one huge function

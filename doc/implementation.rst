@@ -250,12 +250,18 @@ The C++ optimization of a build is chosen by how long its tests run.
    * - Builds
      - C++ optimization
      - Reason
-   * - ``top`` and ``trk`` (``SIM_OPT_BUILDS``)
+   * - ``trk`` (``SIM_OPT_BUILDS``)
      - ``SIM_OPT``, ``-O1`` by default
-     - At ``-O0`` the top-level build takes 123 s of processor time instead
-       of 253 s, but ``top_mix_1`` runs 145 s instead of 28 s. The tracker
-       build takes 57 s instead of 121 s, but its seven tests take 120 s
-       instead of 24 s.
+     - The tracker build takes 57 s instead of 121 s at ``-O0``, but its seven
+       tests take 120 s instead of 24 s.
+   * - ``top``
+     - ``-O0``
+     - With the reconfiguration, load, error, atomic and I/O tests, the test
+       class of the top-level testbench compiles to one C++ file of 18.7 MB,
+       whose ``-O1`` compile alone ran for more than 25 minutes of processor
+       time without finishing. At ``-O0`` the build takes a few minutes, and
+       the tests run up to six times slower (``top_mix_1`` 145 s instead of
+       28 s on the earlier build).
    * - Every other unit build
      - ``-O0``
      - The compile takes about 15% to 65% less processor time (``ing_tb`` 54 s
