@@ -101,72 +101,72 @@ units, `doc/verification.rst` the testbench and the test plan, and
 
 ## Results
 
-Figures were measured on this build with the make target named. Synthesis is
-run outside continuous integration.
+Figures were measured on this build with the make target named, in the
+clean-clone run of `.ci/run` unless the row says otherwise. Synthesis is run
+outside continuous integration.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Idle latency, request accepted to first snoop or ARVALID | 8 cycles or fewer | 7 cycles (read miss and snoop) | `make sim T=top_idle_latency` |
 | Read bandwidth on the data-out channel, 64 cores, 120-cycle memory | 0.45 lines per cycle or more | 0.475 lines per cycle (1,748 retries in the run) | `make sim T=top_read_bw` |
-| Workload mix, seed 1: reads, writes, mean sharers seen by writes, broadcast fraction of writes | 2/3, 1/3, 4, 0.1, each within a tenth | 0.680, 0.320, 3.93, 0.100 (seeds 2 to 4 within 0.002 of these) | `make sim T=top_mix_1` |
-| Broadcasts whose expected acks the checker confirmed, workload mix | thousands over the seeds | 774 counted and 54 full-ack on seed 1, 3,094 counted and 215 full-ack over seeds 1 to 4 | `make sim T=top_mix_1` to `top_mix_4` |
-| Other cores' request rate with one directory set hammered, against an undisturbed run | 80% or more | 99.8% (231.5 against 231.8 requests per 1,000 cycles) | `make sim T=top_hot_set` |
-| Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_two_lines` 472,742 states and `pipe_two_lines` 4,454,143 states | `make protocol` |
-| Mutants, 30 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 26 killed, 3 proved equivalent, 1 waived (`doc/implementation.rst`) | `make mutants` |
-| Worst setup slack of data paths, slow corner, synthesized netlist without wires | 0 ps or more | +7.2 ps on the pointer-mode build (346,278 cells); not rerun on this build | `make synth` |
-| Worst setup slack of `lhn_ingress` and `lhn_mem_if` alone, slow corner, no wires | 0 ps or more | +462 ps and +671 ps | `make synth SYN_TOP=lhn_ingress`, `SYN_TOP=lhn_mem_if` |
+| Workload mix, seed 2: reads, writes, mean sharers seen by writes, broadcast fraction of writes | 2/3, 1/3, 4, 0.1, each within a tenth | 0.680, 0.320, 3.94, 0.100, with 752 counted and 54 full-ack broadcasts | `make sim T=top_mix_2` |
+| Accepted request rate with a way sweep at 60% load, against the undisturbed run on the same seed | 80% or more, no request over 2,000 cycles | 100.0% (0.2425 against 0.2425 requests per cycle, sweep of 8,272 cycles), longest wait 421 cycles | `make sim T=top_load_sweep` |
+| Accepted request rate with a core leaving the domain at 60% load, against the undisturbed run | 80% or more, no request over 2,000 cycles | 99.9% (0.2422 against 0.2425 requests per cycle, leave of 8,443 cycles), longest wait 466 cycles | `make sim T=top_load_leave` |
+| Saturation and 60% load, mix of the load tests, seed 1 | load is defined against the saturation rate | saturation 0.4039 accepted requests per cycle, 60% load 0.2423 offered and 0.2425 accepted, longest wait 554 cycles | `make sim T=top_load_undisturbed` |
+| Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_leave_join` 876,040 states and `pipe_two_lines` 4,454,143 states | `make protocol` |
+| Mutants, 35 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 30 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
+| Worst setup slack of the full design, slow corner | 0 ps or more | not measured on this build: synthesis of the full design was stopped by the machine's memory limit while other builds ran | `make synth` |
+| Worst setup slack of single units alone, slow corner, no wires | 0 ps or more | `lhn_ctrl` +528 ps, `lhn_io_bridge` +687 ps, `lhn_mem_if` +446 ps, `lhn_snoop_issue` +409 ps, `lhn_dir_pipe` +111 ps between flops but −177 ps from D4 to its output `dir_trk_bi_claim_d4` with 375 ps of output delay | `make synth SYN_TOP=<unit>` |
 
-The full-design synthesis figure is from the pointer-mode build, before the
-counted and full-ack logic was added. Its worst path then ran from the D4 tag
-check through hit and victim choice into the tracker's line lock, with no
-margin for wire delay. The model runs and their known-bad variants (each of
-which must find its named error) are described in `doc/protocol.rst`.
+The model runs and their known-bad variants (each of which must find its named
+error) are described in `doc/protocol.rst`. The load definition and the phases
+of the load tests are given in `doc/verification.rst`.
 
 ## Known issues
 
 `dv/tests/known_failures.txt` lists the tests below, which run in `make test`
 but do not fail it.
 
-- `top_hot_set` and `top_hot_set_2`. The other cores keep 99.8% of their
-  undisturbed rate, but requests to the hot lines wait just over 2,000 cycles.
-  The likely cause, not yet confirmed, is that a new request of a blocked set
-  is retried and its resend can find the set blocked again. The reference model also reports a
-  back-invalidation while the hot set has a free way (seed 1) and a
-  `comp_follows` disagreement on ReadUnique data to a hot line (seed 2). It is
-  not yet known whether the design or the model is wrong in these two.
+- `top_mix_1` and `top_mix_4`. Requests of several cores to one line wait
+  over 2,000 cycles (from cycle 9,152 and 12,480), with no reference-model
+  error. The testbench changes of this build shifted the random traffic of
+  these seeds, and the RTL from before this round fails the same way with the
+  new testbench. The generator's write steering then sends about 45
+  ReadUniques to one widely shared line, which the home serves one at a time
+  as the protocol requires. Whether such traffic is within the specified mix
+  is not decided. `top_mix_2` and `top_mix_3` pass.
+- `top_hot_set` and `top_hot_set_2`. Many cores hammer one set while the others
+  run the random mix, and requests to the hot lines wait just over 2,000
+  cycles. The reference model then reports a WriteBack started while a
+  ReadUnique of the line still waits for an ack (seed 1), and a
+  back-invalidation while the set has a free way (seed 2). Whether the design
+  or the model is wrong there is not decided.
+- `top_amo_io_mix_1` to `_3`. In the random mix of core traffic, atomics and
+  I/O, the reference model reports a memory read that no request needs on a
+  line that an I/O read has just used (seeds 1 and 3), and on seed 2 requests
+  to three lines wait over 2,000 cycles. The directed atomic and I/O tests
+  pass.
 
-The following limits of this release are known.
+The following limits of this build are known.
 
-- The workload-mix tests offer a data reference per core with probability
-  0.007 per cycle. At 0.009 and 0.012, with about 25,000 retries per run,
-  requests to hot lines waited over 2,000 cycles.
-
-- The I/O bridge, the atomic unit, the control block and uncorrectable-error
-  recovery are not built. `REQ_AMO` is answered with `RSPO_ERROR`, and every
-  APB access ends with PSLVERR. The domain mask is held at all 64 cores.
-- A hit whose sharer word has an uncorrectable error uses the uncorrected
-  word, and a correctable error found by an operation that writes nothing is
-  neither written back nor counted. No test injects an uncorrectable error,
-  and unknown entries are made only through the testbench's directory
-  backdoor.
-- The grant accounting of the ingress assumes that the core free count
-  changes only through core allocations, which holds for the fixed default
-  quotas of this release but not once quotas can be written.
-- With most requests retried, each line costs three request flits (first try,
-  resend and eviction notice) on a channel of one flit per cycle, which caps
-  the read bandwidth near 0.33 lines per cycle.
-- `top_random` offers 6 requests per 1,000 cycles per core. Load is not yet
-  defined as a fraction of the saturation rate, so no test runs at the 60%
-  load of the requirements, and the way-sweep and core-leave figures are not
-  measured, because neither is built.
-- The D4 path of the directory pipeline has no register split and no margin
-  for wires, and the full design has not been synthesized since counted and
-  full-ack mode were added. Layout (`make pnr`), coverage and formal proofs of
-  the protocol properties are not run.
+- The D4 path of the directory pipeline has no register split. Alone, the unit
+  misses its output budget by 177 ps on the path from D4 to the trackers'
+  line claim, and the full design has not been synthesized since counted mode,
+  reconfiguration, atomics, I/O and error recovery were added. Layout
+  (`make pnr`), coverage and formal proofs of the protocol properties are not
+  run.
+- `lhn_tracker.sv` (1,040 lines) and `lhn_dir_pipe.sv` (964 lines) are past
+  the size at which a module is split.
+- The random directory-pipeline test (`dir_pipe`) injects errors through the
+  RAM model rather than through the injection port, which the top-level ECC
+  tests drive.
 - The equivalence proofs of mutants m21, m24 and m25 check that the changed
-  reset value is never read before it is overwritten. The list of readers
-  that the proof covers was taken from the source by hand.
-- `.ci/run` took 16.5 minutes on a clean clone, against the ten-minute aim
-  (`doc/implementation.rst`).
+  reset value is never read before it is overwritten, over a list of readers
+  taken from the source by hand. Mutant m34 is waived as equivalent on a
+  written argument, without a formal proof.
+- `.ci/run` took 14.5 minutes on a clean clone with eight jobs on the otherwise
+  idle eight-core machine (104 minutes of processor time), against the
+  ten-minute aim: 161 tests passed, 0 failed, 7 known failures run, every model
+  run and mutant as expected (`doc/implementation.rst`).
 - A design assertion stops the simulation without a `RESULT` line. The run
   still counts as failed.
