@@ -401,8 +401,11 @@ until ``VALID`` has been cleared.
      - ``MARKER``
      - RO
      - 0
-     - The way became an unknown-tag marker. It is 0 for a sharer word error
-       and for a tag word error whose tag was rebuilt from a tracker's address.
+     - The way is an unknown-tag marker after the error. It is 1 for a tag
+       word error on a way that no tracker or completion entry holds, and for
+       a sharer word error on an invalid way, which may have been a marker. It
+       is 0 for a tag word error whose tag was rebuilt from a held line and
+       for a sharer word error on a valid way.
    * - [30:24]
      - ``SYNDROME``
      - RO
