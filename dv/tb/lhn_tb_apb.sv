@@ -79,12 +79,9 @@ module lhn_tb_apb
   endtask
 
   task automatic poll(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] value, int limit = 100000);
-    logic [ApbDataW-1:0] data;
-    for (int n = 0; n < limit; n++) begin
-      rd(addr, data);
-      if (data == value && !last_error) return;
-    end
-    tb_error($sformatf("APB poll of %h never read %h", addr, value));
+    bit seen;
+    poll_bits(addr, '1, value, limit, seen);
+    if (!seen) tb_error($sformatf("APB poll of %h never read %h", addr, value));
   endtask
 
   // poll until the masked bits read the value, and say whether they did within the limit
