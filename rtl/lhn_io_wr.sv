@@ -54,7 +54,6 @@ module lhn_io_wr
 
   localparam int unsigned AwDepth = 4;
   localparam int unsigned FillDepth = 2;
-  localparam int unsigned ReqDepth = 2;
   localparam int unsigned BurstCountW = $clog2(Bursts + 1);
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;
@@ -84,7 +83,6 @@ module lhn_io_wr
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [$clog2(AwDepth+1)-1:0]            aw_count;
   logic        [                  1:0]            fill_count;
-  logic        [                  1:0]            req_count;
   logic        [      BurstCountW-1:0]            b_count;
   logic                                           b_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -131,6 +129,12 @@ module lhn_io_wr
   logic        [           NumOps-1:0]            op_succ_valid_q;
   logic        [           NumOps-1:0][  OpW-1:0] op_succ_q;
   logic        [           NumOps-1:0][IoIdW-1:0] op_id_q;
+  logic        [           NumOps-1:0]            op_pend_q;
+  logic        [           NumOps-1:0]            op_hold_q;
+  logic        [           NumOps-1:0]            op_released;
+  logic        [           NumOps-1:0][  LaW-1:0] op_line_q;
+  logic        [           NumOps-1:0][ WdbW-1:0] op_slot_q;
+  logic        [           NumOps-1:0]            op_full_q;
   logic                                           op_any_free;
   logic        [              OpW-1:0]            op_new;
   logic                                           op_create;
@@ -159,9 +163,14 @@ module lhn_io_wr
   logic                                           fill_pop_valid;
   fill_entry_t                                    fill_pop;
   logic                                           fill_fire;
-  io_req_t                                        req_push;
   logic                                           req_push_valid;
-  logic                                           req_push_ready;
+  logic                                           req_push_full;
+  logic        [           NumOps-1:0]            issue_cand;
+  logic        [           NumOps-1:0]            issue_grant;
+  logic                                           issue_load;
+  logic                                           issue_valid_q;
+  io_req_t                                        issue_q;
+  io_req_t                                        issue_next;
   b_entry_t                                       b_push;
   logic                                           b_push_valid;
   b_entry_t                                       b_head;
@@ -234,7 +243,7 @@ module lhn_io_wr
 
   // Data is taken only with room for its fill and its line operation, and
   // a new operation also needs an operation number and, unless refused, a line.
-  assign hn_io_wready = up_q && aw_head_valid && fill_push_ready && req_push_ready &&
+  assign hn_io_wready = up_q && aw_head_valid && fill_push_ready &&
       (!need_op || (op_any_free && (aw_head.err || mem_io_wdb_avail)));
   assign w_fire = io_hn_wvalid && hn_io_wready;
   assign aw_pop = w_fire && last_of_burst;
@@ -290,28 +299,69 @@ module lhn_io_wr
   assign io_mem_wdb_fill = fill_pop.fill;
   assign fill_fire = fill_pop_valid && mem_io_wdb_fill_ready;
 
-  // line operation out once its last beat is taken
-  assign req_push.write = 1'b1;
-  assign req_push.line = beat_line;
-  assign req_push.full = !first_of_op && line_beat && cur_full_q && w_strb_all;
-  assign req_push.slot = beat_slot;
-  assign req_push.tag = {1'b1, beat_op};
+  // a line operation may issue once its last beat is taken
+  assign req_push_full = !first_of_op && line_beat && cur_full_q && w_strb_all;
   assign req_push_valid = w_fire && !aw_head.err && last_of_op;
 
-  lhn_fifo #(
-      .Width($bits(io_req_t)),
-      .Depth(ReqDepth)
-  ) u_req_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(req_push_valid),
-      .push_data (req_push),
-      .push_ready(req_push_ready),
-      .pop_valid (wr_req_valid),
-      .pop_data  (wr_req),
-      .pop_ready (wr_req_ready),
-      .count     (req_count)
+  always_ff @(posedge clk) begin
+    if (op_create) begin
+      op_line_q[beat_op] <= beat_line;
+      op_slot_q[beat_op] <= beat_slot;
+    end
+    if (req_push_valid) begin
+      op_full_q[beat_op] <= req_push_full;
+    end
+  end
+
+  // An operation issues only once the write ahead of it in its id has taken its line. A
+  // write that holds its line waiting for go then waits only for writes that hold theirs,
+  // so two ids can never each hold the line that the other's older write needs.
+  always_comb begin
+    for (int i = 0; i < NumOps; i++) begin
+      op_released[i] = op_ready_q[i] || (op_err_q[i] && !op_hold_q[i]);
+    end
+  end
+
+  assign issue_cand = op_valid_q & op_pend_q & ~op_hold_q;
+  assign issue_load = (issue_cand != '0) && (!issue_valid_q || wr_req_ready);
+
+  lhn_rr_arb #(
+      .Width(NumOps)
+  ) u_issue_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (issue_cand),
+      .advance(issue_load),
+      .grant  (issue_grant)
   );
+
+  always_comb begin
+    issue_next = '0;
+    issue_next.write = 1'b1;
+    for (int i = 0; i < NumOps; i++) begin
+      if (issue_grant[i]) begin
+        issue_next.line = issue_next.line | op_line_q[i];
+        issue_next.full = issue_next.full | op_full_q[i];
+        issue_next.slot = issue_next.slot | op_slot_q[i];
+        issue_next.tag  = issue_next.tag | {1'b1, OpW'(i)};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_q <= 1'b0;
+      issue_q <= '0;
+    end else if (issue_load) begin
+      issue_valid_q <= 1'b1;
+      issue_q <= issue_next;
+    end else if (wr_req_ready) begin
+      issue_valid_q <= 1'b0;
+    end
+  end
+
+  assign wr_req_valid = issue_valid_q;
+  assign wr_req = issue_q;
 
   // commit: the oldest unfinished operation of each id may go once the
   // trackers report it ready and its bytes are in the buffer
@@ -356,8 +406,21 @@ module lhn_io_wr
       op_filled_q <= '0;
       op_go_q <= '0;
       op_succ_valid_q <= '0;
+      op_pend_q <= '0;
+      op_hold_q <= '0;
       tail_valid_q <= '0;
     end else begin
+      if (issue_load) begin
+        op_pend_q <= op_pend_q & ~issue_grant;
+      end
+      if (req_push_valid) begin
+        op_pend_q[beat_op] <= 1'b1;
+      end
+      for (int i = 0; i < NumOps; i++) begin
+        if (op_valid_q[i] && op_released[i] && op_succ_valid_q[i]) begin
+          op_hold_q[op_succ_q[i]] <= 1'b0;
+        end
+      end
       if (trk_io_ready_valid) begin
         op_ready_q[trk_io_ready_op] <= 1'b1;
       end
@@ -380,6 +443,7 @@ module lhn_io_wr
         op_succ_valid_q[done_op] <= 1'b0;
         if (op_succ_valid_q[done_op]) begin
           op_wait_q[op_succ_q[done_op]] <= 1'b0;
+          op_hold_q[op_succ_q[done_op]] <= 1'b0;
         end
         if (tail_done) begin
           tail_valid_q[op_id_q[done_op]] <= 1'b0;
@@ -398,9 +462,11 @@ module lhn_io_wr
         tail_valid_q[aw_head.id] <= 1'b1;
         if (tail_valid_q[aw_head.id] && !(done_valid && (tail_op_q[aw_head.id] == done_op))) begin
           op_wait_q[op_new] <= 1'b1;
+          op_hold_q[op_new] <= 1'b1;
           op_succ_valid_q[tail_op_q[aw_head.id]] <= 1'b1;
         end else begin
           op_wait_q[op_new] <= 1'b0;
+          op_hold_q[op_new] <= 1'b0;
         end
       end
     end

@@ -187,10 +187,12 @@ module lhn_trk_home
           end else if (is_amo[t] && dir_trk_disp_d5.mem_defer &&
                        (dir_trk_disp_d5.bcast != BC_FULL)) begin
             phase_q[t] <= PH_READ;
+          end else if (is_io_write[t]) begin
+            phase_q[t] <= PH_READY;
           end else if (dir_trk_disp_d5.data_capture) begin
             phase_q[t] <= PH_CAPTURE;
           end else begin
-            phase_q[t] <= is_io_write[t] ? PH_READY : PH_DONE;
+            phase_q[t] <= PH_DONE;
           end
         end else begin
           if (sent_hit[t]) begin
@@ -200,7 +202,7 @@ module lhn_trk_home
             PH_CAPTURE: begin
               if (is_io_write[t]) begin
                 if (captured[t] || no_data[t]) begin
-                  phase_q[t] <= PH_READY;
+                  phase_q[t] <= PH_WRITE;
                 end
               end else if (captured[t]) begin
                 // dirty data of an unknown line is written before the i/o read goes to memory
@@ -237,7 +239,7 @@ module lhn_trk_home
             end
             PH_GO: begin
               if (go_hit[t]) begin
-                phase_q[t] <= PH_WRITE;
+                phase_q[t] <= PH_CAPTURE;
               end
             end
             PH_WRITE: begin
@@ -326,10 +328,11 @@ module lhn_trk_home
   assign trk_mem_fetch_valid = fetch_valid_q;
   assign trk_mem_fetch = fetch_q;
 
-  // ready reports to the bridge, one per cycle, round robin
+  // An i/o write is reported to the bridge as soon as it holds its line, so that the
+  // next write of its id may issue, and commits after go once its acks and data are in.
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
-      ready_req[t] = is_io_write[t] && (phase_q[t] == PH_READY) && state_home_acks_done[t];
+      ready_req[t] = is_io_write[t] && (phase_q[t] == PH_READY);
     end
   end
 

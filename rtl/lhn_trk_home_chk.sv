@@ -53,6 +53,11 @@ module lhn_trk_home_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (state_home_wr_done & is_io_write & ~go_seen_q) == '0);
 
+  // nor before every ack, although go can come earlier
+  io_write_after_acks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state_home_wr_done & is_io_write & ~state_home_acks_done) == '0);
+
   io_done_one_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(io_done));
 

@@ -124,6 +124,8 @@ module tb_trk_home;
   bit          go_given;
   bit          result_sent;
   bit          write_before_go;
+  bit          write_before_acks;
+  int          ready_before_acks;
   bit          write_before_result;
   bit          read_before_write;
   bit          send_before_acks;
@@ -150,6 +152,8 @@ module tb_trk_home;
         n_write++;
         last_write = home_state_wr_write[t_cur];
         if (pool_home_op[t_cur] == OP_IO_WRITE && !go_given) write_before_go = 1;
+        if (pool_home_op[t_cur] == OP_IO_WRITE && !state_home_acks_done[t_cur])
+          write_before_acks = 1;
         if (pool_home_op[t_cur] == OP_AMO && !result_sent) write_before_result = 1;
       end
       if (home_state_rd_ok[t_cur] && !state_home_rd_take[t_cur] && $urandom_range(2) == 0) begin
@@ -167,6 +171,7 @@ module tb_trk_home;
       if (trk_io_ready_valid) begin
         n_ready++;
         if (trk_io_ready_tag != IoTagW'(tag_cur)) fail("ready tag");
+        if (!state_home_acks_done[t_cur]) ready_before_acks++;
       end
       if (n_ready > 0 && !go_given && $urandom_range(4) == 0) begin
         io_trk_go_valid <= 1'b1;
@@ -189,6 +194,7 @@ module tb_trk_home;
     go_given = 0;
     result_sent = 0;
     write_before_go = 0;
+    write_before_acks = 0;
     write_before_result = 0;
     read_before_write = 0;
     send_before_acks = 0;
@@ -270,7 +276,7 @@ module tb_trk_home;
       state_home_beats[t_cur] <= 2'b11;
     end
     repeat ($urandom_range(6)) @(posedge clk);
-    if (n_fetch != 0 || n_read != 0 || n_ready != 0) fail("acted before its acks");
+    if (n_fetch != 0 || n_read != 0) fail("acted before its acks");
     state_home_acks_done[t_cur] <= 1'b1;
 
     // memory read data sent, some time after the read
@@ -327,6 +333,7 @@ module tb_trk_home;
         if (n_ready != 1 || n_done != 1 || n_write != 1 || !last_write)
           fail("i/o write commits once");
         if (write_before_go) fail("i/o write handed to memory before go");
+        if (write_before_acks) fail("i/o write handed to memory before its acks");
         if (n_fetch != 0 || n_read != 0) fail("i/o write reads nothing");
       end
     endcase
@@ -344,6 +351,7 @@ module tb_trk_home;
     if (!$value$plusargs("name=%s", name)) name = "trk_home";
     void'($urandom(seed));
     errors = 0;
+    ready_before_acks = 0;
     foreach (flows_done[i]) flows_done[i] = 0;
     rst_n = 1'b0;
     pool_home_alloc = '0;
@@ -383,6 +391,9 @@ module tb_trk_home;
         $fatal(1);
       end
     end
+    // an i/o write is reported as soon as it holds its line, before its acks
+    $display("i/o writes reported before their acks: %0d", ready_before_acks);
+    if (ready_before_acks == 0) fail("no i/o write was reported before its acks");
     if (errors != 0) begin
       $display("RESULT %s FAIL %0d mismatches", name, errors);
       $fatal(1);

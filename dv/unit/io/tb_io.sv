@@ -131,6 +131,11 @@ module tb_io;
   rburst_t                    rb_pending            [  NumIds] [$];
   wop_t                       wops                  [       $];
   int                         wop_next;
+  int                         wop_taken;
+  int                         slot_wop              [NumSlots];
+  bit                         wop_issued            [int];
+  bit                         wop_ready             [int];
+  int                         held_same_id;
   int                         commit_next           [  NumIds];
   int                         id_ops                [  NumIds] [$];
   bit                         wop_done              [int];
@@ -454,6 +459,8 @@ module tb_io;
           fail("line taken without an offer");
         end
         slot_busy[mem_io_wdb_slot] = 1'b1;
+        slot_wop[mem_io_wdb_slot] = wop_taken;
+        wop_taken++;
         slot_strb[mem_io_wdb_slot] = '0;
         slot_data[mem_io_wdb_slot] = '0;
       end
@@ -532,29 +539,41 @@ module tb_io;
         tag_line[req.tag]  = req.line;
         if (req.write) begin
           wop_t op;
-          if (wop_next >= wops.size()) begin
-            fail("write operation with no write outstanding");
+          int   w;
+          // lines are taken in aw order, so the line names the operation
+          if (!in_slot_range(req.slot) || !slot_busy[req.slot]) begin
+            fail($sformatf("write op names line %0d not taken", req.slot));
           end
-          op = wops[wop_next];
+          w = slot_wop[req.slot];
+          if (w >= wops.size() || wop_issued.exists(w)) begin
+            fail($sformatf("write op on line %0d issued twice or never written", req.slot));
+          end
+          op = wops[w];
           if (req.line != op.line || req.full != op.full) begin
             fail($sformatf(
                  "write op %0d line %h full %0d, expected line %h full %0d",
-                 wop_next,
+                 w,
                  req.line,
                  req.full,
                  op.line,
                  op.full
                  ));
           end
-          if (!in_slot_range(req.slot) || !slot_busy[req.slot]) begin
-            fail($sformatf("write op names line %0d not taken", req.slot));
+          // every older operation of the id must hold its line already
+          foreach (id_ops[op.id][k]) begin
+            if (id_ops[op.id][k] == w) break;
+            if (!wop_ready.exists(id_ops[op.id][k])) begin
+              fail($sformatf("write op %0d of id %0d issued before op %0d holds its line", w,
+                             op.id, id_ops[op.id][k]));
+            end
           end
           // a later same-id operation issued before the earlier one committed
-          if (id_ops[op.id].size() > 0 && id_ops[op.id][0] != wop_next) begin
+          if (id_ops[op.id].size() > 0 && id_ops[op.id][0] != w) begin
             overlap_same_id++;
           end
-          tag_wop[req.tag]  = wop_next;
+          tag_wop[req.tag]  = w;
           tag_slot[req.tag] = req.slot;
+          wop_issued[w] = 1'b1;
           wop_next++;
           ready_ev.push_back('{due: later(), tag: req.tag, beat: 1'b0});
         end else begin
@@ -574,6 +593,7 @@ module tb_io;
           trk_io_ready_valid <= 1'b1;
           trk_io_ready_tag   <= ready_ev[i].tag;
           tag_ready[ready_ev[i].tag] = 1'b1;
+          wop_ready[tag_wop[ready_ev[i].tag]] = 1'b1;
           ready_ev.delete(i);
         end
       end
@@ -706,6 +726,9 @@ module tb_io;
     wbursts.delete();
     wop_done.delete();
     wop_next = 0;
+    wop_taken = 0;
+    wop_issued.delete();
+    wop_ready.delete();
     r_cur_id = -1;
     read_ops_expected = 0;
     read_ops_seen = 0;
