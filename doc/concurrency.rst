@@ -225,9 +225,10 @@ I/O port
        address order, and the B response follows the last of them.
      - Built
    * - Two I/O writes with the same ID
-     - Their coherence requests run concurrently. They become visible in AW
-       order, and B responses are returned in that order. A refused burst
-       keeps its place in that order.
+     - The later one is issued to the trackers once the earlier one holds its
+       line, and their invalidations then run concurrently. They become
+       visible in AW order, and B responses are returned in that order. A
+       refused burst keeps its place in that order.
      - Built
    * - Two I/O writes with different IDs
      - The order of visibility and of B responses is free.

@@ -536,8 +536,9 @@ Ordering
        gives it, so a read line operation returns either all or none of the
        bytes of one write line operation.
 
-The invalidations of same-ID writes run concurrently and only their commits
-are ordered, so a stream of same-ID writes to different lines overlaps its
+A same-ID write is passed to the home once the write ahead of it holds its
+line. Their invalidations then run concurrently and only their commits are
+ordered, so a stream of same-ID writes to different lines overlaps its
 coherence work.
 
 Outstanding transfers and backpressure

@@ -1353,24 +1353,30 @@ its head, one beat per cycle. The first beat of each line operation takes an
 operation tag and the bridge's write data buffer line (``io_mem_wdb_take``),
 so lines are taken in AW order. Every served beat is written into the line
 with its strobes through a two-entry fill queue, and the beat that ends a line
-operation queues the operation (``write``, ``line``, ``slot``, ``tag``, and
+operation makes it ready to issue (``write``, ``line``, ``slot``, ``tag``, and
 ``full`` when both beats have every strobe set). WREADY is low while the fill
-queue or the operation queue is full, or while a new operation lacks a tag or
-a line. A refused burst takes one tag and no line, and its beats are
-discarded.
+queue is full, or while a new operation lacks a tag or a line. A refused burst
+takes one tag and no line, and its beats are discarded.
 
 Each tag records its AXI ID, and the operations of one ID form a chain in the
-order their first beats were accepted. An operation may commit when it is at
-the head of its chain, the trackers have reported it ready
-(``trk_io_ready_valid``) and its last fill has been written into the buffer.
+order their first beats were accepted. The trackers report a write with
+``trk_io_ready_valid`` as soon as it is active, that is, holds its line. An
+operation is issued once every older operation of its chain has been reported
+(a refused one counts as reported when the operations ahead of it have been),
+one per cycle through an issue register, round robin among the operations
+that may issue. An operation may commit when it is at the head of its chain,
+has been reported and its last fill has been written into the buffer.
 The lowest such tag receives ``io_trk_go_valid`` from a flop, one per cycle.
 ``trk_io_done_valid`` frees the tag and moves the chain on. A refused burst
 finishes by itself once it reaches the head of its chain and all its beats
 have been taken, in a cycle without a done report. When the operation that
 ends a burst finishes, its B response is queued. The B queue holds
-``IoWrBursts`` entries, so it never overflows. Same-ID operations are issued to
-the trackers without waiting, so their invalidations overlap, and only their
-commits are ordered.
+``IoWrBursts`` entries, so it never overflows. Same-ID operations hold their
+lines and run their invalidations together, and only their commits are
+ordered. A write that holds its line waits for go only behind writes that
+hold theirs. Issuing a write before the older writes of its ID hold their
+lines would let it keep a line while an older write waits for one, and two
+IDs could then each hold the line that the other needs.
 
 Reads
 ~~~~~
@@ -1474,7 +1480,8 @@ full flag and operation number for re-issue.
      - An atomic fetches its slot if data came and otherwise reads memory. An
        I/O read copied from an owner fetches its slot to the bridge and frees
        it. An I/O read of an unknown entry writes the slot to memory (or frees
-       it without data) and then reads memory. An I/O write is ready.
+       it without data) and then reads memory. An I/O write, which enters
+       this phase after go, is written.
    * - Fetch
      - ``mem_trk_fetch_ready``
      - Atomic, or done
@@ -1486,11 +1493,12 @@ full flag and operation number for re-issue.
      - ``amo_trk_done_valid`` (result sent)
      - Write
    * - Ready
-     - Every ack, then one ``trk_io_ready_valid`` pulse per cycle, round robin
+     - One ``trk_io_ready_valid`` pulse per cycle, round robin. An I/O write
+       enters this phase from D5, whatever its snoops.
      - Go
    * - Go
      - ``io_trk_go_valid`` with the write's operation number
-     - Write
+     - Capture
    * - Write
      - The memory interface takes the slot (``mem_trk_wr_ready``)
      - Done. An I/O write pulses ``trk_io_done_valid`` in the same cycle.

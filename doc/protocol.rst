@@ -272,7 +272,7 @@ The I/O bridge issues line operations of the I/O class, which have no requester 
      - memory, after the dirty data has been written
      - invalid
 
-An I/O write carries its own write data buffer slot, in which the bridge has already placed its bytes. Every holder is invalidated. For a partial write the owner's dirty data is recalled into the same slot, where it fills only the bytes that the I/O write did not write, so the order of the two does not matter. A full-line write discards the owner's data. When every ack and datum is in, the tracker reports the write ready to the bridge, waits for the bridge's permission to commit (which keeps same-ID writes in order) and hands the slot to memory.
+An I/O write carries its own write data buffer slot, in which the bridge has already placed its bytes. Every holder is invalidated. For a partial write the owner's dirty data is recalled into the same slot, where it fills only the bytes that the I/O write did not write, so the order of the two does not matter. A full-line write discards the owner's data. The tracker reports the write to the bridge as soon as it holds the line, which lets the next write of the same ID be issued. It waits for the bridge's permission to commit, which keeps same-ID writes in order, and once every ack and datum is also in, it hands the slot to memory.
 
 .. list-table:: Home actions for an I/O write
    :header-rows: 1
