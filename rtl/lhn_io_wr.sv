@@ -241,8 +241,8 @@ module lhn_io_wr
   assign need_op = aw_head.err ? (beat_q == '0) : first_of_op;
   assign w_strb_all = (io_hn_wstrb == '1);
 
-  // Data is taken only with room for its fill and its line operation, and
-  // a new operation also needs an operation number and, unless refused, a line.
+  // Data is taken only with room for its fill, and a new operation also
+  // needs an operation number and, unless refused, a line.
   assign hn_io_wready = up_q && aw_head_valid && fill_push_ready &&
       (!need_op || (op_any_free && (aw_head.err || mem_io_wdb_avail)));
   assign w_fire = io_hn_wvalid && hn_io_wready;
@@ -364,7 +364,7 @@ module lhn_io_wr
   assign wr_req = issue_q;
 
   // commit: the oldest unfinished operation of each id may go once the
-  // trackers report it ready and its bytes are in the buffer
+  // trackers report it holding its line and its bytes are in the buffer
   assign go_cand = op_valid_q & ~op_err_q & ~op_wait_q & op_ready_q & op_filled_q & ~op_go_q;
   assign local_cand = op_valid_q & op_err_q & ~op_wait_q & op_filled_q;
   assign go_pick_valid = (go_cand != '0);
