@@ -356,6 +356,21 @@ fault found while the units were designed.
        SM included, whatever ``req_core`` names (P2).
      - The core model of every top-level test acks by state alone. No test
        has core 0 among the counted sharers of a back-invalidated entry.
+   * - C3
+     - Same-ID I/O writes were passed to the home at once, and a write that
+       held its line waited there for go until the older writes of its ID had
+       committed. IDs 1 and 2 write lines X and Y in opposite orders, and the
+       older write of each ID is overtaken by a replay, so each younger write
+       holds the line that the other ID's older write needs, and neither
+       commits. Short of a deadlock, such a write held a hot line for up to
+       about 2,400 cycles under the mixed atomic and I/O traffic.
+     - Serious
+     - A same-ID write is passed to the home only once every older write of
+       its ID holds its line, and the trackers report a write as soon as it
+       is active. A write that holds its line then waits only for writes
+       that hold theirs.
+     - ``io_bridge`` (the issue rule, checked on every write), ``trk_home``
+       (report before the acks). No top-level test forces the crossing.
 
 Findings of the top-level tests
 -------------------------------
