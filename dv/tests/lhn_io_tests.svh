@@ -745,3 +745,9 @@ task automatic run_io_test();
     default: ;
   endcase
 endtask
+
+// further atomic, I/O, leave and hot-set tests, each file with its own dispatch
+`include "tests/lhn_amo_owned_tests.svh"
+`include "tests/lhn_io_order_tests.svh"
+`include "tests/lhn_leave_probe_tests.svh"
+`include "tests/lhn_hot_load_tests.svh"
