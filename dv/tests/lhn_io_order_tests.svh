@@ -237,7 +237,7 @@ task automatic test_io_refused();
     lines.push_back(io_line(i));
     lines.push_back(io_line(i) + 1);
   end
-  for (int i = 0; i < 5; i++) lines.push_back(io_line(0) + line_t'(61 + i));
+  for (int i = 0; i < 5; i++) lines.push_back(io_line(0) + line_t'(61) + line_t'(i));
   foreach (lines[i]) begin
     memory.push_back(u_mem.read_line(lines[i]));
     entries.push_back(u_ref.model.entry_show(lines[i]));

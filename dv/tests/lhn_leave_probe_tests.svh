@@ -28,8 +28,8 @@ task automatic wait_flits(chan_e chan, int op, int unsigned count, int limit, st
                        count, limit));
 endtask
 
-// The mesh gets only four snoop credits, and four SnpCopy flits of I/O reads are held at their
-// owners, so the slice has no snoop credit left. The leaving core gets its line from a read that
+// The mesh gets only four snoop credits, and SnpCopy flits of five I/O reads are held at their
+// owners, so the slice is left with a snoop that it cannot send. The leaving core gets its line from a read that
 // is still in a completion entry when the leave is written, so the leave scan finds the line
 // named by the core and its SnpToHome can only wait inside the slice.
 task automatic test_leave_snoop_queued();
@@ -38,13 +38,15 @@ task automatic test_leave_snoop_queued();
   int reads[$];
   int unsigned home_snoops;
   int unsigned reads_sent;
+  int unsigned copies;
+  int n;
   bit done_seen;
   line_x = probe_addr(0);
   mesh_cfg.out_credits = ProbeSnoopCredits;
   begin_directed(400000);
   io.timeout = 100000;
   flush_core(ProbeLeaver);
-  for (int i = 0; i < ProbeSnoopCredits; i++) core_steps::store(10 + i, probe_addr(1 + i));
+  for (int i = 0; i <= ProbeSnoopCredits; i++) core_steps::store(10 + i, probe_addr(1 + i));
   wait_quiet();
 
   // the leaving core's read stays in a completion entry while its data is held
@@ -53,15 +55,23 @@ task automatic test_leave_snoop_queued();
   core_steps::rd_shared_nb(ProbeLeaver, line_x);
   wait_flits(CH_DATO, int'(DAT_READ), reads_sent + 2, 2000, "read data of the leaving core");
 
-  // every snoop credit used by a held SnpCopy
-  for (int i = 0; i < ProbeSnoopCredits; i++) hold(CH_SNP, -1, 10 + i);
-  for (int i = 0; i < ProbeSnoopCredits; i++)
+  // one more SnpCopy than the mesh has credits, each held at its owner, so that the slice is
+  // left with snoops it cannot send
+  for (int i = 0; i <= ProbeSnoopCredits; i++) hold(CH_SNP, -1, 10 + i);
+  for (int i = 0; i <= ProbeSnoopCredits; i++)
     reads.push_back(io.axi_rd_start(.id(i), .addr(probe_addr(1 + i)), .len(1)));
-  wait_flits(CH_SNP, int'(SNP_COPY), ProbeSnoopCredits, 2000, "held SnpCopy flits");
-  repeat (20) @(posedge clk);
-  if (u_mesh.snp_in_mesh != ProbeSnoopCredits)
-    tb_error($sformatf("%0d snoops in the mesh, expected every one of the %0d credits",
-                       u_mesh.snp_in_mesh, ProbeSnoopCredits));
+  wait_flits(CH_SNP, int'(SNP_COPY), 1, 2000, "first held SnpCopy");
+  copies = 0;
+  n = 0;
+  while (n < 300) begin
+    @(posedge clk);
+    n = flits_seen(CH_SNP, int'(SNP_COPY)) == copies ? n + 1 : 0;
+    copies = flits_seen(CH_SNP, int'(SNP_COPY));
+  end
+  $display("leave probe: %0d of %0d SnpCopy flits sent with %0d snoop credits", copies,
+           ProbeSnoopCredits + 1, ProbeSnoopCredits);
+  if (copies > ProbeSnoopCredits) tb_error("more SnpCopy flits sent than the mesh gave credits");
+  if (copies == ProbeSnoopCredits + 1) tb_error("no SnpCopy left inside the slice");
   home_snoops = flits_seen(CH_SNP, int'(SNP_TO_HOME));
 
   write_reg(DOMAIN_CTL, {24'd0, OP_LEAVE, 6'(ProbeLeaver)}, "leave with a read in a completion entry");
@@ -70,22 +80,29 @@ task automatic test_leave_snoop_queued();
   core_steps::wait_line(ProbeLeaver, line_x);
   expect_state(ProbeLeaver, ST_E, core[ProbeLeaver].state_of(line_x), "read of the leaving core");
 
-  // the scan passes every set long before this, but the snoop to the core cannot leave
+  // The scan passes every set long before the polls end. A slice that keeps a credit back for
+  // the scan's snoops may finish the leave, but only after that snoop has been answered;
+  // otherwise the snoop must still be inside the slice, with the mask bit set.
   apb.poll_bits(DOMAIN_STS, 32'h1, 32'h1, 12000, done_seen);
-  if (done_seen) begin
-    tb_error("leave DONE while the core still held a line whose snoop could not be sent");
-    core_h[ProbeLeaver].no_snoop = 1'b1;
-  end
   read_reg(DOMAIN_MASK_HI, data);
-  if (!mask_bit_set(data, ProbeLeaver))
-    tb_error("mask bit cleared while a named snoop to the core could not be sent");
-  if (flits_seen(CH_SNP, int'(SNP_TO_HOME)) != home_snoops)
-    tb_error("a SnpToHome was sent without a snoop credit");
-  $display("leave probe: DOMAIN_STS done %0d, mask %h, line still at the core in state %0d",
-           done_seen, data, core_h[ProbeLeaver].state_now(line_of(line_x[PaW-1:0])));
+  $display("leave probe: DOMAIN_STS done %0d, mask %h, %0d SnpToHome sent, line at the core in state %0d",
+           done_seen, data, flits_seen(CH_SNP, int'(SNP_TO_HOME)) - home_snoops,
+           core_h[ProbeLeaver].state_now(line_of(line_x[PaW-1:0])));
+  if (done_seen) begin
+    core_h[ProbeLeaver].no_snoop = 1'b1;
+    if (flits_seen(CH_SNP, int'(SNP_TO_HOME)) == home_snoops ||
+        core_h[ProbeLeaver].state_now(line_of(line_x[PaW-1:0])) != ST_I)
+      tb_error("leave DONE while a named snoop to the core was unsent or unanswered");
+    if (mask_bit_set(data, ProbeLeaver)) tb_error("mask bit still set after DONE");
+  end else begin
+    if (flits_seen(CH_SNP, int'(SNP_TO_HOME)) != home_snoops)
+      tb_error("the scan's SnpToHome was sent and answered, but the leave did not finish");
+    if (!mask_bit_set(data, ProbeLeaver))
+      tb_error("mask bit cleared while a named snoop to the core was still inside the slice");
+  end
 
   // credits back, the scan's snoop reaches the core and the leave finishes
-  for (int i = 0; i < ProbeSnoopCredits; i++) release_hold(CH_SNP, -1, 10 + i);
+  for (int i = 0; i <= ProbeSnoopCredits; i++) release_hold(CH_SNP, -1, 10 + i);
   if (!done_seen) wait_done(DOMAIN_STS, PollLong, "leave after the snoop credits return");
   core_h[ProbeLeaver].no_snoop = 1'b1;
   core_h[ProbeLeaver].refuse_ok = 1'b1;
@@ -124,15 +141,20 @@ task automatic probe_fill_trackers(int first_line, string what);
   wait_flits(CH_SNP, int'(SNP_FWD_SHARED), forwards + int'(ReserveCore), 2000, what);
 endtask
 
-// Sixteen retried requests of four cores each get a grant, which the cores never use; the four
-// cores then leave. Afterwards sixteen other cores are retried, and their grants must still be
-// sent up to the granted-request buffer's depth.
+// Sixteen requests of four cores are retried and get grants, which the cores never use; the
+// four cores then leave. Afterwards sixteen other cores are retried in the same way, and must
+// get as many grants as the four cores did.
 task automatic test_leave_grant_unused();
   int unsigned grants;
   int unsigned retries;
+  int unsigned last;
+  int unsigned first_grants;
   int leavers[$];
+  int unused;
   int n;
+  bit seen;
   leavers = '{37, 38, 39, 40};
+  last = 0;
   begin_directed(600000);
   for (int i = 0; i < 2 * int'(ReserveCore); i++) core_steps::store(10, probe_addr(16 + i));
   write_reg(TRK_QUOTA, {22'd0, CORE_CLASS, 8'(ReserveCore)}, "core quota at its reserve");
@@ -144,44 +166,68 @@ task automatic test_leave_grant_unused();
   foreach (leavers[k])
   for (int i = 0; i < int'(MaxOutstanding); i++)
     core_steps::rd_shared_nb(leavers[k], probe_addr(64 + 4 * k + i));
-  wait_flits(CH_RSPO, int'(RSPO_RETRY), retries + GrantBufDepth, 2000, "retries of the leaving cores");
-  wait_flits(CH_RSPO, int'(RSPO_CREDIT_GRANT), grants + GrantBufDepth, 2000,
-             "grants to the leaving cores");
+
+  // the home may keep a request at its queue head instead of retrying it, so the test waits
+  // until no more retries or grants come
+  n = 0;
+  while (n < 200) begin
+    @(posedge clk);
+    n = flits_seen(CH_RSPO, int'(RSPO_RETRY)) + flits_seen(CH_RSPO, int'(RSPO_CREDIT_GRANT)) ==
+        last ? n + 1 : 0;
+    last = flits_seen(CH_RSPO, int'(RSPO_RETRY)) + flits_seen(CH_RSPO, int'(RSPO_CREDIT_GRANT));
+  end
+  retries = flits_seen(CH_RSPO, int'(RSPO_RETRY)) - retries;
+  grants = flits_seen(CH_RSPO, int'(RSPO_CREDIT_GRANT)) - grants;
+  $display("leave probe: %0d retries and %0d grants to the four cores for %0d requests", retries,
+           grants, 4 * MaxOutstanding);
+  if (grants == 0) tb_error("no grant to the leaving cores, so the probe has nothing to leave behind");
 
   // the cores drop their retried requests, take the grants and never resend
-  n = 0;
-  while (n < 200 && (core_h[leavers[0]].retry_q.size() + core_h[leavers[1]].retry_q.size() +
-                     core_h[leavers[2]].retry_q.size() + core_h[leavers[3]].retry_q.size()) !=
-         4 * MaxOutstanding) begin
-    @(posedge clk);
-    n++;
-  end
   foreach (leavers[k]) abandon_retried(leavers[k]);
   foreach (leavers[k]) release_hold(CH_RSPO, int'(RSPO_CREDIT_GRANT), leavers[k]);
   repeat (100) @(posedge clk);
+  unused = 0;
   foreach (leavers[k]) begin
-    if (core_h[leavers[k]].grant_credits != int'(MaxOutstanding))
-      tb_error($sformatf("core %0d took %0d grants, expected %0d", leavers[k],
-                         core_h[leavers[k]].grant_credits, MaxOutstanding));
+    unused += core_h[leavers[k]].grant_credits;
     core_h[leavers[k]].grant_credits = 0;
   end
+  if (unused != int'(grants)) tb_error($sformatf("%0d grants taken by the cores, %0d sent", unused, grants));
   release_hold(CH_SNP, int'(SNP_FWD_SHARED), 10);
   for (int c = 0; c < int'(ReserveCore); c++) core_steps::wait_line(c, probe_addr(16 + c));
 
-  foreach (leavers[k]) leave_core(leavers[k]);
+  // a leave whose core holds unused grants must still finish
+  foreach (leavers[k]) begin
+    flush_core(leavers[k]);
+    write_reg(DOMAIN_CTL, {24'd0, OP_LEAVE, 6'(leavers[k])}, "leave of a core with unused grants");
+    apb.poll_bits(DOMAIN_STS, 32'h3, 32'h1, 20000, seen);
+    if (!seen) begin
+      fail_test($sformatf("leave of core %0d, which holds unused grants, not done in 40,000 cycles",
+                          leavers[k]));
+      return;
+    end
+    core_h[leavers[k]].no_snoop = 1'b1;
+    core_h[leavers[k]].refuse_ok = 1'b1;
+  end
 
-  // the buffer's full depth of grants is available to the other cores
+  // the other cores get as many grants as the leaving cores did under the same load
   probe_fill_trackers(24, "forwards that fill the core quota again");
+  first_grants = grants;
   grants = flits_seen(CH_RSPO, int'(RSPO_CREDIT_GRANT));
-  for (int c = 16; c < 16 + int'(GrantBufDepth) + 4; c++) core_steps::rd_shared_nb(c, probe_addr(128 + c));
-  repeat (600) @(posedge clk);
-  $display("leave probe: %0d grants sent to 20 retried cores after the leaves, buffer depth %0d",
-           flits_seen(CH_RSPO, int'(RSPO_CREDIT_GRANT)) - grants, GrantBufDepth);
-  if (flits_seen(CH_RSPO, int'(RSPO_CREDIT_GRANT)) - grants < GrantBufDepth)
-    tb_error($sformatf("only %0d grants sent while the trackers were full, expected %0d",
-                       flits_seen(CH_RSPO, int'(RSPO_CREDIT_GRANT)) - grants, GrantBufDepth));
+  for (int c = 16; c < 32; c++) core_steps::rd_shared_nb(c, probe_addr(128 + c));
+  n = 0;
+  while (n < 200) begin
+    @(posedge clk);
+    n = flits_seen(CH_RSPO, int'(RSPO_CREDIT_GRANT)) == last ? n + 1 : 0;
+    last = flits_seen(CH_RSPO, int'(RSPO_CREDIT_GRANT));
+  end
+  grants = flits_seen(CH_RSPO, int'(RSPO_CREDIT_GRANT)) - grants;
+  $display("leave probe: %0d grants to 16 retried cores after the leaves, %0d before them", grants,
+           first_grants);
+  if (grants < first_grants)
+    tb_error($sformatf("%0d grants with the trackers full after the leaves, %0d before them", grants,
+                       first_grants));
   release_hold(CH_SNP, int'(SNP_FWD_SHARED), 10);
-  for (int c = 16; c < 16 + int'(GrantBufDepth) + 4; c++) core_steps::wait_line(c, probe_addr(128 + c));
+  for (int c = 16; c < 32; c++) core_steps::wait_line(c, probe_addr(128 + c));
   write_reg(TRK_QUOTA, {22'd0, CORE_CLASS, 8'(QuotaCoreDefault)}, "core quota restored");
   foreach (leavers[k]) expect_refused(leavers[k], probe_addr(200 + k));
   finish_test();
