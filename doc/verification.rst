@@ -478,8 +478,9 @@ that a test makes on top of these.
 
 A test that fails and is not yet expected to pass is listed with its reason in
 ``dv/tests/known_failures.txt``. It still runs, but does not fail the suite.
-On the current build the list holds the mixed AMO and I/O tests and the two
-hot-set seeds, each with its first failure.
+On the current build the list holds the mixed AMO and I/O tests, the two
+hot-set seeds, the two seeds of ``top_hot_load`` and ``top_leave_grant_unused``,
+each with its first failure.
 
 Ordering races
 ~~~~~~~~~~~~~~
@@ -709,6 +710,16 @@ after the AMO.
      -
      - ``RSPO_ERROR`` each time, no snoop, core 5 still in M with its data,
        memory unchanged, and a valid AMO afterwards returns core 5's data.
+   * - ``top_amo_ops_owned``
+     - Forty AMOs, every operation at both sizes twice, each on a fresh line
+       dirty in M at core 4, owned in O by core 4 with five counted sharers,
+       owned in O with one pointer sharer, or dirty at the requester itself.
+       Operands cross the sign of the old value in every other case, and half
+       of the compare-and-swaps match.
+     - AMO to a line held in O elsewhere
+     - The old value and the dword in memory as the test's own model of the
+       operations computes them from the owner's data, every holder in I, no
+       entry.
 
 I/O port
 ~~~~~~~~
@@ -780,6 +791,59 @@ I/O port
      - The bursts presented after reset complete with OKAY, the read returns
        memory's data, the AMO returns the written data, and memory holds
        the written line with the sum.
+   * - ``top_io_pass``
+     - A write of ID 1 and a read of ID 2 wait at owners whose snoops are
+       held. Writes of IDs 3 to 6 (to DST_S pointer and counted lines, a
+       partial beat of an M line and four free lines) and reads of IDs 7 to 9
+       follow, then a write of ID 1 and a read of ID 2 to free lines.
+     -
+     - The bursts of the other IDs complete within 3,000 cycles while the
+       held ones wait, with every sharer and owner of their lines in I. The
+       later bursts of IDs 1 and 2 complete only after the held ones, B and R
+       outputs hold while they wait, memory holds the held write.
+   * - ``top_io_resp_hold``
+     - BREADY held low while twenty single-line writes are queued, then
+       twelve reads. Then RREADY held low while twelve four-beat reads are
+       queued, then twelve writes.
+     -
+     - Exactly 16 write bursts and 8 read bursts are taken while their
+       responses are held, the other channel's bursts complete meanwhile, B
+       and R outputs hold until accepted, and every burst completes with the
+       right data once the ready returns.
+   * - ``top_io_refused``
+     - Seventeen refused kinds (FIXED, WRAP, burst type 3, sizes 0 to 4, 6
+       and 7, addresses off by 1, 16 and 31, 9, 16 and 256 beats, 4 KiB
+       crossings by one and three beats), each as a write and a read on lines
+       in M, O with counted sharers, DST_S counted, DST_S pointers and unknown
+       with a dirty holder, with served bursts of the same IDs between them.
+     -
+     - SLVERR for each refused burst and OKAY for each served one, no snoop,
+       every cache state, memory line and reference entry as before, the
+       unknown entry still unknown.
+   * - ``top_io_quota_live``
+     - The core quota raised to 96 while 128 core reads wait for a 700-cycle
+       memory, and eight I/O reads issued. Then the I/O quota lowered from 16
+       to 4 while sixteen I/O read line operations hold trackers and more
+       wait, and raised to 24 while eight partial writes wait at an owner
+       whose snoops are held.
+     - Quota change while traffic runs, reserves
+     - The core class never takes the I/O or eviction reserve, and an I/O
+       tracker is in use while the core class holds 64 or more. After the
+       lowering, usage stays above 4 at first (nothing aborted), then falls
+       to 4 or fewer and stays there while reads still progress. After the
+       raise, usage exceeds 16 and never 24. Memory holds every merged
+       write.
+   * - ``top_io_reset_held``
+     - Reset while a write, a read and an AMO wait at owners whose snoops are
+       held and a four-line write has part of its data in. A write and a read
+       of new IDs are queued during the reset, then an AMO to the written
+       line.
+     -
+     - No memory line touched by the dropped bursts or the AMO changes, the
+       dropped AMO gets no answer and the dropped bursts no response, the
+       first bursts are presented in the first cycle after reset and
+       complete with OKAY, and memory and an I/O read hold the written line
+       with the sum.
    * - ``top_amo_io_mix_1`` to ``_3``
      - 20,000 cycles of random core traffic on 64 lines, AMOs from eight
        cores (5% of them refused) and I/O bursts of four IDs on the same
@@ -1054,6 +1118,30 @@ model knows, and checks the read values of ``DOMAIN_MASK_LO``,
        sweep or leave continues, and the leaving core is served normally. The
        retire written during the clear is accepted, reads busy and sweeps
        the way after the clear.
+   * - ``top_leave_snoop_queued``
+     - The mesh gives the slice four snoop credits, and five I/O reads of
+       lines owned by cores 10 to 14 send SnpCopy flits that are held at the
+       owners, so the slice is left with a snoop it cannot send. Core 37's
+       ReadShared is in a completion entry (its data held) when its leave is
+       written. Its line is then granted in E, so the leave scan must send
+       core 37 a SnpToHome that has no credit.
+     - A core leaving while a named snoop to it is queued inside the slice
+     - At least one SnpCopy left unsent. Over 24,000 cycles with the credits
+       held, either no ``DONE`` with the SnpToHome unsent and the mask bit
+       set, or ``DONE`` only after the SnpToHome has been answered. After the
+       release, exactly one SnpToHome reaches core 37, ``DONE`` follows, the
+       mask bit is clear, no entry is left and core 37 is refused.
+   * - ``top_leave_grant_unused``
+     - With the core quota at its reserve of 8 and every core tracker held,
+       cores 37 to 40 send four ReadShared each. The retried ones get
+       grants, which the cores take but never use, and the four cores then
+       leave. Sixteen other cores are then retried with the trackers held
+       again.
+     - A leave with credit grants outstanding and never used
+     - Each leave reads ``DONE`` within 40,000 cycles. With the trackers
+       held again, sixteen other cores get at least as many grants as the
+       four cores did, every request completes, and the four cores are
+       refused.
 
 Load
 ~~~~
@@ -1115,6 +1203,16 @@ of the same run.
        ReadUnique followed by a store, eight lines held per core, on seeds 1
        to 3.
      - No wait over 2,000 cycles.
+   * - ``top_hot_load_1``, ``_2``
+     - Saturation of cores 24 to 63 alone, then 60% load of the workload mix
+       on them without and with cores 0 to 23 hammering one directory set as
+       in ``top_hot_set``, on seeds 1 and 2.
+     - Hot set, hot line
+     - No wait over 2,000 cycles in either 60% phase, some retries with the
+       hot set, and the other cores' accepted rate at least 80% of the rate
+       without the hot set. The 80% is the rate that the requirements set
+       for a way sweep or a core leave under the same load, the only
+       disturbance figure they give.
 
 Directory errors
 ~~~~~~~~~~~~~~~~
