@@ -1,5 +1,4 @@
-// every atomic operation at both sizes on data recalled from an owner, and an I/O reset with
-// bursts and an atomic stalled at their snoops
+// atomics on recalled data and a reset with stalled I/O bursts, selected by +test=<name>
 
 // the test's own model of the operations, on the dword that holds the operand
 function automatic logic [63:0] amo_model(amo_op_e op, amo_size_e size, int offset,

@@ -1,4 +1,4 @@
-// the hot-set cores beside the workload mix at 60% load, against the same load without them
+// the hot set beside the workload mix at 60% load, selected by +test=hot_load
 
 // The rate the other cores keep is held to the figure that the requirements give for a way
 // sweep or a core leave under the same load, the only disturbance figure they state.

@@ -1,5 +1,4 @@
-// I/O bursts of different IDs passing a stalled one, response backpressure, refused bursts of
-// every kind, and I/O trackers against the quota and reserve
+// I/O order across IDs, response limits, refused bursts and I/O quotas, selected by +test=<name>
 
 // port limits of the interface specification
 localparam int unsigned IoWriteLimit = 16;

@@ -1,4 +1,4 @@
-// domain leaves against snoops queued in the slice and credit grants that are never used
+// domain leaves against queued snoops and unused grants, selected by +test=<name>
 
 localparam logic [63:0] ProbeBase = 64'h8003_0000;
 localparam int ProbeLeaver = 37;
