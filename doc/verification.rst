@@ -212,6 +212,12 @@ the requester as owner by its next ReadShared or ReadUnique.
        holders (counted: sharers and owner, unknown: 64). A set is full when
        its entries and markers fill every way that is not retired.
 
+A miss allocates its entry in the pipeline but is seen first at its memory
+read, which can follow its victim's snoop and the answers to notices of the
+set that were ordered after it. A back-invalidation is therefore accepted as a
+victim while the set's entries, its markers and the waiting reads of lines
+without an entry together fill every way that is not retired.
+
 A counted broadcast expects the entry's count, lowered by one for each Evict
 from a core other than the requester and the owner that the home answers
 while the broadcast is active. A notice answered while a transaction holds
@@ -270,6 +276,14 @@ operation reaches memory it is visible, so every earlier line operation of its
 burst and of earlier bursts of its ID must by then have every ack in. An I/O write
 to a line that no core holds has no output before its memory write, so the
 model starts it there.
+
+A memory read names only the tracker, so when a core request and an I/O read
+both wait on a line, the first read of the line is given to one of them as a
+guess and moved when a later output shows the other order. An I/O read holds
+its line only until its data is in the bridge, so the next request on the line
+can read memory before the I/O read's R beats leave the port. When a second
+read of the line meets a guessed one, a waiting I/O read that needs a memory
+read under the entry as it was before the guess takes the first read.
 
 An AMO or an I/O write owes one memory write of its line. The expected line
 is formed when memory takes the write, from the latest value merged with the
@@ -865,9 +879,13 @@ ten holders and any other line up to four, so the other lines never become
 counted, and one read miss in six goes to a hot line. While fewer than one
 ReadUnique in ten seen at the home has broadcast, a write request is steered
 to a hot line with more than four holders, which is counted, and the others
-go to lines whose other holders keep the running mean at four. The store rate
-is steered by the loads and stores that the global checker counted. A reference that finds no such line becomes a
-load or store hit. Cores hold at most 24 lines and evict the oldest beyond
+go to lines whose other holders keep the running mean at four. A write steered
+to a hot line counts as broadcast from its issue until its broadcast is seen
+or it completes. A write is never sent to a line on which any core already
+has a write request outstanding, because the first write leaves one holder,
+so the second would neither see the sharers it was chosen for nor broadcast.
+The store rate is steered by the loads and stores that the global checker
+counted. A reference that finds no such line becomes a load or store hit. Cores hold at most 24 lines and evict the oldest beyond
 that, and each core also evicts a random line with probability 0.001 per
 cycle. Every 2,000 cycles the set of a hot line is left alone until no core
 has a request or notice for any of its lines, and the hot line's entry is then
@@ -915,6 +933,15 @@ intended:
 
 A seed fails if any figure is outside its limit or a count is below its
 floor. The four seeds together must check at least 2,000 counted broadcasts.
+
+The requirements give the mix per write request (one write in ten causing a
+broadcast, four sharers on average) and nothing that concentrates writes on
+one line. An earlier form of the generator steered by the broadcasts seen at
+the port alone. These lag the ReadUniques that wait on a line, so on seeds 1
+and 4 it kept steering writes to one hot line, about 45 ReadUniques of which
+only the first could broadcast. That traffic lies outside the mix. It is kept
+as ``top_hot_line_1`` and ``top_hot_line_4`` (``+steer_seen``), which check
+the same figures and the same 2,000-cycle wait limit as the mix tests.
 
 Reconfiguration
 ~~~~~~~~~~~~~~~

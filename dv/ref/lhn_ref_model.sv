@@ -235,9 +235,20 @@ module lhn_ref_model
   int              rsp_credits;
   int              dat_credits;
 
+  // event log of one line or one set, with +ref_line=<hex> or +ref_set=<decimal>
+  bit              log_line_on;
+  chk_line_t       log_line;
+  bit              log_set_on;
+  int              log_set;
+
   function automatic void fail(string text);
     ref_errors++;
     chk_error($sformatf("ref cycle %0d: %s", cycle, text));
+  endfunction
+
+  function automatic void note(chk_line_t line, string text);
+    if ((log_line_on && line == log_line) || (log_set_on && set_of(line) == log_set))
+      $display("[ref %0d] line %h set count %0d: %s", cycle, line, count_of(set_of(line)), text);
   endfunction
 
   function automatic chk_data_t mem_value(chk_line_t line);
@@ -546,11 +557,14 @@ module lhn_ref_model
       end
     end
     set_count[set] = count_of(set) + 1;
+    note(t.line, $sformatf("allocated by %s%s%s", t.name(), t.alloc_owed ? ", victim owed" : "",
+                           t.alloc_ahead ? ", victim seen ahead" : ""));
   endfunction
 
   function automatic void release_entry(chk_line_t line);
     dir.delete(line);
     set_count[set_of(line)] = count_of(set_of(line)) - 1;
+    note(line, "entry released");
   endfunction
 
   function automatic ref_entry exclusive_entry(int core);
@@ -667,6 +681,7 @@ module lhn_ref_model
     for (int i = write_due.size() - 1; i >= 0; i--) if (write_due[i].txn == t) write_due.delete(i);
     drop_act(t);
     pend.push_front(t);
+    note(t.line, {"start undone: ", t.name()});
   endfunction
 
   function automatic void begin_txn(ref_txn t);
@@ -684,11 +699,36 @@ module lhn_ref_model
     t.started_at = cycle;
     drop_pend(t);
     act.push_back(t);
+    note(t.line, $sformatf("started %s%s, entry %s", t.name(),
+                           t.absorb_kind != ABS_NONE ? $sformatf(" (%s by %s)", t.absorb_kind.name(),
+                                                                 t.absorber == null ? "none" : t.absorber.name()) : "",
+                           dir.exists(t.line) ? dir[t.line].show() : "none"));
   endfunction
 
   // the first output of a transaction fixes its place in the line's order
+  // a waiting I/O read that can take a memory read under the entry as it is now
+  function automatic ref_txn io_read_for(chk_line_t line, ref_txn not_this);
+    foreach (pend[i]) begin
+      if (pend[i] == not_this || pend[i].line != line || pend[i].kind != TK_IOR) continue;
+      predict(pend[i]);
+      if (pend[i].exp_ar && !pend[i].mem_defer) return pend[i];
+    end
+    return null;
+  endfunction
+
+  // An I/O read releases its line before its data leaves the port, so a read guessed for it is
+  // its own once another transaction's snoop appears on the line.
+  function automatic void settle_io_read(chk_line_t line);
+    ref_txn t;
+    t = active_on(line);
+    if (t == null || t.kind != TK_IOR || !t.tentative || !t.ar_seen) return;
+    t.tentative = 1'b0;
+    try_finish(t);
+  endfunction
+
   function automatic void start(ref_txn t);
     ref_txn other;
+    ref_txn io;
     chk_data_t data;
     bit moved;
     if (t.started) return;
@@ -707,6 +747,20 @@ module lhn_ref_model
           data = other.exp_data;
           undo(other);
           moved = 1'b1;
+
+          // a request that cannot have read memory yet leaves the read to a waiting I/O read
+          predict(t);
+          if (!t.exp_ar || t.mem_defer) begin
+            io = io_read_for(t.line, t);
+            if (io != null) begin
+              start(io);
+              io.ar_seen = 1'b1;
+              io.exp_data = data;
+              io.tentative = 1'b0;
+              try_finish(io);
+              moved = 1'b0;
+            end
+          end
         end else begin
           fail($sformatf(
                "line %h: %s started while %s was active, waiting for%s",
@@ -742,6 +796,7 @@ module lhn_ref_model
     // an I/O read given a memory read that may be another request's stays until its data
     if (t.kind == TK_IOR && t.tentative) return;
     drop_act(t);
+    note(t.line, {"finished ", t.name()});
     ref_txns_done++;
     if (t.kind != TK_AMO) closed_at[t.line] = cycle;
   endfunction
@@ -767,6 +822,18 @@ module lhn_ref_model
           ));
   endfunction
 
+  // A miss allocates in the pipeline but shows first at its memory read, which waits while a
+  // write of its line awaits BRESP, so its victim and later notices of the set can be seen
+  // before it. Every waiting read of a line without an entry may therefore have allocated.
+  function automatic int unseen_allocations(int set);
+    bit lines[chk_line_t];
+    foreach (pend[i])
+    if ((pend[i].kind == TK_RS || pend[i].kind == TK_RU) && set_of(pend[i].line) == set &&
+          !dir.exists(pend[i].line) && !must_refuse.exists(pend[i].id))
+      lines[pend[i].line] = 1'b1;
+    return lines.num();
+  endfunction
+
   function automatic ref_txn start_bi(chk_line_t line);
     ref_txn t;
     int set;
@@ -782,9 +849,9 @@ module lhn_ref_model
     end else if (walk_takes(line)) begin
       walk = 1'b1;
       walk_bis++;
-    end else if (count_of(set) < capacity(set)) begin
+    end else if (count_of(set) + unseen_allocations(set) < capacity(set)) begin
       fail($sformatf("line %h: back-invalidation while set %0d has a free way", line, set));
-    end else if (count_of(set) >= capacity(set)) begin
+    end else begin
       victims_ahead[set] = victims_ahead.exists(set) ? victims_ahead[set] + 1 : 1;
     end
     if (!walk && !sweep_on) check_victim(line);
@@ -795,6 +862,7 @@ module lhn_ref_model
     t.txn = '0;
     t.line = line;
     t.arrived = cycle;
+    note(line, $sformatf("back-invalidation, %s", walk ? "walk" : "victim"));
     begin_txn(t);
     return t;
   endfunction
@@ -905,6 +973,7 @@ module lhn_ref_model
     if (snp_credits <= 0) fail("snoop flit sent without a credit");
     else snp_credits--;
     pop = $countones(snp.dest);
+    settle_io_read(snp.line);
     case (snp.form)
       DEST_UNICAST:
       if (pop != 1) fail($sformatf("line %h: unicast snoop to %h", snp.line, snp.dest));
@@ -1066,6 +1135,7 @@ module lhn_ref_model
     end
     n.absorbed = 1'b1;
     n.absorber = h;
+    note(n.line, $sformatf("%s taken as %s by %s", n.name(), n.absorb_kind.name(), h.name()));
   endfunction
 
   // the home may lower a counted broadcast's acks for an Evict of a counted sharer before its
@@ -1302,6 +1372,7 @@ module lhn_ref_model
     chk_line_t line;
     chk_data_t latest_line;
     read_t rd;
+    ref_entry guessed;
     line = addr[AxiAddrW-1:LineOffW];
     if (addr[LineOffW-1:0] != 0 || len != 8'd1 || size != 3'd5 || burst != 2'd1)
       fail($sformatf(
@@ -1319,13 +1390,19 @@ module lhn_ref_model
       try_finish(t);
       t = active_on(line);
     end
+    // the waiting I/O read is predicted from the entry as it was before the guessed request
     if (t != null && t.tentative && t.ar_seen) begin
       cand = null;
+      guessed = dir.exists(line) ? dir[line] : null;
+      if (t.had_entry) dir[line] = t.prior;
+      else dir.delete(line);
       foreach (pend[i]) begin
         if (cand != null || pend[i].line != line || pend[i].kind != TK_IOR) continue;
         predict(pend[i]);
         if (pend[i].exp_ar && !pend[i].mem_defer) cand = pend[i];
       end
+      if (guessed != null) dir[line] = guessed;
+      else dir.delete(line);
       if (cand != null) begin
         latest_line = t.exp_data;
         undo(t);
@@ -1592,6 +1669,8 @@ module lhn_ref_model
         end
         t.ack_wait[src] = 1'b0;
         full = t.bc_form == BC_FULL && t.bc_seen && t.bc_dest[src] && t.bc_htag == rsp.htag;
+        note(t.line, $sformatf("ack from core %0d htag %h evict_pending %0d data %0d to %s", src,
+                               rsp.htag, rsp.evict_pending, rsp.data_follows, t.name()));
 
         // a snoop that removed the core waits for its notice and answers it
         if (rsp.evict_pending && full) begin
@@ -1601,6 +1680,8 @@ module lhn_ref_model
                      !(t.exp_fwd && src == t.fwd_core && t.fwd_op == SNP_FWD_SHARED) &&
                      !(t.home_copy && t.home_sent[src])) begin
           notice = find_notice(src, t.line);
+          note(t.line, $sformatf("notice of core %0d: %s, answered before the ack %0d", src,
+                                 notice == null ? "none" : notice.name(), t.await_done[src]));
           if (t.await_done[src]) begin
             t.await_done[src] = 1'b0;
           end else if (notice == null || notice.started) begin
@@ -1609,6 +1690,7 @@ module lhn_ref_model
             notice.absorbed = 1'b1;
             notice.absorb_kind = ABS_AWAITED;
             notice.absorber = t;
+            note(t.line, $sformatf("%s awaited by %s", notice.name(), t.name()));
           end
         end
         if (rsp.data_follows) begin
@@ -2410,11 +2492,41 @@ module lhn_ref_model
   // functions are methods of a class, so that Verilator compiles each once instead of
   // expanding all of them into the one process below
   ref_state model;
+  bit trace;
 
   initial begin
     model = new;
     ref_present = 1'b1;
+    trace = $test$plusargs("trace");
+    model.log_line_on = $value$plusargs("ref_line=%h", model.log_line);
+    model.log_set_on = $value$plusargs("ref_set=%d", model.log_set);
   end
+
+  // memory and i/o port trace, with +trace beside the mesh model's flit trace
+  always @(negedge clk)
+    if (trace && rst_n) begin
+      if (hn_mem_arvalid && mem_hn_arready)
+        $display("[%0d] mem  AR id %0d line %h", lhn_tb_pkg::cyc, hn_mem_arid,
+                 hn_mem_araddr[AxiAddrW-1:LineOffW]);
+      if (mem_hn_rvalid && hn_mem_rready && mem_hn_rlast)
+        $display("[%0d] mem  R  id %0d last", lhn_tb_pkg::cyc, mem_hn_rid);
+      if (hn_mem_awvalid && mem_hn_awready)
+        $display("[%0d] mem  AW id %0d line %h", lhn_tb_pkg::cyc, hn_mem_awid,
+                 hn_mem_awaddr[AxiAddrW-1:LineOffW]);
+      if (mem_hn_bvalid && hn_mem_bready)
+        $display("[%0d] mem  B  id %0d", lhn_tb_pkg::cyc, mem_hn_bid);
+      if (io_hn_awvalid && hn_io_awready)
+        $display("[%0d] io   AW id %0d addr %h len %0d", lhn_tb_pkg::cyc, io_hn_awid, io_hn_awaddr,
+                 io_hn_awlen);
+      if (io_hn_arvalid && hn_io_arready)
+        $display("[%0d] io   AR id %0d addr %h len %0d", lhn_tb_pkg::cyc, io_hn_arid, io_hn_araddr,
+                 io_hn_arlen);
+      if (hn_io_rvalid && io_hn_rready)
+        $display("[%0d] io   R  id %0d resp %0d last %0d", lhn_tb_pkg::cyc, hn_io_rid, hn_io_rresp,
+                 hn_io_rlast);
+      if (hn_io_bvalid && io_hn_bready)
+        $display("[%0d] io   B  id %0d resp %0d", lhn_tb_pkg::cyc, hn_io_bid, hn_io_bresp);
+    end
 
   // sampled on the falling edge, where inputs and outputs of one transfer are both stable
   always @(negedge clk) begin

@@ -583,7 +583,7 @@ package lhn_tb_chk_pkg;
     int data_core;
     ref_txn absorber;
     core_mask_t named_inv;
-    core_mask_t await_done;
+    core_mask_t await_done = '0;
 
     bit exp_fwd;
     bit fwd_seen;

@@ -22,10 +22,14 @@ localparam int unsigned MixFullFloor = 25;
 
 bit mix_on;
 bit mix_measure;
+bit mix_steer_seen;
 int unsigned mix_rate_permil;
 int unsigned mix_evict_per10k;
 int mix_frozen_set = -1;
 int mix_inflight_reads[MixLines];
+int mix_inflight_writes[MixLines];
+int unsigned mix_wide_open;
+bit mix_wide_key[logic [CoreW+LaW-1:0]];
 bit mix_touch[NumCores];
 
 // issue counts and checker baselines that steer the generator
@@ -98,6 +102,10 @@ always @(negedge clk) begin
       if (hn_mesh_snp_flit.op == SNP_BCAST_COUNTED) mix_counted_seen++;
       else mix_full_seen++;
       key = {hn_mesh_snp_flit.req_core, hn_mesh_snp_flit.line};
+      if (mix_wide_key.exists(key)) begin
+        mix_wide_key.delete(key);
+        mix_wide_open--;
+      end
       if (mix_open_write.exists(key) && !mix_open_flag[key]) begin
         mix_open_flag[key] = 1'b1;
         if (mix_open_write[key]) mix_ru_bcast++;
@@ -109,7 +117,7 @@ always @(negedge clk) begin
   end
 end
 
-// requests each core has out, so that the reads in flight per line are known
+// requests each core has out, so that the reads and writes in flight per line are known
 line_t mix_out_line[NumCores][$];
 bit mix_out_read[NumCores][$];
 
@@ -120,6 +128,11 @@ class mix_cores;
     for (int i = mix_out_line[c].size() - 1; i >= 0; i--) begin
       if (!core_h[c].pend.exists(mix_out_line[c][i])) begin
         if (mix_out_read[c][i]) mix_inflight_reads[int'(mix_out_line[c][i] - MixBase)]--;
+        else mix_inflight_writes[int'(mix_out_line[c][i] - MixBase)]--;
+        if (mix_wide_key.exists({CoreW'(c), mix_out_line[c][i]})) begin
+          mix_wide_key.delete({CoreW'(c), mix_out_line[c][i]});
+          mix_wide_open--;
+        end
         mix_out_line[c].delete(i);
         mix_out_read[c].delete(i);
       end
@@ -155,6 +168,8 @@ class mix_cores;
 
   // a write request to a wide line with more than four holders, or to a narrow line whose
   // other holders keep the running mean at four
+  // A line that already has a write in flight is passed over, because that write will leave
+  // one holder, so a second write would neither broadcast nor see the sharers it was chosen for.
   static function bit mix_write_miss(int c, bit wide);
     int index;
     int need;
@@ -169,11 +184,17 @@ class mix_cores;
       index = wide ? MixWideEvery * ((first + s) % (MixLines / MixWideEvery)) : mix_pick(1'b0);
       line  = mix_line(index);
       if (!mix_usable(c, index)) continue;
+      if (!mix_steer_seen && mix_inflight_writes[index] != 0) continue;
       if (core_h[c].state_now(line) == ST_E || core_h[c].state_now(line) == ST_M) continue;
       others = mix_others(line, c);
       if (wide ? $countones(lhn_tb_chk_pkg::holders(line)) <= MixNarrowFill : others < need)
         continue;
       if (!core_h[c].issue(line, PEND_READ_UNIQUE, 1'b1)) continue;
+      mix_inflight_writes[index]++;
+      if (wide) begin
+        mix_wide_key[{CoreW'(c), line}] = 1'b1;
+        mix_wide_open++;
+      end
       mix_out_line[c].push_back(line);
       mix_out_read[c].push_back(1'b0);
       mix_wreq_issued++;
@@ -208,6 +229,9 @@ class mix_cores;
 
   // steer by the loads and stores the checker has seen and by the broadcasts the home has
   // sent, because requests issued here can be lost to snoops before they complete
+  // Wide writes still on their way to their broadcast count as broadcast. Without them the
+  // broadcast count lags the ReadUniques while those wait on their lines, and the lag keeps
+  // steering writes to the wide lines.
   static function void mix_reference(int c);
     int unsigned loads;
     int unsigned stores;
@@ -223,7 +247,8 @@ class mix_cores;
     if (store_permil > 600) store_permil = 600;
     if ($urandom_range(999) < store_permil) begin
       done = 1'b0;
-      if (mix_ru_bcast * 10 < mix_ru_seen + 1) done = mix_write_miss(c, 1'b1);
+      if ((mix_ru_bcast + (mix_steer_seen ? 0 : mix_wide_open)) * 10 < mix_ru_seen + 1)
+        done = mix_write_miss(c, 1'b1);
       if (!done) done = mix_write_miss(c, 1'b0);
       if (!done) void'(mix_store_hit(c));
     end else if (!mix_read_miss(c)) begin
@@ -309,6 +334,7 @@ task automatic test_mix();
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 120000;
   if (!$value$plusargs("rate=%d", mix_rate_permil)) mix_rate_permil = 7;
   if (!$value$plusargs("unknown_every=%d", unknown_every)) unknown_every = 2000;
+  mix_steer_seen = $test$plusargs("steer_seen");
   mix_evict_per10k = 10;
   mix_frozen_set = -1;
   stress_setup();
