@@ -282,8 +282,11 @@ both wait on a line, the first read of the line is given to one of them as a
 guess and moved when a later output shows the other order. An I/O read holds
 its line only until its data is in the bridge, so the next request on the line
 can read memory before the I/O read's R beats leave the port. When a second
-read of the line meets a guessed one, a waiting I/O read that needs a memory
-read under the entry as it was before the guess takes the first read.
+read of the line follows a guessed one, or the I/O read's data leaves the port
+first, a waiting I/O read that needs a memory read under the entry as it was
+before the guess takes the guessed read and is ordered before the request.
+This holds even after a snoop of the request has confirmed its place on the
+line, because that snoop says nothing about the read.
 
 An AMO or an I/O write owes one memory write of its line. The expected line
 is formed when memory takes the write, from the latest value merged with the
@@ -937,11 +940,12 @@ floor. The four seeds together must check at least 2,000 counted broadcasts.
 The requirements give the mix per write request (one write in ten causing a
 broadcast, four sharers on average) and nothing that concentrates writes on
 one line. An earlier form of the generator steered by the broadcasts seen at
-the port alone. These lag the ReadUniques that wait on a line, so on seeds 1
-and 4 it kept steering writes to one hot line, about 45 ReadUniques of which
-only the first could broadcast. That traffic lies outside the mix. It is kept
-as ``top_hot_line_1`` and ``top_hot_line_4`` (``+steer_seen``), which check
-the same figures and the same 2,000-cycle wait limit as the mix tests.
+the port alone. These lag the ReadUniques that wait on a line, so it kept
+steering writes to a hot line while earlier writes waited there. On seed 1, 35
+new ReadUniques reached line 0x500b8 within about 700 cycles, and only the
+first could broadcast. That traffic lies outside the mix. It is kept as
+``top_hot_line_1`` and ``top_hot_line_4`` (``+steer_seen``), which check the
+same figures and the same 2,000-cycle wait limit as the mix tests.
 
 Reconfiguration
 ~~~~~~~~~~~~~~~

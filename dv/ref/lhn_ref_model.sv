@@ -726,11 +726,43 @@ module lhn_ref_model
     try_finish(t);
   endfunction
 
+  // Gives the memory read of request t to a waiting I/O read ordered before t, when the read was
+  // only guessed for t. The I/O read is predicted and begun under the entry as t found it.
+  function automatic bit give_read_to_io(ref_txn t, ref_txn io_hint);
+    ref_txn io;
+    ref_entry guessed;
+    if (t == null || !t.ar_guess || !t.ar_seen) return 1'b0;
+    guessed = dir.exists(t.line) ? dir[t.line] : null;
+    if (t.had_entry) dir[t.line] = t.prior;
+    else dir.delete(t.line);
+    io = io_hint;
+    if (io != null) begin
+      predict(io);
+      if (!io.exp_ar || io.mem_defer) io = null;
+    end else begin
+      io = io_read_for(t.line, null);
+    end
+    if (io != null) begin
+      begin_txn(io);
+      io.ar_seen = 1'b1;
+      io.exp_data = t.exp_data;
+      io.tentative = 1'b0;
+    end
+    if (guessed != null) dir[t.line] = guessed;
+    else dir.delete(t.line);
+    if (io == null) return 1'b0;
+    try_finish(io);
+    t.ar_seen  = 1'b0;
+    t.ar_guess = 1'b0;
+    return 1'b1;
+  endfunction
+
   function automatic void start(ref_txn t);
     ref_txn other;
     ref_txn io;
     chk_data_t data;
     bit moved;
+    bit guess;
     if (t.started) return;
     if (must_refuse.exists(t.id))
       fail($sformatf("%s: request of a core outside the domain was served", t.name()));
@@ -749,9 +781,10 @@ module lhn_ref_model
           moved = 1'b1;
 
           // a request that cannot have read memory yet leaves the read to a waiting I/O read
+          io = io_read_for(t.line, t);
+          guess = io != null;
           predict(t);
           if (!t.exp_ar || t.mem_defer) begin
-            io = io_read_for(t.line, t);
             if (io != null) begin
               start(io);
               io.ar_seen = 1'b1;
@@ -784,6 +817,7 @@ module lhn_ref_model
       if (t.exp_ar) begin
         t.ar_seen  = 1'b1;
         t.exp_data = data;
+        t.ar_guess = guess;
       end else begin
         fail($sformatf("line %h: memory read issued for no transaction", t.line));
       end
@@ -791,7 +825,11 @@ module lhn_ref_model
   endfunction
 
   function automatic void try_finish(ref_txn t);
+    bit open;
     if (t == null || !t.started || !t.finished()) return;
+    open = 1'b0;
+    foreach (act[i]) if (act[i] == t) open = 1'b1;
+    if (!open) return;
 
     // an I/O read given a memory read that may be another request's stays until its data
     if (t.kind == TK_IOR && t.tentative) return;
@@ -1115,7 +1153,9 @@ module lhn_ref_model
     ref_txn h;
     if (n.absorb_kind != ABS_NONE || n.started) return;
     h = active_on(n.line);
-    if (h == null || h == n) return;
+
+    // a start guessed from a memory read has sent no snoop, so it takes no notice
+    if (h == null || h == n || h.tentative) return;
     if (h.named_inv[n.core]) begin
       n.absorb_kind = ABS_AWAITED;
       h.await_done[n.core] = 1'b1;
@@ -1330,6 +1370,7 @@ module lhn_ref_model
     end
     start(t);
     t.tentative = 1'b0;
+    t.ar_guess = 1'b0;
     beat = int'(dat.beat);
     if (!t.exp_dat) begin
       fail($sformatf(
@@ -1373,6 +1414,7 @@ module lhn_ref_model
     chk_data_t latest_line;
     read_t rd;
     ref_entry guessed;
+    bit guess;
     line = addr[AxiAddrW-1:LineOffW];
     if (addr[LineOffW-1:0] != 0 || len != 8'd1 || size != 3'd5 || burst != 2'd1)
       fail($sformatf(
@@ -1415,6 +1457,9 @@ module lhn_ref_model
       end
     end
 
+    // a request that a snoop has confirmed still gives a guessed read back to an I/O read
+    if (t != null && t.ar_seen && t.ar_guess) void'(give_read_to_io(t, null));
+
     foreach (write_due[i])
     if (write_due[i].line == line && (t == null || write_due[i].txn != t))
       fail($sformatf("line %h: memory read ahead of a captured write", line));
@@ -1445,8 +1490,10 @@ module lhn_ref_model
         fail($sformatf("line %h: memory read that no request needs", line));
         return;
       end
+      guess = cand.kind != TK_IOR && io_read_for(line, cand) != null;
       start(cand);
       cand.tentative = cands > 1;
+      cand.ar_guess = guess;
       t = cand;
     end
     t.ar_seen  = 1'b1;
@@ -2119,7 +2166,10 @@ module lhn_ref_model
   // read data at the port settles which request a shared memory read belonged to, and start()
   // moves the read from a request that only guessed it
   function automatic void io_read_data(ref_txn t);
+    ref_txn other;
     if (!t.started) begin
+      other = active_on(t.line);
+      if (other != null && !other.tentative && give_read_to_io(other, t)) return;
       start(t);
       if (!t.exp_ar || !t.ar_seen)
         fail($sformatf("%s: read data before the home served the read, waiting for%s", t.name(),

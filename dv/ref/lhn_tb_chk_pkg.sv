@@ -640,6 +640,8 @@ package lhn_tb_chk_pkg;
     bit exp_res;
     bit res_seen;
     bit ar_optional;
+    // the memory read taken may be a waiting I/O read's
+    bit ar_guess;
     bit home_copy;
     bit io_data_in;
     int io_beats_left;
@@ -696,6 +698,7 @@ package lhn_tb_chk_pkg;
       exp_res = 0;
       res_seen = 0;
       ar_optional = 0;
+      ar_guess = 0;
       home_copy = 0;
       htags.delete();
     endfunction
