@@ -286,11 +286,19 @@ read of the line follows a guessed one, or the I/O read's data leaves the port
 first, a waiting I/O read that needs a memory read under the entry as it was
 before the guess takes the guessed read and is ordered before the request.
 This holds even after a snoop of the request has confirmed its place on the
-line, because that snoop says nothing about the read.
+line, because that snoop says nothing about the read. A request started only
+by a guessed read has sent no snoop, so a notice answered meanwhile is never
+taken by it. The notice runs on its own, and the guessed start is undone.
 
 An AMO or an I/O write owes one memory write of its line. The expected line
 is formed when memory takes the write, from the latest value merged with the
 written bytes, or for an AMO from the global checker's own AMO result.
+
+For debugging, ``+trace`` also prints the transfers of the memory and I/O
+ports beside the mesh model's flit trace, and ``+ref_line=<hex line>`` or
+``+ref_set=<set>`` prints the model's own events for one line or one set
+(starts, undone starts, finishes, acks, notices taken, allocations and
+releases).
 
 Global checker
 --------------
