@@ -201,7 +201,8 @@ the requester as owner by its next ReadShared or ReadUnique.
      - data equal to the captured or pulled line merged by strobes
    * - notice answer
      - opcode from the entry, or as the transaction that takes the notice
-       (awaited, absorbed by a counted or by a full-ack broadcast); a pulled
+       (awaited, absorbed by a counted or by a full-ack broadcast); an awaited
+       notice only after its sender's ack with ``evict_pending``; a pulled
        notice during a full-ack broadcast carries that broadcast's home tag
        and slot
    * - line lock

@@ -1156,7 +1156,10 @@ module lhn_ref_model
 
     // a start guessed from a memory read has sent no snoop, so it takes no notice
     if (h == null || h == n || h.tentative) return;
+    // a notice that the ack marked awaited never gets here, so this answer came before that ack
     if (h.named_inv[n.core]) begin
+      fail($sformatf("%s answered before core %0d's ack with evict_pending to %s", n.name(), n.core,
+                     h.name()));
       n.absorb_kind = ABS_AWAITED;
       h.await_done[n.core] = 1'b1;
     end else if (h.bc_form == BC_FULL && n.core != h.core) begin
