@@ -201,7 +201,8 @@ the requester as owner by its next ReadShared or ReadUnique.
      - data equal to the captured or pulled line merged by strobes
    * - notice answer
      - opcode from the entry, or as the transaction that takes the notice
-       (awaited, absorbed by a counted or by a full-ack broadcast); a pulled
+       (awaited, absorbed by a counted or by a full-ack broadcast); an awaited
+       notice only after its sender's ack with ``evict_pending``; a pulled
        notice during a full-ack broadcast carries that broadcast's home tag
        and slot
    * - line lock
@@ -211,6 +212,12 @@ the requester as owner by its next ReadShared or ReadUnique.
      - a back-invalidation only in a full set, on the entry with the fewest
        holders (counted: sharers and owner, unknown: 64). A set is full when
        its entries and markers fill every way that is not retired.
+
+A miss allocates its entry in the pipeline but is seen first at its memory
+read, which can follow its victim's snoop and the answers to notices of the
+set that were ordered after it. A back-invalidation is therefore accepted as a
+victim while the set's entries, its markers and the waiting reads of lines
+without an entry together fill every way that is not retired.
 
 A counted broadcast expects the entry's count, lowered by one for each Evict
 from a core other than the requester and the owner that the home answers
@@ -271,9 +278,28 @@ burst and of earlier bursts of its ID must by then have every ack in. An I/O wri
 to a line that no core holds has no output before its memory write, so the
 model starts it there.
 
+A memory read names only the tracker, so when a core request and an I/O read
+both wait on a line, the first read of the line is given to one of them as a
+guess and moved when a later output shows the other order. An I/O read holds
+its line only until its data is in the bridge, so the next request on the line
+can read memory before the I/O read's R beats leave the port. When a second
+read of the line follows a guessed one, or the I/O read's data leaves the port
+first, a waiting I/O read that needs a memory read under the entry as it was
+before the guess takes the guessed read and is ordered before the request.
+This holds even after a snoop of the request has confirmed its place on the
+line, because that snoop says nothing about the read. A request started only
+by a guessed read has sent no snoop, so a notice answered meanwhile is never
+taken by it. The notice runs on its own, and the guessed start is undone.
+
 An AMO or an I/O write owes one memory write of its line. The expected line
 is formed when memory takes the write, from the latest value merged with the
 written bytes, or for an AMO from the global checker's own AMO result.
+
+For debugging, ``+trace`` also prints the transfers of the memory and I/O
+ports beside the mesh model's flit trace, and ``+ref_line=<hex line>`` or
+``+ref_set=<set>`` prints the model's own events for one line or one set
+(starts, undone starts, finishes, acks, notices taken, allocations and
+releases).
 
 Global checker
 --------------
@@ -929,9 +955,13 @@ ten holders and any other line up to four, so the other lines never become
 counted, and one read miss in six goes to a hot line. While fewer than one
 ReadUnique in ten seen at the home has broadcast, a write request is steered
 to a hot line with more than four holders, which is counted, and the others
-go to lines whose other holders keep the running mean at four. The store rate
-is steered by the loads and stores that the global checker counted. A reference that finds no such line becomes a
-load or store hit. Cores hold at most 24 lines and evict the oldest beyond
+go to lines whose other holders keep the running mean at four. A write steered
+to a hot line counts as broadcast from its issue until its broadcast is seen
+or it completes. A write is never sent to a line on which any core already
+has a write request outstanding, because the first write leaves one holder,
+so the second would neither see the sharers it was chosen for nor broadcast.
+The store rate is steered by the loads and stores that the global checker
+counted. A reference that finds no such line becomes a load or store hit. Cores hold at most 24 lines and evict the oldest beyond
 that, and each core also evicts a random line with probability 0.001 per
 cycle. Every 2,000 cycles the set of a hot line is left alone until no core
 has a request or notice for any of its lines, and the hot line's entry is then
@@ -979,6 +1009,16 @@ intended:
 
 A seed fails if any figure is outside its limit or a count is below its
 floor. The four seeds together must check at least 2,000 counted broadcasts.
+
+The requirements give the mix per write request (one write in ten causing a
+broadcast, four sharers on average) and nothing that concentrates writes on
+one line. An earlier form of the generator steered by the broadcasts seen at
+the port alone. These lag the ReadUniques that wait on a line, so it kept
+steering writes to a hot line while earlier writes waited there. On seed 1, 35
+new ReadUniques reached line 0x500b8 within about 700 cycles, and only the
+first could broadcast. That traffic lies outside the mix. It is kept as
+``top_hot_line_1`` and ``top_hot_line_4`` (``+steer_seen``), which check the
+same figures and the same 2,000-cycle wait limit as the mix tests.
 
 Reconfiguration
 ~~~~~~~~~~~~~~~
