@@ -26,11 +26,21 @@ if [ "$mode" = run ]; then
   dir=$out/$id
   rm -rf "$dir"
   mkdir -p "$dir/src"
+
+  # the row's line is found by its old text, nearest to the recorded line, because edits
+  # move lines; a text that is gone or ambiguous plants nothing
+  located=$(dv/mutants/realign.sh --raw "$table" "$id")
+  IFS=$'\t' read -r _ state _ _ found_line _ <<< "$located"
+  if [ "$state" != same ] && [ "$state" != moved ]; then
+    printf '%s\n' "$located" > "$dir/apply.log"
+    echo "not applied" > "$dir/result"
+    exit 0
+  fi
+  printf '%s\n' "$located" > "$dir/apply.log"
   cp -r Makefile rtl dv "$dir/src/"
-  if ! OLD=$old NEW=$new awk -v n="$line" "
-      FNR == n { text = \$0; sub(/^ */, \"\", text); if (text != ENVIRON[\"OLD\"]) exit 1
-                 sub(/[^ ].*/, \"\"); \$0 = \$0 ENVIRON[\"NEW\"]; found = 1 }
-      { print } END { exit !found }" "$dir/src/$file" > "$dir/planted.sv"; then
+  if ! NEW=$new awk -v n="$found_line" '
+      FNR == n { sub(/[^ \t].*/, ""); $0 = $0 ENVIRON["NEW"]; found = 1 }
+      { print } END { exit !found }' "$dir/src/$file" > "$dir/planted.sv"; then
     echo "not applied" > "$dir/result"
     exit 0
   fi
@@ -69,7 +79,17 @@ printf '%s\n' "$rows" | awk -F'\t' -v out="$out" '
     if (result == "survived" && $7 ~ /^equivalent: proved by /) result = "survived, proved"
     else if (result == "survived" && $7 != "") { result = "survived, waived"; waived++ }
     count[result]++
-    printf "%-8s %-20s %-26s %s:%s\n", $1, result, $6, $2, $3
+
+    # where the row was planted, when its line has moved, or why it was not
+    where = ""
+    log_file = out "/" $1 "/apply.log"
+    if ((getline located < log_file) > 0) {
+      split(located, field, "\t")
+      if (field[2] == "moved") where = " (planted at line " field[5] ")"
+      else if (field[2] != "same") where = " (" field[2] ": " field[6] ")"
+    }
+    close(log_file)
+    printf "%-8s %-20s %-26s %s:%s%s\n", $1, result, $6, $2, $3, where
   }
   END {
     printf "mutants: %d killed, %d survived, %d proved equivalent, %d waived, %d build error, %d not applied, %d time-out, %d no verdict\n",
