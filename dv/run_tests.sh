@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # usage: dv/run_tests.sh build-dir test...
 # counts the results that the test runs left beside each build. Tests named in
-# dv/tests/known_failures.txt are run and reported but do not fail the run.
+# dv/tests/known_failures.txt are run and reported but do not fail the run, unless they left no
+# result or log, for example because their build failed.
 set -u
 build=$1
 shift
@@ -19,12 +20,12 @@ for t in "$@"; do
   if [ -f "$known_file" ]; then
     reason=$(awk -v t="$t" '$1 == t { $1 = ""; sub(/^ /, ""); print; exit }' "$known_file")
   fi
-  status=$(cat "$dir/$t.status" 2> /dev/null || echo 1)
+  status=$(cat "$dir/$t.status" 2> /dev/null || echo none)
   if [ "$status" = 0 ]; then
     passed=$((passed + 1))
     echo "PASS $t"
     [ -n "$reason" ] && echo "  listed as a known failure but passed: $t"
-  elif [ -n "$reason" ]; then
+  elif [ -n "$reason" ] && [ "$status" = 1 ] && [ -s "$dir/$t.log" ]; then
     known=$((known + 1))
     echo "KNOWN FAILURE $t ($reason)"
   else
@@ -41,6 +42,19 @@ for t in "$@"; do
     fi
   fi
 done
+# a listed name that is no test would hide nothing, but says the list is stale
+if [ -f "$known_file" ]; then
+  for t in $(awk '!/^#/ && NF { print $1 }' "$known_file"); do
+    case " $* " in
+      *" $t "*) ;;
+      *)
+        failed=$((failed + 1))
+        failures+=("$t")
+        echo "FAIL $t is listed as a known failure but is no test"
+        ;;
+    esac
+  done
+fi
 for t in "${failures[@]}"; do
   echo "failed: $t"
 done

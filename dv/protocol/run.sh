@@ -70,8 +70,11 @@ check_one() {
     echo "FAIL $name: time-out after ${limit} s of processor time per thread"
     status=1
   elif [ "$expect" = pass ]; then
-    if [ "$rc" -eq 0 ] && grep -q "No error found" "$out/$name.log"; then
+    if [ "$rc" -eq 0 ] && grep -q "No error found" "$out/$name.log" && [ -n "$states" ]; then
       echo "PASS $name: ${states} states, ${seconds} s"
+    elif [ "$rc" -eq 0 ] && grep -q "No error found" "$out/$name.log"; then
+      echo "FAIL $name: no state count in $out/$name.log"
+      status=1
     else
       echo "FAIL $name: $(grep -A2 'trace for the error' "$out/$name.log" | tail -1 | sed 's/^[[:space:]]*//') (${states} states, trace in $out/$name.log)"
       status=1
