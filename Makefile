@@ -17,11 +17,15 @@ VFLAGS := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fatal -Wno-D
 
 TESTS :=
 -include $(wildcard dv/unit/*/unit.mk)
--include dv/tests/tests.mk
+include dv/tests/tests.mk
 
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/lhn.f 2>/dev/null)
 
-.PHONY: all ci ci-runs lint elab test test-runs sim simbuild builds test-files protocol \
+# wall-clock, user and system seconds of one target, kept in $(BUILD)/times
+TIMES = $(abspath $(BUILD))/times
+timed = /usr/bin/time -f '%e %U %S' -o $(TIMES)/$(1).time
+
+.PHONY: all ci ci-runs ci-times lint elab test test-runs sim simbuild builds test-files protocol \
 	protocol-runs ci-top mutants mutant-runs mutant-proofs proof-runs proof-report synth clean FORCE
 
 all: lint elab test
@@ -30,7 +34,8 @@ all: lint elab test
 # job limit, then every result
 ci:
 	@mkdir -p $(BUILD)
-	@rm -rf $(BUILD)/ci.status $(BUILD)/sim/*/*.status $(BUILD)/protocol $(BUILD)/eqy $(BUILD)/mutants
+	@rm -rf $(BUILD)/ci.status $(BUILD)/sim/*/*.status $(BUILD)/protocol $(BUILD)/eqy $(BUILD)/mutants \
+		$(BUILD)/times
 	$(MAKE) --no-print-directory -k -j $(JOBS) ci-runs > $(BUILD)/ci.log 2>&1; echo $$? > $(BUILD)/ci.status
 	@cat $(BUILD)/ci.log
 	@status=$$(cat $(BUILD)/ci.status); [ "$$status" = 0 ] || status=1; \
@@ -41,19 +46,32 @@ ci:
 	else \
 		echo "mutants and their proofs not run (MUTANTS=0)"; \
 	fi; \
+	$(MAKE) --no-print-directory -s ci-times; \
 	dv/run_tests.sh $(BUILD) $(TESTS) || status=1; \
 	exit $$status
 
+# processor time of every timed target, the largest first; the last line of each file is the
+# one written by time, after its note on a non-zero exit status
+ci-times:
+	@for file in $(TIMES)/*.time; do \
+		printf '%s %s\n' "$$(basename $$file .time)" "$$(tail -1 $$file)"; \
+	done | awk 'NF != 4 || $$2 !~ /^[0-9.]+$$/ { print "FAIL unparsed time: " $$0; bad = 1; next } \
+		{ cpu = $$3 + $$4; total += cpu; n++; line[n] = sprintf("%8.1f %8.1f  %s", cpu, $$2, $$1) } \
+		END { printf "processor time of %d targets: %.0f s\n", n, total; \
+			print "     cpu     wall  target"; fflush(); \
+			for (i = 1; i <= n; i++) print line[i] | "sort -rn | head -15"; exit bad }'
+
 # verilator and slang over the shipped build
 lint:
-	$(VERILATOR) --lint-only -Wall -Irtl --top-module lhn_top -f rtl/lhn.f
-	slang --lint-only -Irtl --top lhn_top -f rtl/lhn.f
-	verible-verilog-lint --rules_config rtl/verible.rules $(RTL_FILES)
+	@mkdir -p $(TIMES)
+	$(call timed,lint_verilator) $(VERILATOR) --lint-only -Wall -Irtl --top-module lhn_top -f rtl/lhn.f
+	$(call timed,lint_slang) slang --lint-only -Irtl --top lhn_top -f rtl/lhn.f
+	$(call timed,lint_verible) verible-verilog-lint --rules_config rtl/verible.rules $(RTL_FILES)
 
 # yosys elaboration: latches, loops, undriven and multiply driven nets
 elab:
-	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	mkdir -p $(BUILD)/elab $(TIMES)
+	TMPDIR=/tmp $(call timed,elab) yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # ASAP7 synthesis and slow-corner timing, outside continuous integration
 synth:
@@ -67,8 +85,9 @@ sim_opt = $(if $(filter $(SIM_OPT_BUILDS),$(1)),$(SIM_OPT),-O0)
 
 define sim_build
 $(BUILD)/sim/$(1)/sim: $$($(2)_FILES) Makefile
-	@mkdir -p $$(@D)
-	$$(VERILATOR) $$(VFLAGS) -CFLAGS $$(call sim_opt,$(1)) --top-module $$($(2)_TOP) \
+	@mkdir -p $$(@D) $$(TIMES)
+	$$(call timed,build_$(1)) $$(VERILATOR) $$(VFLAGS) -CFLAGS $$(call sim_opt,$(1)) \
+		--top-module $$($(2)_TOP) \
 		-Mdir $$(@D) -o sim $$($(2)_FILES) > $$(@D)/build.log 2>&1 || \
 		{ tail -40 $$(@D)/build.log; echo "RESULT $(2) FAIL build"; exit 1; }
 endef
@@ -78,7 +97,8 @@ $(foreach d,$(SIM_DIRS),$(eval $(call sim_build,$(d),$(call first_test,$(d)))))
 # one test run beside its build, its log and status (0 for a pass) in the build directory
 define sim_run
 $(BUILD)/sim/$(call build_of,$(1))/$(1).status: $(BUILD)/sim/$(call build_of,$(1))/sim FORCE
-	@cd $$(@D) && timeout $(TEST_TIMEOUT) ./sim $$($(1)_ARGS) +verilator+rand+reset+2 \
+	@mkdir -p $$(TIMES) && cd $$(@D) && $$(call timed,test_$(1)) timeout $(TEST_TIMEOUT) \
+		./sim $$($(1)_ARGS) +verilator+rand+reset+2 \
 		+verilator+seed+$(SEEDS) > $(1).log 2>&1; rc=$$$$?; \
 		[ $$$$rc -eq 124 ] && echo "time-out after $(TEST_TIMEOUT) s" >> $(1).log; \
 		[ $$$$rc -ne 124 ] && grep -q "^RESULT $(1) PASS" $(1).log; echo $$$$? > $(1).status
@@ -140,7 +160,8 @@ protocol:
 protocol-runs: $(PROTOCOL_ORDER:%=$(BUILD)/protocol/%.status)
 
 $(BUILD)/protocol/%.status: FORCE
-	@dv/protocol/run.sh $(BUILD)/protocol $* > /dev/null
+	@mkdir -p $(TIMES)
+	@$(call timed,protocol_$*) dv/protocol/run.sh $(BUILD)/protocol $* > /dev/null
 
 # planted faults in copies of the source, from the mutant table; a fault whose test runs on
 # the top-level build starts first, because that build is the longest
@@ -156,7 +177,8 @@ mutants: mutant-proofs
 mutant-runs: $(MUTANT_ORDER:%=$(BUILD)/mutants/%/result)
 
 $(BUILD)/mutants/%/result: FORCE
-	@dv/mutants/run.sh run $(MUTANT_TABLE) $(BUILD)/mutants $*
+	@mkdir -p $(TIMES)
+	@$(call timed,mutant_$*) dv/mutants/run.sh run $(MUTANT_TABLE) $(BUILD)/mutants $*
 
 # formal runs for surviving mutants, one sby file each, every run must end in its expected status
 PROOFS := $(basename $(notdir $(wildcard dv/mutants/eqy/*.sby)))
@@ -169,8 +191,9 @@ mutant-proofs:
 proof-runs: $(PROOFS:%=$(BUILD)/eqy/%.status)
 
 $(BUILD)/eqy/%.status: FORCE
-	@mkdir -p $(@D)
-	@cd dv/mutants/eqy && TMPDIR=/tmp timeout 1800 sby -f -d $(abspath $(@D))/$* $*.sby \
+	@mkdir -p $(@D) $(TIMES)
+	@cd dv/mutants/eqy && TMPDIR=/tmp $(call timed,proof_$*) timeout 1800 \
+		sby -f -d $(abspath $(@D))/$* $*.sby \
 		> $(abspath $(@D))/$*.log 2>&1; echo $$? > $(abspath $@)
 
 proof-report:
