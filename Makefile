@@ -11,9 +11,10 @@ SIM_OPT_BUILDS ?= trk
 TEST_TIMEOUT ?= 1800
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # functions are inlined late, so that each test task is not expanded into one huge function
-VFLAGS := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-	-Wno-UNUSEDPARAM -Irtl -Idv -j $(JOBS) --x-assign unique --x-initial unique -O2 \
+VFLAGS_COMMON := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
+	-Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Irtl -Idv --x-assign unique --x-initial unique -O2 \
 	-fno-inline-funcs-eager
+VFLAGS := $(VFLAGS_COMMON) -j $(JOBS)
 
 TESTS :=
 -include $(wildcard dv/unit/*/unit.mk)
@@ -83,11 +84,27 @@ SIM_DIRS := $(sort $(foreach t,$(TESTS),$(call build_of,$(t))))
 first_test = $(firstword $(foreach t,$(TESTS),$(if $(filter $(1),$(call build_of,$(t))),$(t))))
 sim_opt = $(if $(filter $(SIM_OPT_BUILDS),$(1)),$(SIM_OPT),-O0)
 
+# The Verilator runtime is compiled once for each optimization and copied into every build,
+# where make is told not to remake it. Its directory is named by a checksum of the flags and
+# the Verilator version, so that a change of either compiles it again.
+RUNTIME ?= $(abspath $(BUILD))/runtime
+RUNTIME_OBJS := verilated.o verilated_timing.o verilated_threads.o
+RUNTIME_KEY := $(firstword $(shell { echo '$(VFLAGS_COMMON)'; $(VERILATOR) --version; } | cksum))
+runtime_dir = $(RUNTIME)/$(subst -,,$(1))-$(RUNTIME_KEY)
+
+$(RUNTIME)/%-$(RUNTIME_KEY)/stamp:
+	@mkdir -p $(@D)
+	@echo 'module lhn_runtime; initial #1 $$finish; endmodule' > $(@D)/lhn_runtime.sv
+	$(VERILATOR) $(VFLAGS) -CFLAGS -$* --top-module lhn_runtime -Mdir $(@D) -o sim \
+		$(@D)/lhn_runtime.sv > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+	@touch $@
+
 define sim_build
-$(BUILD)/sim/$(1)/sim: $$($(2)_FILES) Makefile
+$(BUILD)/sim/$(1)/sim: $$($(2)_FILES) Makefile | $$(call runtime_dir,$$(call sim_opt,$(1)))/stamp
 	@mkdir -p $$(@D) $$(TIMES)
+	@cp $$(RUNTIME_OBJS:%=$$(call runtime_dir,$$(call sim_opt,$(1)))/%) $$(@D)/
 	$$(call timed,build_$(1)) $$(VERILATOR) $$(VFLAGS) -CFLAGS $$(call sim_opt,$(1)) \
-		--top-module $$($(2)_TOP) \
+		-MAKEFLAGS "$$(RUNTIME_OBJS:%=-o %)" --top-module $$($(2)_TOP) \
 		-Mdir $$(@D) -o sim $$($(2)_FILES) > $$(@D)/build.log 2>&1 || \
 		{ tail -40 $$(@D)/build.log; echo "RESULT $(2) FAIL build"; exit 1; }
 endef
@@ -176,9 +193,10 @@ mutants: mutant-proofs
 
 mutant-runs: $(MUTANT_ORDER:%=$(BUILD)/mutants/%/result)
 
-$(BUILD)/mutants/%/result: FORCE
+$(BUILD)/mutants/%/result: FORCE | $(call runtime_dir,-O0)/stamp
 	@mkdir -p $(TIMES)
-	@$(call timed,mutant_$*) dv/mutants/run.sh run $(MUTANT_TABLE) $(BUILD)/mutants $*
+	@RUNTIME=$(RUNTIME) $(call timed,mutant_$*) dv/mutants/run.sh run $(MUTANT_TABLE) \
+		$(BUILD)/mutants $*
 
 # formal runs for surviving mutants, one sby file each, every run must end in its expected status
 PROOFS := $(basename $(notdir $(wildcard dv/mutants/eqy/*.sby)))

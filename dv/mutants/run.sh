@@ -46,13 +46,15 @@ if [ "$mode" = run ]; then
   fi
   mv "$dir/planted.sv" "$dir/src/$file"
 
-  # each mutant runs one test once, so every build is compiled at -O0
-  if ! make -C "$dir/src" --no-print-directory simbuild T="$test" BUILD=build JOBS=1 SIM_OPT=-O0 \
+  # each mutant runs one test once, so every build is compiled at -O0, with the runtime that
+  # the calling make compiled, if it names one
+  settings=(BUILD=build JOBS=1 SIM_OPT=-O0 SIM_OPT_BUILDS= ${RUNTIME:+RUNTIME="$RUNTIME"})
+  if ! make -C "$dir/src" --no-print-directory simbuild T="$test" "${settings[@]}" \
       > "$dir/build.log" 2>&1; then
     echo "build error" > "$dir/result"
     exit 0
   fi
-  timeout "$limit" make -C "$dir/src" --no-print-directory sim T="$test" BUILD=build \
+  timeout "$limit" make -C "$dir/src" --no-print-directory sim T="$test" "${settings[@]}" \
     TEST_TIMEOUT="$limit" > "$dir/run.log" 2>&1
   rc=$?
   if [ "$rc" -eq 124 ] || grep -q "^time-out after" "$dir/run.log"; then
