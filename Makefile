@@ -181,7 +181,8 @@ $(BUILD)/protocol/%.status: FORCE
 	@$(call timed,protocol_$*) dv/protocol/run.sh $(BUILD)/protocol $* > /dev/null
 
 # planted faults in copies of the source, from the mutant table; a fault whose test runs on
-# the top-level build starts first, because that build is the longest
+# the top-level build starts first and compiles with JOBS jobs, because that build is the
+# longest
 MUTANT_ROWS := $(shell awk -F'\t' '!/^\#/ && NF >= 6 { print $$1 "=" $$6 }' $(MUTANT_TABLE))
 MUTANT_TOP := $(foreach r,$(MUTANT_ROWS),$(if $(filter $(TOP_TESTS),$(lastword $(subst =, ,$(r)))),$(firstword $(subst =, ,$(r)))))
 MUTANT_ORDER := $(MUTANT_TOP) $(filter-out $(MUTANT_TOP),$(foreach r,$(MUTANT_ROWS),$(firstword $(subst =, ,$(r)))))
@@ -195,8 +196,8 @@ mutant-runs: $(MUTANT_ORDER:%=$(BUILD)/mutants/%/result)
 
 $(BUILD)/mutants/%/result: FORCE | $(call runtime_dir,-O0)/stamp
 	@mkdir -p $(TIMES)
-	@RUNTIME=$(RUNTIME) $(call timed,mutant_$*) dv/mutants/run.sh run $(MUTANT_TABLE) \
-		$(BUILD)/mutants $*
+	@RUNTIME=$(RUNTIME) MUTANT_JOBS=$(if $(filter $*,$(MUTANT_TOP)),$(JOBS),1) \
+		$(call timed,mutant_$*) dv/mutants/run.sh run $(MUTANT_TABLE) $(BUILD)/mutants $*
 
 # formal runs for surviving mutants, one sby file each, every run must end in its expected status
 PROOFS := $(basename $(notdir $(wildcard dv/mutants/eqy/*.sby)))

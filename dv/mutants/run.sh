@@ -48,7 +48,7 @@ if [ "$mode" = run ]; then
 
   # each mutant runs one test once, so every build is compiled at -O0, with the runtime that
   # the calling make compiled, if it names one
-  settings=(BUILD=build JOBS=1 SIM_OPT=-O0 SIM_OPT_BUILDS= ${RUNTIME:+RUNTIME="$RUNTIME"})
+  settings=(BUILD=build JOBS="${MUTANT_JOBS:-1}" SIM_OPT=-O0 SIM_OPT_BUILDS= ${RUNTIME:+RUNTIME="$RUNTIME"})
   if ! make -C "$dir/src" --no-print-directory simbuild T="$test" "${settings[@]}" \
       > "$dir/build.log" 2>&1; then
     echo "build error" > "$dir/result"
