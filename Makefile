@@ -7,7 +7,9 @@ VERILATOR ?= verilator
 # times slower
 SIM_OPT ?= -O1
 # builds whose tests run long enough to repay the -O1 compile; the others compile at -O0
-SIM_OPT_BUILDS ?= trk
+SIM_OPT_BUILDS ?= trk top
+# builds whose test processes compile at -O0 whatever the rest (see split_build)
+SPLIT_OPT_BUILDS ?= top
 TEST_TIMEOUT ?= 1800
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # functions are inlined late, so that each test task is not expanded into one huge function
@@ -109,7 +111,30 @@ $(BUILD)/sim/$(1)/sim: $$($(2)_FILES) Makefile | $$(call runtime_dir,$$(call sim
 		{ tail -40 $$(@D)/build.log; echo "RESULT $(2) FAIL build"; exit 1; }
 endef
 
-$(foreach d,$(SIM_DIRS),$(eval $(call sim_build,$(d),$(call first_test,$(d)))))
+# The test processes of the top-level testbench are coroutines of up to 90,000 lines, on which
+# gcc -O1 runs for more than 15 minutes, so every C++ file that holds a process of an initial
+# block compiles at -O0, with the precompiled header made at -O0, and the design, models and
+# checkers at the build's optimization. Files are not grouped, so that no group mixes the two.
+split_o0 = grep -l '^VlCoroutine [A-Za-z0-9_]*___eval_initial__' *.cpp | sed 's/\.cpp$$/.o/' | \
+	awk -v opt=$(1) 'BEGIN { print "OPT_FAST = " opt; print "OPT_SLOW = -O0"; print "OPT_GLOBAL = -O0" } \
+		{ print $$0 ": private OPT_FAST = -O0"; print $$0 ": private VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)"; \
+		print $$0 ": $$(VK_PCH_H).slow.gch" }' > split_opt.mk
+
+define split_build
+$(BUILD)/sim/$(1)/sim: $$($(2)_FILES) Makefile | $$(call runtime_dir,-O0)/stamp
+	@mkdir -p $$(@D) $$(TIMES)
+	@cp $$(RUNTIME_OBJS:%=$$(call runtime_dir,-O0)/%) $$(@D)/
+	$$(call timed,build_$(1)) $$(VERILATOR) $$(filter-out --binary,$$(VFLAGS)) --cc --exe --main \
+		--output-groups 0 --top-module $$($(2)_TOP) -Mdir $$(@D) -o sim $$($(2)_FILES) \
+		> $$(@D)/build.log 2>&1 || \
+		{ tail -40 $$(@D)/build.log; echo "RESULT $(2) FAIL build"; exit 1; }
+	cd $$(@D) && $$(call split_o0,$$(call sim_opt,$(1))) && \
+		$$(call timed,build_$(1)_cc) $$(MAKE) --no-print-directory -f V$$($(2)_TOP).mk \
+		-f split_opt.mk -j $$(JOBS) $$(RUNTIME_OBJS:%=-o %) >> build.log 2>&1 || \
+		{ tail -40 build.log; echo "RESULT $(2) FAIL build"; exit 1; }
+endef
+
+$(foreach d,$(SIM_DIRS),$(eval $(call $(if $(filter $(SPLIT_OPT_BUILDS),$(d)),split_build,sim_build),$(d),$(call first_test,$(d)))))
 
 # one test run beside its build, its log and status (0 for a pass) in the build directory
 define sim_run
