@@ -95,10 +95,11 @@ RUNTIME_KEY := $(firstword $(shell { echo '$(VFLAGS_COMMON)'; $(VERILATOR) --ver
 runtime_dir = $(RUNTIME)/$(subst -,,$(1))-$(RUNTIME_KEY)
 
 $(RUNTIME)/%-$(RUNTIME_KEY)/stamp:
-	@mkdir -p $(@D)
+	@mkdir -p $(@D) $(TIMES)
 	@echo 'module lhn_runtime; initial #1 $$finish; endmodule' > $(@D)/lhn_runtime.sv
-	$(VERILATOR) $(VFLAGS) -CFLAGS -$* --top-module lhn_runtime -Mdir $(@D) -o sim \
-		$(@D)/lhn_runtime.sv > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+	$(call timed,runtime_$*) $(VERILATOR) $(VFLAGS) -CFLAGS -$* --top-module lhn_runtime \
+		-Mdir $(@D) -o sim $(@D)/lhn_runtime.sv > $(@D)/build.log 2>&1 || \
+		{ tail -20 $(@D)/build.log; exit 1; }
 	@touch $@
 
 define sim_build
