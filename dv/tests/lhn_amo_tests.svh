@@ -362,27 +362,28 @@ task automatic test_amo_refused();
   finish_test();
 endtask
 
+// one fork branch per test, as in run_top_test
 task automatic run_amo_test();
   case (test_name)
     "amo_owner_o": begin
       claim_test();
       max_cycles = 40000;
-      test_amo_owner_o();
+      fork test_amo_owner_o(); join
     end
     "amo_states": begin
       claim_test();
       max_cycles = 100000;
-      test_amo_states();
+      fork test_amo_states(); join
     end
     "amo_ops": begin
       claim_test();
       max_cycles = 150000;
-      test_amo_ops();
+      fork test_amo_ops(); join
     end
     "amo_refused": begin
       claim_test();
       max_cycles = 40000;
-      test_amo_refused();
+      fork test_amo_refused(); join
     end
     default: ;
   endcase

@@ -695,52 +695,53 @@ task automatic test_amo_io_mix();
   finish_test(40000);
 endtask
 
+// one fork branch per test, as in run_top_test
 task automatic run_io_test();
   case (test_name)
     "io_same_id": begin
       claim_test();
       max_cycles = 60000;
-      test_io_same_id();
+      fork test_io_same_id(); join
     end
     "io_quota": begin
       claim_test();
       max_cycles = 60000;
-      test_io_quota();
+      fork test_io_quota(); join
     end
     "io_partial": begin
       claim_test();
       max_cycles = 80000;
-      test_io_partial();
+      fork test_io_partial(); join
     end
     "io_full": begin
       claim_test();
       max_cycles = 80000;
-      test_io_full();
+      fork test_io_full(); join
     end
     "io_read": begin
       claim_test();
       max_cycles = 80000;
-      test_io_read();
+      fork test_io_read(); join
     end
     "io_bursts": begin
       claim_test();
       max_cycles = 40000;
-      test_io_bursts();
+      fork test_io_bursts(); join
     end
     "io_backpressure": begin
       claim_test();
       max_cycles = 150000;
-      test_io_backpressure();
+      fork test_io_backpressure(); join
     end
     "io_reset": begin
       claim_test();
       max_cycles = 150000;
-      test_io_reset();
+      fork test_io_reset(); join
     end
     "amo_io_mix": begin
       claim_test();
       max_cycles = 200000;
-      test_amo_io_mix();
+      fork test_amo_io_mix(); join
     end
     default: ;
   endcase
