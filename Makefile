@@ -88,10 +88,11 @@ sim_opt = $(if $(filter $(SIM_OPT_BUILDS),$(1)),$(SIM_OPT),-O0)
 
 # The Verilator runtime is compiled once for each optimization and copied into every build,
 # where make is told not to remake it. Its directory is named by a checksum of the flags and
-# the Verilator version, so that a change of either compiles it again.
+# the Verilator and compiler versions, so that a change of any compiles it again.
 RUNTIME ?= $(abspath $(BUILD))/runtime
 RUNTIME_OBJS := verilated.o verilated_timing.o verilated_threads.o
-RUNTIME_KEY := $(firstword $(shell { echo '$(VFLAGS_COMMON)'; $(VERILATOR) --version; } | cksum))
+RUNTIME_KEY := $(firstword $(shell { echo '$(VFLAGS_COMMON)'; $(VERILATOR) --version; \
+	c++ --version; } | cksum))
 runtime_dir = $(RUNTIME)/$(subst -,,$(1))-$(RUNTIME_KEY)
 
 $(RUNTIME)/%-$(RUNTIME_KEY)/stamp:
