@@ -7,21 +7,28 @@ VERILATOR ?= verilator
 # times slower
 SIM_OPT ?= -O1
 # builds whose tests run long enough to repay the -O1 compile; the others compile at -O0
-SIM_OPT_BUILDS ?= trk
+SIM_OPT_BUILDS ?= trk top
+# builds whose test processes compile at -O0 whatever the rest (see split_build)
+SPLIT_OPT_BUILDS ?= top
 TEST_TIMEOUT ?= 1800
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # functions are inlined late, so that each test task is not expanded into one huge function
-VFLAGS := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-	-Wno-UNUSEDPARAM -Irtl -Idv -j $(JOBS) --x-assign unique --x-initial unique -O2 \
+VFLAGS_COMMON := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
+	-Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Irtl -Idv --x-assign unique --x-initial unique -O2 \
 	-fno-inline-funcs-eager
+VFLAGS := $(VFLAGS_COMMON) -j $(JOBS)
 
 TESTS :=
 -include $(wildcard dv/unit/*/unit.mk)
--include dv/tests/tests.mk
+include dv/tests/tests.mk
 
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/lhn.f 2>/dev/null)
 
-.PHONY: all ci ci-runs lint elab test test-runs sim simbuild builds test-files protocol \
+# wall-clock, user and system seconds of one target, kept in $(BUILD)/times
+TIMES = $(abspath $(BUILD))/times
+timed = /usr/bin/time -f '%e %U %S' -o $(TIMES)/$(1).time
+
+.PHONY: all ci ci-runs ci-times lint elab test test-runs sim simbuild builds test-files protocol \
 	protocol-runs ci-top mutants mutant-runs mutant-proofs proof-runs proof-report synth clean FORCE
 
 all: lint elab test
@@ -30,7 +37,8 @@ all: lint elab test
 # job limit, then every result
 ci:
 	@mkdir -p $(BUILD)
-	@rm -rf $(BUILD)/ci.status $(BUILD)/sim/*/*.status $(BUILD)/protocol $(BUILD)/eqy $(BUILD)/mutants
+	@rm -rf $(BUILD)/ci.status $(BUILD)/sim/*/*.status $(BUILD)/protocol $(BUILD)/eqy $(BUILD)/mutants \
+		$(BUILD)/times
 	$(MAKE) --no-print-directory -k -j $(JOBS) ci-runs > $(BUILD)/ci.log 2>&1; echo $$? > $(BUILD)/ci.status
 	@cat $(BUILD)/ci.log
 	@status=$$(cat $(BUILD)/ci.status); [ "$$status" = 0 ] || status=1; \
@@ -41,19 +49,32 @@ ci:
 	else \
 		echo "mutants and their proofs not run (MUTANTS=0)"; \
 	fi; \
+	$(MAKE) --no-print-directory -s ci-times; \
 	dv/run_tests.sh $(BUILD) $(TESTS) || status=1; \
 	exit $$status
 
+# processor time of every timed target, the largest first; the last line of each file is the
+# one written by time, after its note on a non-zero exit status
+ci-times:
+	@for file in $(TIMES)/*.time; do \
+		printf '%s %s\n' "$$(basename $$file .time)" "$$(tail -1 $$file)"; \
+	done | awk 'NF != 4 || $$2 !~ /^[0-9.]+$$/ { print "FAIL unparsed time: " $$0; bad = 1; next } \
+		{ cpu = $$3 + $$4; total += cpu; n++; line[n] = sprintf("%8.1f %8.1f  %s", cpu, $$2, $$1) } \
+		END { printf "processor time of %d targets: %.0f s\n", n, total; \
+			print "     cpu     wall  target"; fflush(); \
+			for (i = 1; i <= n; i++) print line[i] | "sort -rn | head -15"; exit bad }'
+
 # verilator and slang over the shipped build
 lint:
-	$(VERILATOR) --lint-only -Wall -Irtl --top-module lhn_top -f rtl/lhn.f
-	slang --lint-only -Irtl --top lhn_top -f rtl/lhn.f
-	verible-verilog-lint --rules_config rtl/verible.rules $(RTL_FILES)
+	@mkdir -p $(TIMES)
+	$(call timed,lint_verilator) $(VERILATOR) --lint-only -Wall -Irtl --top-module lhn_top -f rtl/lhn.f
+	$(call timed,lint_slang) slang --lint-only -Irtl --top lhn_top -f rtl/lhn.f
+	$(call timed,lint_verible) verible-verilog-lint --rules_config rtl/verible.rules $(RTL_FILES)
 
 # yosys elaboration: latches, loops, undriven and multiply driven nets
 elab:
-	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	mkdir -p $(BUILD)/elab $(TIMES)
+	TMPDIR=/tmp $(call timed,elab) yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # ASAP7 synthesis and slow-corner timing, outside continuous integration
 synth:
@@ -65,20 +86,63 @@ SIM_DIRS := $(sort $(foreach t,$(TESTS),$(call build_of,$(t))))
 first_test = $(firstword $(foreach t,$(TESTS),$(if $(filter $(1),$(call build_of,$(t))),$(t))))
 sim_opt = $(if $(filter $(SIM_OPT_BUILDS),$(1)),$(SIM_OPT),-O0)
 
+# The Verilator runtime is compiled once for each optimization and copied into every build,
+# where make is told not to remake it. Its directory is named by a checksum of the flags and
+# the Verilator and compiler versions, so that a change of any compiles it again.
+RUNTIME ?= $(abspath $(BUILD))/runtime
+RUNTIME_OBJS := verilated.o verilated_timing.o verilated_threads.o
+RUNTIME_KEY := $(firstword $(shell { echo '$(VFLAGS_COMMON)'; $(VERILATOR) --version; \
+	c++ --version; } | cksum))
+runtime_dir = $(RUNTIME)/$(subst -,,$(1))-$(RUNTIME_KEY)
+
+$(RUNTIME)/%-$(RUNTIME_KEY)/stamp:
+	@mkdir -p $(@D) $(TIMES)
+	@echo 'module lhn_runtime; initial #1 $$finish; endmodule' > $(@D)/lhn_runtime.sv
+	$(call timed,runtime_$*) $(VERILATOR) $(VFLAGS) -CFLAGS -$* --top-module lhn_runtime \
+		-Mdir $(@D) -o sim $(@D)/lhn_runtime.sv > $(@D)/build.log 2>&1 || \
+		{ tail -20 $(@D)/build.log; exit 1; }
+	@touch $@
+
 define sim_build
-$(BUILD)/sim/$(1)/sim: $$($(2)_FILES) Makefile
-	@mkdir -p $$(@D)
-	$$(VERILATOR) $$(VFLAGS) -CFLAGS $$(call sim_opt,$(1)) --top-module $$($(2)_TOP) \
+$(BUILD)/sim/$(1)/sim: $$($(2)_FILES) Makefile | $$(call runtime_dir,$$(call sim_opt,$(1)))/stamp
+	@mkdir -p $$(@D) $$(TIMES)
+	@cp $$(RUNTIME_OBJS:%=$$(call runtime_dir,$$(call sim_opt,$(1)))/%) $$(@D)/
+	$$(call timed,build_$(1)) $$(VERILATOR) $$(VFLAGS) -CFLAGS $$(call sim_opt,$(1)) \
+		-MAKEFLAGS "$$(RUNTIME_OBJS:%=-o %)" --top-module $$($(2)_TOP) \
 		-Mdir $$(@D) -o sim $$($(2)_FILES) > $$(@D)/build.log 2>&1 || \
 		{ tail -40 $$(@D)/build.log; echo "RESULT $(2) FAIL build"; exit 1; }
 endef
 
-$(foreach d,$(SIM_DIRS),$(eval $(call sim_build,$(d),$(call first_test,$(d)))))
+# The test processes of the top-level testbench are coroutines of up to 90,000 lines, on which
+# gcc -O1 runs for more than 15 minutes, so every C++ file that holds a process of an initial
+# block compiles at -O0, with the precompiled header made at -O0, and the design, models and
+# checkers at the build's optimization. Files are not grouped, so that no group mixes the two.
+split_o0 = grep -l '^VlCoroutine [A-Za-z0-9_]*___eval_initial__' *.cpp | sed 's/\.cpp$$/.o/' | \
+	awk -v opt=$(1) 'BEGIN { print "OPT_FAST = " opt; print "OPT_SLOW = -O0"; print "OPT_GLOBAL = -O0" } \
+		{ print $$0 ": private OPT_FAST = -O0"; print $$0 ": private VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)"; \
+		print $$0 ": $$(VK_PCH_H).slow.gch" }' > split_opt.mk
+
+define split_build
+$(BUILD)/sim/$(1)/sim: $$($(2)_FILES) Makefile | $$(call runtime_dir,-O0)/stamp
+	@mkdir -p $$(@D) $$(TIMES)
+	@cp $$(RUNTIME_OBJS:%=$$(call runtime_dir,-O0)/%) $$(@D)/
+	$$(call timed,build_$(1)) $$(VERILATOR) $$(filter-out --binary,$$(VFLAGS)) --cc --exe --main \
+		--output-groups 0 --top-module $$($(2)_TOP) -Mdir $$(@D) -o sim $$($(2)_FILES) \
+		> $$(@D)/build.log 2>&1 || \
+		{ tail -40 $$(@D)/build.log; echo "RESULT $(2) FAIL build"; exit 1; }
+	cd $$(@D) && $$(call split_o0,$$(call sim_opt,$(1))) && \
+		$$(call timed,build_$(1)_cc) $$(MAKE) --no-print-directory -f V$$($(2)_TOP).mk \
+		-f split_opt.mk -j $$(JOBS) $$(RUNTIME_OBJS:%=-o %) >> build.log 2>&1 || \
+		{ tail -40 build.log; echo "RESULT $(2) FAIL build"; exit 1; }
+endef
+
+$(foreach d,$(SIM_DIRS),$(eval $(call $(if $(filter $(SPLIT_OPT_BUILDS),$(d)),split_build,sim_build),$(d),$(call first_test,$(d)))))
 
 # one test run beside its build, its log and status (0 for a pass) in the build directory
 define sim_run
 $(BUILD)/sim/$(call build_of,$(1))/$(1).status: $(BUILD)/sim/$(call build_of,$(1))/sim FORCE
-	@cd $$(@D) && timeout $(TEST_TIMEOUT) ./sim $$($(1)_ARGS) +verilator+rand+reset+2 \
+	@mkdir -p $$(TIMES) && cd $$(@D) && $$(call timed,test_$(1)) timeout $(TEST_TIMEOUT) \
+		./sim $$($(1)_ARGS) +verilator+rand+reset+2 \
 		+verilator+seed+$(SEEDS) > $(1).log 2>&1; rc=$$$$?; \
 		[ $$$$rc -eq 124 ] && echo "time-out after $(TEST_TIMEOUT) s" >> $(1).log; \
 		[ $$$$rc -ne 124 ] && grep -q "^RESULT $(1) PASS" $(1).log; echo $$$$? > $(1).status
@@ -88,10 +152,12 @@ $(foreach t,$(TESTS),$(eval $(call sim_run,$(t))))
 
 status_of = $(BUILD)/sim/$(call build_of,$(1))/$(1).status
 
-# tests on the build that most tests share start first, its random traffic runs at their head
+# tests on the build that most tests share start first, the longest (by their processor time
+# in this flow) at their head
 TOP_TESTS := $(foreach t,$(TESTS),$(if $(filter tb_top,$($(t)_TOP)),$(t)))
 top_named = $(foreach t,$(TOP_TESTS),$(if $(findstring $(1),$(t)),$(t)))
-LONG_TESTS := $(call top_named,_load_) $(call top_named,_mix_) $(call top_named,_hot_set) \
+LONG_TESTS := $(call top_named,_mix_) $(call top_named,_walk_) $(call top_named,_load_changes_) \
+	$(call top_named,_ecc_random_) $(call top_named,_load_) $(call top_named,_hot_set) \
 	$(call top_named,_random_)
 TOP_ORDER := $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS))
 TEST_ORDER := $(TOP_ORDER) $(filter-out $(TOP_TESTS),$(TESTS))
@@ -140,10 +206,12 @@ protocol:
 protocol-runs: $(PROTOCOL_ORDER:%=$(BUILD)/protocol/%.status)
 
 $(BUILD)/protocol/%.status: FORCE
-	@dv/protocol/run.sh $(BUILD)/protocol $* > /dev/null
+	@mkdir -p $(TIMES)
+	@$(call timed,protocol_$*) dv/protocol/run.sh $(BUILD)/protocol $* > /dev/null
 
 # planted faults in copies of the source, from the mutant table; a fault whose test runs on
-# the top-level build starts first, because that build is the longest
+# the top-level build starts first and compiles with JOBS jobs, because that build is the
+# longest
 MUTANT_ROWS := $(shell awk -F'\t' '!/^\#/ && NF >= 6 { print $$1 "=" $$6 }' $(MUTANT_TABLE))
 MUTANT_TOP := $(foreach r,$(MUTANT_ROWS),$(if $(filter $(TOP_TESTS),$(lastword $(subst =, ,$(r)))),$(firstword $(subst =, ,$(r)))))
 MUTANT_ORDER := $(MUTANT_TOP) $(filter-out $(MUTANT_TOP),$(foreach r,$(MUTANT_ROWS),$(firstword $(subst =, ,$(r)))))
@@ -155,8 +223,10 @@ mutants: mutant-proofs
 
 mutant-runs: $(MUTANT_ORDER:%=$(BUILD)/mutants/%/result)
 
-$(BUILD)/mutants/%/result: FORCE
-	@dv/mutants/run.sh run $(MUTANT_TABLE) $(BUILD)/mutants $*
+$(BUILD)/mutants/%/result: FORCE | $(call runtime_dir,-O0)/stamp
+	@mkdir -p $(TIMES)
+	@RUNTIME=$(RUNTIME) MUTANT_JOBS=$(if $(filter $*,$(MUTANT_TOP)),$(JOBS),1) \
+		$(call timed,mutant_$*) dv/mutants/run.sh run $(MUTANT_TABLE) $(BUILD)/mutants $*
 
 # formal runs for surviving mutants, one sby file each, every run must end in its expected status
 PROOFS := $(basename $(notdir $(wildcard dv/mutants/eqy/*.sby)))
@@ -169,8 +239,9 @@ mutant-proofs:
 proof-runs: $(PROOFS:%=$(BUILD)/eqy/%.status)
 
 $(BUILD)/eqy/%.status: FORCE
-	@mkdir -p $(@D)
-	@cd dv/mutants/eqy && TMPDIR=/tmp timeout 1800 sby -f -d $(abspath $(@D))/$* $*.sby \
+	@mkdir -p $(@D) $(TIMES)
+	@cd dv/mutants/eqy && TMPDIR=/tmp $(call timed,proof_$*) timeout 1800 \
+		sby -f -d $(abspath $(@D))/$* $*.sby \
 		> $(abspath $(@D))/$*.log 2>&1; echo $$? > $(abspath $@)
 
 proof-report:
