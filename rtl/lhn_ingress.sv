@@ -48,6 +48,7 @@ module lhn_ingress
 );
 
   localparam int unsigned ReqW = $bits(req_flit_t);
+  localparam int unsigned QueueW = ReqW + 1;
   localparam int unsigned RspW = $bits(rspo_flit_t);
   localparam int unsigned ClaimW = $bits(notice_claim_t);
   localparam int unsigned CoreCountW = $clog2(CoreQueueDepth + 1);
@@ -76,6 +77,9 @@ module lhn_ingress
   logic                                         core_queue_pop;
   logic                                         core_head_valid;
   req_flit_t                                    core_head;
+  logic                                         core_head_stale;
+  logic                                         arrival_stale;
+  logic          [       QueueW-1:0]            core_queue_data;
 
   // head decode and tracker headroom
   logic                                         arrival_amo_legal;
@@ -161,6 +165,13 @@ module lhn_ingress
   logic          [     NumCores-1:0][PendW-1:0] granted_q;
   logic          [     NumCores-1:0]            core_busy;
   logic                                         core_arrive;
+  logic                                         arrival_grant_used;
+
+  // grants given back by refused cores, returned to the promised count one per cycle
+  logic          [     NumCores-1:0][PendW-1:0] void_q;
+  logic          [     NumCores-1:0]            void_cand;
+  logic          [     NumCores-1:0]            void_pick;
+  logic                                         void_fire;
 
   // eviction queue, one entry per core
   logic          [     NumCores-1:0]            evq_used_q;
@@ -245,26 +256,35 @@ module lhn_ingress
   assign arrival_amo_legal = amo_legal(
       mesh_hn_req_flit.amo_op, mesh_hn_req_flit.amo_size, mesh_hn_req_flit.addr[DwordOffW-1:0]
   );
+  // A granted request whose core is refused, or whose core has no grant outstanding, holds
+  // no place in the buffer, because a refusal gives the core's grants back. It goes to the
+  // core queue marked stale and is answered with an error there, even after a join.
+  assign arrival_stale = mesh_hn_req_flit.granted &&
+      (ctrl_ing_refuse[mesh_hn_req_flit.src] || (granted_q[mesh_hn_req_flit.src] == '0));
   assign req_is_resend = mesh_hn_req_valid && !req_is_evict && mesh_hn_req_flit.granted &&
+      !arrival_stale &&
       ((mesh_hn_req_flit.op == REQ_READ_SHARED) || (mesh_hn_req_flit.op == REQ_READ_UNIQUE) ||
        ((mesh_hn_req_flit.op == REQ_AMO) && arrival_amo_legal));
   assign core_queue_push = mesh_hn_req_valid && !req_is_evict && !req_is_resend;
   assign notice_arrive = mesh_hn_req_valid && req_is_evict;
 
   lhn_fifo #(
-      .Width(ReqW),
+      .Width(QueueW),
       .Depth(CoreQueueDepth)
   ) u_core_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(core_queue_push),
-      .push_data (mesh_hn_req_flit),
+      .push_data ({arrival_stale, mesh_hn_req_flit}),
       .push_ready(core_queue_push_ready),
       .pop_valid (core_head_valid),
-      .pop_data  (core_head),
+      .pop_data  (core_queue_data),
       .pop_ready (core_queue_pop),
       .count     (core_queue_count)
   );
+
+  assign core_head_stale = core_queue_data[ReqW];
+  assign core_head = core_queue_data[ReqW-1:0];
 
   // eviction queue events
   assign claim_fire = trk_ing_claim_valid && ing_trk_claim_ready;
@@ -401,8 +421,9 @@ module lhn_ingress
       ((core_head.op == REQ_READ_SHARED) || (core_head.op == REQ_READ_UNIQUE) ||
        ((core_head.op == REQ_AMO) && head_amo_legal));
   assign head_core_refused = ctrl_ing_refuse[core_head.src];
-  assign head_is_live = head_is_core_op && !head_core_refused;
-  assign head_is_refused = core_head_valid && (!head_is_core_op || head_core_refused);
+  assign head_is_live = head_is_core_op && !head_core_refused && !core_head_stale;
+  assign head_is_refused = core_head_valid &&
+      (!head_is_core_op || head_core_refused || core_head_stale);
 
   // blocked set, registered as for the granted buffer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -561,18 +582,19 @@ module lhn_ingress
   assign head_answer = head_retry || head_is_refused;
   assign head_answer_go = head_answer && core_rsp_allow && !grant_go && !buf_answer;
   assign retry_fire = head_answer_go && head_retry;
-  assign refused_granted = (head_answer_go && head_is_refused && core_head.granted) ||
-      buf_answer_go;
+  assign refused_granted = (head_answer_go && head_is_refused && core_head.granted &&
+      !core_head_stale) || buf_answer_go;
 
   assign core_queue_pop = head_issued || head_answer_go;
 
   // promised count
   always_comb begin
     promised_next = promised_q + PromiseW'(grant_go);
-    promised_next = promised_next - PromiseW'(grant_buf_pop) - PromiseW'(refused_granted);
+    promised_next = promised_next - PromiseW'(grant_buf_pop) - PromiseW'(refused_granted) -
+        PromiseW'(void_fire);
   end
 
-  assign promised_change = grant_go || grant_buf_pop || refused_granted;
+  assign promised_change = grant_go || grant_buf_pop || refused_granted || void_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -693,6 +715,7 @@ module lhn_ingress
   // held counts requests in the core queue and the granted buffer, granted counts grants
   // whose resend has not arrived
   assign core_arrive = mesh_hn_req_valid && !req_is_evict;
+  assign arrival_grant_used = core_arrive && mesh_hn_req_flit.granted && !arrival_stale;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -704,17 +727,45 @@ module lhn_ingress
             HeldW'(core_arrive && (mesh_hn_req_flit.src == CoreW'(core))) -
             HeldW'(core_queue_pop && (core_head.src == CoreW'(core))) -
             HeldW'(grant_buf_remove && (grant_buf_head.src == CoreW'(core)));
-        granted_q[core] <= granted_q[core] +
-            PendW'(grant_go && (retry_list_head == CoreW'(core))) -
-            PendW'(core_arrive && mesh_hn_req_flit.granted &&
-                   (mesh_hn_req_flit.src == CoreW'(core)));
+        if (ctrl_ing_refuse[core]) begin
+          granted_q[core] <= '0;
+        end else begin
+          granted_q[core] <= granted_q[core] +
+              PendW'(grant_go && (retry_list_head == CoreW'(core))) -
+              PendW'(arrival_grant_used && (mesh_hn_req_flit.src == CoreW'(core)));
+        end
+      end
+    end
+  end
+
+  // void grants
+  // A refused core gets no grant and its resends are stale, so its outstanding grants
+  // move to the void count in one step. They leave the promised count one per cycle, at
+  // most GrantBufDepth cycles in all, so that no wide sum sits on the refusal.
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      void_cand[core] = (void_q[core] != '0);
+    end
+  end
+
+  assign void_pick = void_cand & ~(void_cand - 1'b1);
+  assign void_fire = |void_cand;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      void_q <= '0;
+    end else if (void_fire || (|ctrl_ing_refuse)) begin
+      for (int core = 0; core < NumCores; core++) begin
+        void_q[core] <= void_q[core] + (ctrl_ing_refuse[core] ? granted_q[core] : '0) -
+            PendW'(void_pick[core]);
       end
     end
   end
 
   always_comb begin
     for (int core = 0; core < NumCores; core++) begin
-      core_busy[core] = (held_q[core] != '0) || (pending_q[core] != '0) || (granted_q[core] != '0);
+      core_busy[core] = (held_q[core] != '0) || (pending_q[core] != '0) ||
+          ((granted_q[core] != '0) && !ctrl_ing_refuse[core]);
     end
   end
 

@@ -75,7 +75,10 @@ module lhn_ingress_chk
     input req_flit_t                                   ing_trk_core_req,
     input rspo_flit_t                                  rsp_flit,
     input logic          [    NumCores-1:0][PendW-1:0] granted_q,
-    input logic          [    NumCores-1:0][HeldW-1:0] held_q
+    input logic          [    NumCores-1:0][HeldW-1:0] held_q,
+    input logic                                        core_head_stale,
+    input logic          [    NumCores-1:0][PendW-1:0] void_q,
+    input logic                                        void_fire
 );
 
   localparam int unsigned CoreHeldW = CoreCountW + 1;
@@ -137,6 +140,13 @@ module lhn_ingress_chk
   logic          [GrantBufDepth-1:0]          shadow_fill;
   logic                                       head_amo_illegal;
   logic          [  GrantCountW-1:0]          granted_queued_q;
+  logic                                       arrival_stale;
+
+  // grants given back by refused cores and not yet out of the promised count
+  int unsigned                                void_total_q;
+  int unsigned                                void_total_now;
+  int unsigned                                void_sum;
+  logic          [     NumCores-1:0]          count_wrap;
 
   // naturally aligned and a defined operation
   function automatic logic amo_legal(input req_flit_t req);
@@ -236,8 +246,14 @@ module lhn_ingress_chk
         req_in_q[core] <= req_in_q[core] + 8'(core_arrival && (arrival_core == CoreW'(core))) -
             8'(core_issue && (ing_trk_core_req.src == CoreW'(core))) -
             8'(core_answer && (rsp_flit.dst == CoreW'(core)));
-        grant_out_q[core] <= grant_out_q[core] + 8'(grant_push && (rsp_flit.dst == CoreW'(core))) -
-            8'(core_arrival && mesh_hn_req_flit.granted && (arrival_core == CoreW'(core)));
+        if (ctrl_ing_refuse[core]) begin
+          grant_out_q[core] <= '0;
+        end else begin
+          grant_out_q[core] <= grant_out_q[core] +
+              8'(grant_push && (rsp_flit.dst == CoreW'(core))) -
+              8'(core_arrival && mesh_hn_req_flit.granted && !arrival_stale &&
+                 (arrival_core == CoreW'(core)));
+        end
       end
       refuse_seen_q <= ctrl_ing_refuse;
     end
@@ -246,8 +262,8 @@ module lhn_ingress_chk
   always_comb begin
     grants_total = 0;
     for (int core = 0; core < NumCores; core++) begin
-      shadow_busy[core] = (req_in_q[core] != '0) || (grant_out_q[core] != '0) ||
-          (pending_q[core] != '0);
+      shadow_busy[core] = (req_in_q[core] != '0) ||
+          ((grant_out_q[core] != '0) && !ctrl_ing_refuse[core]) || (pending_q[core] != '0);
       grants_total = grants_total + 32'(grant_out_q[core]);
       pending_live[core] = (pending_q[core] != '0);
       count_bad[core] = (32'(held_q[core]) != 32'(req_in_q[core])) ||
@@ -258,7 +274,10 @@ module lhn_ingress_chk
   // granted-request buffer shadow
   // A granted read or legal atomic enters the buffer. It leaves when it issues, and must
   // then match the flit it arrived with field for field, or when its error is pushed.
-  assign resend_arrival = core_arrival && mesh_hn_req_flit.granted &&
+  // A granted request of a refused core, or of a core with no grant outstanding, is stale.
+  assign arrival_stale = mesh_hn_req_flit.granted &&
+      (ctrl_ing_refuse[arrival_core] || (grant_out_q[arrival_core] == '0));
+  assign resend_arrival = core_arrival && mesh_hn_req_flit.granted && !arrival_stale &&
       ((mesh_hn_req_flit.op == REQ_READ_SHARED) || (mesh_hn_req_flit.op == REQ_READ_UNIQUE) ||
        ((mesh_hn_req_flit.op == REQ_AMO) && amo_legal(
       mesh_hn_req_flit
@@ -313,8 +332,31 @@ module lhn_ingress_chk
       granted_queued_q <= '0;
     end else begin
       granted_queued_q <= granted_queued_q +
-          GrantCountW'(core_arrival && mesh_hn_req_flit.granted && !resend_arrival) -
-          GrantCountW'(core_queue_pop && core_head.granted);
+          GrantCountW'(core_arrival && mesh_hn_req_flit.granted && !arrival_stale &&
+                       !resend_arrival) -
+          GrantCountW'(core_queue_pop && core_head.granted && !core_head_stale);
+    end
+  end
+
+  // void grants shadow
+  always_comb begin
+    void_total_now = 0;
+    void_sum = 0;
+    for (int core = 0; core < NumCores; core++) begin
+      if (ctrl_ing_refuse[core]) begin
+        void_total_now = void_total_now + 32'(grant_out_q[core]);
+      end
+      void_sum = void_sum + 32'(void_q[core]);
+      count_wrap[core] = (32'(granted_q[core]) > GrantBufDepth) ||
+          (32'(void_q[core]) > GrantBufDepth) || (32'(pending_q[core]) > (1 << TxnW));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      void_total_q <= 0;
+    end else begin
+      void_total_q <= void_total_q + void_total_now - 32'(void_fire);
     end
   end
 
@@ -338,11 +380,39 @@ module lhn_ingress_chk
   // exactly the promises
   promised_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(promised_q) == grants_total + 32'(grant_buf_count) + 32'(granted_queued_q));
+    32'(promised_q) == grants_total + 32'(grant_buf_count) + 32'(granted_queued_q) +
+        void_total_q);
 
-  grant_never_negative :
+  // void grants are given back one per cycle and never exceed what the refusals voided
+  void_matches_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) void_sum == void_total_q);
+
+  void_drains :
+  assert property (@(posedge clk) disable iff (!rst_n) void_total_q != 0 |-> void_fire);
+
+  void_fire_has_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) void_fire |-> void_total_q != 0);
+
+  counters_never_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) count_wrap == '0);
+
+  // a stale resend is answered with an error and never reaches a tracker or the buffer
+  stale_is_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-    core_arrival && mesh_hn_req_flit.granted |-> grant_out_q[arrival_core] != '0);
+    head_answer_go && core_head_stale |-> rsp_flit.op == RSPO_ERROR);
+
+  stale_not_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) head_issued |-> !core_head_stale);
+
+  stale_not_buffered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_arrival && arrival_stale |-> !grant_buf_push);
+
+  // a refused core is never reported busy for its grants alone
+  refused_grants_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_ing_refuse[ctrl_query_core] && req_in_q[ctrl_query_core] == '0 &&
+        pending_q[ctrl_query_core] == '0 |=> !ing_ctrl_core_busy);
 
   // refusal: no grant, no retry and no issue for a refused core
   refused_gets_no_grant :
@@ -617,5 +687,8 @@ bind lhn_ingress lhn_ingress_chk #(
     .held_q               (held_q),
     .ctrl_ing_refuse      (ctrl_ing_refuse),
     .ctrl_query_core      (ctrl_query_core),
-    .ing_ctrl_core_busy   (ing_ctrl_core_busy)
+    .ing_ctrl_core_busy   (ing_ctrl_core_busy),
+    .core_head_stale      (core_head_stale),
+    .void_q               (void_q),
+    .void_fire            (void_fire)
 );

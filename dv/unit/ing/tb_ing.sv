@@ -17,7 +17,8 @@ module tb_ing;
     TXN_GRANTED,
     TXN_RESENT,
     TXN_REFUSED,
-    TXN_BAD_RESENT
+    TXN_BAD_RESENT,
+    TXN_STALE
   } txn_state_e;
 
   typedef enum int {
@@ -121,6 +122,10 @@ module tb_ing;
   int unsigned              leave_permil;
   int unsigned              need_refused;
   int unsigned              leave_hold;
+  int unsigned              abandon_pct;
+  int unsigned              resend_delay;
+  int unsigned              stale_join;
+  int unsigned              need_stale;
 
   // domain leave: refused cores and the busy query
   bit                       refused               [NumCores];
@@ -170,6 +175,15 @@ module tb_ing;
   longint                   txn_sent              [NumCores] [NumTxn];
   int                       retried               [NumCores] [     $];
   int                       resend_queue          [       $];
+  longint                   txn_granted_at        [NumCores] [NumTxn];
+
+  // grants pushed and not yet used, given back when the core is refused
+  int                       model_granted         [NumCores];
+  int                       stale_count;
+  int                       stale_phase;
+  int                       abandoned_count;
+  int                       abandoned_phase;
+  int                       stale_after_join;
   int                       outstanding;
   int                       core_credits;
   int                       evict_credits;
@@ -349,9 +363,13 @@ module tb_ing;
   endfunction
 
   // work of a core that the ingress must report busy
+  // a grant counts until its resend arrives, except while the core is refused
   function automatic bit model_core_busy(int c);
+    if (model_granted[c] != 0 && !refused[c]) return 1'b1;
     for (int t = 0; t < NumTxn; t++) begin
-      if (txn_state[c][t] != TXN_IDLE && txn_state[c][t] != TXN_REFUSED) return 1'b1;
+      if (txn_state[c][t] != TXN_IDLE && txn_state[c][t] != TXN_REFUSED &&
+          txn_state[c][t] != TXN_GRANTED)
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -364,6 +382,7 @@ module tb_ing;
       end
       retried[c].delete();
       model_pending[c] = 0;
+      model_granted[c] = 0;
       refused[c] = 1'b0;
       if (notice_state[c] == NOTICE_CLAIMED) begin
         claims_lost++;
@@ -396,6 +415,8 @@ module tb_ing;
     block_prev_set = '0;
     refused_count = 0;
     dropped_phase = 0;
+    stale_phase = 0;
+    abandoned_phase = 0;
     refused_resend_phase = 0;
     bad_resend_phase = 0;
     busy_hist = '{1'b0, 1'b0};
@@ -429,6 +450,13 @@ module tb_ing;
       end
     end
     return waiting;
+  endfunction
+
+  function automatic bit core_resends(int c);
+    foreach (resend_queue[i]) begin
+      if (resend_queue[i] / NumTxn == c) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   task automatic leave_new_queue(int c, int t);
@@ -467,7 +495,9 @@ module tb_ing;
     mesh_hn_req_valid = 1'b0;
     mesh_hn_req_flit  = '0;
 
-    if ((resend_queue.size() != 0) && (core_credits > 0)) begin
+    if ((resend_queue.size() != 0) && (core_credits > 0) &&
+        (txn_granted_at[resend_queue[0]/NumTxn][resend_queue[0]%NumTxn] + longint'(resend_delay) <=
+         cycle)) begin
       int key = resend_queue.pop_front();
       int c = key / NumTxn;
       int t = key % NumTxn;
@@ -686,6 +716,24 @@ module tb_ing;
   // observe the handshakes of one cycle
   task automatic observe();
     bit notice_answer;
+
+    // A resend whose core is refused or holds no grant is stale. It waits in the core
+    // queue for its error, and its grant was already given back.
+    if (mesh_hn_req_valid && mesh_hn_req_flit.granted) begin
+      int c = int'(mesh_hn_req_flit.src);
+      int t = int'(mesh_hn_req_flit.txn);
+      if (ctrl_ing_refuse[c] || model_granted[c] == 0) begin
+        if (txn_state[c][t] == TXN_RESENT) begin
+          new_queue.push_back(c * NumTxn + t);
+        end
+        if (!ctrl_ing_refuse[c]) begin
+          stale_after_join++;
+        end
+        txn_state[c][t] = TXN_STALE;
+      end else begin
+        model_granted[c]--;
+      end
+    end
 
     // link credits
     if (hn_mesh_req_credit != '0 && !init_prev) begin
@@ -919,6 +967,7 @@ module tb_ing;
           end
           t_resend = retried[c].pop_front();
           txn_state[c][t_resend] = TXN_GRANTED;
+          txn_granted_at[c][t_resend] = cycle;
           resend_queue.push_back(c * NumTxn + t_resend);
           grant_count++;
           promised++;
@@ -927,7 +976,7 @@ module tb_ing;
           if (!((txn_state[c][t] == TXN_SENT && (amo_illegal(
                   txn_req[c][t]
               ) || refused[c])) || (txn_state[c][t] == TXN_REFUSED) ||
-                  (txn_state[c][t] == TXN_BAD_RESENT))) begin
+                  (txn_state[c][t] == TXN_BAD_RESENT) || (txn_state[c][t] == TXN_STALE))) begin
             fail($sformatf(
                  "error response to core %0d txn %0d in state %s, not a bad atomic or refused",
                  c,
@@ -938,7 +987,11 @@ module tb_ing;
           if (rsp.line != txn_req[c][t].addr[PaW-1:LineOffW]) begin
             fail("error line wrong");
           end
-          if (txn_state[c][t] == TXN_REFUSED) begin
+          if (txn_state[c][t] == TXN_STALE) begin
+            leave_new_queue(c, t);
+            stale_count++;
+            stale_phase++;
+          end else if (txn_state[c][t] == TXN_REFUSED) begin
             promised--;
             refused_resend_count++;
             refused_resend_phase++;
@@ -1040,6 +1093,11 @@ module tb_ing;
     rsp_hist[1] = rsp_hist[0];
     rsp_hist[0] = ing_out_rsp_valid;
 
+    // grants count from the cycle they enter the response queue, as in the ingress
+    if (u_dut.grant_go) begin
+      model_granted[int'(u_dut.retry_list_head)]++;
+    end
+
     init_prev = dir_ing_init_done;
     block_prev_valid = block_valid;
     block_prev_set = block_set;
@@ -1054,6 +1112,10 @@ module tb_ing;
     end
     if (refused_count < 2 && !ing_out_rsp_valid && ($urandom % 1000) < leave_permil) begin
       int c = $urandom % NumCores;
+      // with unused grants under test, mostly refuse a core that holds grants
+      if (abandon_pct != 0 && resend_queue.size() != 0 && chance(80)) begin
+        c = resend_queue[$urandom%resend_queue.size()] / NumTxn;
+      end
       if (!refused[c]) begin
         refused[c] = 1'b1;
         refused_at[c] = cycle;
@@ -1063,6 +1125,19 @@ module tb_ing;
         query_since = cycle;
         busy_low_seen = 0;
         model_pending[c] = 0;
+        promised -= model_granted[c];
+        model_granted[c] = 0;
+        // a stopped core may never use the grants it holds
+        for (int i = resend_queue.size() - 1; i >= 0; i--) begin
+          int key = resend_queue[i];
+          if (key / NumTxn == c && chance(abandon_pct)) begin
+            resend_queue.delete(i);
+            txn_state[c][key%NumTxn] = TXN_IDLE;
+            outstanding--;
+            abandoned_count++;
+            abandoned_phase++;
+          end
+        end
         while (retried[c].size() != 0) begin
           int t = retried[c].pop_front();
           txn_state[c][t] = TXN_IDLE;
@@ -1079,7 +1154,8 @@ module tb_ing;
       // The busy report is checked against the model every cycle, so a join needs only the
       // report. A request sent in the last two cycles is served normally after the join.
       if (busy_low_seen >= 4 && cycle > refused_at[c] + longint'(leave_hold) &&
-          !ing_out_rsp_valid && resend_queue.size() == 0 &&
+          !ing_out_rsp_valid && (resend_queue.size() == 0 || stale_join != 0 ||
+                                 (abandon_pct != 0 && !core_resends(c))) &&
           !core_in_list(
               c
           ) && !busy_hist[1]) begin
@@ -1210,6 +1286,13 @@ module tb_ing;
     leave_permil = arg_or("leave=%d", 0);
     need_refused = arg_or("need_refused=%d", 0);
     leave_hold = arg_or("leave_hold=%d", 200);
+    abandon_pct = arg_or("abandon=%d", 0);
+    resend_delay = arg_or("resend_delay=%d", 0);
+    stale_join = arg_or("stale_join=%d", 0);
+    need_stale = arg_or("need_stale=%d", 0);
+    stale_count = 0;
+    abandoned_count = 0;
+    stale_after_join = 0;
     refused_new_count = 0;
     amo_new_count = 0;
     amo_resend_count = 0;
@@ -1286,15 +1369,18 @@ module tb_ing;
       fail("cores still waiting for a credit grant");
     end
     if (retry_count != grant_count + dropped_phase ||
-        grant_count != resend_count + refused_resend_phase + bad_resend_phase) begin
+        grant_count != resend_count + refused_resend_phase + bad_resend_phase + stale_phase +
+            abandoned_phase) begin
       fail($sformatf(
-           "retries %0d (%0d dropped), grants %0d, resends issued %0d (%0d refused, %0d bad)",
+           "retries %0d (%0d dropped), grants %0d, resends issued %0d (%0d refused, %0d bad, %0d stale, %0d never sent)",
            retry_count,
            dropped_phase,
            grant_count,
            resend_count,
            refused_resend_phase,
-           bad_resend_phase
+           bad_resend_phase,
+           stale_phase,
+           abandoned_phase
            ));
     end
     if (claim_count != answer_count + claims_lost) begin
@@ -1334,6 +1420,12 @@ module tb_ing;
     if (need_refused != 0 && (refused_new_count < int'(need_refused) ||
                               refused_resend_count == 0 || dropped_count == 0 || join_count < 2)) begin
       fail($sformatf("refusal coverage short of %0d", need_refused));
+    end
+    $display("%s: %0d grants never used, %0d stale resends answered (%0d after a join)", name,
+             abandoned_count, stale_count, stale_after_join);
+    if (need_stale != 0 && (stale_count < int'(need_stale) || abandoned_count < int'(need_stale) ||
+                            (stale_join != 0 && stale_after_join == 0))) begin
+      fail($sformatf("void grant coverage short of %0d", need_stale));
     end
     if (blocked_retry_count < int'(need_blocked_retry)) begin
       fail($sformatf(

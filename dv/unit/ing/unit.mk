@@ -117,3 +117,21 @@ ing_amo_leave_BUILD := ing_tb
 ing_amo_leave_FILES := $(ING_FILES)
 ing_amo_leave_ARGS := +name=ing_amo_leave +seed=14 +trackers=10 +accept=60 +release=25 +amo=30 \
 	+amo_bad=10 +bad_resend=10 +leave=8 +cycles=24000 +reset_at=12000 +need_amo=40
+
+# cores refused while they hold grants, half of which they never use and the rest resent
+# late, so that the ingress must give the grants back and answer the late resends with errors
+TESTS += ing_leave_unused
+ing_leave_unused_TOP := tb_ing
+ing_leave_unused_BUILD := ing_tb
+ing_leave_unused_FILES := $(ING_FILES)
+ing_leave_unused_ARGS := +name=ing_leave_unused +seed=31 +trackers=5 +accept=60 +release=10 \
+	+leave=8 +abandon=50 +resend_delay=60 +cycles=30000 +need_stale=20
+
+# as above, with joins while stale resends of the joined core are still to come
+TESTS += ing_leave_stale_join
+ing_leave_stale_join_TOP := tb_ing
+ing_leave_stale_join_BUILD := ing_tb
+ing_leave_stale_join_FILES := $(ING_FILES)
+ing_leave_stale_join_ARGS := +name=ing_leave_stale_join +seed=32 +trackers=5 +accept=60 \
+	+release=10 +leave=8 +abandon=30 +resend_delay=150 +leave_hold=20 +stale_join=1 \
+	+cycles=30000 +need_stale=10
