@@ -120,6 +120,51 @@ Trackers and credits
        ``GrantBufDepth``. A refused core gets no grant, and its place in the
        list is passed over.
      - Built
+   * - Leave of a core that holds credit grants
+     - From the cycle ``ctrl_ing_refuse`` is set for the core, its grants
+       whose resend has not arrived no longer count in
+       ``ing_ctrl_core_busy``. They leave the grant count at one per cycle,
+       so within ``GrantBufDepth`` cycles other cores can be granted in their
+       place. A stopped core that never resends therefore does not hold up
+       the leave or the grants of other cores.
+     - Built
+   * - Granted resend arriving while its core is refused
+     - It does not enter the granted-request buffer, whose place its grant
+       gave back. It enters the core queue, whose link credit it used, and is
+       answered with ``RSPO_ERROR`` at the head. This holds for a resend that
+       was in flight when the refusal started and for one sent later. A
+       resend that was already in the buffer keeps its place and is answered
+       from the buffer.
+     - Built
+   * - Two cores refused at different times
+     - Each core's grants are cancelled when its own refusal starts. The
+       cancelled grants of both leave the grant count one per cycle in core
+       order, and neither core's busy report waits for them.
+     - Built
+   * - Join of a core while a resend for a cancelled grant is in flight
+     - The join sequence has software make sure that the core has no request
+       outstanding, which includes such a resend. If one still arrives after
+       the join, it is answered with ``RSPO_ERROR`` when the core has no
+       grant outstanding. When the core has been granted again since the
+       join, the home cannot tell the stale resend from a new one, so the
+       stale resend uses the new grant and is served, and the core's next
+       resend finds no grant and is answered with ``RSPO_ERROR``. No count
+       goes negative and the buffer never holds more resends than grants
+       were sent.
+     - Built
+   * - New request at the core queue head while the response path is full
+     - A request that cannot get a tracker leaves the head only when its
+       ``RSPO_RETRY`` enters the two-entry response queue, so it waits while
+       that queue is full because the mesh holds back response credits. On
+       the core side, grants go ahead of retries and errors, so at most the
+       retried requests not yet granted at that time (at most ``NumCores``
+       times 16) and ``GrantBufDepth`` refused resends can pass it. Claimed
+       notice answers alternate with the core side, and the output arbiter
+       alternates the ingress with the tracker unit. The wait is therefore
+       bounded in response credits, and in cycles only as far as the mesh
+       returns those credits. A mesh that delays the delivery of held credit
+       grants can stall the head this way.
+     - Built
    * - ``RSPO_CREDIT_GRANT`` arriving at a core before its ``RSPO_RETRY``
      - The mesh keeps no order between them, so a core must hold a grant until
        the retry it belongs to has arrived, and then resend its oldest retried

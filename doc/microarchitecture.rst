@@ -592,7 +592,8 @@ granted-request buffer ahead of the head of the core queue.
 ``trk_ing_core_ready`` is asserted in the cycle the tracker unit allocates a
 tracker for it and issues it. A granted resend (``granted`` set) goes straight
 into the granted-request buffer when it arrives, and its link credit is
-returned at once. A new request at the core queue head is presented when no
+returned at once. A stale resend goes to the core queue instead (see Domain
+leave). A new request at the core queue head is presented when no
 buffered resend can be presented or is waiting to be refused (see Domain
 leave), ``trk_ing_core_free`` exceeds the number
 of buffered resends and its set is not blocked (see below). It is answered
@@ -603,6 +604,13 @@ not yet issued to a tracker are fewer than ``GrantBufDepth``, so every resend
 finds a buffer entry. The retry list holds each waiting core
 once, with a count of its retried requests, and a core that still has retried
 requests after a grant goes back to the tail.
+
+A head that cannot be presented leaves the core queue only when its
+``RSPO_RETRY`` or ``RSPO_ERROR`` enters the response queue. Grants, and errors
+for refused resends in the buffer, go ahead of it. While the mesh holds back
+response credits the response queue stays full, and the head and every
+request behind it wait. This is the only case in which a new request that
+cannot get a tracker stays at the head.
 
 An AMO is checked at the core queue head. One whose ``addr`` is not a multiple
 of its size, or whose ``amo_op`` is above ``AMO_CAS``, is answered with
@@ -680,7 +688,13 @@ no effect.
        being presented, and its grant is retired. No request is presented from
        the buffer or the core queue while it waits for the response path.
    * - Resend arriving for a grant already sent
-     - Enters the buffer as a refused resend, and is answered as above.
+     - Enters the core queue marked stale, and is answered at the head. Its
+       grant was cancelled when the refusal started, so it takes no buffer
+       entry and retires no grant.
+   * - Grant sent, resend not yet arrived
+     - Cancelled in the cycle after the bit is set. It no longer counts as
+       busy from the cycle the bit is set, and moves to a per-core void count
+       (``void_q``).
    * - Retried, not yet granted
      - Dropped in the cycle after the bit is set. The core's entry on the retry
        list is passed over without a grant when it reaches the head. A core
@@ -688,11 +702,21 @@ no effect.
 
 Eviction notices of a refused core are accepted and answered as before. The
 grant accounting counts a retired grant as an issued one, so the grant window
-stays exact.
+stays exact. A cancelled grant leaves the promised count (``promised_q``) when
+its core's void count is decremented. One void grant leaves per cycle, taken
+from the lowest-numbered core with a void count, so all of them have left
+within ``GrantBufDepth`` cycles and the refusal needs no sum over the cores.
+
+A granted request is stale when its core is refused in its arrival cycle or
+has no grant outstanding (``granted_q`` zero). The core queue keeps a stale
+flag beside each entry. A stale head is answered with ``RSPO_ERROR`` whatever
+the refusal state at that time, also after a join. Its link credit is returned
+when it leaves the core queue, as for any request there.
 
 Per-core counts of the requests held in the core queue and the granted-request
-buffer, of the retried requests not yet granted and of the grants whose resend
-has not arrived give ``ing_ctrl_core_busy``. It is a flop, and in cycle t+1 it
+buffer, of the retried requests not yet granted and, for a core that is not
+refused, of the grants whose resend has not arrived give
+``ing_ctrl_core_busy``. It is a flop, and in cycle t+1 it
 describes the core named by ``ctrl_query_core`` in cycle t as the counts stood
 at the start of cycle t. ``trk_ctrl_core_busy`` has the same timing, so a
 request that moves from the ingress to a tracker is seen by one or the other in

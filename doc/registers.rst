@@ -584,9 +584,11 @@ from software. All 64 cores are in the domain after reset.
        ``DOMAIN_CTL`` with ``OP_LEAVE``.
      - Answers every core-class request of the core that has no tracker yet
        with ``RSPO_ERROR``, including granted resends, and sends the core no
-       further ``RSPO_CREDIT_GRANT``. Waits until no transaction of the core
-       remains queued, chained, active or in a completion entry. Scans every
-       set and back-invalidates each entry whose owner or pointer names the
+       further ``RSPO_CREDIT_GRANT``. Cancels the grants the core holds, so a
+       grant that the stopped core never uses does not delay the leave. A
+       resend that still arrives for a cancelled grant is answered with
+       ``RSPO_ERROR``. Waits until no transaction of the core remains queued,
+       chained, active or in a completion entry. Scans every set and back-invalidates each entry whose owner or pointer names the
        core. Waits until the core has no named snoop outstanding, then clears
        its mask bit. Waits until every broadcast whose mask included the core
        has been reported delivered.
