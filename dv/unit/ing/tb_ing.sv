@@ -1090,8 +1090,8 @@ module tb_ing;
 
     busy_hist[1] = busy_hist[0];
     busy_hist[0] = model_core_busy(int'(ctrl_query_core));
-    rsp_hist[1] = rsp_hist[0];
-    rsp_hist[0] = ing_out_rsp_valid;
+    rsp_hist[1]  = rsp_hist[0];
+    rsp_hist[0]  = ing_out_rsp_valid;
 
     // grants count from the cycle they enter the response queue, as in the ingress
     if (u_dut.grant_go) begin
@@ -1155,8 +1155,9 @@ module tb_ing;
       // report. A request sent in the last two cycles is served normally after the join.
       if (busy_low_seen >= 4 && cycle > refused_at[c] + longint'(leave_hold) &&
           !ing_out_rsp_valid && (resend_queue.size() == 0 || stale_join != 0 ||
-                                 (abandon_pct != 0 && !core_resends(c))) &&
-          !core_in_list(
+                                 (abandon_pct != 0 && !core_resends(
+              c
+          ))) && !core_in_list(
               c
           ) && !busy_hist[1]) begin
         refused[c] = 1'b0;
