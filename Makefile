@@ -156,7 +156,7 @@ status_of = $(BUILD)/sim/$(call build_of,$(1))/$(1).status
 # in this flow) at their head
 TOP_TESTS := $(foreach t,$(TESTS),$(if $(filter tb_top,$($(t)_TOP)),$(t)))
 top_named = $(foreach t,$(TOP_TESTS),$(if $(findstring $(1),$(t)),$(t)))
-LONG_TESTS := $(call top_named,_mix_) $(call top_named,_walk_) $(call top_named,_load_changes_) \
+LONG_TESTS := $(call top_named,_mix_) $(call top_named,_hot_line_) $(call top_named,_walk_) $(call top_named,_load_changes_) \
 	$(call top_named,_ecc_random_) $(call top_named,_load_) $(call top_named,_hot_set) \
 	$(call top_named,_random_)
 TOP_ORDER := $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS))
