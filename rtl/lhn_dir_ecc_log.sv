@@ -6,7 +6,6 @@ module lhn_dir_ecc_log
 
     // d4 flags, loaded for a pass that may write its row
     input logic                              load_d4,
-    input logic                              write_d4,
     input logic [   SetW-1:0]                set_d4,
     input logic [DirWays-1:0]                tag_corrected_d4,
     input logic [DirWays-1:0]                shr_corrected_d4,
@@ -15,6 +14,9 @@ module lhn_dir_ecc_log
     input logic [DirWays-1:0][TagCheckW-1:0] tag_syndrome_d4,
     input logic [DirWays-1:0][ShrCheckW-1:0] shr_syndrome_d4,
     input logic [DirWays-1:0]                marker_d4,
+
+    // d5 row write, known after the lock result
+    input logic write_d5,
 
     // one cycle after d5
     output logic        dir_ctrl_ecc_valid,
@@ -28,7 +30,6 @@ module lhn_dir_ecc_log
   ecc_word_e                   log_word_d4;
   logic        [TagCheckW-1:0] log_syndrome_d4;
 
-  logic                        write_d5;
   logic        [     SetW-1:0] set_d5;
   logic        [ NumWords-1:0] corr_flags_d5;
   logic        [ NumWords-1:0] uncorr_flags_d5;
@@ -59,14 +60,6 @@ module lhn_dir_ecc_log
       shr_syndrome_d4[log_way_d4];
 
   // d4 to d5
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_d5 <= 1'b0;
-    end else begin
-      write_d5 <= write_d4;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (load_d4) begin
       set_d5 <= set_d4;

@@ -13,7 +13,7 @@ module lhn_dir_pipe
     input logic       [DirWays-1:0]           trk_dir_locked_ways_d2,
     input logic       [DirWays-1:0]           trk_dir_held_ways_d2,
     input logic       [DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2,
-    input logic                               trk_dir_lock_held_d4,
+    input logic                               trk_dir_lock_held_d5,
     input logic                               trk_dir_bi_avail,
     input logic       [  HtagW-1:0]           trk_dir_bi_htag,
 
@@ -26,29 +26,31 @@ module lhn_dir_pipe
     input logic [NumClasses-1:0] mem_dir_wdb_avail,
     input logic [      WdbW-1:0] mem_dir_wdb_slot,
 
-    // d4 to the trackers
-    output logic            dir_trk_hazard_d4,
-    output logic            dir_trk_bi_claim_d4,
-    output logic            dir_trk_bi_queue_d4,
-    output logic [ LaW-1:0] dir_trk_bi_line_d4,
-    output logic [WayW-1:0] dir_trk_bi_way_d4,
+    // d5 to the trackers
+    output logic            dir_trk_hazard_d5,
+    output logic            dir_trk_bi_claim_d5,
+    output logic            dir_trk_bi_queue_d5,
+    output logic [ LaW-1:0] dir_trk_bi_line_d5,
+    output logic [WayW-1:0] dir_trk_bi_way_d5,
+    output logic [SetW-1:0] dir_trk_way_set_d5,
+    output logic [WayW-1:0] dir_trk_way_d5,
+    output logic            dir_trk_way_line_d5,
 
-    // d5 dispositions
-    output logic          dir_trk_disp_valid_d5,
-    output dir_trk_disp_t dir_trk_disp_d5,
-    output logic          dir_trk_way_line_d5,
-    output logic          dir_trk_bi_valid_d5,
-    output dir_trk_disp_t dir_trk_bi_d5,
+    // d6 dispositions
+    output logic          dir_trk_disp_valid_d6,
+    output dir_trk_disp_t dir_trk_disp_d6,
+    output logic          dir_trk_bi_valid_d6,
+    output dir_trk_disp_t dir_trk_bi_d6,
 
-    // d5 dispatch
-    output logic         dir_snp_valid_d5,
-    output snp_disp_t    dir_snp_disp_d5,
-    output logic         dir_bi_valid_d5,
-    output snp_disp_t    dir_bi_snp_d5,
-    output logic         dir_mem_rd_valid_d5,
-    output mem_rd_disp_t dir_mem_rd_d5,
-    output logic         dir_mem_wdb_take_d5,
-    output cls_e         dir_mem_wdb_take_cls_d5,
+    // d6 dispatch
+    output logic         dir_snp_valid_d6,
+    output snp_disp_t    dir_snp_disp_d6,
+    output logic         dir_bi_valid_d6,
+    output snp_disp_t    dir_bi_snp_d6,
+    output logic         dir_mem_rd_valid_d6,
+    output mem_rd_disp_t dir_mem_rd_d6,
+    output logic         dir_mem_wdb_take_d6,
+    output cls_e         dir_mem_wdb_take_cls_d6,
 
     // walk pass results
     output logic            dir_bi_walk_valid_d5,
@@ -80,7 +82,7 @@ module lhn_dir_pipe
   logic [DirWays-1:0][ShrCheckW-1:0] shr_syn_d3;
   logic [DirWays-1:0] marker_d3;
 
-  // error flags, markers and row write, d4
+  // error flags and markers, d4
   logic [DirWays-1:0] tag_corr_d4;
   logic [DirWays-1:0] shr_corr_d4;
   logic [DirWays-1:0][TagCheckW-1:0] tag_syn_d4;
@@ -91,17 +93,11 @@ module lhn_dir_pipe
   logic marked_miss_d4;
   logic alloc_d4;
   logic entry_write_d4;
-  logic way_write_d4;
   logic load_d4;
   logic errors_d4;
   logic [DirWays-1:0] clear_d4;
-  logic way_line_d4;
-
-  // injection and row write, d5
-  logic entry_write_d5;
-  logic way_line_d5;
-  dir_row_t post_base_d5;
-  dir_row_t inject_mask_d5;
+  logic way_write_d4;
+  logic row_write_d4;
 
   // victim weight: pointers, or counted sharers plus the owner, or every core
   function automatic logic [HoldersW-1:0] holders_of(input dir_mode_e mode, input dir_state_e state,
@@ -200,16 +196,11 @@ module lhn_dir_pipe
   dir_shr_t                                  enc_shr_d4;
   logic                                      walk_bi_d4;
   logic                                      walk_bi_write_d4;
-  logic                                      pass_ok_d4;
   logic                                      pass_found_d4;
   logic         [    WayW-1:0]               pass_way_d4;
   logic                                      pass_locked_d4;
   logic         [      WayW:0]               pass_left_d4;
   logic                                      pass_hit_match_d4;
-  logic                                      pass_slot_d4;
-  logic                                      pass_start_d4;
-  logic                                      pass_claim_d4;
-  logic                                      pass_queue_d4;
   logic                                      op_entry_write_d4;
   logic                                      op_entry_keep_d4;
   logic                                      op_alloc_d4;
@@ -229,34 +220,38 @@ module lhn_dir_pipe
   logic         [   CoreW-1:0]               op_owner_d4;
   logic         [ NumPtrs-1:0]               op_inv_valid_d4;
   logic         [ NumPtrs-1:0][   CoreW-1:0] op_inv_core_d4;
-  logic                                      slot_free_d4;
-  logic                                      op_take_d4;
-  logic         [    WdbW-1:0]               op_slot_d4;
   logic                                      needs_bi_d4;
   logic                                      victim_slot_d4;
-  logic                                      resource_replay_d4;
-  disp_e                                     disp_d4;
-  logic                                      active_d4;
-  logic                                      write_d4;
   logic         [    WayW-1:0]               way_d4;
   dir_entry_t                                entry_d4;
 
   // d5
   logic                                      valid_d5;
   logic                                      pass_d5;
-  logic                                      pass_replay_d5;
-  logic         [      WayW:0]               pass_left_d5;
-  disp_e                                     disp_d5;
-  // only the tracker number, line and slot flag of the d5 operation are used
+  logic                                      hazard_d5;
+  // only the tracker number, class, line and slot fields of the d5 operation are used
   /* verilator lint_off UNUSEDSIGNAL */
   dir_issue_t                                issue_d5;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [    SetW-1:0]               set_d5;
-  logic                                      active_d5;
-  logic                                      write_d5;
   logic         [    WayW-1:0]               way_d5;
   dir_entry_t                                entry_d5;
   dir_row_t                                  row_d5;
+  logic                                      row_write_d5;
+  logic                                      op_way_write_d5;
+  logic                                      hit_any_d5;
+  logic                                      alloc_d5;
+  logic                                      victim_found_d5;
+  logic         [    WayW-1:0]               victim_way_d5;
+  logic                                      needs_bi_d5;
+  logic                                      victim_slot_d5;
+  logic                                      victim_owner_d5;
+  logic         [     LaW-1:0]               victim_line_d5;
+  dir_shr_t                                  victim_shr_d5;
+  logic                                      pass_found_d5;
+  logic         [    WayW-1:0]               pass_way_d5;
+  logic                                      pass_locked_d5;
+  logic         [      WayW:0]               pass_left_d5;
   logic                                      snp_valid_d5;
   snp_disp_t                                 snp_d5;
   logic                                      mem_read_d5;
@@ -272,41 +267,83 @@ module lhn_dir_pipe
   logic         [   CoreW-1:0]               owner_d5;
   logic         [ NumPtrs-1:0]               inv_valid_d5;
   logic         [ NumPtrs-1:0][   CoreW-1:0] inv_core_d5;
-  logic                                      take_d5;
-  cls_e                                      take_cls_d5;
-  cls_e                                      slot_cls_d4;
-  logic                                      bi_d5;
-  logic         [    WayW-1:0]               victim_way_d5;
-  logic         [     LaW-1:0]               victim_line_d5;
-  dir_shr_t                                  victim_shr_d5;
-  logic                                      victim_slot_d5;
+  logic                                      op_take_d5;
+  cls_e                                      slot_cls_d5;
+  logic                                      slot_free_d5;
   logic         [    WdbW-1:0]               slot_d5;
-  logic         [   HtagW-1:0]               bi_htag_d5;
+  logic                                      resource_replay_d5;
+  disp_e                                     disp_d5;
+  logic                                      active_d5;
+  logic                                      pass_ok_d5;
+  logic                                      pass_slot_d5;
+  logic                                      pass_start_d5;
+  logic                                      pass_claim_d5;
+  logic                                      pass_queue_d5;
+  logic                                      way_write_d5;
+  logic                                      write_d5;
+  logic                                      take_d5;
+  logic                                      bi_claim_d5;
   dir_code_t                                 post_code_d5;
+  dir_row_t                                  post_base_d5;
+  dir_row_t                                  inject_mask_d5;
   dir_row_t                                  post_data_d5;
   logic                                      post_valid_d5;
   logic         [   BankW-1:0]               post_bank_d5;
   logic         [    RowW-1:0]               post_row_d5;
-  dir_issue_t                                victim_issue_d5;
-  logic                                      victim_entry_write_d5;
-  logic                                      victim_entry_keep_d5;
-  logic                                      victim_alloc_d5;
-  dir_shr_t                                  victim_shr_next_d5;
-  logic                                      victim_snp_valid_d5;
-  snp_disp_t                                 victim_snp_d5;
-  logic                                      victim_mem_read_d5;
-  logic                                      victim_mem_defer_d5;
-  mem_rd_disp_t                              victim_mem_rd_d5;
-  logic         [    AckW-1:0]               victim_acks_d5;
-  logic                                      victim_need_slot_d5;
-  ans_e                                      victim_answer_d5;
-  grant_e                                    victim_state_d5;
-  logic                                      victim_comp_follows_d5;
-  bcast_e                                    victim_bcast_d5;
-  logic                                      victim_owner_valid_d5;
-  logic         [   CoreW-1:0]               victim_owner_d5;
-  logic         [ NumPtrs-1:0]               victim_inv_valid_d5;
-  logic         [ NumPtrs-1:0][   CoreW-1:0] victim_inv_core_d5;
+
+  // d6
+  logic                                      valid_d6;
+  logic                                      pass_d6;
+  logic                                      active_d6;
+  disp_e                                     disp_d6;
+  logic         [    TrkW-1:0]               trk_d6;
+  logic                                      slot_valid_d6;
+  logic         [    SetW-1:0]               set_d6;
+  logic         [    WayW-1:0]               way_d6;
+  logic                                      snp_valid_d6;
+  snp_disp_t                                 snp_d6;
+  logic                                      mem_read_d6;
+  logic                                      mem_defer_d6;
+  mem_rd_disp_t                              mem_rd_d6;
+  logic         [    AckW-1:0]               acks_d6;
+  logic                                      need_slot_d6;
+  ans_e                                      answer_d6;
+  grant_e                                    state_d6;
+  logic                                      comp_follows_d6;
+  bcast_e                                    bcast_d6;
+  logic                                      owner_valid_d6;
+  logic         [   CoreW-1:0]               owner_d6;
+  logic         [ NumPtrs-1:0]               inv_valid_d6;
+  logic         [ NumPtrs-1:0][   CoreW-1:0] inv_core_d6;
+  logic                                      take_d6;
+  cls_e                                      take_cls_d6;
+  logic                                      bi_d6;
+  logic         [    WayW-1:0]               victim_way_d6;
+  logic         [     LaW-1:0]               victim_line_d6;
+  dir_shr_t                                  victim_shr_d6;
+  logic                                      victim_slot_d6;
+  logic         [    WdbW-1:0]               slot_d6;
+  logic         [   HtagW-1:0]               bi_htag_d6;
+  dir_issue_t                                victim_issue_d6;
+  logic                                      victim_entry_write_d6;
+  logic                                      victim_entry_keep_d6;
+  logic                                      victim_alloc_d6;
+  dir_shr_t                                  victim_shr_next_d6;
+  logic                                      victim_snp_valid_d6;
+  snp_disp_t                                 victim_snp_d6;
+  logic                                      victim_mem_read_d6;
+  logic                                      victim_mem_defer_d6;
+  mem_rd_disp_t                              victim_mem_rd_d6;
+  logic         [    AckW-1:0]               victim_acks_d6;
+  logic                                      victim_need_slot_d6;
+  ans_e                                      victim_answer_d6;
+  grant_e                                    victim_state_d6;
+  logic                                      victim_comp_follows_d6;
+  bcast_e                                    victim_bcast_d6;
+  logic                                      victim_owner_valid_d6;
+  logic         [   CoreW-1:0]               victim_owner_d6;
+  logic         [ NumPtrs-1:0]               victim_inv_valid_d6;
+  logic         [ NumPtrs-1:0][   CoreW-1:0] victim_inv_core_d6;
 
   // directory clear, all banks in parallel
   always_ff @(posedge clk or negedge rst_n) begin
@@ -335,8 +372,11 @@ module lhn_dir_pipe
                         (valid_d5 && (set_d5 == set_d1)) ||
                         (bank_slot_valid[bank_d1] && (bank_slot_row[bank_d1] == row_d1));
 
-  // a full slot that receives another write takes the port from the lookup
-  assign port_conflict_d1 = bank_slot_valid[bank_d1] && post_valid_d5 && (post_bank_d5 == bank_d1);
+  // A full slot that may receive another write takes the port from the lookup. The d5 row
+  // write is known only after the lock result, so the rule uses every d5 pass that may
+  // write, which keeps the tracker's lock result out of the bank port select.
+  assign port_conflict_d1 = bank_slot_valid[bank_d1] && valid_d5 && !hazard_d5 &&
+      (row_write_d5 || (pass_d5 && pass_found_d5)) && (post_bank_d5 == bank_d1);
 
   assign replay_d1 = set_match_d1 || port_conflict_d1;
 
@@ -536,7 +576,7 @@ module lhn_dir_pipe
   assign alloc_d4 = marked_miss_d4 ? (op_entry_write_d4 && op_entry_keep_d4) : op_alloc_d4;
   assign entry_write_d4 = alloc_d4 || op_entry_write_d4;
 
-  // d4 victim
+  // d4 victim, its start advanced by the allocation in d5
   lhn_dir_victim #(
       .HoldersW(HoldersW)
   ) u_victim (
@@ -546,7 +586,8 @@ module lhn_dir_pipe
       .way_locked  (locked_d4),
       .way_retired (ctrl_dir_retired_ways | marker_d4),
       .way_holders (holders_d4),
-      .advance     (active_d4 && alloc_d4),
+      .advance     (active_d5 && alloc_d5),
+      .advance_way (victim_way_d5),
       .found       (victim_found_d4),
       .way         (victim_way_d4),
       .victim_valid(victim_valid_d4)
@@ -593,16 +634,13 @@ module lhn_dir_pipe
     end
   end
 
-  // an i/o write brings its own slot, every other operation takes the one offered
-  assign op_slot_d4 = issue_d4.slot_valid ? issue_d4.slot : mem_dir_wdb_slot;
-
-  // d4 sharer encoding of the operation
+  // d4 sharer encoding of the operation, its slot field replaced in d6
   lhn_sharer_enc u_enc_op (
       .issue       (enc_issue_d4),
       .hit         (enc_hit_d4),
       .shr         (enc_shr_d4),
       .unknown_tag (unknown_tag_d4),
-      .slot        (op_slot_d4),
+      .slot        (issue_d4.slot),
       .entry_write (op_entry_write_d4),
       .entry_keep  (op_entry_keep_d4),
       .alloc       (op_alloc_d4),
@@ -624,48 +662,12 @@ module lhn_dir_pipe
       .inv_core    (op_inv_core_d4)
   );
 
-  // The slot offered in d4 is the one taken in d5, so a slot that the d5
-  // operation takes in this cycle is not free for the d4 operation.
-  // a victim's dirty data lands in an eviction-class line
-  assign slot_cls_d4 = (victim_slot_d4 || pass_d4) ? CLS_EVICT : issue_d4.cls;
-  assign slot_free_d4 = mem_dir_wdb_avail[slot_cls_d4] && !take_d5;
-
   assign needs_bi_d4 = alloc_d4 && victim_valid_d4;
   assign victim_slot_d4 = needs_bi_d4 && victim_owner_d4;
-  assign op_take_d4 = op_need_slot_d4 && !issue_d4.slot_valid;
-
-  assign resource_replay_d4 = (alloc_d4 && !victim_found_d4) ||
-                              (needs_bi_d4 && !trk_dir_bi_avail) ||
-                              (op_need_slot_d4 && victim_slot_d4) ||
-                              ((op_take_d4 || victim_slot_d4) && !slot_free_d4);
-
-  always_comb begin
-    if (hazard_d4) begin
-      disp_d4 = DISP_REPLAY;
-    end else if (trk_dir_lock_held_d4) begin
-      disp_d4 = DISP_CHAINED;
-    end else if (resource_replay_d4) begin
-      disp_d4 = DISP_REPLAY;
-    end else begin
-      disp_d4 = DISP_ACTIVE;
-    end
-  end
-
-  assign active_d4 = valid_d4 && !pass_d4 && (disp_d4 == DISP_ACTIVE);
   assign walk_bi_write_d4 = walk_bi_d4 && enc_hit_d4;
   assign way_d4 = pass_d4 ? pass_way_d4 : alloc_d4 ? victim_way_d4 : hit_way_d4;
 
-  // A pass starts at most one back-invalidation, on the one spare tracker. An unlocked way
-  // is claimed and invalidated as a conflict victim is, and a locked way gets the tracker
-  // queued behind its line, because the holder may keep the line for a long time.
-  assign pass_ok_d4 = valid_d4 && pass_d4 && !hazard_d4;
-  assign pass_slot_d4 = !pass_locked_d4 && victim_owner_d4;
-  assign pass_start_d4 = pass_ok_d4 && pass_found_d4 && trk_dir_bi_avail && trk_dir_walk_room &&
-      !(pass_slot_d4 && !slot_free_d4);
-  assign pass_claim_d4 = pass_start_d4 && !pass_locked_d4;
-  assign pass_queue_d4 = pass_start_d4 && pass_locked_d4;
-
-  // every active pass writes back the corrections and repairs it found
+  // every pass writes back the corrections and repairs it found
   assign errors_d4 = |{tag_corr_d4, shr_corr_d4, tag_bad_d4, shr_bad_d4};
 
   always_comb begin
@@ -674,16 +676,14 @@ module lhn_dir_pipe
     end
   end
 
-  // the way of the pass takes the new entry
-  assign way_write_d4 = walk_bi_d4 ? walk_bi_write_d4 : pass_d4 ? pass_claim_d4 : entry_write_d4;
+  // A sweep or scan pass writes its way only when it claims it in d5, so its row write
+  // is decided there.
+  assign way_write_d4 = walk_bi_d4 ? walk_bi_write_d4 : !pass_d4 && entry_write_d4;
+  assign row_write_d4 = way_write_d4 || errors_d4 || (|clear_d4);
 
-  // The row is loaded for D5 whether or not the pass becomes active, so the
-  // disposition does not drive the enables of the 1280-bit row register.
-  assign load_d4 = valid_d4 && !hazard_d4 && (way_write_d4 || errors_d4 || (|clear_d4));
-  assign write_d4 = ((active_d4 || pass_ok_d4) && load_d4) || pass_claim_d4;
-
-  // the recorded way holds the line, or is invalid, after this pass
-  assign way_line_d4 = !pass_d4 && !hazard_d4 && (hit_any_d4 || (active_d4 && alloc_d4));
+  // The row is loaded for every lookup, so no d4 choice drives the enables of the
+  // 1280-bit row register.
+  assign load_d4 = valid_d4 && !hazard_d4;
 
   // new entry, zero when invalidated
   always_comb begin
@@ -695,18 +695,11 @@ module lhn_dir_pipe
     end
   end
 
-  assign dir_trk_hazard_d4   = valid_d4 && hazard_d4;
-  assign dir_trk_bi_claim_d4 = (active_d4 && needs_bi_d4) || pass_claim_d4;
-  assign dir_trk_bi_queue_d4 = pass_queue_d4;
-  assign dir_trk_bi_line_d4  = la_from(victim_code_d4.tag_word.data.tag, set_d4);
-  assign dir_trk_bi_way_d4   = pass_way_d4;
-
   // error report
   lhn_dir_ecc_log u_ecc_log (
       .clk                 (clk),
       .rst_n               (rst_n),
       .load_d4             (load_d4),
-      .write_d4            (write_d4),
       .set_d4              (set_d4),
       .tag_corrected_d4    (tag_corr_d4),
       .shr_corrected_d4    (shr_corr_d4),
@@ -715,6 +708,7 @@ module lhn_dir_pipe
       .tag_syndrome_d4     (tag_syn_d4),
       .shr_syndrome_d4     (shr_syn_d4),
       .marker_d4           (marker_d4),
+      .write_d5            (write_d5),
       .dir_ctrl_ecc_valid  (dir_ctrl_ecc_valid),
       .dir_ctrl_ecc        (dir_ctrl_ecc)
   );
@@ -722,28 +716,14 @@ module lhn_dir_pipe
   // d4 to d5
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_d5 <= 1'b0;
-      pass_d5 <= 1'b0;
-      active_d5 <= 1'b0;
-      write_d5 <= 1'b0;
-      entry_write_d5 <= 1'b0;
-      way_line_d5 <= 1'b0;
-      take_d5 <= 1'b0;
-      take_cls_d5 <= CLS_CORE;
-      bi_d5 <= 1'b0;
-      disp_d5 <= DISP_REPLAY;
+      valid_d5  <= 1'b0;
+      pass_d5   <= 1'b0;
+      hazard_d5 <= 1'b0;
     end else begin
       valid_d5 <= valid_d4;
-      pass_d5 <= pass_d4;
-      active_d5 <= active_d4;
-      write_d5 <= write_d4;
-      entry_write_d5 <= write_d4 && way_write_d4;
-      way_line_d5 <= valid_d4 && way_line_d4;
-      take_d5 <= (active_d4 && (op_take_d4 || victim_slot_d4)) || (pass_claim_d4 && pass_slot_d4);
-      take_cls_d5 <= slot_cls_d4;
-      bi_d5 <= (active_d4 && needs_bi_d4) || pass_claim_d4;
+      pass_d5  <= pass_d4;
       if (valid_d4) begin
-        disp_d5 <= disp_d4;
+        hazard_d5 <= hazard_d4;
       end
     end
   end
@@ -755,45 +735,109 @@ module lhn_dir_pipe
     end
     if (load_d4) begin
       entry_d5 <= entry_d4;
-      for (int unsigned way = 0; way < DirWays; way++) begin
-        row_d5[way] <= clear_d4[way] ? '0 : row_d4[way];
-      end
-    end
-    if (active_d4) begin
+      row_write_d5 <= row_write_d4;
+      op_way_write_d5 <= way_write_d4;
+      hit_any_d5 <= hit_any_d4;
+      alloc_d5 <= alloc_d4;
+      victim_found_d5 <= victim_found_d4;
+      victim_way_d5 <= victim_way_d4;
+      needs_bi_d5 <= needs_bi_d4;
+      victim_slot_d5 <= victim_slot_d4;
+      victim_owner_d5 <= victim_owner_d4;
+      victim_line_d5 <= la_from(victim_code_d4.tag_word.data.tag, set_d4);
+      victim_shr_d5 <= victim_code_d4.shr_word.data;
+      pass_found_d5 <= pass_found_d4;
+      pass_way_d5 <= pass_way_d4;
+      pass_locked_d5 <= pass_locked_d4;
       snp_valid_d5 <= op_snp_valid_d4;
       snp_d5 <= op_snp_d4;
       mem_read_d5 <= op_mem_read_d4;
+      mem_defer_d5 <= op_mem_defer_d4;
       mem_rd_d5 <= op_mem_rd_d4;
       acks_d5 <= op_acks_d4;
       need_slot_d5 <= op_need_slot_d4;
-      slot_d5 <= op_slot_d4;
       answer_d5 <= op_answer_d4;
       state_d5 <= op_state_d4;
       comp_follows_d5 <= op_comp_follows_d4;
-      mem_defer_d5 <= op_mem_defer_d4;
       bcast_d5 <= op_bcast_d4;
       owner_valid_d5 <= op_owner_valid_d4;
       owner_d5 <= op_owner_d4;
       inv_valid_d5 <= op_inv_valid_d4;
       inv_core_d5 <= op_inv_core_d4;
-    end
-    if (pass_claim_d4) begin
-      slot_d5 <= mem_dir_wdb_slot;
-    end
-    if ((active_d4 && needs_bi_d4) || pass_claim_d4) begin
-      victim_way_d5 <= bi_way_d4;
-      victim_line_d5 <= dir_trk_bi_line_d4;
-      victim_shr_d5 <= victim_code_d4.shr_word.data;
-      victim_slot_d5 <= pass_d4 ? pass_slot_d4 : victim_slot_d4;
-      bi_htag_d5 <= trk_dir_bi_htag;
+      for (int unsigned way = 0; way < DirWays; way++) begin
+        row_d5[way] <= clear_d4[way] ? '0 : row_d4[way];
+      end
     end
     if (valid_d4 && pass_d4) begin
-      pass_replay_d5 <= hazard_d4;
-      pass_left_d5   <= pass_left_d4 - (WayW + 1)'(pass_start_d4);
+      pass_left_d5 <= pass_left_d4;
     end
   end
 
   assign set_d5 = la_set(issue_d5.line);
+
+  // The slot offered in d5 is the one taken in d6, so a slot that the d6
+  // operation takes in this cycle is not free for the d5 operation.
+  // a victim's dirty data lands in an eviction-class line
+  assign op_take_d5 = need_slot_d5 && !issue_d5.slot_valid;
+  assign slot_cls_d5 = (victim_slot_d5 || pass_d5) ? CLS_EVICT : issue_d5.cls;
+  assign slot_free_d5 = mem_dir_wdb_avail[slot_cls_d5] && !take_d6;
+
+  // an i/o write brings its own slot, every other operation takes the one offered
+  assign slot_d5 = (issue_d5.slot_valid && !pass_d5) ? issue_d5.slot : mem_dir_wdb_slot;
+
+  // d5 lock result and disposition
+  assign resource_replay_d5 = (alloc_d5 && !victim_found_d5) ||
+                              (needs_bi_d5 && !trk_dir_bi_avail) ||
+                              (need_slot_d5 && victim_slot_d5) ||
+                              ((op_take_d5 || victim_slot_d5) && !slot_free_d5);
+
+  always_comb begin
+    if (hazard_d5) begin
+      disp_d5 = DISP_REPLAY;
+    end else if (trk_dir_lock_held_d5) begin
+      disp_d5 = DISP_CHAINED;
+    end else if (resource_replay_d5) begin
+      disp_d5 = DISP_REPLAY;
+    end else begin
+      disp_d5 = DISP_ACTIVE;
+    end
+  end
+
+  assign active_d5 = valid_d5 && !pass_d5 && (disp_d5 == DISP_ACTIVE);
+
+  // A pass starts at most one back-invalidation, on the one spare tracker. An unlocked way
+  // is claimed and invalidated as a conflict victim is, and a locked way gets the tracker
+  // queued behind its line, because the holder may keep the line for a long time.
+  assign pass_ok_d5 = valid_d5 && pass_d5 && !hazard_d5;
+  assign pass_slot_d5 = !pass_locked_d5 && victim_owner_d5;
+  assign pass_start_d5 = pass_ok_d5 && pass_found_d5 && trk_dir_bi_avail && trk_dir_walk_room &&
+      !(pass_slot_d5 && !slot_free_d5);
+  assign pass_claim_d5 = pass_start_d5 && !pass_locked_d5;
+  assign pass_queue_d5 = pass_start_d5 && pass_locked_d5;
+
+  // the way of the pass takes the new entry
+  assign way_write_d5 = pass_d5 ? pass_claim_d5 : op_way_write_d5;
+  assign write_d5 = ((active_d5 || pass_ok_d5) && row_write_d5) || pass_claim_d5;
+  assign take_d5 = (active_d5 && (op_take_d5 || victim_slot_d5)) || (pass_claim_d5 && pass_slot_d5);
+  assign bi_claim_d5 = (active_d5 && needs_bi_d5) || pass_claim_d5;
+
+  assign dir_trk_hazard_d5 = valid_d5 && hazard_d5;
+  assign dir_trk_bi_claim_d5 = bi_claim_d5;
+  assign dir_trk_bi_queue_d5 = pass_queue_d5;
+  assign dir_trk_bi_line_d5 = victim_line_d5;
+  assign dir_trk_bi_way_d5 = pass_way_d5;
+
+  // the recorded way holds the line, or is invalid, after this pass
+  assign dir_trk_way_set_d5 = set_d5;
+  assign dir_trk_way_d5 = way_d5;
+  assign dir_trk_way_line_d5 = valid_d5 && !pass_d5 && !hazard_d5 &&
+      (hit_any_d5 || (active_d5 && alloc_d5));
+
+  // pass results to the back-invalidation engine
+  assign dir_bi_walk_valid_d5 = valid_d5 && pass_d5;
+  assign dir_bi_walk_replay_d5 = hazard_d5;
+  assign dir_bi_walk_set_d5 = set_d5;
+  assign dir_bi_walk_left_d5 = pass_left_d5 - (WayW + 1)'(pass_start_d5);
 
   // d5 row build, the changed way re-encoded
   assign post_code_d5.tag_word.data = entry_d5.tag;
@@ -817,7 +861,7 @@ module lhn_dir_pipe
 
   always_comb begin
     for (int unsigned way = 0; way < DirWays; way++) begin
-      post_base_d5[way] = (entry_write_d5 && (way_d5 == WayW'(way))) ? post_code_d5 : row_d5[way];
+      post_base_d5[way] = (way_write_d5 && (way_d5 == WayW'(way))) ? post_code_d5 : row_d5[way];
     end
   end
 
@@ -839,126 +883,172 @@ module lhn_dir_pipe
   assign post_bank_d5 = set_bank(set_d5);
   assign post_row_d5 = set_row(set_d5);
 
+  // d5 to d6
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d6 <= 1'b0;
+      pass_d6 <= 1'b0;
+      active_d6 <= 1'b0;
+      take_d6 <= 1'b0;
+      take_cls_d6 <= CLS_CORE;
+      bi_d6 <= 1'b0;
+      disp_d6 <= DISP_REPLAY;
+    end else begin
+      valid_d6 <= valid_d5;
+      pass_d6 <= pass_d5;
+      active_d6 <= active_d5;
+      take_d6 <= take_d5;
+      take_cls_d6 <= slot_cls_d5;
+      bi_d6 <= bi_claim_d5;
+      if (valid_d5) begin
+        disp_d6 <= disp_d5;
+      end
+    end
+  end
 
-  // d5 sharer encoding of the victim
+  // the d6 fields are loaded for every operation, and the d6 flags above qualify them
+  always_ff @(posedge clk) begin
+    if (valid_d5) begin
+      trk_d6 <= issue_d5.trk;
+      slot_valid_d6 <= issue_d5.slot_valid;
+      set_d6 <= set_d5;
+      way_d6 <= way_d5;
+      slot_d6 <= slot_d5;
+    end
+    if (valid_d5 && !hazard_d5) begin
+      snp_valid_d6 <= snp_valid_d5;
+      snp_d6 <= snp_d5;
+      mem_read_d6 <= mem_read_d5;
+      mem_rd_d6 <= mem_rd_d5;
+      acks_d6 <= acks_d5;
+      need_slot_d6 <= need_slot_d5;
+      answer_d6 <= answer_d5;
+      state_d6 <= state_d5;
+      comp_follows_d6 <= comp_follows_d5;
+      mem_defer_d6 <= mem_defer_d5;
+      bcast_d6 <= bcast_d5;
+      owner_valid_d6 <= owner_valid_d5;
+      owner_d6 <= owner_d5;
+      inv_valid_d6 <= inv_valid_d5;
+      inv_core_d6 <= inv_core_d5;
+      victim_way_d6 <= pass_d5 ? pass_way_d5 : victim_way_d5;
+      victim_line_d6 <= victim_line_d5;
+      victim_shr_d6 <= victim_shr_d5;
+      victim_slot_d6 <= pass_d5 ? pass_slot_d5 : victim_slot_d5;
+      bi_htag_d6 <= trk_dir_bi_htag;
+    end
+  end
+
+  // d6 sharer encoding of the victim
   always_comb begin
-    victim_issue_d5 = '0;
-    victim_issue_d5.trk = bi_htag_d5[TrkW-1:0];
-    victim_issue_d5.gen = bi_htag_d5[TrkW];
-    victim_issue_d5.cls = CLS_EVICT;
-    victim_issue_d5.op = OP_BACK_INV;
-    victim_issue_d5.line = victim_line_d5;
-    victim_issue_d5.lock_owned = 1'b1;
+    victim_issue_d6 = '0;
+    victim_issue_d6.trk = bi_htag_d6[TrkW-1:0];
+    victim_issue_d6.gen = bi_htag_d6[TrkW];
+    victim_issue_d6.cls = CLS_EVICT;
+    victim_issue_d6.op = OP_BACK_INV;
+    victim_issue_d6.line = victim_line_d6;
+    victim_issue_d6.lock_owned = 1'b1;
   end
 
   lhn_sharer_enc u_enc_victim (
-      .issue       (victim_issue_d5),
+      .issue       (victim_issue_d6),
       .hit         (1'b1),
-      .shr         (victim_shr_d5),
+      .shr         (victim_shr_d6),
       .unknown_tag (1'b0),
-      .slot        (slot_d5),
-      .entry_write (victim_entry_write_d5),
-      .entry_keep  (victim_entry_keep_d5),
-      .alloc       (victim_alloc_d5),
-      .shr_next    (victim_shr_next_d5),
-      .snp_valid   (victim_snp_valid_d5),
-      .snp         (victim_snp_d5),
-      .mem_read    (victim_mem_read_d5),
-      .mem_defer   (victim_mem_defer_d5),
-      .mem_rd      (victim_mem_rd_d5),
-      .acks        (victim_acks_d5),
-      .need_slot   (victim_need_slot_d5),
-      .answer      (victim_answer_d5),
-      .state       (victim_state_d5),
-      .comp_follows(victim_comp_follows_d5),
-      .bcast       (victim_bcast_d5),
-      .owner_valid (victim_owner_valid_d5),
-      .owner       (victim_owner_d5),
-      .inv_valid   (victim_inv_valid_d5),
-      .inv_core    (victim_inv_core_d5)
+      .slot        (slot_d6),
+      .entry_write (victim_entry_write_d6),
+      .entry_keep  (victim_entry_keep_d6),
+      .alloc       (victim_alloc_d6),
+      .shr_next    (victim_shr_next_d6),
+      .snp_valid   (victim_snp_valid_d6),
+      .snp         (victim_snp_d6),
+      .mem_read    (victim_mem_read_d6),
+      .mem_defer   (victim_mem_defer_d6),
+      .mem_rd      (victim_mem_rd_d6),
+      .acks        (victim_acks_d6),
+      .need_slot   (victim_need_slot_d6),
+      .answer      (victim_answer_d6),
+      .state       (victim_state_d6),
+      .comp_follows(victim_comp_follows_d6),
+      .bcast       (victim_bcast_d6),
+      .owner_valid (victim_owner_valid_d6),
+      .owner       (victim_owner_d6),
+      .inv_valid   (victim_inv_valid_d6),
+      .inv_core    (victim_inv_core_d6)
   );
 
   // The victim's entry is overwritten by the allocation, and the checker
   // compares its slot need with the d4 prediction.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_victim_d5;
-  assign unused_victim_d5 = ^{victim_entry_write_d5, victim_entry_keep_d5, victim_alloc_d5,
-                              victim_shr_next_d5, victim_mem_read_d5, victim_mem_rd_d5,
-                              victim_need_slot_d5};
+  logic unused_victim_d6;
+  assign unused_victim_d6 = ^{victim_entry_write_d6, victim_entry_keep_d6, victim_alloc_d6,
+                              victim_shr_next_d6, victim_mem_read_d6, victim_mem_rd_d6,
+                              victim_need_slot_d6};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // d5 dispositions
+  // d6 dispositions
   always_comb begin
-    dir_trk_disp_d5 = '0;
-    dir_trk_disp_d5.trk = issue_d5.trk;
-    dir_trk_disp_d5.disp = disp_d5;
-    dir_trk_disp_d5.set = set_d5;
-    dir_trk_disp_d5.way = way_d5;
-    if (active_d5) begin
-      dir_trk_disp_d5.acks = acks_d5;
-      dir_trk_disp_d5.mem_read = mem_read_d5;
-      dir_trk_disp_d5.data_capture = need_slot_d5;
-      dir_trk_disp_d5.slot = (need_slot_d5 || issue_d5.slot_valid) ? slot_d5 : '0;
-      dir_trk_disp_d5.answer = answer_d5;
-      dir_trk_disp_d5.state = state_d5;
-      dir_trk_disp_d5.comp_follows = comp_follows_d5;
-      dir_trk_disp_d5.bcast = bcast_d5;
-      dir_trk_disp_d5.mem_defer = mem_defer_d5;
-      dir_trk_disp_d5.owner_valid = owner_valid_d5;
-      dir_trk_disp_d5.owner = owner_d5;
-      dir_trk_disp_d5.inv_valid = inv_valid_d5;
-      dir_trk_disp_d5.inv_core = inv_core_d5;
+    dir_trk_disp_d6 = '0;
+    dir_trk_disp_d6.trk = trk_d6;
+    dir_trk_disp_d6.disp = disp_d6;
+    dir_trk_disp_d6.set = set_d6;
+    dir_trk_disp_d6.way = way_d6;
+    if (active_d6) begin
+      dir_trk_disp_d6.acks = acks_d6;
+      dir_trk_disp_d6.mem_read = mem_read_d6;
+      dir_trk_disp_d6.data_capture = need_slot_d6;
+      dir_trk_disp_d6.slot = (need_slot_d6 || slot_valid_d6) ? slot_d6 : '0;
+      dir_trk_disp_d6.answer = answer_d6;
+      dir_trk_disp_d6.state = state_d6;
+      dir_trk_disp_d6.comp_follows = comp_follows_d6;
+      dir_trk_disp_d6.bcast = bcast_d6;
+      dir_trk_disp_d6.mem_defer = mem_defer_d6;
+      dir_trk_disp_d6.owner_valid = owner_valid_d6;
+      dir_trk_disp_d6.owner = owner_d6;
+      dir_trk_disp_d6.inv_valid = inv_valid_d6;
+      dir_trk_disp_d6.inv_core = inv_core_d6;
     end
   end
 
-  assign dir_trk_disp_valid_d5 = valid_d5 && !pass_d5;
-
-  // pass results to the back-invalidation engine
-  assign dir_bi_walk_valid_d5  = valid_d5 && pass_d5;
-  assign dir_bi_walk_replay_d5 = pass_replay_d5;
-  assign dir_bi_walk_set_d5    = set_d5;
-  assign dir_bi_walk_left_d5   = pass_left_d5;
-  assign dir_trk_way_line_d5 = way_line_d5;
+  assign dir_trk_disp_valid_d6 = valid_d6 && !pass_d6;
 
   always_comb begin
-    dir_trk_bi_d5 = '0;
-    dir_trk_bi_d5.trk = bi_htag_d5[TrkW-1:0];
-    dir_trk_bi_d5.disp = DISP_ACTIVE;
-    dir_trk_bi_d5.set = set_d5;
-    dir_trk_bi_d5.way = victim_way_d5;
-    dir_trk_bi_d5.acks = victim_acks_d5;
-    dir_trk_bi_d5.data_capture = victim_slot_d5;
-    dir_trk_bi_d5.slot = victim_slot_d5 ? slot_d5 : '0;
-    dir_trk_bi_d5.answer = victim_answer_d5;
-    dir_trk_bi_d5.state = victim_state_d5;
-    dir_trk_bi_d5.comp_follows = victim_comp_follows_d5;
-    dir_trk_bi_d5.bcast = victim_bcast_d5;
-    dir_trk_bi_d5.mem_defer = victim_mem_defer_d5;
-    dir_trk_bi_d5.owner_valid = victim_owner_valid_d5;
-    dir_trk_bi_d5.owner = victim_owner_d5;
-    dir_trk_bi_d5.inv_valid = victim_inv_valid_d5;
-    dir_trk_bi_d5.inv_core = victim_inv_core_d5;
+    dir_trk_bi_d6 = '0;
+    dir_trk_bi_d6.trk = bi_htag_d6[TrkW-1:0];
+    dir_trk_bi_d6.disp = DISP_ACTIVE;
+    dir_trk_bi_d6.set = set_d6;
+    dir_trk_bi_d6.way = victim_way_d6;
+    dir_trk_bi_d6.acks = victim_acks_d6;
+    dir_trk_bi_d6.data_capture = victim_slot_d6;
+    dir_trk_bi_d6.slot = victim_slot_d6 ? slot_d6 : '0;
+    dir_trk_bi_d6.answer = victim_answer_d6;
+    dir_trk_bi_d6.state = victim_state_d6;
+    dir_trk_bi_d6.comp_follows = victim_comp_follows_d6;
+    dir_trk_bi_d6.bcast = victim_bcast_d6;
+    dir_trk_bi_d6.mem_defer = victim_mem_defer_d6;
+    dir_trk_bi_d6.owner_valid = victim_owner_valid_d6;
+    dir_trk_bi_d6.owner = victim_owner_d6;
+    dir_trk_bi_d6.inv_valid = victim_inv_valid_d6;
+    dir_trk_bi_d6.inv_core = victim_inv_core_d6;
   end
 
-  assign dir_trk_bi_valid_d5 = bi_d5;
+  assign dir_trk_bi_valid_d6 = bi_d6;
 
-  // d5 dispatch, the slot offered in d4 is the one taken in d5
+  // d6 dispatch, the slot offered in d5 is the one taken in d6
   always_comb begin
-    dir_snp_disp_d5 = snp_d5;
-    if (need_slot_d5) begin
-      dir_snp_disp_d5.slot = slot_d5;
-    end
-    dir_bi_snp_d5 = victim_snp_d5;
-    if (victim_slot_d5) begin
-      dir_bi_snp_d5.slot = slot_d5;
+    dir_snp_disp_d6 = snp_d6;
+    dir_snp_disp_d6.slot = slot_d6;
+    dir_bi_snp_d6 = victim_snp_d6;
+    if (victim_slot_d6) begin
+      dir_bi_snp_d6.slot = slot_d6;
     end
   end
 
-  assign dir_snp_valid_d5 = active_d5 && snp_valid_d5;
-  assign dir_bi_valid_d5 = bi_d5 && victim_snp_valid_d5;
-  assign dir_mem_rd_valid_d5 = active_d5 && mem_read_d5;
-  assign dir_mem_rd_d5 = mem_rd_d5;
-  assign dir_mem_wdb_take_d5 = take_d5;
-  assign dir_mem_wdb_take_cls_d5 = take_cls_d5;
+  assign dir_snp_valid_d6 = active_d6 && snp_valid_d6;
+  assign dir_bi_valid_d6 = bi_d6 && victim_snp_valid_d6;
+  assign dir_mem_rd_valid_d6 = active_d6 && mem_read_d6;
+  assign dir_mem_rd_d6 = mem_rd_d6;
+  assign dir_mem_wdb_take_d6 = take_d6;
+  assign dir_mem_wdb_take_cls_d6 = take_cls_d6;
 
 endmodule

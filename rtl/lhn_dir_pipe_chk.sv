@@ -11,7 +11,7 @@ module lhn_dir_pipe_chk
     input logic                                     trk_dir_issue_valid_d1,
     input dir_issue_t                               trk_dir_issue_d1,
     input logic          [NumClasses-1:0]           mem_dir_wdb_avail,
-    input cls_e                                     dir_mem_wdb_take_cls_d5,
+    input cls_e                                     dir_mem_wdb_take_cls_d6,
     input logic                                     valid_d2,
     input logic                                     hazard_d2,
     input logic          [      SetW-1:0]           set_d2,
@@ -24,35 +24,34 @@ module lhn_dir_pipe_chk
     input logic          [   DirWays-1:0]           hit_d4,
     input dir_shr_t                                 hit_shr_d4,
     input logic                                     valid_d5,
-    input logic                                     active_d5,
+    input logic                                     hazard_d5,
     input logic          [      SetW-1:0]           set_d5,
     input logic                                     post_valid_d5,
-    input logic                                     bi_d5,
-    input logic                                     victim_slot_d5,
-    input logic                                     victim_need_slot_d5,
-    input logic                                     victim_mem_read_d5,
-    input dir_shr_t                                 victim_shr_d5,
     input dir_entry_t                               entry_d5,
+    input logic                                     bi_d6,
+    input logic                                     victim_slot_d6,
+    input logic                                     victim_need_slot_d6,
+    input logic                                     victim_mem_read_d6,
+    input dir_shr_t                                 victim_shr_d6,
     input logic          [  DirBanks-1:0]           bank_post_valid,
     input logic          [  DirBanks-1:0]           bank_slot_valid,
     input logic          [  DirBanks-1:0][RowW-1:0] bank_slot_row,
     input logic          [  DirBanks-1:0]           bank_slot_drain,
     input logic          [  DirBanks-1:0]           bank_lookup_valid,
-    input logic                                     dir_trk_disp_valid_d5,
-    input dir_trk_disp_t                            dir_trk_disp_d5,
-    input logic                                     dir_trk_bi_valid_d5,
-    input dir_trk_disp_t                            dir_trk_bi_d5,
-    input logic                                     dir_snp_valid_d5,
-    input snp_disp_t                                dir_snp_disp_d5,
-    input logic                                     dir_bi_valid_d5,
-    input snp_disp_t                                dir_bi_snp_d5,
-    input logic                                     dir_mem_rd_valid_d5,
-    input logic                                     dir_mem_wdb_take_d5,
-    input logic                                     active_d4,
+    input logic                                     dir_trk_disp_valid_d6,
+    input dir_trk_disp_t                            dir_trk_disp_d6,
+    input logic                                     dir_trk_bi_valid_d6,
+    input dir_trk_disp_t                            dir_trk_bi_d6,
+    input logic                                     dir_snp_valid_d6,
+    input snp_disp_t                                dir_snp_disp_d6,
+    input logic                                     dir_bi_valid_d6,
+    input snp_disp_t                                dir_bi_snp_d6,
+    input logic                                     dir_mem_rd_valid_d6,
+    input logic                                     dir_mem_wdb_take_d6,
     input logic                                     alloc_d4,
+    input logic                                     victim_found_d4,
     input logic          [   DirWays-1:0]           marker_d4,
     input logic          [      WayW-1:0]           victim_way_d4,
-    input logic                                     dir_trk_bi_claim_d4,
     input dir_row_t                                 post_data_d5,
     input logic                                     dir_ctrl_inject_done,
     input logic                                     dir_ctrl_ecc_valid,
@@ -67,7 +66,7 @@ module lhn_dir_pipe_chk
 
   // operations in d2..d5 that may still write
   assign writer_valid = {
-    valid_d5 && active_d5, valid_d4 && !hazard_d4, valid_d3 && !hazard_d3, valid_d2 && !hazard_d2
+    valid_d5 && !hazard_d5, valid_d4 && !hazard_d4, valid_d3 && !hazard_d3, valid_d2 && !hazard_d2
   };
   assign writer_set = {set_d5, set_d4, set_d3, set_d2};
 
@@ -102,20 +101,22 @@ module lhn_dir_pipe_chk
 
   a_replay_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp != DISP_ACTIVE)) |->
-      (!post_valid_d5 && !dir_snp_valid_d5 && !dir_bi_valid_d5 && !dir_trk_bi_valid_d5 &&
-       !dir_mem_rd_valid_d5 && !dir_mem_wdb_take_d5));
+        (dir_trk_disp_valid_d6 && (dir_trk_disp_d6.disp != DISP_ACTIVE)) |->
+      (!$past(
+      post_valid_d5
+  ) && !dir_snp_valid_d6 && !dir_bi_valid_d6 && !dir_trk_bi_valid_d6 && !dir_mem_rd_valid_d6 &&
+      !dir_mem_wdb_take_d6));
 
   a_disp_after_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
-    trk_dir_issue_valid_d1 |-> ##4 (dir_trk_disp_valid_d5 &&
-      (dir_trk_disp_d5.trk == $past(
-      trk_dir_issue_d1.trk, 4
+        trk_dir_issue_valid_d1 |-> ##5 (dir_trk_disp_valid_d6 &&
+      (dir_trk_disp_d6.trk == $past(
+      trk_dir_issue_d1.trk, 5
   ))));
 
   a_disp_has_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) dir_trk_disp_valid_d5 |-> $past(
-      trk_dir_issue_valid_d1, 4
+  assert property (@(posedge clk) disable iff (!rst_n) dir_trk_disp_valid_d6 |-> $past(
+      trk_dir_issue_valid_d1, 5
   ));
 
   a_init_done_stays :
@@ -124,14 +125,14 @@ module lhn_dir_pipe_chk
   a_no_issue_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !dir_init_done |-> !trk_dir_issue_valid_d1);
 
-  // a d5 take uses the line offered to its class in d4
+  // a d6 take uses the line offered to its class in d5
   logic [NumClasses-1:0] avail_q;
 
   always_ff @(posedge clk) avail_q <= mem_dir_wdb_avail;
 
   a_take_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dir_mem_wdb_take_d5 |-> avail_q[dir_mem_wdb_take_cls_d5]);
+        dir_mem_wdb_take_d6 |-> avail_q[dir_mem_wdb_take_cls_d6]);
 
   a_hit_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) (valid_d4 && !hazard_d4) |-> $onehot0(
@@ -140,18 +141,20 @@ module lhn_dir_pipe_chk
 
   a_victim_slot_predicted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bi_d5 |-> ((victim_need_slot_d5 == victim_slot_d5) && !victim_mem_read_d5));
+        bi_d6 |-> ((victim_need_slot_d6 == victim_slot_d6) && !victim_mem_read_d6));
 
   // broadcast dispositions
-  logic          op_active_d5;
+  logic          op_active_d6;
   dir_shr_t      op_shr_d5;
-  dir_trk_disp_t op_disp_d5;
+  dir_shr_t      op_shr_d6;
+  dir_trk_disp_t op_disp_d6;
 
-  assign op_active_d5 = dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_ACTIVE);
-  assign op_disp_d5   = dir_trk_disp_d5;
+  assign op_active_d6 = dir_trk_disp_valid_d6 && (dir_trk_disp_d6.disp == DISP_ACTIVE);
+  assign op_disp_d6   = dir_trk_disp_d6;
 
   always_ff @(posedge clk) begin
     op_shr_d5 <= hit_shr_d4;
+    op_shr_d6 <= op_shr_d5;
   end
 
   for (genvar kind = 0; kind < 2; kind++) begin : g_kind
@@ -159,9 +162,9 @@ module lhn_dir_pipe_chk
     dir_trk_disp_t disp;
     dir_shr_t      shr;
 
-    assign active = (kind == 0) ? op_active_d5 : dir_trk_bi_valid_d5;
-    assign disp   = (kind == 0) ? op_disp_d5 : dir_trk_bi_d5;
-    assign shr    = (kind == 0) ? op_shr_d5 : victim_shr_d5;
+    assign active = (kind == 0) ? op_active_d6 : dir_trk_bi_valid_d6;
+    assign disp   = (kind == 0) ? op_disp_d6 : dir_trk_bi_d6;
+    assign shr    = (kind == 0) ? op_shr_d6 : victim_shr_d6;
 
     a_counted_acks :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -207,29 +210,29 @@ module lhn_dir_pipe_chk
 
   a_bi_no_defer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dir_trk_bi_valid_d5 |-> !dir_trk_bi_d5.mem_defer);
+        dir_trk_bi_valid_d6 |-> !dir_trk_bi_d6.mem_defer);
 
   // snoop dispatches agree with their dispositions
   a_snp_bcast_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-    op_active_d5 |-> ((op_disp_d5.bcast != BC_NONE) ? (dir_snp_valid_d5 &&
-      (dir_snp_disp_d5.bcast == op_disp_d5.bcast)) : (!dir_snp_valid_d5 ||
-      (dir_snp_disp_d5.bcast == BC_NONE))));
+        op_active_d6 |-> ((op_disp_d6.bcast != BC_NONE) ? (dir_snp_valid_d6 &&
+      (dir_snp_disp_d6.bcast == op_disp_d6.bcast)) : (!dir_snp_valid_d6 ||
+      (dir_snp_disp_d6.bcast == BC_NONE))));
 
   a_bi_snp_bcast_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dir_trk_bi_valid_d5 |-> ((dir_trk_bi_d5.bcast != BC_NONE) ? (dir_bi_valid_d5 &&
-      (dir_bi_snp_d5.bcast == dir_trk_bi_d5.bcast)) : (!dir_bi_valid_d5 ||
-      (dir_bi_snp_d5.bcast == BC_NONE))));
+        dir_trk_bi_valid_d6 |-> ((dir_trk_bi_d6.bcast != BC_NONE) ? (dir_bi_valid_d6 &&
+      (dir_bi_snp_d6.bcast == dir_trk_bi_d6.bcast)) : (!dir_bi_valid_d6 ||
+      (dir_bi_snp_d6.bcast == BC_NONE))));
 
   for (genvar kind = 0; kind < 2; kind++) begin : g_snp
     logic          valid;
     snp_disp_t     snp;
     dir_trk_disp_t disp;
 
-    assign valid = (kind == 0) ? dir_snp_valid_d5 : dir_bi_valid_d5;
-    assign snp   = (kind == 0) ? dir_snp_disp_d5 : dir_bi_snp_d5;
-    assign disp  = (kind == 0) ? op_disp_d5 : dir_trk_bi_d5;
+    assign valid = (kind == 0) ? dir_snp_valid_d6 : dir_bi_valid_d6;
+    assign snp   = (kind == 0) ? dir_snp_disp_d6 : dir_bi_snp_d6;
+    assign disp  = (kind == 0) ? op_disp_d6 : dir_trk_bi_d6;
 
     a_counted_excludes_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -262,7 +265,7 @@ module lhn_dir_pipe_chk
 
   a_marker_not_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (active_d4 && alloc_d4) |-> !marker_d4[victim_way_d4]);
+        (valid_d4 && !hazard_d4 && alloc_d4 && victim_found_d4) |-> !marker_d4[victim_way_d4]);
 
   // a held way holds its line or is invalid, which makes the tag rebuild exact
   for (genvar way = 0; way < DirWays; way++) begin : g_held
@@ -323,7 +326,7 @@ bind lhn_dir_pipe lhn_dir_pipe_chk u_lhn_dir_pipe_chk (
     .trk_dir_issue_valid_d1 (trk_dir_issue_valid_d1),
     .trk_dir_issue_d1       (trk_dir_issue_d1),
     .mem_dir_wdb_avail      (mem_dir_wdb_avail),
-    .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
+    .dir_mem_wdb_take_cls_d6(dir_mem_wdb_take_cls_d6),
     .valid_d2               (valid_d2),
     .hazard_d2              (hazard_d2),
     .set_d2                 (set_d2),
@@ -336,35 +339,34 @@ bind lhn_dir_pipe lhn_dir_pipe_chk u_lhn_dir_pipe_chk (
     .hit_d4                 (hit_d4),
     .hit_shr_d4             (hit_shr_d4),
     .valid_d5               (valid_d5),
-    .active_d5              (active_d5),
+    .hazard_d5              (hazard_d5),
     .set_d5                 (set_d5),
     .post_valid_d5          (post_valid_d5),
-    .bi_d5                  (bi_d5),
-    .victim_slot_d5         (victim_slot_d5),
-    .victim_need_slot_d5    (victim_need_slot_d5),
-    .victim_mem_read_d5     (victim_mem_read_d5),
-    .victim_shr_d5          (victim_shr_d5),
     .entry_d5               (entry_d5),
+    .bi_d6                  (bi_d6),
+    .victim_slot_d6         (victim_slot_d6),
+    .victim_need_slot_d6    (victim_need_slot_d6),
+    .victim_mem_read_d6     (victim_mem_read_d6),
+    .victim_shr_d6          (victim_shr_d6),
     .bank_post_valid        (bank_post_valid),
     .bank_slot_valid        (bank_slot_valid),
     .bank_slot_row          (bank_slot_row),
     .bank_slot_drain        (bank_slot_drain),
     .bank_lookup_valid      (bank_lookup_valid),
-    .dir_trk_disp_valid_d5  (dir_trk_disp_valid_d5),
-    .dir_trk_disp_d5        (dir_trk_disp_d5),
-    .dir_trk_bi_valid_d5    (dir_trk_bi_valid_d5),
-    .dir_trk_bi_d5          (dir_trk_bi_d5),
-    .dir_snp_valid_d5       (dir_snp_valid_d5),
-    .dir_snp_disp_d5        (dir_snp_disp_d5),
-    .dir_bi_valid_d5        (dir_bi_valid_d5),
-    .dir_bi_snp_d5          (dir_bi_snp_d5),
-    .dir_mem_rd_valid_d5    (dir_mem_rd_valid_d5),
-    .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
-    .active_d4              (active_d4),
+    .dir_trk_disp_valid_d6  (dir_trk_disp_valid_d6),
+    .dir_trk_disp_d6        (dir_trk_disp_d6),
+    .dir_trk_bi_valid_d6    (dir_trk_bi_valid_d6),
+    .dir_trk_bi_d6          (dir_trk_bi_d6),
+    .dir_snp_valid_d6       (dir_snp_valid_d6),
+    .dir_snp_disp_d6        (dir_snp_disp_d6),
+    .dir_bi_valid_d6        (dir_bi_valid_d6),
+    .dir_bi_snp_d6          (dir_bi_snp_d6),
+    .dir_mem_rd_valid_d6    (dir_mem_rd_valid_d6),
+    .dir_mem_wdb_take_d6    (dir_mem_wdb_take_d6),
     .alloc_d4               (alloc_d4),
+    .victim_found_d4        (victim_found_d4),
     .marker_d4              (marker_d4),
     .victim_way_d4          (victim_way_d4),
-    .dir_trk_bi_claim_d4    (dir_trk_bi_claim_d4),
     .post_data_d5           (post_data_d5),
     .dir_ctrl_inject_done   (dir_ctrl_inject_done),
     .dir_ctrl_ecc_valid     (dir_ctrl_ecc_valid),

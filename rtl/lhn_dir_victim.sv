@@ -10,6 +10,7 @@ module lhn_dir_victim
     input  logic [DirWays-1:0]               way_retired,
     input  logic [DirWays-1:0][HoldersW-1:0] way_holders,
     input  logic                             advance,
+    input  logic [   WayW-1:0]               advance_way,
     output logic                             found,
     output logic [   WayW-1:0]               way,
     output logic                             victim_valid
@@ -92,8 +93,8 @@ module lhn_dir_victim
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_q <= '0;
-    end else if (advance && found) begin
-      start_q <= way + 1'b1;
+    end else if (advance) begin
+      start_q <= advance_way + 1'b1;
     end
   end
 

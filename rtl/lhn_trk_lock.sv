@@ -23,34 +23,30 @@ module lhn_trk_lock
     output logic [DirWays-1:0]           trk_dir_held_ways_d2,
     output logic [DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2,
 
-    // commit after d4
-    input  logic            pool_lock_op_valid_d4,
-    input  logic [TrkW-1:0] pool_lock_op_trk_d4,
-    input  logic            pool_lock_op_owned_d4,
-    input  logic            pool_lock_op_notice_d4,
-    input  logic            dir_trk_hazard_d4,
-    output logic            trk_dir_lock_held_d4,
-    input  logic            dir_trk_bi_claim_d4,
-    input  logic [TrkW-1:0] pool_lock_bi_trk_d4,
+    // commit after d5
+    input  logic            pool_lock_op_valid_d5,
+    input  logic [TrkW-1:0] pool_lock_op_trk_d5,
+    input  logic            pool_lock_op_owned_d5,
+    input  logic            pool_lock_op_notice_d5,
+    input  logic            dir_trk_hazard_d5,
+    output logic            trk_dir_lock_held_d5,
+    input  logic            dir_trk_bi_claim_d5,
+    input  logic [TrkW-1:0] pool_lock_bi_trk_d5,
 
     // notices taken by the head of their line
-    output logic [NumTrk-1:0] lock_notice_head_d3,
+    output logic [NumTrk-1:0] lock_notice_head_d4,
     output logic [NumTrk-1:0] lock_notice_leave,
-    input  logic              notice_lock_ok_d4,
-    input  logic              notice_lock_resolve_d4,
-    input  logic              notice_lock_judged_d4,
-    output logic              lock_pool_replay_d4,
-    output logic              lock_state_notice_d4,
-    output logic              lock_state_resolve_d4,
+    input  logic              notice_lock_ok_d5,
+    input  logic              notice_lock_resolve_d5,
+    input  logic              notice_lock_judged_d5,
+    output logic              lock_pool_replay_d5,
+    output logic              lock_state_notice_d5,
+    output logic              lock_state_resolve_d5,
 
-    // way recorded from d5
-    input logic          dir_trk_disp_valid_d5,
-    // only the tracker, disposition, set and way are read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input dir_trk_disp_t dir_trk_disp_d5,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic          pool_lock_op_hazard_d5,
-    input logic          dir_trk_way_line_d5,
+    // way recorded in the same edge as the commit
+    input logic [SetW-1:0] dir_trk_way_set_d5,
+    input logic [WayW-1:0] dir_trk_way_d5,
+    input logic            dir_trk_way_line_d5,
 
     // completion acknowledgements
     input logic             rsp_trk_compack_valid,
@@ -113,15 +109,17 @@ module lhn_trk_lock
   logic [NumLock-1:0]            match_d2_q;
   logic [NumLock-1:0]            match_d3_q;
   logic [NumLock-1:0]            match_d4_q;
+  logic [NumLock-1:0]            match_d5_q;
   logic [NumLock-1:0]            search_d1;
   logic [NumLock-1:0]            keep_mask;
   logic [NumLock-1:0]            move_dst;
   logic [NumLock-1:0]            match_d2_next;
   logic [NumLock-1:0]            match_d3_next;
   logic [NumLock-1:0]            match_d4_next;
-  logic [NumLock-1:0]            match_d4_corr;
-  logic [NumLock-1:0]            own_d4;
-  logic [NumLock-1:0]            others_d4;
+  logic [NumLock-1:0]            match_d5_next;
+  logic [NumLock-1:0]            match_d5_corr;
+  logic [NumLock-1:0]            own_d5;
+  logic [NumLock-1:0]            others_d5;
   logic [DirWays-1:0]            locked_ways_d1;
   logic [DirWays-1:0]            held_ways_d1;
   logic [DirWays-1:0][ TagW-1:0] held_tags_d1;
@@ -169,7 +167,7 @@ module lhn_trk_lock
   logic [ NumCmp-1:0]            rel_cmp_grant;
   logic [    LaW-1:0]            mv_pick_line;
 
-  logic                          disp_way_rec;
+  logic                          way_rec;
   logic                          line_rec;
   logic [NumLock-1:0]            way_line_stale;
   logic                          bi_claim_valid;
@@ -253,18 +251,22 @@ module lhn_trk_lock
       (move_dst & {NumLock{match_d2_q[mv_trk_idx_q]}});
   assign match_d4_next = (match_d3_q & keep_mask) |
       (move_dst & {NumLock{match_d3_q[mv_trk_idx_q]}});
-  assign match_d4_corr = (match_d4_q & keep_mask) |
+  assign match_d5_next = (match_d4_q & keep_mask) |
       (move_dst & {NumLock{match_d4_q[mv_trk_idx_q]}});
+  assign match_d5_corr = (match_d5_q & keep_mask) |
+      (move_dst & {NumLock{match_d5_q[mv_trk_idx_q]}});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       match_d2_q <= '0;
       match_d3_q <= '0;
       match_d4_q <= '0;
+      match_d5_q <= '0;
     end else begin
       match_d2_q <= pool_lock_issue_valid_d1 ? match_d2_next : '0;
       match_d3_q <= match_d3_next;
       match_d4_q <= match_d4_next;
+      match_d5_q <= match_d5_next;
     end
   end
 
@@ -334,37 +336,37 @@ module lhn_trk_lock
     end
   end
 
-  // lock result, d4
+  // lock result, d5
   always_comb begin
-    own_d4 = '0;
-    own_d4[pool_lock_op_trk_d4] = 1'b1;
+    own_d5 = '0;
+    own_d5[pool_lock_op_trk_d5] = 1'b1;
   end
 
-  assign others_d4 = match_d4_corr & ~own_d4;
-  assign held = |others_d4;
+  assign others_d5 = match_d5_corr & ~own_d5;
+  assign held = |others_d5;
 
   // an operation that owns its lock is never held by its own waiters
-  assign trk_dir_lock_held_d4 = held && !pool_lock_op_owned_d4;
-  assign commit = pool_lock_op_valid_d4 && !dir_trk_hazard_d4 && !pool_lock_op_owned_d4;
+  assign trk_dir_lock_held_d5 = held && !pool_lock_op_owned_d5;
+  assign commit = pool_lock_op_valid_d5 && !dir_trk_hazard_d5 && !pool_lock_op_owned_d5;
 
-  // A notice that its head did not judge in d3 is replayed while that head is a tracker
+  // A notice that its head did not judge in d4 is replayed while that head is a tracker
   // not yet active, because the head never looks at notices chained before it was.
-  assign notice_replay = commit && held && pool_lock_op_notice_d4 && !notice_lock_judged_d4 &&
+  assign notice_replay = commit && held && pool_lock_op_notice_d5 && !notice_lock_judged_d5 &&
       |(link_sel[NumTrk-1:0] & ~state_lock_active);
-  assign lock_pool_replay_d4 = notice_replay;
+  assign lock_pool_replay_d5 = notice_replay;
   assign link = commit && !notice_replay;
 
   // a notice that its head answers neither links nor holds a lock entry
-  assign lock_state_notice_d4 = commit && held && pool_lock_op_notice_d4 && notice_lock_ok_d4;
-  assign resolve = lock_state_notice_d4 && notice_lock_resolve_d4;
-  assign lock_state_resolve_d4 = resolve;
+  assign lock_state_notice_d5 = commit && held && pool_lock_op_notice_d5 && notice_lock_ok_d5;
+  assign resolve = lock_state_notice_d5 && notice_lock_resolve_d5;
+  assign lock_state_resolve_d5 = resolve;
 
-  // heads that stay heads across this edge, for the notice in d3
-  assign lock_notice_head_d3 = match_d3_q[NumTrk-1:0] & lk_head_q & ~rel_trk_oh_q & ~mv_trk_oh_q;
+  // heads that stay heads across this edge, for the notice in d4
+  assign lock_notice_head_d4 = match_d4_q[NumTrk-1:0] & lk_head_q & ~rel_trk_oh_q & ~mv_trk_oh_q;
   assign lock_notice_leave = rel_trk_oh_q | mv_trk_oh_q;
 
   // requests join at the tail, notices directly behind the head
-  assign link_sel = pool_lock_op_notice_d4 ? (others_d4 & view_head) : (others_d4 & view_tail);
+  assign link_sel = pool_lock_op_notice_d5 ? (others_d5 & view_head) : (others_d5 & view_tail);
 
   always_comb begin
     link_next = '0;
@@ -377,25 +379,26 @@ module lhn_trk_lock
 
   assign link_tail = |(link_sel & view_tail);
 
-  assign bi_claim_valid = dir_trk_bi_claim_d4;
-  assign disp_way_rec = dir_trk_disp_valid_d5 && !pool_lock_op_hazard_d5 &&
-      ((dir_trk_disp_d5.disp == DISP_ACTIVE) ||
-       ((dir_trk_disp_d5.disp == DISP_REPLAY) && lk_head_q[dir_trk_disp_d5.trk]));
+  assign bi_claim_valid = dir_trk_bi_claim_d5;
+
+  // Every operation that is not chained holds its line after this edge, whether it turns
+  // active or replays for a resource, so its way is recorded with the commit.
+  assign way_rec = pool_lock_op_valid_d5 && !dir_trk_hazard_d5 && !trk_dir_lock_held_d5;
 
   // A line recorded in a way leaves no other entry of the set naming that way
   // with a known line. An invalid way that a lock entry still names can be
   // allocated to another line, and the older entry's tag is then stale.
-  assign line_rec = disp_way_rec && dir_trk_way_line_d5;
+  assign line_rec = way_rec && dir_trk_way_line_d5;
 
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
       way_line_stale[t] = line_rec && lk_valid_q[t] && lk_way_known_q[t] &&
-          (la_set(pool_lock_line[t]) == dir_trk_disp_d5.set) &&
-          (lk_way_q[t] == dir_trk_disp_d5.way) && (dir_trk_disp_d5.trk != TrkW'(t));
+          (la_set(pool_lock_line[t]) == dir_trk_way_set_d5) && (lk_way_q[t] == dir_trk_way_d5) &&
+          (pool_lock_op_trk_d5 != TrkW'(t));
     end
     for (int c = 0; c < NumCmp; c++) begin
       way_line_stale[NumTrk+c] = line_rec && cmp_valid_q[c] && cmp_way_known_q[c] &&
-          (la_set(cmp_line_q[c]) == dir_trk_disp_d5.set) && (cmp_way_q[c] == dir_trk_disp_d5.way);
+          (la_set(cmp_line_q[c]) == dir_trk_way_set_d5) && (cmp_way_q[c] == dir_trk_way_d5);
     end
   end
 
@@ -538,21 +541,21 @@ module lhn_trk_lock
         end
 
         // a solo tracker is a tail, so its release wakes nobody
-        if (link && (pool_lock_op_trk_d4 == TrkW'(t))) begin
+        if (link && (pool_lock_op_trk_d5 == TrkW'(t))) begin
           lk_valid_q[t] <= !resolve;
           lk_head_q[t] <= !held;
-          lk_tail_q[t] <= (held && !resolve) ? (!pool_lock_op_notice_d4 || link_tail) : 1'b1;
-          lk_next_q[t] <= (held && pool_lock_op_notice_d4) ? link_next : '0;
+          lk_tail_q[t] <= (held && !resolve) ? (!pool_lock_op_notice_d5 || link_tail) : 1'b1;
+          lk_next_q[t] <= (held && pool_lock_op_notice_d5) ? link_next : '0;
           lk_way_known_q[t] <= 1'b0;
           lk_solo_q[t] <= resolve;
         end
 
         if (link && held && !resolve && link_sel[t]) begin
-          lk_next_q[t] <= pool_lock_op_trk_d4;
+          lk_next_q[t] <= pool_lock_op_trk_d5;
           lk_tail_q[t] <= 1'b0;
         end
 
-        if (bi_claim_valid && (pool_lock_bi_trk_d4 == TrkW'(t))) begin
+        if (bi_claim_valid && (pool_lock_bi_trk_d5 == TrkW'(t))) begin
           lk_valid_q[t] <= 1'b1;
           lk_head_q[t] <= 1'b1;
           lk_tail_q[t] <= 1'b1;
@@ -560,9 +563,9 @@ module lhn_trk_lock
           lk_way_known_q[t] <= 1'b0;
         end
 
-        if (disp_way_rec && (dir_trk_disp_d5.trk == TrkW'(t))) begin
+        if (way_rec && (pool_lock_op_trk_d5 == TrkW'(t))) begin
           lk_way_known_q[t] <= 1'b1;
-          lk_way_q[t] <= dir_trk_disp_d5.way;
+          lk_way_q[t] <= dir_trk_way_d5;
           lk_way_line_q[t] <= dir_trk_way_line_d5;
         end
 
@@ -612,7 +615,7 @@ module lhn_trk_lock
         end
 
         if (link && held && !resolve && link_sel[NumTrk+c]) begin
-          cmp_next_q[c] <= pool_lock_op_trk_d4;
+          cmp_next_q[c] <= pool_lock_op_trk_d5;
           cmp_tail_q[c] <= 1'b0;
         end
 

@@ -12,7 +12,7 @@ type
   Ver: 0..1;
   Trk: scalarset(NTRK);
   Cmp: scalarset(NCMP);
-  Depth: 2..4;
+    Depth: 2..5;
 
   Line: record
     set: Set;
@@ -54,11 +54,9 @@ type
     ver: Ver;
   end;
 
-  Dispatch: record
+    Dispatch: record
     valid: boolean;
     trk: Trk;
-    write: boolean;
-    ver: Ver;
   end;
 
   Posted: record
@@ -71,8 +69,8 @@ var
   trk: array[Trk] of Tracker;
   cmp: array[Cmp] of Completion;
   d1: IssueReg;
-  stage: array[Depth] of Stage;
-  d5: Dispatch;
+    stage: array[Depth] of Stage;
+  d6: Dispatch;
   slot: Posted;
   ram: array[Set] of Ver;
   dir: array[Set] of Ver;
@@ -84,9 +82,9 @@ begin
   return a.set = b.set & a.index = b.index;
 end;
 
-function InD5(t: Trk): boolean;
+function InD6(t: Trk): boolean;
 begin
-  return d5.valid & d5.trk = t;
+  return d6.valid & d6.trk = t;
 end;
 
 function Searched(d: Depth): boolean;
@@ -100,10 +98,10 @@ begin
     | exists c: Cmp do stage[d].vcmp[c] endexists;
 end;
 
-function HeadAtD4(): boolean;
+function HeadAtD5(): boolean;
 begin
-  return stage[4].valid & !stage[4].hazard
-    & (trk[stage[4].trk].head | !Held(4));
+  return stage[5].valid & !stage[5].hazard
+    & (trk[stage[5].trk].head | !Held(5));
 end;
 
 procedure FreeTracker(t: Trk);
@@ -157,7 +155,7 @@ begin
   endif;
 end;
 
--- d4 lock result
+-- d5 lock result
 
 procedure Link(t: Trk; d: Depth);
 var
@@ -229,10 +227,12 @@ var
   set1: Set;
   replay1: boolean;
   lookup: boolean;
-  t: Trk;
+    t: Trk;
   s: Set;
   next2: Stage;
-  next5: Dispatch;
+  next6: Dispatch;
+  write: boolean;
+  wver: Ver;
 begin
   -- d1 set hazard and port
   lookup := false;
@@ -241,14 +241,14 @@ begin
   if d1.valid then
     t := d1.trk;
     set1 := trk[t].line.set;
-    replay1 := exists d: Depth do
+        replay1 := exists d: Depth do
         stage[d].valid & trk[stage[d].trk].line.set = set1
       endexists
-      | (d5.valid & trk[d5.trk].line.set = set1)
       | (slot.valid & slot.set = set1);
 
-    -- a full slot with a write behind it takes the port from the lookup
-    if PORT_RULE & slot.valid & d5.valid & d5.write then
+    -- A full slot with a d5 operation that may write takes the port from the
+    -- lookup. The rule does not wait for the lock result of that operation.
+    if PORT_RULE & slot.valid & stage[5].valid & !stage[5].hazard then
       replay1 := true;
     endif;
 
@@ -269,21 +269,22 @@ begin
     endif;
   endif;
 
-  -- d4 lock result and row update
-  undefine next5;
-  next5.valid := false;
-  if stage[4].valid then
-    t := stage[4].trk;
+    -- d5 lock result and row write
+  undefine next6;
+  next6.valid := false;
+  write := false;
+  wver := 0;
+  if stage[5].valid then
+    t := stage[5].trk;
     s := trk[t].line.set;
-    next5.valid := true;
-    next5.trk := t;
-    next5.write := false;
-    if stage[4].hazard then
+    next6.valid := true;
+    next6.trk := t;
+    if stage[5].hazard then
       trk[t].st := T_QUEUED;
     else
-      assert stage[4].ver = dir[s] "stale directory read";
-      if !trk[t].head & Held(4) then
-        Link(t, 4);
+      assert stage[5].ver = dir[s] "stale directory read";
+      if !trk[t].head & Held(5) then
+        Link(t, 5);
       else
         if !trk[t].head then
           trk[t].lock := true;
@@ -293,10 +294,10 @@ begin
         if squeeze then
           trk[t].st := T_QUEUED;
         else
-          trk[t].st := T_ACTIVE;
+                    trk[t].st := T_ACTIVE;
           dir[s] := 1 - dir[s];
-          next5.write := true;
-          next5.ver := dir[s];
+          write := true;
+          wver := dir[s];
         endif;
       endif;
     endif;
@@ -308,15 +309,16 @@ begin
     undefine slot;
     slot.valid := false;
   endif;
-  if d5.valid & d5.write then
+  if write then
     assert !slot.valid "posted write lost";
     slot.valid := true;
-    slot.set := trk[d5.trk].line.set;
-    slot.ver := d5.ver;
+    slot.set := trk[stage[5].trk].line.set;
+    slot.ver := wver;
   endif;
 
   -- advance
-  d5 := next5;
+  d6 := next6;
+  stage[5] := stage[4];
   stage[4] := stage[3];
   stage[3] := stage[2];
   stage[2] := next2;
@@ -341,8 +343,8 @@ begin
     undefine stage[d];
     stage[d].valid := false;
   endfor;
-  undefine d5;
-  d5.valid := false;
+    undefine d6;
+  d6.valid := false;
   undefine slot;
   slot.valid := false;
   for s: Set do
@@ -360,7 +362,7 @@ end;
 ruleset squeeze: boolean do
 
   rule "clock"
-    !squeeze | HeadAtD4()
+    !squeeze | HeadAtD5()
   ==>
   begin
     Clock(squeeze);
@@ -368,7 +370,7 @@ ruleset squeeze: boolean do
 
   ruleset t: Trk; ls: Set; li: Index; notice: boolean do
     rule "clock, new operation issued"
-      trk[t].st = T_FREE & (!squeeze | HeadAtD4())
+      trk[t].st = T_FREE & (!squeeze | HeadAtD5())
     ==>
     begin
       trk[t].line.set := ls;
@@ -384,7 +386,7 @@ ruleset squeeze: boolean do
 
   ruleset t: Trk do
     rule "clock, tracker re-issued"
-      trk[t].st = T_QUEUED & !InD5(t) & (!squeeze | HeadAtD4())
+      trk[t].st = T_QUEUED & !InD6(t) & (!squeeze | HeadAtD5())
     ==>
     begin
       Clock(squeeze);
@@ -399,14 +401,14 @@ endruleset;
 ruleset t: Trk do
 
   rule "CompAck to tracker"
-    trk[t].st = T_ACTIVE & !InD5(t) & !trk[t].notice & !trk[t].compack
+    trk[t].st = T_ACTIVE & !InD6(t) & !trk[t].notice & !trk[t].compack
   ==>
   begin
     trk[t].compack := true;
   end;
 
   rule "tracker finished, lock released"
-    trk[t].st = T_ACTIVE & !InD5(t) & (trk[t].notice | trk[t].compack)
+    trk[t].st = T_ACTIVE & !InD6(t) & (trk[t].notice | trk[t].compack)
   ==>
   begin
     CorrectRelease(t);
@@ -416,7 +418,7 @@ ruleset t: Trk do
 
   ruleset c: Cmp do
     rule "tracker finished, lock moved to completion entry"
-      trk[t].st = T_ACTIVE & !InD5(t) & !trk[t].notice & !trk[t].compack & !cmp[c].valid
+      trk[t].st = T_ACTIVE & !InD6(t) & !trk[t].notice & !trk[t].compack & !cmp[c].valid
     ==>
     begin
       CorrectMove(t, c);
@@ -506,15 +508,10 @@ invariant "every tracker in the pipeline is in exactly one stage"
 
 invariant "the bank holds the latest row of every set"
   forall s: Set do
-    (d5.valid & d5.write & trk[d5.trk].line.set = s) -> d5.ver = dir[s]
+    (slot.valid & slot.set = s) -> slot.ver = dir[s]
   endforall
   & forall s: Set do
-    (!(d5.valid & d5.write & trk[d5.trk].line.set = s) & slot.valid & slot.set = s)
-      -> slot.ver = dir[s]
-  endforall
-  & forall s: Set do
-    (!(d5.valid & d5.write & trk[d5.trk].line.set = s) & !(slot.valid & slot.set = s))
-      -> ram[s] = dir[s]
+    !(slot.valid & slot.set = s) -> ram[s] = dir[s]
   endforall;
 
 -- progress

@@ -18,24 +18,24 @@ module tb_dir_ecc;
   logic          [   DirWays-1:0]           trk_dir_locked_ways_d2;
   logic          [   DirWays-1:0]           trk_dir_held_ways_d2;
   logic          [   DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2;
-  logic                                     trk_dir_lock_held_d4;
+  logic                                     trk_dir_lock_held_d5;
   logic                                     trk_dir_bi_avail;
   logic          [NumClasses-1:0]           mem_dir_wdb_avail;
-  logic                                     dir_trk_hazard_d4;
-  logic                                     dir_trk_bi_claim_d4;
-  logic          [       LaW-1:0]           dir_trk_bi_line_d4;
-  logic                                     dir_trk_disp_valid_d5;
-  dir_trk_disp_t                            dir_trk_disp_d5;
+  logic                                     dir_trk_hazard_d5;
+  logic                                     dir_trk_bi_claim_d5;
+  logic          [       LaW-1:0]           dir_trk_bi_line_d5;
+  logic                                     dir_trk_disp_valid_d6;
+  dir_trk_disp_t                            dir_trk_disp_d6;
   logic                                     dir_trk_way_line_d5;
-  logic                                     dir_trk_bi_valid_d5;
-  dir_trk_disp_t                            dir_trk_bi_d5;
-  logic                                     dir_snp_valid_d5;
-  snp_disp_t                                dir_snp_disp_d5;
-  logic                                     dir_bi_valid_d5;
-  snp_disp_t                                dir_bi_snp_d5;
-  logic                                     dir_mem_rd_valid_d5;
-  mem_rd_disp_t                             dir_mem_rd_d5;
-  logic                                     dir_mem_wdb_take_d5;
+  logic                                     dir_trk_bi_valid_d6;
+  dir_trk_disp_t                            dir_trk_bi_d6;
+  logic                                     dir_snp_valid_d6;
+  snp_disp_t                                dir_snp_disp_d6;
+  logic                                     dir_bi_valid_d6;
+  snp_disp_t                                dir_bi_snp_d6;
+  logic                                     dir_mem_rd_valid_d6;
+  mem_rd_disp_t                             dir_mem_rd_d6;
+  logic                                     dir_mem_wdb_take_d6;
   logic                                     dir_ctrl_ecc_valid;
   ecc_report_t                              dir_ctrl_ecc;
   logic                                     ctrl_dir_inject_valid;
@@ -52,37 +52,39 @@ module tb_dir_ecc;
       .trk_dir_locked_ways_d2 (trk_dir_locked_ways_d2),
       .trk_dir_held_ways_d2   (trk_dir_held_ways_d2),
       .trk_dir_held_tags_d2   (trk_dir_held_tags_d2),
-      .trk_dir_lock_held_d4   (trk_dir_lock_held_d4),
+      .trk_dir_lock_held_d5   (trk_dir_lock_held_d5),
       .trk_dir_bi_avail       (trk_dir_bi_avail),
       .trk_dir_bi_htag        (BiHtag),
       .mem_dir_wdb_avail      (mem_dir_wdb_avail),
       .mem_dir_wdb_slot       (OfferSlot),
-      .dir_trk_hazard_d4      (dir_trk_hazard_d4),
-      .dir_trk_bi_claim_d4    (dir_trk_bi_claim_d4),
-      .dir_trk_bi_line_d4     (dir_trk_bi_line_d4),
-      .dir_trk_disp_valid_d5  (dir_trk_disp_valid_d5),
-      .dir_trk_disp_d5        (dir_trk_disp_d5),
+      .dir_trk_hazard_d5      (dir_trk_hazard_d5),
+      .dir_trk_bi_claim_d5    (dir_trk_bi_claim_d5),
+      .dir_trk_bi_line_d5     (dir_trk_bi_line_d5),
+      .dir_trk_disp_valid_d6  (dir_trk_disp_valid_d6),
+      .dir_trk_disp_d6        (dir_trk_disp_d6),
+      .dir_trk_way_set_d5     (),
+      .dir_trk_way_d5         (),
       .dir_trk_way_line_d5    (dir_trk_way_line_d5),
-      .dir_trk_bi_valid_d5    (dir_trk_bi_valid_d5),
-      .dir_trk_bi_d5          (dir_trk_bi_d5),
-      .dir_snp_valid_d5       (dir_snp_valid_d5),
-      .dir_snp_disp_d5        (dir_snp_disp_d5),
-      .dir_bi_valid_d5        (dir_bi_valid_d5),
-      .dir_bi_snp_d5          (dir_bi_snp_d5),
-      .dir_mem_rd_valid_d5    (dir_mem_rd_valid_d5),
-      .dir_mem_rd_d5          (dir_mem_rd_d5),
-      .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
+      .dir_trk_bi_valid_d6    (dir_trk_bi_valid_d6),
+      .dir_trk_bi_d6          (dir_trk_bi_d6),
+      .dir_snp_valid_d6       (dir_snp_valid_d6),
+      .dir_snp_disp_d6        (dir_snp_disp_d6),
+      .dir_bi_valid_d6        (dir_bi_valid_d6),
+      .dir_bi_snp_d6          (dir_bi_snp_d6),
+      .dir_mem_rd_valid_d6    (dir_mem_rd_valid_d6),
+      .dir_mem_rd_d6          (dir_mem_rd_d6),
+      .dir_mem_wdb_take_d6    (dir_mem_wdb_take_d6),
       .dir_ctrl_ecc_valid     (dir_ctrl_ecc_valid),
       .dir_ctrl_ecc           (dir_ctrl_ecc),
       .ctrl_dir_inject_valid  (ctrl_dir_inject_valid),
       .ctrl_dir_inject        (ctrl_dir_inject),
       .dir_ctrl_inject_done   (dir_ctrl_inject_done),
-      .dir_mem_wdb_take_cls_d5(),
+      .dir_mem_wdb_take_cls_d6(),
       .trk_dir_pass_valid_d1  (1'b0),
       .trk_dir_walk_ways_d2   ('0),
       .trk_dir_walk_room      (1'b0),
-      .dir_trk_bi_queue_d4    (),
-      .dir_trk_bi_way_d4      (),
+      .dir_trk_bi_queue_d5    (),
+      .dir_trk_bi_way_d5      (),
       .dir_bi_walk_valid_d5   (),
       .dir_bi_walk_replay_d5  (),
       .dir_bi_walk_set_d5     (),
@@ -141,17 +143,21 @@ module tb_dir_ecc;
   end
 
   always @(negedge clk) begin
-    if (dir_trk_disp_valid_d5) begin
+    if (dir_trk_disp_valid_d6) begin
       seen.disp_seen = 1'b1;
-      seen.disp = dir_trk_disp_d5;
-      seen.way_line = dir_trk_way_line_d5;
-      seen.snp_valid = dir_snp_valid_d5;
-      seen.snp = dir_snp_disp_d5;
-      seen.mem_rd_valid = dir_mem_rd_valid_d5;
+      seen.disp = dir_trk_disp_d6;
+
+      seen.snp_valid = dir_snp_valid_d6;
+      seen.snp = dir_snp_disp_d6;
+      seen.mem_rd_valid = dir_mem_rd_valid_d6;
     end
-    if (dir_trk_bi_claim_d4) begin
+    // the way record of d5 goes with the lock result, a cycle ahead of the disposition
+    if (u_dut.valid_d5 && !u_dut.pass_d5) begin
+      seen.way_line = dir_trk_way_line_d5;
+    end
+    if (dir_trk_bi_claim_d5) begin
       seen.claim = 1'b1;
-      seen.claim_line = dir_trk_bi_line_d4;
+      seen.claim_line = dir_trk_bi_line_d5;
     end
     if (u_dut.post_valid_d5) begin
       seen.writes++;
@@ -340,7 +346,7 @@ module tb_dir_ecc;
     trk_dir_locked_ways_d2 = '0;
     trk_dir_held_ways_d2 = '0;
     trk_dir_held_tags_d2 = '0;
-    trk_dir_lock_held_d4 = 1'b0;
+    trk_dir_lock_held_d5 = 1'b0;
     trk_dir_bi_avail = 1'b1;
     mem_dir_wdb_avail = '1;
     ctrl_dir_retired_ways = '0;
@@ -439,11 +445,11 @@ module tb_dir_ecc;
     row = encode_row(entries);
     row[0] = flip(row[0], 30);
     put_row(set, row);
-    trk_dir_lock_held_d4 = 1'b1;
+    trk_dir_lock_held_d5 = 1'b1;
     run_pass(make_issue(OP_READ_SHARED, line_of(500, set), 9));
     expect_true(seen.disp.disp == DISP_CHAINED, "chained");
     expect_true(seen.writes == 0 && seen.reports == 0, "chained pass silent");
-    trk_dir_lock_held_d4   = 1'b0;
+    trk_dir_lock_held_d5   = 1'b0;
     trk_dir_locked_ways_d2 = '1;
     run_pass(make_issue(OP_READ_SHARED, line_of(501, set), 9));
     expect_true(seen.disp.disp == DISP_REPLAY, "replayed without a victim");

@@ -21,35 +21,37 @@ module tb_dir_pipe;
   logic          [   DirWays-1:0]           trk_dir_locked_ways_d2;
   logic          [   DirWays-1:0]           trk_dir_held_ways_d2;
   logic          [   DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2;
-  logic                                     trk_dir_lock_held_d4;
+  logic                                     trk_dir_lock_held_d5;
   logic                                     trk_dir_bi_avail;
   logic          [     HtagW-1:0]           trk_dir_bi_htag;
   logic          [NumClasses-1:0]           mem_dir_wdb_avail;
   logic          [      WdbW-1:0]           mem_dir_wdb_slot;
-  logic                                     dir_trk_hazard_d4;
-  logic                                     dir_trk_bi_claim_d4;
-  logic          [       LaW-1:0]           dir_trk_bi_line_d4;
-  logic                                     dir_trk_disp_valid_d5;
-  dir_trk_disp_t                            dir_trk_disp_d5;
+  logic                                     dir_trk_hazard_d5;
+  logic                                     dir_trk_bi_claim_d5;
+  logic          [       LaW-1:0]           dir_trk_bi_line_d5;
+  logic                                     dir_trk_disp_valid_d6;
+  dir_trk_disp_t                            dir_trk_disp_d6;
+  logic          [      SetW-1:0]           dir_trk_way_set_d5;
+  logic          [      WayW-1:0]           dir_trk_way_d5;
   logic                                     dir_trk_way_line_d5;
-  logic                                     dir_trk_bi_valid_d5;
-  dir_trk_disp_t                            dir_trk_bi_d5;
-  logic                                     dir_snp_valid_d5;
-  snp_disp_t                                dir_snp_disp_d5;
-  logic                                     dir_bi_valid_d5;
-  snp_disp_t                                dir_bi_snp_d5;
-  logic                                     dir_mem_rd_valid_d5;
-  mem_rd_disp_t                             dir_mem_rd_d5;
-  logic                                     dir_mem_wdb_take_d5;
-  cls_e                                     dir_mem_wdb_take_cls_d5;
+  logic                                     dir_trk_bi_valid_d6;
+  dir_trk_disp_t                            dir_trk_bi_d6;
+  logic                                     dir_snp_valid_d6;
+  snp_disp_t                                dir_snp_disp_d6;
+  logic                                     dir_bi_valid_d6;
+  snp_disp_t                                dir_bi_snp_d6;
+  logic                                     dir_mem_rd_valid_d6;
+  mem_rd_disp_t                             dir_mem_rd_d6;
+  logic                                     dir_mem_wdb_take_d6;
+  cls_e                                     dir_mem_wdb_take_cls_d6;
   logic                                     dir_ctrl_ecc_valid;
   ecc_report_t                              dir_ctrl_ecc;
   logic                                     dir_ctrl_inject_done;
   logic                                     trk_dir_pass_valid_d1;
   logic          [   DirWays-1:0]           trk_dir_walk_ways_d2;
   logic                                     trk_dir_walk_room;
-  logic                                     dir_trk_bi_queue_d4;
-  logic          [      WayW-1:0]           dir_trk_bi_way_d4;
+  logic                                     dir_trk_bi_queue_d5;
+  logic          [      WayW-1:0]           dir_trk_bi_way_d5;
   logic                                     dir_bi_walk_valid_d5;
   logic                                     dir_bi_walk_replay_d5;
   logic          [      SetW-1:0]           dir_bi_walk_set_d5;
@@ -65,27 +67,29 @@ module tb_dir_pipe;
       .trk_dir_locked_ways_d2 (trk_dir_locked_ways_d2),
       .trk_dir_held_ways_d2   (trk_dir_held_ways_d2),
       .trk_dir_held_tags_d2   (trk_dir_held_tags_d2),
-      .trk_dir_lock_held_d4   (trk_dir_lock_held_d4),
+      .trk_dir_lock_held_d5   (trk_dir_lock_held_d5),
       .trk_dir_bi_avail       (trk_dir_bi_avail),
       .trk_dir_bi_htag        (trk_dir_bi_htag),
       .mem_dir_wdb_avail      (mem_dir_wdb_avail),
       .mem_dir_wdb_slot       (mem_dir_wdb_slot),
-      .dir_trk_hazard_d4      (dir_trk_hazard_d4),
-      .dir_trk_bi_claim_d4    (dir_trk_bi_claim_d4),
-      .dir_trk_bi_line_d4     (dir_trk_bi_line_d4),
-      .dir_trk_disp_valid_d5  (dir_trk_disp_valid_d5),
-      .dir_trk_disp_d5        (dir_trk_disp_d5),
+      .dir_trk_hazard_d5      (dir_trk_hazard_d5),
+      .dir_trk_bi_claim_d5    (dir_trk_bi_claim_d5),
+      .dir_trk_bi_line_d5     (dir_trk_bi_line_d5),
+      .dir_trk_disp_valid_d6  (dir_trk_disp_valid_d6),
+      .dir_trk_disp_d6        (dir_trk_disp_d6),
+      .dir_trk_way_set_d5     (dir_trk_way_set_d5),
+      .dir_trk_way_d5         (dir_trk_way_d5),
       .dir_trk_way_line_d5    (dir_trk_way_line_d5),
-      .dir_trk_bi_valid_d5    (dir_trk_bi_valid_d5),
-      .dir_trk_bi_d5          (dir_trk_bi_d5),
-      .dir_snp_valid_d5       (dir_snp_valid_d5),
-      .dir_snp_disp_d5        (dir_snp_disp_d5),
-      .dir_bi_valid_d5        (dir_bi_valid_d5),
-      .dir_bi_snp_d5          (dir_bi_snp_d5),
-      .dir_mem_rd_valid_d5    (dir_mem_rd_valid_d5),
-      .dir_mem_rd_d5          (dir_mem_rd_d5),
-      .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
-      .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
+      .dir_trk_bi_valid_d6    (dir_trk_bi_valid_d6),
+      .dir_trk_bi_d6          (dir_trk_bi_d6),
+      .dir_snp_valid_d6       (dir_snp_valid_d6),
+      .dir_snp_disp_d6        (dir_snp_disp_d6),
+      .dir_bi_valid_d6        (dir_bi_valid_d6),
+      .dir_bi_snp_d6          (dir_bi_snp_d6),
+      .dir_mem_rd_valid_d6    (dir_mem_rd_valid_d6),
+      .dir_mem_rd_d6          (dir_mem_rd_d6),
+      .dir_mem_wdb_take_d6    (dir_mem_wdb_take_d6),
+      .dir_mem_wdb_take_cls_d6(dir_mem_wdb_take_cls_d6),
       .dir_ctrl_ecc_valid     (dir_ctrl_ecc_valid),
       .dir_ctrl_ecc           (dir_ctrl_ecc),
       .ctrl_dir_inject_valid  (1'b0),
@@ -94,8 +98,8 @@ module tb_dir_pipe;
       .trk_dir_pass_valid_d1  (trk_dir_pass_valid_d1),
       .trk_dir_walk_ways_d2   (trk_dir_walk_ways_d2),
       .trk_dir_walk_room      (trk_dir_walk_room),
-      .dir_trk_bi_queue_d4    (dir_trk_bi_queue_d4),
-      .dir_trk_bi_way_d4      (dir_trk_bi_way_d4),
+      .dir_trk_bi_queue_d5    (dir_trk_bi_queue_d5),
+      .dir_trk_bi_way_d5      (dir_trk_bi_way_d5),
       .dir_bi_walk_valid_d5   (dir_bi_walk_valid_d5),
       .dir_bi_walk_replay_d5  (dir_bi_walk_replay_d5),
       .dir_bi_walk_set_d5     (dir_bi_walk_set_d5),
@@ -141,6 +145,16 @@ module tb_dir_pipe;
     logic [WayW:0]                left;
     logic                         way_write;
     logic [DirWays-1:0]           clear;
+    int                           hit_way;
+    int                           victim;
+    logic [DirWays-1:0]           valid_ways;
+    logic                         needs_bi;
+    logic                         weighed;
+    logic                         walk_bi;
+    logic                         still;
+    int                           pick;
+    logic                         pick_slot;
+    logic [DirWays-1:0]           markers_read;
   } model_op_t;
 
   // model state
@@ -153,7 +167,7 @@ module tb_dir_pipe;
   logic                           slot_valid          [DirBanks];
   logic          [      RowW-1:0] slot_row            [DirBanks];
   dir_row_t                       slot_data           [DirBanks];
-  model_op_t                      stage               [     2:5];
+  model_op_t                      stage               [     2:6];
   int                             victim_start;
   logic                           report_due;
   ecc_report_t                    report_expected;
@@ -305,6 +319,16 @@ module tb_dir_pipe;
     op.left = '0;
     op.way_write = 1'b0;
     op.clear = '0;
+    op.hit_way = -1;
+    op.victim = -1;
+    op.valid_ways = '0;
+    op.needs_bi = 1'b0;
+    op.weighed = 1'b0;
+    op.walk_bi = 1'b0;
+    op.still = 1'b0;
+    op.pick = -1;
+    op.pick_slot = 1'b0;
+    op.markers_read = '0;
     return op;
   endfunction
 
@@ -470,25 +494,15 @@ module tb_dir_pipe;
     n_double_injected++;
   endtask
 
-  // d5: compare every output with the operation recorded in d4
-  task automatic check_d5(output dir_row_t post_row, output logic post_valid);
+  // d6: compare the dispatch with the operation decided in d5
+  task automatic check_d6();
     model_op_t op;
     enc_out_t victim_enc;
     dir_issue_t victim_issue;
     dir_trk_disp_t expected;
     snp_disp_t expected_snp;
-    op = stage[5];
-    post_valid = op.valid && op.write;
-    post_row = '0;
-    if (dir_trk_disp_valid_d5 !== (op.valid && !op.pass)) mismatch("disposition valid");
-    if (dir_bi_walk_valid_d5 !== (op.valid && op.pass)) mismatch("pass result valid");
-    if (op.valid && op.pass) begin
-      if (dir_bi_walk_replay_d5 !== op.hazard) mismatch("pass replay");
-      if (dir_bi_walk_set_d5 !== op_set(op)) mismatch("pass set");
-      if (!op.hazard && dir_bi_walk_left_d5 !== op.left) begin
-        mismatch($sformatf("pass left %0d expected %0d", dir_bi_walk_left_d5, op.left));
-      end
-    end
+    op = stage[6];
+    if (dir_trk_disp_valid_d6 !== (op.valid && !op.pass)) mismatch("disposition valid");
     if (op.valid && !op.pass) begin
       expected = '0;
       expected.trk = op.issue.trk;
@@ -515,33 +529,33 @@ module tb_dir_pipe;
           if (op.enc.answer == ANS_WB_PULL) n_marked_pulls++;
         end
       end else begin
-        expected.way = dir_trk_disp_d5.way;
+        expected.way = dir_trk_disp_d6.way;
       end
-      if (dir_trk_disp_d5 !== expected) begin
-        mismatch($sformatf("disposition %p expected %p", dir_trk_disp_d5, expected));
+      if (dir_trk_disp_d6 !== expected) begin
+        mismatch($sformatf("disposition %p expected %p", dir_trk_disp_d6, expected));
       end
     end
 
-    // operation dispatch
-    if (dir_snp_valid_d5 !== (op.valid && op.active && op.enc.snp_valid)) mismatch("snoop valid");
-    if (dir_snp_valid_d5) begin
+    // operation dispatch, the snoop carries the line offered in d5
+    if (dir_snp_valid_d6 !== (op.valid && op.active && op.enc.snp_valid)) mismatch("snoop valid");
+    if (dir_snp_valid_d6) begin
       expected_snp = op.enc.snp;
-      if (op.enc.need_slot) expected_snp.slot = op.slot;
-      if (dir_snp_disp_d5 !== expected_snp) mismatch("snoop dispatch");
+      expected_snp.slot = op.slot;
+      if (dir_snp_disp_d6 !== expected_snp) mismatch("snoop dispatch");
     end
-    if (dir_mem_rd_valid_d5 !== (op.valid && op.active && op.enc.mem_read))
+    if (dir_mem_rd_valid_d6 !== (op.valid && op.active && op.enc.mem_read))
       mismatch("mem read valid");
-    if (dir_mem_rd_valid_d5 && dir_mem_rd_d5 !== op.enc.mem_rd) mismatch("mem read dispatch");
-    if (dir_mem_wdb_take_d5 !== (op.valid && op.take)) mismatch("slot take");
+    if (dir_mem_rd_valid_d6 && dir_mem_rd_d6 !== op.enc.mem_rd) mismatch("mem read dispatch");
+    if (dir_mem_wdb_take_d6 !== (op.valid && op.take)) mismatch("slot take");
     // a victim or a pass takes an eviction-class line, an operation one of its own class
     if (op.valid && op.take) begin
       cls_e take_cls;
       take_cls = (op.victim_slot || op.pass) ? CLS_EVICT : op.issue.cls;
       n_takes[take_cls]++;
-      if (dir_mem_wdb_take_cls_d5 !== take_cls) begin
+      if (dir_mem_wdb_take_cls_d6 !== take_cls) begin
         mismatch(
             $sformatf(
-            "slot taken for class %s, expected %s", dir_mem_wdb_take_cls_d5.name(), take_cls.name()
+            "slot taken for class %s, expected %s", dir_mem_wdb_take_cls_d6.name(), take_cls.name()
             ));
       end
     end
@@ -555,7 +569,7 @@ module tb_dir_pipe;
     victim_issue.line = op.victim_line;
     victim_issue.lock_owned = 1'b1;
     victim_enc = enc_double(victim_issue, 1'b1, op.victim_shr, 1'b0, op.slot);
-    if (dir_trk_bi_valid_d5 !== (op.valid && op.claim)) mismatch("back-invalidation valid");
+    if (dir_trk_bi_valid_d6 !== (op.valid && op.claim)) mismatch("back-invalidation valid");
     if (op.valid && op.claim) begin
       if (victim_enc.need_slot != op.victim_slot) mismatch("model victim slot prediction");
       expected = '0;
@@ -576,23 +590,291 @@ module tb_dir_pipe;
       expected.inv_valid = victim_enc.inv_valid;
       expected.inv_core = victim_enc.inv_core;
       n_bcast_victims[victim_enc.bcast]++;
-      if (dir_trk_bi_d5 !== expected) begin
-        mismatch($sformatf("victim disposition %p expected %p", dir_trk_bi_d5, expected));
+      if (dir_trk_bi_d6 !== expected) begin
+        mismatch($sformatf("victim disposition %p expected %p", dir_trk_bi_d6, expected));
       end
       expected_snp = victim_enc.snp;
       if (op.victim_slot) expected_snp.slot = op.slot;
-      if (dir_bi_valid_d5 !== victim_enc.snp_valid) mismatch("victim snoop valid");
-      if (dir_bi_valid_d5 && dir_bi_snp_d5 !== expected_snp) mismatch("victim snoop dispatch");
-    end else if (dir_bi_valid_d5 !== 1'b0) begin
+      if (dir_bi_valid_d6 !== victim_enc.snp_valid) mismatch("victim snoop valid");
+      if (dir_bi_valid_d6 && dir_bi_snp_d6 !== expected_snp) mismatch("victim snoop dispatch");
+    end else if (dir_bi_valid_d6 !== 1'b0) begin
       mismatch("victim snoop without a claim");
     end
+  endtask
 
-    // row write, checked against the whole set re-encoded from the model
+  // d4: lookup outcome from the model directory, with the victim start and the
+  // retired ways of this cycle
+  task automatic evaluate_d4();
+    model_op_t op;
+    logic [SetW-1:0] set;
+    int holders[DirWays];
+    dir_shr_t hit_shr;
+    logic [DirWays-1:0] markers;
+    logic [DirWays-1:0] cand;
+    logic [DirWays-1:0] free;
+    logic [DirWays-1:0] held;
+    op = stage[4];
+    if (!op.valid || op.hazard) return;
+    set = op_set(op);
+    op.walk_bi = !op.pass && (op.issue.op == OP_SWEEP || op.issue.op == OP_SCAN);
+    op.snap_corrected = 1'b0;
+    op.clear = '0;
+    op.victim_slot = 1'b0;
+
+    // the row read must be the model directory, after correction
+    op.hit_way = -1;
+    op.bad_ways = '0;
+    markers = '0;
+    op.markers_read = '0;
+    op.corr = 0;
+    op.uncorr = 0;
+    op.log_way = -1;
+    for (int w = 0; w < int'(DirWays); w++) begin
+      logic [RefMaxCodeW-1:0] word;
+      logic [RefMaxCodeW-1:0] fixed;
+      dir_code_t code;
+      int status;
+      code = op.snap[w];
+      word = RefMaxCodeW'({code.tag_word.check, code.tag_word.data});
+      status = ref_decode(tag_ref, word, fixed);
+      op.bad_ways[w] = (status == 2);
+      if (bad_tag[set][w]) begin
+        if (status != 2) mismatch($sformatf("uncorrectable tag lost, set %0h way %0d", set, w));
+      end else if (status == 2 || fixed[TagDataW-1:0] !== golden[set][w].tag) begin
+        mismatch($sformatf("stale or bad tag read, set %0h way %0d", set, w));
+      end
+      if (status == 1) op.snap_corrected = 1'b1;
+      if (status == 1) op.corr++;
+      if (status == 2) op.uncorr++;
+      if (status == 2 && op.log_way < 0) op.log_way = w;
+      word   = RefMaxCodeW'({code.shr_word.check, code.shr_word.data});
+      status = ref_decode(shr_ref, word, fixed);
+      if (status == 2 || fixed[ShrDataW-1:0] !== golden[set][w].shr) begin
+        mismatch($sformatf("stale or bad sharer read, set %0h way %0d", set, w));
+      end
+      if (status == 1) op.snap_corrected = 1'b1;
+      if (status == 1) op.corr++;
+      op.markers_read[w] = !bad_tag[set][w] && entry_is_marker(golden[set][w]);
+      markers[w] = (op.bad_ways[w] && !op.held[w]) || op.markers_read[w];
+      op.valid_ways[w] = (golden[set][w].tag.valid && !op.bad_ways[w]) ||
+          (op.bad_ways[w] && op.held[w]);
+      holders[w] = op.bad_ways[w] ? 64 : ref_holders(golden[set][w].shr);
+      if (!op.bad_ways[w] && golden[set][w].tag.valid && golden[set][w].tag.tag == la_tag(
+              op.issue.line
+          )) begin
+        op.hit_way = w;
+      end
+      if (op.bad_ways[w] && op.held[w] && op.held_tags[w] == la_tag(op.issue.line)) begin
+        op.hit_way = w;
+        n_rebuilt_hits++;
+      end
+    end
+
+    // victim weight of every readable way
+    for (int w = 0; w < int'(DirWays); w++) begin
+      if (golden[set][w].tag.valid && !op.bad_ways[w] && !bad_tag[set][w] &&
+          int'(u_dut.holders_d4[w]) != holders[w]) begin
+        mismatch($sformatf(
+                 "victim weight of way %0d is %0d, expected %0d", w, u_dut.holders_d4[w], holders[w]
+                 ));
+      end
+    end
+    hit_shr = (op.hit_way >= 0) ? golden[set][op.hit_way].shr : '0;
+    if (op.hit_way >= 0 && op.bad_ways[op.hit_way]) begin
+      hit_shr = '0;
+      hit_shr.mode = MODE_UNKNOWN;
+    end
+    op.hit = (op.hit_way >= 0);
+    op.marked = (markers != '0);
+
+    // the snoop slot of the encoding is replaced by the line offered in d5
+    if (op.walk_bi) begin
+      // a queued back-invalidation acts only on a hit that still matches
+      dir_issue_t bi_issue;
+      bi_issue = op.issue;
+      bi_issue.op = OP_BACK_INV;
+      op.still = op.hit && walk_matches(op.issue, set, op.bad_ways) [op.hit_way];
+      op.enc = enc_double(bi_issue, op.still, op.still ? hit_shr : '0, op.marked, '0);
+      op.enc.entry_write = op.still;
+      if (!op.hit && op.marked) op.enc.alloc = op.enc.entry_write && op.enc.entry_keep;
+    end else if (!op.hit && op.marked) begin
+      // a miss in a marked set is served as an unknown entry, and allocates
+      // where the encoding keeps an entry
+      hit_shr = '0;
+      hit_shr.mode = MODE_UNKNOWN;
+      op.enc = enc_double(op.issue, 1'b1, hit_shr, 1'b1, '0);
+      op.enc.alloc = op.enc.entry_write && op.enc.entry_keep;
+    end else begin
+      op.enc = enc_double(op.issue, op.hit, hit_shr, op.marked, '0);
+    end
+    op.victim = ref_victim(op.valid_ways, op.locked, ctrl_dir_retired_ways | markers, holders,
+                           victim_start);
+    op.weighed = 1'b0;
+    for (int w = 0; w < int'(DirWays); w++) begin
+      if (op.valid_ways[w] && !markers[w] && !op.locked[w] && !ctrl_dir_retired_ways[w] &&
+          golden[set][w].shr.mode != MODE_POINTER)
+        op.weighed = 1'b1;
+    end
+
+    if (op.pass) begin
+      cand = walk_matches(op.issue, set, op.bad_ways) & ~op.walk_ways;
+      free = cand & ~op.locked;
+      held = cand & op.locked;
+      op.pick = -1;
+      for (int w = int'(DirWays) - 1; w >= 0; w--) if (held[w]) op.pick = w;
+      for (int w = int'(DirWays) - 1; w >= 0; w--) if (free[w]) op.pick = w;
+      op.left = '0;
+      for (int w = 0; w < int'(DirWays); w++) op.left += (WayW + 1)'(cand[w]);
+      op.pick_slot = (op.pick >= 0) && !op.locked[op.pick] &&
+          (golden[set][op.pick].shr.state != DST_S ||
+           golden[set][op.pick].shr.mode == MODE_UNKNOWN);
+      if (op.issue.op == OP_MARK_CLEAR) op.clear = op.markers_read;
+      if (op.pick >= 0) begin
+        op.victim_way  = WayW'(op.pick);
+        op.victim_line = la_from(golden[set][op.pick].tag.tag, set);
+        op.victim_shr  = golden[set][op.pick].shr;
+      end
+    end else begin
+      op.needs_bi = op.enc.alloc && op.victim >= 0 && op.valid_ways[op.victim];
+      op.victim_slot = op.needs_bi && (golden[set][op.victim].shr.state != DST_S ||
+                                       golden[set][op.victim].shr.mode == MODE_UNKNOWN ||
+                                       op.bad_ways[op.victim]);
+      if (op.needs_bi) begin
+        op.victim_way  = WayW'(op.victim);
+        op.victim_line = la_from(golden[set][op.victim].tag.tag, set);
+        op.victim_shr  = golden[set][op.victim].shr;
+      end
+    end
+    stage[4] = op;
+  endtask
+
+  // d5: lock result, resources and disposition, then the row write and the
+  // outputs of this stage
+  task automatic evaluate_d5(output dir_row_t post_row, output logic post_valid);
+    model_op_t op;
+    logic [SetW-1:0] set;
+    logic slot_free;
+    logic resource_replay;
+    logic take_d6;
+    op = stage[5];
+    post_valid = 1'b0;
+    post_row = '0;
+    take_d6 = stage[6].valid && stage[6].take;
+    set = op_set(op);
+    if (dir_trk_hazard_d5 !== (op.valid && op.hazard)) mismatch("hazard");
+    if (op.valid) begin
+      op.active = 1'b0;
+      op.write = 1'b0;
+      op.way_write = 1'b0;
+      op.claim = 1'b0;
+      op.queue = 1'b0;
+      op.take = 1'b0;
+      op.slot = mem_dir_wdb_slot;
+      op.bi_htag = trk_dir_bi_htag;
+      if (op.hazard) begin
+        op.disp = DISP_REPLAY;
+        if (op.pass) n_pass_replays++;
+      end else if (op.pass) begin
+        // A pass writes its row when it claims a way, clears a marker or found an
+        // error, whether or not it starts a back-invalidation.
+        slot_free = mem_dir_wdb_avail[CLS_EVICT] && !take_d6;
+        if (op.issue.op == OP_MARK_CLEAR) n_clear_passes++;
+        else n_passes[op.issue.op==OP_SCAN]++;
+        if (op.pick < 0) begin
+          if (op.issue.op != OP_MARK_CLEAR) n_pass_skipped++;
+        end else if (!trk_dir_bi_avail || !trk_dir_walk_room || (op.pick_slot && !slot_free)) begin
+          n_pass_no_room++;
+        end else begin
+          op.left--;
+          if (op.locked[op.pick]) begin
+            op.queue = 1'b1;
+            n_pass_queues[op.issue.op==OP_SCAN]++;
+          end else begin
+            op.claim = 1'b1;
+            op.way_write = 1'b1;
+            op.take = op.pick_slot;
+            op.victim_slot = op.pick_slot;
+            op.entry = '0;
+            n_pass_claims[op.issue.op==OP_SCAN]++;
+          end
+          op.way = WayW'(op.pick);
+        end
+        op.write = op.claim || op.corr > 0 || op.uncorr > 0 || op.clear != '0;
+        if (op.left != 0) n_pass_left++;
+      end else begin
+        if (op.walk_bi && !trk_dir_lock_held_d5) begin
+          if (op.still) n_walk_bi_match++;
+          else n_walk_bi_stale++;
+        end
+        slot_free = mem_dir_wdb_avail[op.victim_slot?CLS_EVICT : op.issue.cls] && !take_d6;
+        if ((op.enc.need_slot || op.victim_slot) && !slot_free && mem_dir_wdb_avail != '0 &&
+            !take_d6 && !trk_dir_lock_held_d5)
+          n_class_replay++;
+        resource_replay = 1'b0;
+        if (op.enc.alloc && op.victim < 0) begin
+          resource_replay = 1'b1;
+          if (!trk_dir_lock_held_d5) n_no_victim++;
+        end else if (op.needs_bi && !trk_dir_bi_avail) begin
+          resource_replay = 1'b1;
+          if (!trk_dir_lock_held_d5) n_no_bi++;
+        end else if ((op.enc.need_slot && op.victim_slot) ||
+                     ((op.enc.need_slot || op.victim_slot) && !slot_free)) begin
+          resource_replay = 1'b1;
+          if (!trk_dir_lock_held_d5) n_slot_replay++;
+        end
+        if (trk_dir_lock_held_d5) begin
+          op.disp = DISP_CHAINED;
+          n_chained++;
+        end else if (resource_replay) begin
+          op.disp = DISP_REPLAY;
+        end else begin
+          op.disp   = DISP_ACTIVE;
+          op.active = 1'b1;
+          n_active++;
+          op.way_write = op.enc.alloc || op.enc.entry_write;
+          op.write = op.way_write || op.corr > 0 || op.uncorr > 0;
+          op.way = op.enc.alloc ? WayW'(op.victim) : WayW'((op.hit_way >= 0) ? op.hit_way : 0);
+          op.entry = '0;
+          if (!op.walk_bi && (op.enc.alloc || op.enc.entry_keep)) begin
+            op.entry.tag.valid = 1'b1;
+            op.entry.tag.tag = la_tag(op.issue.line);
+            op.entry.shr = op.enc.shr_next;
+          end
+          op.take = op.enc.need_slot || op.victim_slot;
+          if (op.needs_bi) begin
+            op.claim = 1'b1;
+            n_claims++;
+            if (op.victim_slot) n_claim_slot++;
+            if (op.weighed) n_weighed++;
+          end
+          if (op.enc.alloc) victim_start = (op.victim + 1) % DirWays;
+        end
+      end
+    end
+
+    // claims, the way record and the pass result of this stage
+    if (dir_trk_bi_claim_d5 !== (op.valid && op.claim)) mismatch("back-invalidation claim");
+    if (dir_trk_bi_queue_d5 !== (op.valid && op.queue)) mismatch("back-invalidation queue");
+    if (op.valid && (op.claim || op.queue)) begin
+      if (dir_trk_bi_line_d5 !== op.victim_line) mismatch("victim line");
+      if (op.pass && dir_trk_bi_way_d5 !== op.victim_way) mismatch("pass way");
+    end
     if (dir_trk_way_line_d5 !== (op.valid && !op.pass && !op.hazard &&
                                  (op.hit || (op.active && op.enc.alloc))))
       mismatch("way holds line flag");
+    if (op.valid && op.active && (dir_trk_way_d5 !== op.way || dir_trk_way_set_d5 !== set))
+      mismatch("recorded way");
+    if (dir_bi_walk_valid_d5 !== (op.valid && op.pass)) mismatch("pass result valid");
+    if (op.valid && op.pass) begin
+      if (dir_bi_walk_replay_d5 !== op.hazard) mismatch("pass replay");
+      if (dir_bi_walk_set_d5 !== set) mismatch("pass set");
+      if (!op.hazard && dir_bi_walk_left_d5 !== op.left) begin
+        mismatch($sformatf("pass left %0d expected %0d", dir_bi_walk_left_d5, op.left));
+      end
+    end
 
     // error report of the previous row write
+    post_valid = op.valid && op.write;
     if (dir_ctrl_ecc_valid !== report_due) mismatch("error report valid");
     if (report_due && ({dir_ctrl_ecc.corr, dir_ctrl_ecc.uncorr, dir_ctrl_ecc.log_valid,
                         dir_ctrl_ecc.set} !== {report_expected.corr, report_expected.uncorr,
@@ -603,7 +885,7 @@ module tb_dir_pipe;
     report_due = post_valid && (op.corr + op.uncorr > 0);
     if (report_due && trace) begin
       $display("%0t report expected: set %h op %s corr %0d uncorr %0d dut corr flags %b", $time,
-               op_set(op), op.issue.op.name(), op.corr, op.uncorr, u_dut.u_ecc_log.corr_flags_d5);
+               set, op.issue.op.name(), op.corr, op.uncorr, u_dut.u_ecc_log.corr_flags_d5);
     end
     if (report_due) begin
       n_reports++;
@@ -611,7 +893,7 @@ module tb_dir_pipe;
       report_expected.corr = EccPassW'(op.corr);
       report_expected.uncorr = EccPassW'(op.uncorr);
       report_expected.log_valid = (op.uncorr > 0);
-      report_expected.set = op_set(op);
+      report_expected.set = set;
       if (op.uncorr > 0) begin
         dir_code_t code;
         logic [RefMaxCodeW-1:0] word;
@@ -624,27 +906,28 @@ module tb_dir_pipe;
       end
     end
 
+    // row write, checked against the whole set re-encoded from the model
     if (u_dut.post_valid_d5 !== post_valid) mismatch("row write valid");
     if (post_valid) begin
       // uncorrectable tag words are rebuilt from a held line or become markers
       for (int w = 0; w < int'(DirWays); w++) begin
         if (op.bad_ways[w]) begin
-          golden[op_set(op)][w] = '0;
-          golden[op_set(op)][w].shr.mode = MODE_UNKNOWN;
+          golden[set][w] = '0;
+          golden[set][w].shr.mode = MODE_UNKNOWN;
           if (op.held[w]) begin
-            golden[op_set(op)][w].tag.valid = 1'b1;
-            golden[op_set(op)][w].tag.tag   = op.held_tags[w];
+            golden[set][w].tag.valid = 1'b1;
+            golden[set][w].tag.tag   = op.held_tags[w];
             n_rebuilt++;
           end
-          bad_tag[op_set(op)][w] = 1'b0;
+          bad_tag[set][w] = 1'b0;
         end
       end
       // a marker clear zeroes the markers it read, not those it made
       for (int w = 0; w < int'(DirWays); w++) begin
-        if (op.clear[w]) golden[op_set(op)][w] = '0;
+        if (op.clear[w]) golden[set][w] = '0;
       end
-      if (op.way_write) golden[op_set(op)][op.way] = op.entry;
-      post_row = encode_row(op_set(op));
+      if (op.way_write) golden[set][op.way] = op.entry;
+      post_row = encode_row(set);
       if (u_dut.post_data_d5 !== post_row) begin
         for (int w = 0; w < int'(DirWays); w++) begin
           if (u_dut.post_data_d5[w] !== post_row[w]) begin
@@ -652,7 +935,7 @@ module tb_dir_pipe;
                      post_row[w], op.way);
           end
         end
-        mismatch($sformatf("row written to set %0h", op_set(op)));
+        mismatch($sformatf("row written to set %0h", set));
       end
       n_writes++;
       if (op.snap_corrected) n_corrected_writes++;
@@ -670,261 +953,19 @@ module tb_dir_pipe;
         else if (op.entry.shr.mode == MODE_UNKNOWN) n_unknown_written++;
       end
     end
+    stage[5] = op;
   endtask
 
-  // d4: lookup outcome from the model directory
-  task automatic evaluate_d4();
-    model_op_t op;
-    logic [SetW-1:0] set;
-    logic [DirWays-1:0] valid_ways;
-    int holders[DirWays];
-    int hit_way;
-    dir_shr_t hit_shr;
-    int victim;
-    logic needs_bi;
-    logic slot_free;
-    logic resource_replay;
-    logic [DirWays-1:0] bad_ways;
-    logic [DirWays-1:0] markers;
-    logic [DirWays-1:0] markers_read;
-    logic weighed;
-    logic walk_bi;
-    logic [DirWays-1:0] cand;
-    logic [DirWays-1:0] free;
-    logic [DirWays-1:0] held;
-    int pick;
-    logic pick_slot;
-    op = stage[4];
-    if (dir_trk_hazard_d4 !== (op.valid && op.hazard)) mismatch("hazard");
-    if (!op.valid) begin
-      if (dir_trk_bi_claim_d4 !== 1'b0) mismatch("claim without an operation");
-      if (dir_trk_bi_queue_d4 !== 1'b0) mismatch("queue without an operation");
-      return;
-    end
-    set = op_set(op);
-    op.active = 1'b0;
-    op.write = 1'b0;
-    op.way_write = 1'b0;
-    op.claim = 1'b0;
-    op.queue = 1'b0;
-    op.take = 1'b0;
-    op.victim_slot = 1'b0;
-    op.snap_corrected = 1'b0;
-    op.clear = '0;
-    walk_bi = !op.pass && (op.issue.op == OP_SWEEP || op.issue.op == OP_SCAN);
-    if (op.hazard) begin
-      op.disp = DISP_REPLAY;
-      if (op.pass) n_pass_replays++;
-    end else begin
-      // the row read must be the model directory, after correction
-      hit_way = -1;
-      bad_ways = '0;
-      markers = '0;
-      markers_read = '0;
-      op.corr = 0;
-      op.uncorr = 0;
-      op.log_way = -1;
-      for (int w = 0; w < int'(DirWays); w++) begin
-        logic [RefMaxCodeW-1:0] word;
-        logic [RefMaxCodeW-1:0] fixed;
-        dir_code_t code;
-        int status;
-        code = op.snap[w];
-        word = RefMaxCodeW'({code.tag_word.check, code.tag_word.data});
-        status = ref_decode(tag_ref, word, fixed);
-        bad_ways[w] = (status == 2);
-        if (bad_tag[set][w]) begin
-          if (status != 2) mismatch($sformatf("uncorrectable tag lost, set %0h way %0d", set, w));
-        end else if (status == 2 || fixed[TagDataW-1:0] !== golden[set][w].tag) begin
-          mismatch($sformatf("stale or bad tag read, set %0h way %0d", set, w));
-        end
-        if (status == 1) op.snap_corrected = 1'b1;
-        if (status == 1) op.corr++;
-        if (status == 2) op.uncorr++;
-        if (status == 2 && op.log_way < 0) op.log_way = w;
-        word   = RefMaxCodeW'({code.shr_word.check, code.shr_word.data});
-        status = ref_decode(shr_ref, word, fixed);
-        if (status == 2 || fixed[ShrDataW-1:0] !== golden[set][w].shr) begin
-          mismatch($sformatf("stale or bad sharer read, set %0h way %0d", set, w));
-        end
-        if (status == 1) op.snap_corrected = 1'b1;
-        if (status == 1) op.corr++;
-        markers_read[w] = !bad_tag[set][w] && entry_is_marker(golden[set][w]);
-        markers[w] = (bad_ways[w] && !op.held[w]) || markers_read[w];
-        valid_ways[w] = (golden[set][w].tag.valid && !bad_ways[w]) || (bad_ways[w] && op.held[w]);
-        holders[w] = bad_ways[w] ? 64 : ref_holders(golden[set][w].shr);
-        if (!bad_ways[w] && golden[set][w].tag.valid && golden[set][w].tag.tag == la_tag(
-                op.issue.line
-            )) begin
-          hit_way = w;
-        end
-        if (bad_ways[w] && op.held[w] && op.held_tags[w] == la_tag(op.issue.line)) begin
-          hit_way = w;
-          n_rebuilt_hits++;
-        end
-      end
-      // victim weight of every readable way
-      for (int w = 0; w < int'(DirWays); w++) begin
-        if (golden[set][w].tag.valid && !bad_ways[w] && !bad_tag[set][w] &&
-            int'(u_dut.holders_d4[w]) != holders[w]) begin
-          mismatch(
-              $sformatf(
-              "victim weight of way %0d is %0d, expected %0d", w, u_dut.holders_d4[w], holders[w]));
-        end
-      end
-      hit_shr = (hit_way >= 0) ? golden[set][hit_way].shr : '0;
-      if (hit_way >= 0 && bad_ways[hit_way]) begin
-        hit_shr = '0;
-        hit_shr.mode = MODE_UNKNOWN;
-      end
-      op.hit = (hit_way >= 0);
-      op.marked = (markers != '0);
-      op.bad_ways = bad_ways;
-      op.slot = mem_dir_wdb_slot;
-      if (walk_bi) begin
-        // a queued back-invalidation acts only on a hit that still matches
-        dir_issue_t bi_issue;
-        logic still;
-        bi_issue = op.issue;
-        bi_issue.op = OP_BACK_INV;
-        still = op.hit && walk_matches(op.issue, set, bad_ways) [hit_way];
-        op.enc = enc_double(bi_issue, still, still ? hit_shr : '0, op.marked, mem_dir_wdb_slot);
-        op.enc.entry_write = still;
-        if (!op.hit && op.marked) op.enc.alloc = op.enc.entry_write && op.enc.entry_keep;
-        if (!trk_dir_lock_held_d4) begin
-          if (still) n_walk_bi_match++;
-          else n_walk_bi_stale++;
-        end
-      end else if (!op.hit && op.marked) begin
-        // a miss in a marked set is served as an unknown entry, and allocates
-        // where the encoding keeps an entry
-        hit_shr = '0;
-        hit_shr.mode = MODE_UNKNOWN;
-        op.enc = enc_double(op.issue, 1'b1, hit_shr, 1'b1, mem_dir_wdb_slot);
-        op.enc.alloc = op.enc.entry_write && op.enc.entry_keep;
-      end else begin
-        op.enc = enc_double(op.issue, op.hit, hit_shr, op.marked, mem_dir_wdb_slot);
-      end
-      victim =
-          ref_victim(valid_ways, op.locked, ctrl_dir_retired_ways | markers, holders, victim_start);
-      weighed = 1'b0;
-      for (int w = 0; w < int'(DirWays); w++) begin
-        if (valid_ways[w] && !markers[w] && !op.locked[w] && !ctrl_dir_retired_ways[w] &&
-            golden[set][w].shr.mode != MODE_POINTER)
-          weighed = 1'b1;
-      end
-
-      // A pass writes its row when it claims a way, clears a marker or found an
-      // error, whether or not it starts a back-invalidation.
-      if (op.pass) begin
-        cand = walk_matches(op.issue, set, bad_ways) & ~op.walk_ways;
-        free = cand & ~op.locked;
-        held = cand & op.locked;
-        pick = -1;
-        for (int w = int'(DirWays) - 1; w >= 0; w--) if (held[w]) pick = w;
-        for (int w = int'(DirWays) - 1; w >= 0; w--) if (free[w]) pick = w;
-        op.left = '0;
-        for (int w = 0; w < int'(DirWays); w++) op.left += (WayW + 1)'(cand[w]);
-        pick_slot = (pick >= 0) && !op.locked[pick] &&
-            (golden[set][pick].shr.state != DST_S || golden[set][pick].shr.mode == MODE_UNKNOWN);
-        slot_free = mem_dir_wdb_avail[CLS_EVICT] && !(stage[5].valid && stage[5].take);
-        if (op.issue.op == OP_MARK_CLEAR) begin
-          op.clear = markers_read;
-          n_clear_passes++;
-        end else begin
-          n_passes[op.issue.op==OP_SCAN]++;
-        end
-        if (pick < 0) begin
-          if (op.issue.op != OP_MARK_CLEAR) n_pass_skipped++;
-        end else if (!trk_dir_bi_avail || !trk_dir_walk_room || (pick_slot && !slot_free)) begin
-          n_pass_no_room++;
-        end else begin
-          op.left--;
-          if (op.locked[pick]) begin
-            op.queue = 1'b1;
-            n_pass_queues[op.issue.op==OP_SCAN]++;
-          end else begin
-            op.claim = 1'b1;
-            op.way_write = 1'b1;
-            op.take = pick_slot;
-            op.victim_slot = pick_slot;
-            op.entry = '0;
-            op.victim_shr = golden[set][pick].shr;
-            op.bi_htag = trk_dir_bi_htag;
-            n_pass_claims[op.issue.op==OP_SCAN]++;
-          end
-          op.way = WayW'(pick);
-          op.victim_way = WayW'(pick);
-          op.victim_line = la_from(golden[set][pick].tag.tag, set);
-        end
-        op.write = op.claim || op.corr > 0 || op.uncorr > 0 || op.clear != '0;
-        if (op.left != 0) n_pass_left++;
-        if (dir_trk_bi_claim_d4 !== op.claim) mismatch("pass claim");
-        if (dir_trk_bi_queue_d4 !== op.queue) mismatch("pass queue");
-        if ((op.claim || op.queue) && dir_trk_bi_line_d4 !== op.victim_line) mismatch("pass line");
-        if ((op.claim || op.queue) && dir_trk_bi_way_d4 !== op.victim_way) mismatch("pass way");
-        stage[4] = op;
-        return;
-      end
-
-      needs_bi = op.enc.alloc && victim >= 0 && valid_ways[victim];
-      op.victim_slot = needs_bi && (golden[set][victim].shr.state != DST_S ||
-                                    golden[set][victim].shr.mode == MODE_UNKNOWN ||
-                                    bad_ways[victim]);
-      slot_free = mem_dir_wdb_avail[op.victim_slot ? CLS_EVICT : op.issue.cls] &&
-          !(stage[5].valid && stage[5].take);
-      if ((op.enc.need_slot || op.victim_slot) && !slot_free && mem_dir_wdb_avail != '0 &&
-          !(stage[5].valid && stage[5].take) && !trk_dir_lock_held_d4)
-        n_class_replay++;
-      resource_replay = 1'b0;
-      if (op.enc.alloc && victim < 0) begin
-        resource_replay = 1'b1;
-        if (!trk_dir_lock_held_d4) n_no_victim++;
-      end else if (needs_bi && !trk_dir_bi_avail) begin
-        resource_replay = 1'b1;
-        if (!trk_dir_lock_held_d4) n_no_bi++;
-      end else if ((op.enc.need_slot && op.victim_slot) ||
-                   ((op.enc.need_slot || op.victim_slot) && !slot_free)) begin
-        resource_replay = 1'b1;
-        if (!trk_dir_lock_held_d4) n_slot_replay++;
-      end
-      if (trk_dir_lock_held_d4) begin
-        op.disp = DISP_CHAINED;
-        n_chained++;
-      end else if (resource_replay) begin
-        op.disp = DISP_REPLAY;
-      end else begin
-        op.disp   = DISP_ACTIVE;
-        op.active = 1'b1;
-        n_active++;
-        op.way_write = op.enc.alloc || op.enc.entry_write;
-        op.write = op.way_write || op.corr > 0 || op.uncorr > 0;
-        op.way = op.enc.alloc ? WayW'(victim) : WayW'((hit_way >= 0) ? hit_way : 0);
-        op.entry = '0;
-        if (!walk_bi && (op.enc.alloc || op.enc.entry_keep)) begin
-          op.entry.tag.valid = 1'b1;
-          op.entry.tag.tag = la_tag(op.issue.line);
-          op.entry.shr = op.enc.shr_next;
-        end
-        op.take = op.enc.need_slot || op.victim_slot;
-        if (needs_bi) begin
-          op.claim = 1'b1;
-          op.victim_way = WayW'(victim);
-          op.victim_line = la_from(golden[set][victim].tag.tag, set);
-          op.victim_shr = golden[set][victim].shr;
-          op.bi_htag = trk_dir_bi_htag;
-          n_claims++;
-          if (op.victim_slot) n_claim_slot++;
-          if (weighed) n_weighed++;
-        end
-        if (op.enc.alloc) victim_start = (victim + 1) % DirWays;
-      end
-    end
-    if (dir_trk_bi_claim_d4 !== op.claim) mismatch("back-invalidation claim");
-    if (dir_trk_bi_queue_d4 !== 1'b0) mismatch("queue from an operation");
-    if (op.claim && dir_trk_bi_line_d4 !== op.victim_line) mismatch("victim line");
-    stage[4] = op;
-  endtask
+  // A d5 pass that may write its row takes the bank port from a lookup while the
+  // posted slot is full, whatever its lock result.
+  function automatic logic may_write(input model_op_t op);
+    logic errors;
+    errors = (op.corr + op.uncorr > 0) || (op.clear != '0);
+    if (!op.valid || op.hazard) return 1'b0;
+    if (op.pass) return (op.pick >= 0) || errors;
+    if (op.walk_bi) return op.still || errors;
+    return op.enc.alloc || op.enc.entry_write || errors;
+  endfunction
 
   // d1 hazard and bank ports, then the posted write of d5
   task automatic step_d1_and_banks(input dir_row_t post_row, input logic post_valid);
@@ -953,7 +994,7 @@ module tb_dir_pipe;
         op.hazard = 1'b1;
         n_slot_hazard++;
       end
-      if (!op.hazard && slot_valid[bank] && post_valid && post_bank == bank) begin
+      if (!op.hazard && slot_valid[bank] && may_write(stage[5]) && post_bank == bank) begin
         op.hazard = 1'b1;
         n_port_conflict++;
       end
@@ -979,6 +1020,7 @@ module tb_dir_pipe;
         slot_data[b]  = post_row;
       end
     end
+    stage[6] = stage[5];
     stage[5] = stage[4];
     stage[4] = stage[3];
     stage[3] = stage[2];
@@ -1021,7 +1063,7 @@ module tb_dir_pipe;
     n_pass_claims = '{0, 0};
     n_pass_queues = '{0, 0};
     inject_two = 1'b0;
-    for (int s = 2; s <= 5; s++) stage[s] = empty_op();
+    for (int s = 2; s <= 6; s++) stage[s] = empty_op();
     victim_start = 0;
     report_due = 1'b0;
     report_expected = '0;
@@ -1047,7 +1089,7 @@ module tb_dir_pipe;
     trk_dir_walk_ways_d2 = '0;
     trk_dir_walk_room = 1'b0;
     trk_dir_locked_ways_d2 = '0;
-    trk_dir_lock_held_d4 = 1'b0;
+    trk_dir_lock_held_d5 = 1'b0;
     trk_dir_bi_avail = 1'b0;
     trk_dir_bi_htag = '0;
     mem_dir_wdb_avail = '0;
@@ -1121,7 +1163,7 @@ module tb_dir_pipe;
       stage[2].held = trk_dir_held_ways_d2;
       stage[2].held_tags = trk_dir_held_tags_d2;
       stage[2].locked = trk_dir_locked_ways_d2;
-      trk_dir_lock_held_d4 = ($urandom_range(9) == 0);
+      trk_dir_lock_held_d5 = ($urandom_range(9) == 0);
       trk_dir_bi_avail = ($urandom_range(99) < 85);
       trk_dir_bi_htag = HtagW'($urandom());
       // write buffer: slots free slowly, the offer moves only now and then
@@ -1139,22 +1181,24 @@ module tb_dir_pipe;
         end
       end
       // Now and then one class is refused a line that the others may take. Only
-      // +refuse_on_take does so in a cycle in which D5 takes, because the bound
+      // +refuse_on_take does so in a cycle in which D6 takes, because the bound
       // checker a_take_has_slot reads the offer of that cycle, not the one taken.
       mem_dir_wdb_avail = {NumClasses{wdb_free[mem_dir_wdb_slot]}};
-      if ((refuse_on_take || !(stage[5].valid && stage[5].take)) && $urandom_range(7) == 0) begin
+      if ((refuse_on_take || !(stage[6].valid && stage[6].take)) && $urandom_range(7) == 0) begin
         mem_dir_wdb_avail[$urandom_range(NumClasses-1)] = 1'b0;
       end
       #1;
-      check_d5(post_row, post_valid);
-      // a take in d5 claims the slot offered in the previous cycle
-      if (dir_mem_wdb_take_d5) begin
-        if (!previous_avail[dir_mem_wdb_take_cls_d5]) begin
+      check_d6();
+      // a take in d6 claims the slot offered in the previous cycle
+      if (dir_mem_wdb_take_d6) begin
+        if (!previous_avail[dir_mem_wdb_take_cls_d6]) begin
           mismatch("slot taken while none was offered to its class");
         end
         wdb_free[previous_slot] = 1'b0;
       end
+      // d4 reads the victim start before the d5 allocation advances it
       evaluate_d4();
+      evaluate_d5(post_row, post_valid);
       step_d1_and_banks(post_row, post_valid);
     end
 

@@ -27,7 +27,8 @@ module tb_dir_victim;
       .way_locked  (way_locked),
       .way_retired (way_retired),
       .way_holders (way_holders),
-      .advance     (advance),
+      .advance     (advance && found),
+      .advance_way (way),
       .found       (found),
       .way         (way),
       .victim_valid(victim_valid)
