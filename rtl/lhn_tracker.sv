@@ -58,19 +58,21 @@ module lhn_tracker
     output logic          [DirWays-1:0]           trk_dir_locked_ways_d2,
     output logic          [DirWays-1:0]           trk_dir_held_ways_d2,
     output logic          [DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2,
-    output logic                                  trk_dir_lock_held_d4,
+    output logic                                  trk_dir_lock_held_d5,
     output logic                                  trk_dir_bi_avail,
     output logic          [  HtagW-1:0]           trk_dir_bi_htag,
-    input  logic                                  dir_trk_hazard_d4,
-    input  logic                                  dir_trk_bi_claim_d4,
-    input  logic                                  dir_trk_bi_queue_d4,
-    input  logic          [    LaW-1:0]           dir_trk_bi_line_d4,
-    input  logic          [   WayW-1:0]           dir_trk_bi_way_d4,
-    input  logic                                  dir_trk_disp_valid_d5,
-    input  dir_trk_disp_t                         dir_trk_disp_d5,
+    input  logic                                  dir_trk_hazard_d5,
+    input  logic                                  dir_trk_bi_claim_d5,
+    input  logic                                  dir_trk_bi_queue_d5,
+    input  logic          [    LaW-1:0]           dir_trk_bi_line_d5,
+    input  logic          [   WayW-1:0]           dir_trk_bi_way_d5,
+    input  logic          [   SetW-1:0]           dir_trk_way_set_d5,
+    input  logic          [   WayW-1:0]           dir_trk_way_d5,
     input  logic                                  dir_trk_way_line_d5,
-    input  logic                                  dir_trk_bi_valid_d5,
-    input  dir_trk_disp_t                         dir_trk_bi_d5,
+    input  logic                                  dir_trk_disp_valid_d6,
+    input  dir_trk_disp_t                         dir_trk_disp_d6,
+    input  logic                                  dir_trk_bi_valid_d6,
+    input  dir_trk_disp_t                         dir_trk_bi_d6,
 
     // walk passes from the back-invalidation engine
     input  logic                     bi_trk_walk_valid,
@@ -198,30 +200,35 @@ module lhn_tracker
   logic       [ NumTrk-1:0]                         reissue_grant;
   dir_issue_t                                       reissue_pick;
 
-  // operation shadow, d2 to d5
+  // operation shadow, d2 to d6
   logic                                             op_valid_d2_q;
   logic                                             op_valid_d3_q;
   logic                                             op_valid_d4_q;
+  logic                                             op_valid_d5_q;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                             op_valid_d5_q;
+  logic                                             op_valid_d6_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [   TrkW-1:0]                         op_trk_d2_q;
   logic       [   TrkW-1:0]                         op_trk_d3_q;
   logic       [   TrkW-1:0]                         op_trk_d4_q;
   logic       [   TrkW-1:0]                         op_trk_d5_q;
+  logic       [   TrkW-1:0]                         op_trk_d6_q;
   logic                                             op_owned_d2_q;
   logic                                             op_owned_d3_q;
   logic                                             op_owned_d4_q;
+  logic                                             op_owned_d5_q;
   logic                                             op_notice_d2_q;
   logic                                             op_notice_d3_q;
   logic                                             op_notice_d4_q;
+  logic                                             op_notice_d5_q;
   logic       [  CoreW-1:0]                         op_core_d2_q;
   logic       [  CoreW-1:0]                         op_core_d3_q;
+  logic       [  CoreW-1:0]                         op_core_d4_q;
   logic                                             op_wb_d2_q;
   logic                                             op_wb_d3_q;
-  logic                                             op_hazard_d5_q;
-  logic                                             op_replay_d5_q;
+  logic                                             op_wb_d4_q;
+  logic                                             op_replay_d6_q;
   logic       [   SetW-1:0]                         op_set_d2_q;
   logic       [   SetW-1:0]                         op_set_d3_q;
   logic       [   SetW-1:0]                         op_set_d4_q;
@@ -260,7 +267,7 @@ module lhn_tracker
   logic       [ NumTrk-1:0]                         state_finished;
   logic       [ NumTrk-1:0]                         state_active;
   logic       [ NumTrk-1:0]                         state_bdone_pend;
-  logic                                             replay_d5;
+  logic                                             replay_d6;
 
   // atomic and i/o flows
   logic       [ NumTrk-1:0]                         home_slot_valid;
@@ -292,27 +299,27 @@ module lhn_tracker
   logic       [ NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] notice_inv_core;
   logic       [ NumTrk-1:0][NumPtrs-1:0]            notice_await;
   logic       [ NumTrk-1:0][   WdbW-1:0]            notice_slot;
-  logic       [ NumTrk-1:0]                         notice_head_d3;
+  logic       [ NumTrk-1:0]                         notice_head_d4;
   logic       [ NumTrk-1:0]                         notice_leave;
-  logic                                             notice_ok_d4;
-  logic                                             notice_resolve_d4;
-  logic                                             notice_judged_d4;
-  logic                                             lock_replay_d4;
-  logic                                             lock_notice_d4;
-  logic                                             lock_resolve_d4;
+  logic                                             notice_ok_d5;
+  logic                                             notice_resolve_d5;
+  logic                                             notice_judged_d5;
+  logic                                             lock_replay_d5;
+  logic                                             lock_notice_d5;
+  logic                                             lock_resolve_d5;
   logic                                             claim_fire;
   logic       [   TrkW-1:0]                         claim_trk;
   logic       [NumPtrs-1:0]                         claim_arrive;
   logic                                             claim_dec;
   logic                                             claim_pull;
-  logic       [   TrkW-1:0]                         res_trk_d4;
-  logic       [NumPtrs-1:0]                         res_arrive_d4;
-  logic                                             res_dec_d4;
-  logic                                             res_pull_d4;
-  logic                                             res_park_d4;
-  ans_e                                             res_answer_d4;
-  logic       [  HtagW-1:0]                         res_htag_d4;
-  logic       [   WdbW-1:0]                         res_slot_d4;
+  logic       [   TrkW-1:0]                         res_trk_d5;
+  logic       [NumPtrs-1:0]                         res_arrive_d5;
+  logic                                             res_dec_d5;
+  logic                                             res_pull_d5;
+  logic                                             res_park_d5;
+  ans_e                                             res_answer_d5;
+  logic       [  HtagW-1:0]                         res_htag_d5;
+  logic       [   WdbW-1:0]                         res_slot_d5;
   logic       [ NumTrk-1:0]                         notice_hold;
 
   function automatic logic [QuotaW-1:0] owed(input logic [QuotaW-1:0] used,
@@ -582,22 +589,27 @@ module lhn_tracker
       op_valid_d3_q <= 1'b0;
       op_valid_d4_q <= 1'b0;
       op_valid_d5_q <= 1'b0;
+      op_valid_d6_q <= 1'b0;
       op_trk_d2_q <= '0;
       op_trk_d3_q <= '0;
       op_trk_d4_q <= '0;
       op_trk_d5_q <= '0;
+      op_trk_d6_q <= '0;
       op_owned_d2_q <= 1'b0;
       op_owned_d3_q <= 1'b0;
       op_owned_d4_q <= 1'b0;
+      op_owned_d5_q <= 1'b0;
       op_notice_d2_q <= 1'b0;
       op_notice_d3_q <= 1'b0;
       op_notice_d4_q <= 1'b0;
+      op_notice_d5_q <= 1'b0;
       op_core_d2_q <= '0;
       op_core_d3_q <= '0;
+      op_core_d4_q <= '0;
       op_wb_d2_q <= 1'b0;
       op_wb_d3_q <= 1'b0;
-      op_hazard_d5_q <= 1'b0;
-      op_replay_d5_q <= 1'b0;
+      op_wb_d4_q <= 1'b0;
+      op_replay_d6_q <= 1'b0;
       op_set_d2_q <= '0;
       op_set_d3_q <= '0;
       op_set_d4_q <= '0;
@@ -609,28 +621,33 @@ module lhn_tracker
       op_valid_d3_q <= op_valid_d2_q;
       op_valid_d4_q <= op_valid_d3_q;
       op_valid_d5_q <= op_valid_d4_q;
+      op_valid_d6_q <= op_valid_d5_q;
       op_trk_d2_q <= trk_dir_issue_d1.trk;
       op_trk_d3_q <= op_trk_d2_q;
       op_trk_d4_q <= op_trk_d3_q;
       op_trk_d5_q <= op_trk_d4_q;
+      op_trk_d6_q <= op_trk_d5_q;
       op_owned_d2_q <= trk_dir_issue_d1.lock_owned;
       op_owned_d3_q <= op_owned_d2_q;
       op_owned_d4_q <= op_owned_d3_q;
+      op_owned_d5_q <= op_owned_d4_q;
       op_notice_d2_q <= op_notice_d1;
       op_notice_d3_q <= op_notice_d2_q;
       op_notice_d4_q <= op_notice_d3_q;
+      op_notice_d5_q <= op_notice_d4_q;
       op_core_d2_q <= trk_dir_issue_d1.req_core;
       op_core_d3_q <= op_core_d2_q;
+      op_core_d4_q <= op_core_d3_q;
       op_wb_d2_q <= (trk_dir_issue_d1.op == OP_WRITEBACK);
       op_wb_d3_q <= op_wb_d2_q;
-      op_hazard_d5_q <= op_valid_d4_q && dir_trk_hazard_d4;
-      op_replay_d5_q <= lock_replay_d4;
+      op_wb_d4_q <= op_wb_d3_q;
+      op_replay_d6_q <= lock_replay_d5;
     end
   end
 
-  // a notice kept off its chain in d4 is reported chained by the pipeline and replays
-  assign replay_d5 = dir_trk_disp_valid_d5 &&
-      ((dir_trk_disp_d5.disp == DISP_REPLAY) || op_replay_d5_q);
+  // a notice kept off its chain in d5 is reported chained by the pipeline and replays
+  assign replay_d6 = dir_trk_disp_valid_d6 &&
+      ((dir_trk_disp_d6.disp == DISP_REPLAY) || op_replay_d6_q);
 
   // tracker pool registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -651,7 +668,7 @@ module lhn_tracker
         if (stage_load && reissue_grant[t]) begin
           trk_reissue_q[t] <= 1'b0;
         end
-        if (replay_d5 && (op_trk_d5_q == TrkW'(t))) begin
+        if (replay_d6 && (op_trk_d6_q == TrkW'(t))) begin
           trk_reissue_q[t] <= 1'b1;
           trk_reissue_owned_q[t] <= lock_head[t];
         end
@@ -689,8 +706,8 @@ module lhn_tracker
           trk_core_q[t] <= '0;
           trk_txn_q[t]  <= '0;
         end
-        if ((dir_trk_bi_claim_d4 || walk_queue) && (spare_trk_q == TrkW'(t))) begin
-          trk_line_q[t] <= dir_trk_bi_line_d4;
+        if ((dir_trk_bi_claim_d5 || walk_queue) && (spare_trk_q == TrkW'(t))) begin
+          trk_line_q[t] <= dir_trk_bi_line_d5;
         end
         if (walk_queue && (spare_trk_q == TrkW'(t))) begin
           trk_op_q[t]   <= walk_queue_op;
@@ -717,7 +734,7 @@ module lhn_tracker
     end else if (spare_fill) begin
       spare_valid_q <= 1'b1;
       spare_trk_q   <= alloc_high_idx;
-    end else if (dir_trk_bi_claim_d4 || walk_queue) begin
+    end else if (dir_trk_bi_claim_d5 || walk_queue) begin
       spare_valid_q <= 1'b0;
     end
   end
@@ -790,25 +807,24 @@ module lhn_tracker
       .trk_dir_locked_ways_d2  (trk_dir_locked_ways_d2),
       .trk_dir_held_ways_d2    (trk_dir_held_ways_d2),
       .trk_dir_held_tags_d2    (trk_dir_held_tags_d2),
-      .pool_lock_op_valid_d4   (op_valid_d4_q),
-      .pool_lock_op_trk_d4     (op_trk_d4_q),
-      .pool_lock_op_owned_d4   (op_owned_d4_q),
-      .pool_lock_op_notice_d4  (op_notice_d4_q),
-      .dir_trk_hazard_d4       (dir_trk_hazard_d4),
-      .trk_dir_lock_held_d4    (trk_dir_lock_held_d4),
-      .dir_trk_bi_claim_d4     (dir_trk_bi_claim_d4),
-      .pool_lock_bi_trk_d4     (spare_trk_q),
-      .lock_notice_head_d3     (notice_head_d3),
+      .pool_lock_op_valid_d5   (op_valid_d5_q),
+      .pool_lock_op_trk_d5     (op_trk_d5_q),
+      .pool_lock_op_owned_d5   (op_owned_d5_q),
+      .pool_lock_op_notice_d5  (op_notice_d5_q),
+      .dir_trk_hazard_d5       (dir_trk_hazard_d5),
+      .trk_dir_lock_held_d5    (trk_dir_lock_held_d5),
+      .dir_trk_bi_claim_d5     (dir_trk_bi_claim_d5),
+      .pool_lock_bi_trk_d5     (spare_trk_q),
+      .lock_notice_head_d4     (notice_head_d4),
       .lock_notice_leave       (notice_leave),
-      .notice_lock_ok_d4       (notice_ok_d4),
-      .notice_lock_resolve_d4  (notice_resolve_d4),
-      .notice_lock_judged_d4   (notice_judged_d4),
-      .lock_pool_replay_d4     (lock_replay_d4),
-      .lock_state_notice_d4    (lock_notice_d4),
-      .lock_state_resolve_d4   (lock_resolve_d4),
-      .dir_trk_disp_valid_d5   (dir_trk_disp_valid_d5),
-      .dir_trk_disp_d5         (dir_trk_disp_d5),
-      .pool_lock_op_hazard_d5  (op_hazard_d5_q),
+      .notice_lock_ok_d5       (notice_ok_d5),
+      .notice_lock_resolve_d5  (notice_resolve_d5),
+      .notice_lock_judged_d5   (notice_judged_d5),
+      .lock_pool_replay_d5     (lock_replay_d5),
+      .lock_state_notice_d5    (lock_notice_d5),
+      .lock_state_resolve_d5   (lock_resolve_d5),
+      .dir_trk_way_set_d5      (dir_trk_way_set_d5),
+      .dir_trk_way_d5          (dir_trk_way_d5),
       .dir_trk_way_line_d5     (dir_trk_way_line_d5),
       .rsp_trk_compack_valid   (rsp_trk_compack_valid),
       .rsp_trk_compack_htag    (rsp_trk_compack_htag),
@@ -838,9 +854,9 @@ module lhn_tracker
       .pool_walk_line          (trk_line_q),
       .pool_walk_gen           (trk_gen_q),
       .pool_walk_spare_trk     (spare_trk_q),
-      .dir_trk_bi_claim_d4     (dir_trk_bi_claim_d4),
-      .dir_trk_bi_queue_d4     (dir_trk_bi_queue_d4),
-      .dir_trk_bi_way_d4       (dir_trk_bi_way_d4),
+      .dir_trk_bi_claim_d5     (dir_trk_bi_claim_d5),
+      .dir_trk_bi_queue_d5     (dir_trk_bi_queue_d5),
+      .dir_trk_bi_way_d5       (dir_trk_bi_way_d5),
       .lock_walk_free          (lock_free),
       .lock_walk_rel_valid     (lock_rel_valid),
       .lock_walk_rel_trk       (lock_rel_trk),
@@ -878,10 +894,10 @@ module lhn_tracker
       .state_lock_finished       (state_finished),
       .state_lock_active         (state_active),
       .state_lock_bdone_pend     (state_bdone_pend),
-      .dir_trk_disp_valid_d5     (dir_trk_disp_valid_d5),
-      .dir_trk_disp_d5           (dir_trk_disp_d5),
-      .dir_trk_bi_valid_d5       (dir_trk_bi_valid_d5),
-      .dir_trk_bi_d5             (dir_trk_bi_d5),
+      .dir_trk_disp_valid_d5     (dir_trk_disp_valid_d6),
+      .dir_trk_disp_d5           (dir_trk_disp_d6),
+      .dir_trk_bi_valid_d5       (dir_trk_bi_valid_d6),
+      .dir_trk_bi_d5             (dir_trk_bi_d6),
       .rsp_trk_ack_valid         (rsp_trk_ack_valid),
       .rsp_trk_ack               (rsp_trk_ack),
       .rsp_trk_data_valid        (rsp_trk_data_valid),
@@ -894,22 +910,22 @@ module lhn_tracker
       .snp_trk_bcast_acks        (snp_trk_bcast_acks),
       .snp_trk_bdone_valid       (snp_trk_bdone_valid),
       .snp_trk_bdone_htag        (snp_trk_bdone_htag),
-      .lock_state_notice_d4      (lock_notice_d4),
-      .lock_state_resolve_d4     (lock_resolve_d4),
-      .pool_state_op_trk_d4      (op_trk_d4_q),
+      .lock_state_notice_d4      (lock_notice_d5),
+      .lock_state_resolve_d4     (lock_resolve_d5),
+      .pool_state_op_trk_d4      (op_trk_d5_q),
       .notice_state_claim_fire   (claim_fire),
       .notice_state_claim_trk    (claim_trk),
       .notice_state_claim_arrive (claim_arrive),
       .notice_state_claim_dec    (claim_dec),
       .notice_state_claim_pull   (claim_pull),
-      .notice_state_res_trk_d4   (res_trk_d4),
-      .notice_state_res_arrive_d4(res_arrive_d4),
-      .notice_state_res_dec_d4   (res_dec_d4),
-      .notice_state_res_pull_d4  (res_pull_d4),
-      .notice_state_res_park_d4  (res_park_d4),
-      .notice_state_res_answer_d4(res_answer_d4),
-      .notice_state_res_htag_d4  (res_htag_d4),
-      .notice_state_res_slot_d4  (res_slot_d4),
+      .notice_state_res_trk_d4   (res_trk_d5),
+      .notice_state_res_arrive_d4(res_arrive_d5),
+      .notice_state_res_dec_d4   (res_dec_d5),
+      .notice_state_res_pull_d4  (res_pull_d5),
+      .notice_state_res_park_d4  (res_park_d5),
+      .notice_state_res_answer_d4(res_answer_d5),
+      .notice_state_res_htag_d4  (res_htag_d5),
+      .notice_state_res_slot_d4  (res_slot_d5),
       .notice_state_hold         (notice_hold),
       .home_state_own            (home_own),
       .home_state_busy           (home_busy),
@@ -955,8 +971,8 @@ module lhn_tracker
       .home_pool_slot         (home_slot),
       .home_pool_full         (home_full),
       .home_pool_io_tag       (home_io_tag),
-      .dir_trk_disp_valid_d5  (dir_trk_disp_valid_d5),
-      .dir_trk_disp_d5        (dir_trk_disp_d5),
+      .dir_trk_disp_valid_d5  (dir_trk_disp_valid_d6),
+      .dir_trk_disp_d5        (dir_trk_disp_d6),
       .state_home_acks_done   (home_acks_done),
       .state_home_beats       (home_beats),
       .state_home_capture_sure(home_capture_sure),
@@ -1013,27 +1029,27 @@ module lhn_tracker
       .pool_notice_take_core     (ing_trk_evict_req.src),
       .notice_pool_busy_valid    (notice_busy_valid),
       .notice_pool_busy_core     (notice_busy_core),
-      .lock_notice_head_d3       (notice_head_d3),
-      .pool_notice_op_d3         (op_notice_d3_q && !op_owned_d3_q),
-      .pool_notice_core_d3       (op_core_d3_q),
-      .pool_notice_wb_d3         (op_wb_d3_q),
+      .lock_notice_head_d3       (notice_head_d4),
+      .pool_notice_op_d3         (op_notice_d4_q && !op_owned_d4_q),
+      .pool_notice_core_d3       (op_core_d4_q),
+      .pool_notice_wb_d3         (op_wb_d4_q),
       .lock_notice_leave         (notice_leave),
-      .notice_lock_ok_d4         (notice_ok_d4),
-      .notice_lock_resolve_d4    (notice_resolve_d4),
-      .notice_lock_judged_d4     (notice_judged_d4),
+      .notice_lock_ok_d4         (notice_ok_d5),
+      .notice_lock_resolve_d4    (notice_resolve_d5),
+      .notice_lock_judged_d4     (notice_judged_d5),
       .notice_state_claim_fire   (claim_fire),
       .notice_state_claim_trk    (claim_trk),
       .notice_state_claim_arrive (claim_arrive),
       .notice_state_claim_dec    (claim_dec),
       .notice_state_claim_pull   (claim_pull),
-      .notice_state_res_trk_d4   (res_trk_d4),
-      .notice_state_res_arrive_d4(res_arrive_d4),
-      .notice_state_res_dec_d4   (res_dec_d4),
-      .notice_state_res_pull_d4  (res_pull_d4),
-      .notice_state_res_park_d4  (res_park_d4),
-      .notice_state_res_answer_d4(res_answer_d4),
-      .notice_state_res_htag_d4  (res_htag_d4),
-      .notice_state_res_slot_d4  (res_slot_d4),
+      .notice_state_res_trk_d4   (res_trk_d5),
+      .notice_state_res_arrive_d4(res_arrive_d5),
+      .notice_state_res_dec_d4   (res_dec_d5),
+      .notice_state_res_pull_d4  (res_pull_d5),
+      .notice_state_res_park_d4  (res_park_d5),
+      .notice_state_res_answer_d4(res_answer_d5),
+      .notice_state_res_htag_d4  (res_htag_d5),
+      .notice_state_res_slot_d4  (res_slot_d5),
       .notice_state_hold         (notice_hold)
   );
 

@@ -59,14 +59,14 @@ module lhn_tracker_chk
     input logic [  TrkW-1:0]           claim_trk,
 
     // shadow pipeline
-    input logic            op_valid_d5,
-    input logic [TrkW-1:0] op_trk_d5,
-    input logic            op_notice_replay_d5,
+    input logic            op_valid_d6,
+    input logic [TrkW-1:0] op_trk_d6,
+    input logic            op_notice_replay_d6,
 
     // ports
-    input logic                                  dir_trk_disp_valid_d5,
-    input dir_trk_disp_t                         dir_trk_disp_d5,
-    input logic                                  dir_trk_bi_claim_d4,
+    input logic                                  dir_trk_disp_valid_d6,
+    input dir_trk_disp_t                         dir_trk_disp_d6,
+    input logic                                  dir_trk_bi_claim_d5,
     input logic                                  rsp_trk_ack_valid,
     input snp_ack_t                              rsp_trk_ack,
     input logic                                  rsp_trk_data_valid,
@@ -334,7 +334,7 @@ module lhn_tracker_chk
     spare_valid |-> (trk_valid[spare_trk] && (trk_cls[spare_trk] == CLS_EVICT) && !lk_valid[spare_trk]));
 
   claim_needs_spare :
-  assert property (@(posedge clk) disable iff (!rst_n) dir_trk_bi_claim_d4 |-> spare_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) dir_trk_bi_claim_d5 |-> spare_valid);
 
   // acks and data name a live tracker of the right generation
   ack_generation :
@@ -352,22 +352,22 @@ module lhn_tracker_chk
   compack_matches :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_trk_compack_valid |-> compack_known);
 
-  // dispositions agree with the operation the unit tracks in d5
+  // dispositions agree with the operation the unit tracks in d6
   disposition_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) dir_trk_disp_valid_d5 == op_valid_d5);
+  assert property (@(posedge clk) disable iff (!rst_n) dir_trk_disp_valid_d6 == op_valid_d6);
 
   disposition_tracker :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dir_trk_disp_valid_d5 |-> (dir_trk_disp_d5.trk == op_trk_d5));
+    dir_trk_disp_valid_d6 |-> (dir_trk_disp_d6.trk == op_trk_d6));
 
   active_is_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_ACTIVE)) |-> lk_head[dir_trk_disp_d5.trk]);
+    (dir_trk_disp_valid_d6 && (dir_trk_disp_d6.disp == DISP_ACTIVE)) |-> lk_head[dir_trk_disp_d6.trk]);
 
   chained_is_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_CHAINED) && !op_notice_replay_d5) |->
-        ((lk_valid[dir_trk_disp_d5.trk] && !lk_head[dir_trk_disp_d5.trk]) || lk_solo[dir_trk_disp_d5.trk]));
+    (dir_trk_disp_valid_d6 && (dir_trk_disp_d6.disp == DISP_CHAINED) && !op_notice_replay_d6) |->
+        ((lk_valid[dir_trk_disp_d6.trk] && !lk_head[dir_trk_disp_d6.trk]) || lk_solo[dir_trk_disp_d6.trk]));
 
   finished_holds_lock :
   assert property (@(posedge clk) disable iff (!rst_n) (finished & ~(lk_valid & lk_head) & ~lk_solo) == '0);
@@ -491,12 +491,12 @@ bind lhn_tracker lhn_tracker_chk u_tracker_chk (
     .alloc                 (trk_alloc),
     .claim_trk_valid       (u_notice.claim_valid_q),
     .claim_trk             (u_notice.claim_trk_q),
-    .op_valid_d5           (op_valid_d5_q),
-    .op_trk_d5             (op_trk_d5_q),
-    .op_notice_replay_d5   (op_replay_d5_q),
-    .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
-    .dir_trk_disp_d5       (dir_trk_disp_d5),
-    .dir_trk_bi_claim_d4   (dir_trk_bi_claim_d4),
+    .op_valid_d6           (op_valid_d6_q),
+    .op_trk_d6             (op_trk_d6_q),
+    .op_notice_replay_d6   (op_replay_d6_q),
+    .dir_trk_disp_valid_d6 (dir_trk_disp_valid_d6),
+    .dir_trk_disp_d6       (dir_trk_disp_d6),
+    .dir_trk_bi_claim_d5   (dir_trk_bi_claim_d5),
     .rsp_trk_ack_valid     (rsp_trk_ack_valid),
     .rsp_trk_ack           (rsp_trk_ack),
     .rsp_trk_data_valid    (rsp_trk_data_valid),

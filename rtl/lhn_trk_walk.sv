@@ -24,10 +24,10 @@ module lhn_trk_walk
     input logic [NumTrk-1:0]          pool_walk_gen,
     input logic [  TrkW-1:0]          pool_walk_spare_trk,
 
-    // back-invalidations started by a pass in d4
-    input logic            dir_trk_bi_claim_d4,
-    input logic            dir_trk_bi_queue_d4,
-    input logic [WayW-1:0] dir_trk_bi_way_d4,
+    // back-invalidations started by a pass in d5
+    input logic            dir_trk_bi_claim_d5,
+    input logic            dir_trk_bi_queue_d5,
+    input logic [WayW-1:0] dir_trk_bi_way_d5,
 
     // trackers and completion entries leaving
     input logic [NumTrk-1:0] lock_walk_free,
@@ -55,10 +55,10 @@ module lhn_trk_walk
   localparam int unsigned SumW = QuotaW + 1;
   localparam int unsigned CmpCountW = CmpW + 1;
 
-  // pass shadow, d2 to d4
-  logic    [          4:2]            pass_q;
-  dir_op_e [          4:2]            pass_op_q;
-  logic    [          4:2][CoreW-1:0] pass_core_q;
+  // pass shadow, d2 to d5
+  logic    [          5:2]            pass_q;
+  dir_op_e [          5:2]            pass_op_q;
+  logic    [          5:2][CoreW-1:0] pass_core_q;
 
   // walk trackers
   logic    [   NumTrk-1:0]            walk_q;
@@ -79,7 +79,7 @@ module lhn_trk_walk
     if (!rst_n) begin
       pass_q <= '0;
     end else begin
-      pass_q <= {pass_q[3:2], pool_walk_pass_valid_d1};
+      pass_q <= {pass_q[4:2], pool_walk_pass_valid_d1};
     end
   end
 
@@ -87,16 +87,19 @@ module lhn_trk_walk
     pass_op_q[2]   <= pool_walk_issue_d1.op;
     pass_op_q[3]   <= pass_op_q[2];
     pass_op_q[4]   <= pass_op_q[3];
+    pass_op_q[5]   <= pass_op_q[4];
     pass_core_q[2] <= pool_walk_issue_d1.req_core;
     pass_core_q[3] <= pass_core_q[2];
     pass_core_q[4] <= pass_core_q[3];
+    pass_core_q[5] <= pass_core_q[4];
   end
 
-  assign walk_pool_pass = pass_q;
-  assign start = pass_q[4] && (dir_trk_bi_claim_d4 || dir_trk_bi_queue_d4);
-  assign walk_pool_queue = pass_q[4] && dir_trk_bi_queue_d4;
-  assign walk_pool_queue_op = pass_op_q[4];
-  assign walk_pool_queue_core = pass_core_q[4];
+  // the issue window ends in d4, the last stage that a new issue meets in the set hazard
+  assign walk_pool_pass = pass_q[4:2];
+  assign start = pass_q[5] && (dir_trk_bi_claim_d5 || dir_trk_bi_queue_d5);
+  assign walk_pool_queue = pass_q[5] && dir_trk_bi_queue_d5;
+  assign walk_pool_queue_op = pass_op_q[5];
+  assign walk_pool_queue_core = pass_core_q[5];
 
   // leaving trackers and completion entries
   assign rel_walk = lock_walk_rel_valid && walk_q[lock_walk_rel_trk];
@@ -119,8 +122,8 @@ module lhn_trk_walk
         end
         if (start && (pool_walk_spare_trk == TrkW'(t))) begin
           walk_q[t]   <= 1'b1;
-          queued_q[t] <= dir_trk_bi_queue_d4;
-          way_q[t]    <= dir_trk_bi_way_d4;
+          queued_q[t] <= dir_trk_bi_queue_d5;
+          way_q[t]    <= dir_trk_bi_way_d5;
         end
       end
       if (move_walk) begin

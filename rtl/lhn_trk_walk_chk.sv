@@ -22,7 +22,7 @@ module lhn_trk_walk_chk
     input logic [NumTrk-1:0] walk_flag,
     input logic [NumTrk-1:0] walk_queued,
     input logic [QuotaW-1:0] walk_held,
-    input logic [       4:2] walk_pass,
+    input logic [       5:2] walk_pass,
 
     // issue and dispositions
     input logic          bi_trk_walk_valid,
@@ -31,15 +31,15 @@ module lhn_trk_walk_chk
     input logic          trk_dir_issue_valid_d1,
     input logic          trk_dir_pass_valid_d1,
     input logic          op_valid_d4,
-    input logic          dir_trk_disp_valid_d5,
-    input dir_trk_disp_t dir_trk_disp_d5,
-    input logic          dir_trk_bi_claim_d4,
-    input logic          dir_trk_bi_queue_d4
+    input logic          dir_trk_disp_valid_d6,
+    input dir_trk_disp_t dir_trk_disp_d6,
+    input logic          dir_trk_bi_claim_d5,
+    input logic          dir_trk_bi_queue_d5
 );
 
   localparam int unsigned SumW = QuotaW + 1;
 
-  logic              queued_active_d5;
+  logic              queued_active_d6;
   logic [  TrkW-1:0] queued_trk;
   logic              line_shared;
   logic [QuotaW-1:0] flag_count;
@@ -54,10 +54,10 @@ module lhn_trk_walk_chk
     walk_start |-> (walk_held < (ctrl_trk_quota.evict >> 1)));
 
   walk_start_one_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) !(dir_trk_bi_claim_d4 && dir_trk_bi_queue_d4));
+  assert property (@(posedge clk) disable iff (!rst_n) !(dir_trk_bi_claim_d5 && dir_trk_bi_queue_d5));
 
   queue_from_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) dir_trk_bi_queue_d4 |-> walk_pass[4]);
+  assert property (@(posedge clk) disable iff (!rst_n) dir_trk_bi_queue_d5 |-> walk_pass[5]);
 
   // passes share the issue register with tracker operations and never reach the lock
   pass_issue_alone :
@@ -84,8 +84,8 @@ module lhn_trk_walk_chk
   assert property (@(posedge clk) disable iff (!rst_n) walk_held == flag_count);
 
   // a queued back-invalidation runs only once no other transaction holds its line
-  assign queued_trk = dir_trk_disp_d5.trk;
-  assign queued_active_d5 = dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_ACTIVE) &&
+  assign queued_trk = dir_trk_disp_d6.trk;
+  assign queued_active_d6 = dir_trk_disp_valid_d6 && (dir_trk_disp_d6.disp == DISP_ACTIVE) &&
       walk_queued[queued_trk];
 
   always_comb begin
@@ -104,7 +104,7 @@ module lhn_trk_walk_chk
   end
 
   queued_bi_behind_holder :
-  assert property (@(posedge clk) disable iff (!rst_n) queued_active_d5 |-> !line_shared);
+  assert property (@(posedge clk) disable iff (!rst_n) queued_active_d6 |-> !line_shared);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
@@ -125,15 +125,15 @@ bind lhn_tracker lhn_trk_walk_chk u_trk_walk_chk (
     .walk_flag             (u_walk.walk_q),
     .walk_queued           (u_walk.queued_q),
     .walk_held             (u_walk.held_q),
-    .walk_pass             (walk_pass),
+    .walk_pass             (u_walk.pass_q),
     .bi_trk_walk_valid     (bi_trk_walk_valid),
     .bi_trk_walk           (bi_trk_walk),
     .trk_bi_walk_ready     (trk_bi_walk_ready),
     .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
     .trk_dir_pass_valid_d1 (trk_dir_pass_valid_d1),
     .op_valid_d4           (op_valid_d4_q),
-    .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
-    .dir_trk_disp_d5       (dir_trk_disp_d5),
-    .dir_trk_bi_claim_d4   (dir_trk_bi_claim_d4),
-    .dir_trk_bi_queue_d4   (dir_trk_bi_queue_d4)
+    .dir_trk_disp_valid_d6 (dir_trk_disp_valid_d6),
+    .dir_trk_disp_d6       (dir_trk_disp_d6),
+    .dir_trk_bi_claim_d5   (dir_trk_bi_claim_d5),
+    .dir_trk_bi_queue_d5   (dir_trk_bi_queue_d5)
 );

@@ -140,11 +140,14 @@ module tb_trk;
   logic                                  trk_dir_issue_valid_d1;
   dir_issue_t                            trk_dir_issue_d1;
   logic          [ DirWays-1:0]          trk_dir_locked_ways_d2;
-  logic                                  trk_dir_lock_held_d4;
+  logic                                  trk_dir_lock_held_d5;
   logic                                  trk_dir_bi_avail;
   logic          [   HtagW-1:0]          trk_dir_bi_htag;
-  logic                                  dir_trk_hazard_d4;
-  logic                                  dir_trk_bi_claim_d4;
+  logic                                  dir_trk_hazard_d5;
+  logic                                  dir_trk_bi_claim_d5;
+  logic          [    SetW-1:0]          dir_trk_way_set_d5;
+  logic          [    WayW-1:0]          dir_trk_way_d5;
+
   // no walk runs in this testbench, so its outputs are not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                  trk_bi_walk_ready;
@@ -155,11 +158,11 @@ module tb_trk;
   logic          [  QuotaW-1:0]          trk_bi_walk_held;
   logic                                  trk_bi_walk_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [     LaW-1:0]          dir_trk_bi_line_d4;
-  logic                                  dir_trk_disp_valid_d5;
-  dir_trk_disp_t                         dir_trk_disp_d5;
-  logic                                  dir_trk_bi_valid_d5;
-  dir_trk_disp_t                         dir_trk_bi_d5;
+  logic          [     LaW-1:0]          dir_trk_bi_line_d5;
+  logic                                  dir_trk_disp_valid_d6;
+  dir_trk_disp_t                         dir_trk_disp_d6;
+  logic                                  dir_trk_bi_valid_d6;
+  dir_trk_disp_t                         dir_trk_bi_d6;
   logic                                  rsp_trk_ack_valid;
   snp_ack_t                              rsp_trk_ack;
   logic                                  rsp_trk_compack_valid;
@@ -230,14 +233,14 @@ module tb_trk;
       .trk_dir_issue_valid_d1(trk_dir_issue_valid_d1),
       .trk_dir_issue_d1      (trk_dir_issue_d1),
       .trk_dir_locked_ways_d2(trk_dir_locked_ways_d2),
-      .trk_dir_lock_held_d4  (trk_dir_lock_held_d4),
+      .trk_dir_lock_held_d5  (trk_dir_lock_held_d5),
       .trk_dir_bi_avail      (trk_dir_bi_avail),
       .trk_dir_bi_htag       (trk_dir_bi_htag),
-      .dir_trk_hazard_d4     (dir_trk_hazard_d4),
-      .dir_trk_bi_claim_d4   (dir_trk_bi_claim_d4),
-      .dir_trk_bi_line_d4    (dir_trk_bi_line_d4),
-      .dir_trk_bi_queue_d4   (1'b0),
-      .dir_trk_bi_way_d4     ('0),
+      .dir_trk_hazard_d5     (dir_trk_hazard_d5),
+      .dir_trk_bi_claim_d5   (dir_trk_bi_claim_d5),
+      .dir_trk_bi_line_d5    (dir_trk_bi_line_d5),
+      .dir_trk_bi_queue_d5   (1'b0),
+      .dir_trk_bi_way_d5     ('0),
       .bi_trk_walk_valid     (1'b0),
       .bi_trk_walk           ('0),
       .trk_bi_walk_ready     (trk_bi_walk_ready),
@@ -247,11 +250,13 @@ module tb_trk;
       .trk_bi_walk_room      (trk_bi_walk_room),
       .trk_bi_walk_held      (trk_bi_walk_held),
       .trk_bi_walk_busy      (trk_bi_walk_busy),
-      .dir_trk_disp_valid_d5 (dir_trk_disp_valid_d5),
-      .dir_trk_disp_d5       (dir_trk_disp_d5),
+      .dir_trk_disp_valid_d6 (dir_trk_disp_valid_d6),
+      .dir_trk_disp_d6       (dir_trk_disp_d6),
+      .dir_trk_way_set_d5    (dir_trk_way_set_d5),
+      .dir_trk_way_d5        (dir_trk_way_d5),
       .dir_trk_way_line_d5   (1'b0),
-      .dir_trk_bi_valid_d5   (dir_trk_bi_valid_d5),
-      .dir_trk_bi_d5         (dir_trk_bi_d5),
+      .dir_trk_bi_valid_d6   (dir_trk_bi_valid_d6),
+      .dir_trk_bi_d6         (dir_trk_bi_d6),
       .rsp_trk_ack_valid     (rsp_trk_ack_valid),
       .rsp_trk_ack           (rsp_trk_ack),
       .rsp_trk_compack_valid (rsp_trk_compack_valid),
@@ -342,13 +347,13 @@ module tb_trk;
   int                      own_notices;
 
   // pipeline model
-  logic                    p_valid          [     2:5];
-  dir_issue_t              p_issue          [     2:5];
-  logic                    p_haz            [     2:5];
-  logic                    p_vic            [     2:5];
-  logic                    p_rep            [     2:5];
-  int                      p_vline          [     2:5];
-  int                      p_id             [     2:5];
+  logic                    p_valid          [     2:6];
+  dir_issue_t              p_issue          [     2:6];
+  logic                    p_haz            [     2:6];
+  logic                    p_vic            [     2:6];
+  logic                    p_rep            [     2:6];
+  int                      p_vline          [     2:6];
+  int                      p_id             [     2:6];
   logic                    alloc_pend;
   cls_e                    alloc_pend_cls;
   req_flit_t               alloc_pend_req;
@@ -1057,10 +1062,13 @@ module tb_trk;
       end
     end
   endtask
-  assign dir_trk_hazard_d4 = p_valid[4] && p_haz[4];
-  assign dir_trk_bi_claim_d4 = p_valid[4] && !p_haz[4] && p_vic[4] && !p_rep[4] && trk_dir_bi_avail &&
-      (p_issue[4].lock_owned || !trk_dir_lock_held_d4);
-  assign dir_trk_bi_line_d4 = line_of(p_vline[4]);
+  assign dir_trk_hazard_d5 = p_valid[5] && p_haz[5];
+  assign dir_trk_bi_claim_d5 = p_valid[5] && !p_haz[5] && p_vic[5] && !p_rep[5] && trk_dir_bi_avail &&
+      (p_issue[5].lock_owned || !trk_dir_lock_held_d5);
+  assign dir_trk_bi_line_d5 = line_of(p_vline[5]);
+  // the way recorded with the lock result is the one that the dispositions name
+  assign dir_trk_way_set_d5 = la_set(p_issue[5].line);
+  assign dir_trk_way_d5 = WayW'(idx_of(p_issue[5].line) % LineTags);
 
   initial begin
     clk = 0;
@@ -1234,28 +1242,28 @@ module tb_trk;
       spare_htag_seen = trk_dir_bi_htag;
     end
 
-    // d5 back to the pipeline outputs of last cycle are replaced below
-    dir_trk_disp_valid_d5 <= 1'b0;
-    dir_trk_bi_valid_d5   <= 1'b0;
+    // d6 back to the pipeline outputs of last cycle are replaced below
+    dir_trk_disp_valid_d6 <= 1'b0;
+    dir_trk_bi_valid_d6   <= 1'b0;
 
-    // d4 outcome
-    claim = dir_trk_bi_claim_d4;
-    if (p_valid[4]) begin
-      dir_issue_t is = p_issue[4];
+    // d5 outcome
+    claim = dir_trk_bi_claim_d5;
+    if (p_valid[5]) begin
+      dir_issue_t is = p_issue[5];
       int li = idx_of(is.line);
-      id = p_id[4];
+      id = p_id[5];
       d = '0;
       d.trk = is.trk;
       d.set = la_set(is.line);
-      if (p_haz[4]) begin
+      if (p_haz[5]) begin
         d.disp = DISP_REPLAY;
         if (ops[id].st == S_ISSUED && is.lock_owned) fail("owned flag on unlocked op");
       end else if (is.lock_owned) begin
-        if (trk_dir_lock_held_d4) fail("held reported for an owned op");
+        if (trk_dir_lock_held_d5) fail("held reported for an owned op");
         if (ops[id].st != S_HEAD || chain[li][0] != id) fail("owned op is not the head");
-        if (p_rep[4] || (p_vic[4] && !trk_dir_bi_avail)) d.disp = DISP_REPLAY;
+        if (p_rep[5] || (p_vic[5] && !trk_dir_bi_avail)) d.disp = DISP_REPLAY;
         else make_active(id, d);
-      end else if (trk_dir_lock_held_d4) begin
+      end else if (trk_dir_lock_held_d5) begin
         if (chain[li].size() == 0) fail("held reported for a free line");
         d.disp = DISP_CHAINED;
         // A notice meeting a head that is not yet active replays. Behind a head that is
@@ -1263,10 +1271,10 @@ module tb_trk;
         if ((ops[id].kind == K_EVICT || ops[id].kind == K_WB) && ((ops[chain[li][0]].st == S_HEAD) ||
             (op_done(
                 chain[li][0]
-            ) && (chain[li].size() > 1) && u_dut.lock_replay_d4))) begin
-          if (!u_dut.lock_replay_d4) fail("notice chained behind a head not yet active");
+            ) && (chain[li].size() > 1) && u_dut.lock_replay_d5))) begin
+          if (!u_dut.lock_replay_d5) fail("notice chained behind a head not yet active");
           notice_replays++;
-        end else if (u_dut.lock_replay_d4) begin
+        end else if (u_dut.lock_replay_d5) begin
           fail("notice replayed behind an active head");
         end else if (nmode && (ops[id].kind == K_EVICT || ops[id].kind == K_WB) &&
                      ops[chain[li][0]].st == S_ACTIVE) begin
@@ -1288,7 +1296,7 @@ module tb_trk;
           end
           mark_done(h);
         end
-        if (ops[id].st != S_RESOLVED && !u_dut.lock_replay_d4) begin
+        if (ops[id].st != S_RESOLVED && !u_dut.lock_replay_d5) begin
           ops[id].st = S_CHAINED;
           ops[id].chained_once = 1;
           if (ops[id].kind == K_EVICT || ops[id].kind == K_WB) begin
@@ -1302,17 +1310,17 @@ module tb_trk;
         drop_done(li, -1);
         chain[li].push_back(id);
         ops[id].st = S_HEAD;
-        if (p_rep[4] || (p_vic[4] && !trk_dir_bi_avail)) d.disp = DISP_REPLAY;
+        if (p_rep[5] || (p_vic[5] && !trk_dir_bi_avail)) d.disp = DISP_REPLAY;
         else make_active(id, d);
       end
       if (d.disp == DISP_REPLAY) d.way = WayW'(li % LineTags);
-      dir_trk_disp_valid_d5 <= 1'b1;
-      dir_trk_disp_d5 <= d;
+      dir_trk_disp_valid_d6 <= 1'b1;
+      dir_trk_disp_d6 <= d;
     end
 
     // back-invalidation claim
     if (claim) begin
-      int  vi = p_vline[4];
+      int  vi = p_vline[5];
       op_t o;
       if (!line_free_long(vi)) fail("victim line still locked");
       drop_done(vi, -1);
@@ -1329,13 +1337,13 @@ module tb_trk;
       chain[vi].push_back(id);
       make_active(id, dbi);
       dbi.trk = o.htag[TrkW-1:0];
-      dir_trk_bi_valid_d5 <= 1'b1;
-      dir_trk_bi_d5 <= dbi;
+      dir_trk_bi_valid_d6 <= 1'b1;
+      dir_trk_bi_d6 <= dbi;
       spare_seen = 0;
     end
 
     // pipeline shift
-    for (int s = 5; s > 2; s--) begin
+    for (int s = 6; s > 2; s--) begin
       p_valid[s] <= p_valid[s-1];
       p_issue[s] <= p_issue[s-1];
       p_haz[s] <= p_haz[s-1];
@@ -1839,10 +1847,10 @@ module tb_trk;
     force_mem  = mem;
   endtask
 
-  // release of a completion entry in d1 to d3 of a follower on the same line
+  // release of a completion entry in d1 to d4 of a follower on the same line
   task automatic dir_release_race();
     int a, b;
-    for (int v = 0; v < 3; v++) begin
+    for (int v = 0; v < 4; v++) begin
       int li = v * LineTags;
       manual_next = 1;
       set_force(0, ANS_NONE, 1);
@@ -1858,7 +1866,7 @@ module tb_trk;
       manual_next = 0;
       push_core(li, K_RU, 2);
       wait_state(li, S_ACTIVE, b);
-      if (ops[b].chained_once != (v == 2)) begin
+      if (ops[b].chained_once != (v == 3)) begin
         fail($sformatf("release in stage d%0d: follower chained %0d", v + 1, ops[b].chained_once));
       end
       settle();
@@ -2562,12 +2570,12 @@ module tb_trk;
     snp_trk_bdone_htag = '0;
     ing_trk_claim_ready = 0;
     mem_trk_rd_ready = 0;
-    dir_trk_disp_valid_d5 = 0;
-    dir_trk_disp_d5 = '0;
-    dir_trk_bi_valid_d5 = 0;
-    dir_trk_bi_d5 = '0;
+    dir_trk_disp_valid_d6 = 0;
+    dir_trk_disp_d6 = '0;
+    dir_trk_bi_valid_d6 = 0;
+    dir_trk_bi_d6 = '0;
     alloc_pend = 0;
-    for (int s = 2; s <= 5; s++) begin
+    for (int s = 2; s <= 6; s++) begin
       p_valid[s] = 0;
       p_issue[s] = '0;
       p_haz[s] = 0;
