@@ -159,31 +159,33 @@ module lhn_top
   dir_issue_t                               trk_dir_issue_d1;
   logic          [   DirWays-1:0]           trk_dir_locked_ways_d2;
   logic          [   DirWays-1:0]           trk_dir_held_ways_d2;
-  logic                                     trk_dir_lock_held_d4;
+  logic                                     trk_dir_lock_held_d5;
   logic                                     trk_dir_bi_avail;
   logic          [     HtagW-1:0]           trk_dir_bi_htag;
 
   // directory pipeline to trackers
   logic                                     dir_init_done;
-  logic                                     dir_trk_hazard_d4;
-  logic                                     dir_trk_bi_claim_d4;
-  logic                                     dir_trk_bi_queue_d4;
-  logic          [       LaW-1:0]           dir_trk_bi_line_d4;
-  logic          [      WayW-1:0]           dir_trk_bi_way_d4;
-  logic                                     dir_trk_disp_valid_d5;
-  dir_trk_disp_t                            dir_trk_disp_d5;
+  logic                                     dir_trk_hazard_d5;
+  logic                                     dir_trk_bi_claim_d5;
+  logic                                     dir_trk_bi_queue_d5;
+  logic          [       LaW-1:0]           dir_trk_bi_line_d5;
+  logic          [      WayW-1:0]           dir_trk_bi_way_d5;
+  logic                                     dir_trk_disp_valid_d6;
+  dir_trk_disp_t                            dir_trk_disp_d6;
+  logic          [      SetW-1:0]           dir_trk_way_set_d5;
+  logic          [      WayW-1:0]           dir_trk_way_d5;
   logic                                     dir_trk_way_line_d5;
-  logic                                     dir_trk_bi_valid_d5;
-  dir_trk_disp_t                            dir_trk_bi_d5;
+  logic                                     dir_trk_bi_valid_d6;
+  dir_trk_disp_t                            dir_trk_bi_d6;
 
   // directory pipeline dispatch
-  logic                                     dir_snp_valid_d5;
-  snp_disp_t                                dir_snp_disp_d5;
-  logic                                     dir_bi_valid_d5;
-  snp_disp_t                                dir_bi_snp_d5;
-  logic                                     dir_mem_rd_valid_d5;
-  mem_rd_disp_t                             dir_mem_rd_d5;
-  logic                                     dir_mem_wdb_take_d5;
+  logic                                     dir_snp_valid_d6;
+  snp_disp_t                                dir_snp_disp_d6;
+  logic                                     dir_bi_valid_d6;
+  snp_disp_t                                dir_bi_snp_d6;
+  logic                                     dir_mem_rd_valid_d6;
+  mem_rd_disp_t                             dir_mem_rd_d6;
+  logic                                     dir_mem_wdb_take_d6;
   logic          [NumClasses-1:0]           mem_dir_wdb_avail;
   logic          [      WdbW-1:0]           mem_dir_wdb_slot;
 
@@ -272,7 +274,7 @@ module lhn_top
   logic                                     io_mem_wdb_fill_valid;
   wdb_fill_t                                io_mem_wdb_fill;
   logic                                     mem_io_wdb_fill_ready;
-  cls_e                                     dir_mem_wdb_take_cls_d5;
+  cls_e                                     dir_mem_wdb_take_cls_d6;
 
   // atomic unit
   logic                                     trk_amo_alloc_valid;
@@ -403,14 +405,14 @@ module lhn_top
       .trk_dir_locked_ways_d2   (trk_dir_locked_ways_d2),
       .trk_dir_held_ways_d2     (trk_dir_held_ways_d2),
       .trk_dir_held_tags_d2     (trk_dir_held_tags_d2),
-      .trk_dir_lock_held_d4     (trk_dir_lock_held_d4),
+      .trk_dir_lock_held_d5     (trk_dir_lock_held_d5),
       .trk_dir_bi_avail         (trk_dir_bi_avail),
       .trk_dir_bi_htag          (trk_dir_bi_htag),
-      .dir_trk_hazard_d4        (dir_trk_hazard_d4),
-      .dir_trk_bi_claim_d4      (dir_trk_bi_claim_d4),
-      .dir_trk_bi_queue_d4      (dir_trk_bi_queue_d4),
-      .dir_trk_bi_line_d4       (dir_trk_bi_line_d4),
-      .dir_trk_bi_way_d4        (dir_trk_bi_way_d4),
+      .dir_trk_hazard_d5        (dir_trk_hazard_d5),
+      .dir_trk_bi_claim_d5      (dir_trk_bi_claim_d5),
+      .dir_trk_bi_queue_d5      (dir_trk_bi_queue_d5),
+      .dir_trk_bi_line_d5       (dir_trk_bi_line_d5),
+      .dir_trk_bi_way_d5        (dir_trk_bi_way_d5),
       .bi_trk_walk_valid        (bi_trk_walk_valid),
       .bi_trk_walk              (bi_trk_walk),
       .trk_bi_walk_ready        (trk_bi_walk_ready),
@@ -420,11 +422,13 @@ module lhn_top
       .trk_bi_walk_room         (trk_bi_walk_room),
       .trk_bi_walk_held         (trk_bi_walk_held),
       .trk_bi_walk_busy         (trk_bi_walk_busy),
-      .dir_trk_disp_valid_d5    (dir_trk_disp_valid_d5),
-      .dir_trk_disp_d5          (dir_trk_disp_d5),
+      .dir_trk_disp_valid_d6    (dir_trk_disp_valid_d6),
+      .dir_trk_disp_d6          (dir_trk_disp_d6),
+      .dir_trk_way_set_d5       (dir_trk_way_set_d5),
+      .dir_trk_way_d5           (dir_trk_way_d5),
       .dir_trk_way_line_d5      (dir_trk_way_line_d5),
-      .dir_trk_bi_valid_d5      (dir_trk_bi_valid_d5),
-      .dir_trk_bi_d5            (dir_trk_bi_d5),
+      .dir_trk_bi_valid_d6      (dir_trk_bi_valid_d6),
+      .dir_trk_bi_d6            (dir_trk_bi_d6),
       .rsp_trk_ack_valid        (rsp_trk_ack_valid),
       .rsp_trk_ack              (rsp_trk_ack),
       .rsp_trk_compack_valid    (rsp_trk_compack_valid),
@@ -458,7 +462,7 @@ module lhn_top
       .trk_dir_locked_ways_d2 (trk_dir_locked_ways_d2),
       .trk_dir_held_ways_d2   (trk_dir_held_ways_d2),
       .trk_dir_held_tags_d2   (trk_dir_held_tags_d2),
-      .trk_dir_lock_held_d4   (trk_dir_lock_held_d4),
+      .trk_dir_lock_held_d5   (trk_dir_lock_held_d5),
       .trk_dir_bi_avail       (trk_dir_bi_avail),
       .trk_dir_bi_htag        (trk_dir_bi_htag),
       .trk_dir_pass_valid_d1  (trk_dir_pass_valid_d1),
@@ -466,24 +470,26 @@ module lhn_top
       .trk_dir_walk_room      (trk_dir_walk_room),
       .mem_dir_wdb_avail      (mem_dir_wdb_avail),
       .mem_dir_wdb_slot       (mem_dir_wdb_slot),
-      .dir_trk_hazard_d4      (dir_trk_hazard_d4),
-      .dir_trk_bi_claim_d4    (dir_trk_bi_claim_d4),
-      .dir_trk_bi_queue_d4    (dir_trk_bi_queue_d4),
-      .dir_trk_bi_line_d4     (dir_trk_bi_line_d4),
-      .dir_trk_bi_way_d4      (dir_trk_bi_way_d4),
-      .dir_trk_disp_valid_d5  (dir_trk_disp_valid_d5),
-      .dir_trk_disp_d5        (dir_trk_disp_d5),
+      .dir_trk_hazard_d5      (dir_trk_hazard_d5),
+      .dir_trk_bi_claim_d5    (dir_trk_bi_claim_d5),
+      .dir_trk_bi_queue_d5    (dir_trk_bi_queue_d5),
+      .dir_trk_bi_line_d5     (dir_trk_bi_line_d5),
+      .dir_trk_bi_way_d5      (dir_trk_bi_way_d5),
+      .dir_trk_disp_valid_d6  (dir_trk_disp_valid_d6),
+      .dir_trk_disp_d6        (dir_trk_disp_d6),
+      .dir_trk_way_set_d5     (dir_trk_way_set_d5),
+      .dir_trk_way_d5         (dir_trk_way_d5),
       .dir_trk_way_line_d5    (dir_trk_way_line_d5),
-      .dir_trk_bi_valid_d5    (dir_trk_bi_valid_d5),
-      .dir_trk_bi_d5          (dir_trk_bi_d5),
-      .dir_snp_valid_d5       (dir_snp_valid_d5),
-      .dir_snp_disp_d5        (dir_snp_disp_d5),
-      .dir_bi_valid_d5        (dir_bi_valid_d5),
-      .dir_bi_snp_d5          (dir_bi_snp_d5),
-      .dir_mem_rd_valid_d5    (dir_mem_rd_valid_d5),
-      .dir_mem_rd_d5          (dir_mem_rd_d5),
-      .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
-      .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
+      .dir_trk_bi_valid_d6    (dir_trk_bi_valid_d6),
+      .dir_trk_bi_d6          (dir_trk_bi_d6),
+      .dir_snp_valid_d6       (dir_snp_valid_d6),
+      .dir_snp_disp_d6        (dir_snp_disp_d6),
+      .dir_bi_valid_d6        (dir_bi_valid_d6),
+      .dir_bi_snp_d6          (dir_bi_snp_d6),
+      .dir_mem_rd_valid_d6    (dir_mem_rd_valid_d6),
+      .dir_mem_rd_d6          (dir_mem_rd_d6),
+      .dir_mem_wdb_take_d6    (dir_mem_wdb_take_d6),
+      .dir_mem_wdb_take_cls_d6(dir_mem_wdb_take_cls_d6),
       .dir_bi_walk_valid_d5   (dir_bi_walk_valid_d5),
       .dir_bi_walk_replay_d5  (dir_bi_walk_replay_d5),
       .dir_bi_walk_set_d5     (dir_bi_walk_set_d5),
@@ -498,8 +504,8 @@ module lhn_top
   lhn_bi_engine u_bi_engine (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
-      .dir_bi_valid_d5      (dir_bi_valid_d5),
-      .dir_bi_snp_d5        (dir_bi_snp_d5),
+      .dir_bi_valid_d5      (dir_bi_valid_d6),
+      .dir_bi_snp_d5        (dir_bi_snp_d6),
       .bi_snp_valid         (bi_snp_valid),
       .bi_snp_disp          (bi_snp_disp),
       .snp_bi_ready         (snp_bi_ready),
@@ -523,8 +529,8 @@ module lhn_top
   lhn_snoop_issue u_snoop_issue (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
-      .dir_snp_valid_d5      (dir_snp_valid_d5),
-      .dir_snp_disp_d5       (dir_snp_disp_d5),
+      .dir_snp_valid_d5      (dir_snp_valid_d6),
+      .dir_snp_disp_d5       (dir_snp_disp_d6),
       .snp_trk_ready         (snp_trk_ready),
       .bi_snp_valid          (bi_snp_valid),
       .bi_snp_disp           (bi_snp_disp),
@@ -578,10 +584,10 @@ module lhn_top
   lhn_mem_if u_mem_if (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
-      .dir_mem_rd_valid_d5    (dir_mem_rd_valid_d5),
-      .dir_mem_rd_d5          (dir_mem_rd_d5),
-      .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
-      .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
+      .dir_mem_rd_valid_d5    (dir_mem_rd_valid_d6),
+      .dir_mem_rd_d5          (dir_mem_rd_d6),
+      .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d6),
+      .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d6),
       .mem_dir_wdb_avail      (mem_dir_wdb_avail),
       .mem_dir_wdb_slot       (mem_dir_wdb_slot),
       .rsp_mem_wdb_valid      (rsp_mem_wdb_valid),
