@@ -40,8 +40,9 @@ end
 
 always @(posedge clk) begin
   if (rst_n) begin
-    if (u_dut.u_dir_pipe.pass_claim_d4) walk_claims++;
-    if (u_dut.u_dir_pipe.pass_queue_d4) walk_queues++;
+    // a claim in the stage of a pass result is the claim of that pass
+    if (u_dut.u_dir_pipe.dir_bi_walk_valid_d5 && u_dut.u_dir_pipe.dir_trk_bi_claim_d5) walk_claims++;
+    if (u_dut.u_dir_pipe.dir_trk_bi_queue_d5) walk_queues++;
     if (u_dut.u_dir_pipe.dir_bi_walk_valid_d5) walk_passes++;
   end
 end
