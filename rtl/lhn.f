@@ -12,6 +12,8 @@ rtl/lhn_dir_bank.sv
 rtl/lhn_dir_victim.sv
 rtl/lhn_bi_walk_match.sv
 rtl/lhn_sharer_enc.sv
+rtl/lhn_dir_row.sv
+rtl/lhn_dir_disp.sv
 rtl/lhn_dir_pipe.sv
 rtl/lhn_bi_walk.sv
 rtl/lhn_bi_engine.sv

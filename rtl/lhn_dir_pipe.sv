@@ -110,240 +110,155 @@ module lhn_dir_pipe
   endfunction
 
   // directory clear
-  logic                                      init_done_q;
-  logic         [    RowW-1:0]               init_row_q;
+  logic                                       init_done_q;
+  logic          [    RowW-1:0]               init_row_q;
 
   // d1
-  logic                                      issue_valid_d1;
-  logic         [    SetW-1:0]               set_d1;
-  logic         [   BankW-1:0]               bank_d1;
-  logic         [    RowW-1:0]               row_d1;
-  logic                                      set_match_d1;
-  logic                                      port_conflict_d1;
-  logic                                      replay_d1;
+  logic                                       issue_valid_d1;
+  logic          [    SetW-1:0]               set_d1;
+  logic          [   BankW-1:0]               bank_d1;
+  logic          [    RowW-1:0]               row_d1;
+  logic                                       set_match_d1;
+  logic                                       port_conflict_d1;
+  logic                                       replay_d1;
 
   // banks
-  logic         [DirBanks-1:0]               bank_lookup_valid;
-  logic         [DirBanks-1:0]               bank_post_valid;
-  logic         [DirBanks-1:0]               bank_slot_valid;
-  logic         [DirBanks-1:0][    RowW-1:0] bank_slot_row;
+  logic          [DirBanks-1:0]               bank_lookup_valid;
+  logic          [DirBanks-1:0]               bank_post_valid;
+  logic          [DirBanks-1:0]               bank_slot_valid;
+  logic          [DirBanks-1:0][    RowW-1:0] bank_slot_row;
   // drain is watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [DirBanks-1:0]               bank_slot_drain;
+  logic          [DirBanks-1:0]               bank_slot_drain;
   /* verilator lint_on UNUSEDSIGNAL */
-  dir_row_t     [DirBanks-1:0]               bank_read_data;
+  dir_row_t      [DirBanks-1:0]               bank_read_data;
 
   // d2
-  logic                                      valid_d2;
-  logic                                      pass_d2;
-  logic                                      hazard_d2;
-  dir_issue_t                                issue_d2;
-  logic         [    SetW-1:0]               set_d2;
+  logic                                       valid_d2;
+  logic                                       pass_d2;
+  logic                                       hazard_d2;
+  dir_issue_t                                 issue_d2;
+  logic          [    SetW-1:0]               set_d2;
 
   // d3
-  logic                                      valid_d3;
-  logic                                      pass_d3;
-  logic                                      hazard_d3;
-  dir_issue_t                                issue_d3;
-  logic         [    SetW-1:0]               set_d3;
-  dir_row_t                                  row_d3;
-  logic         [ DirWays-1:0]               locked_d3;
-  logic         [ DirWays-1:0]               walk_ways_d3;
-  dir_row_t                                  row_repaired_d3;
-  logic         [ DirWays-1:0]               rebuilt_d3;
-  logic         [ DirWays-1:0]               marker_read_d3;
-  dir_tag_t     [ DirWays-1:0]               tag_d3;
-  dir_shr_t     [ DirWays-1:0]               shr_d3;
-  logic         [ DirWays-1:0]               tag_bad_d3;
-  logic         [ DirWays-1:0]               shr_bad_d3;
-  logic         [ DirWays-1:0]               hit_d3;
-  logic         [ DirWays-1:0]               occupied_d3;
-  logic         [ DirWays-1:0]               owner_d3;
-  logic         [ DirWays-1:0][HoldersW-1:0] holders_d3;
-  logic                                      unknown_tag_d3;
+  logic                                       valid_d3;
+  logic                                       pass_d3;
+  logic                                       hazard_d3;
+  dir_issue_t                                 issue_d3;
+  logic          [    SetW-1:0]               set_d3;
+  dir_row_t                                   row_d3;
+  logic          [ DirWays-1:0]               locked_d3;
+  logic          [ DirWays-1:0]               walk_ways_d3;
+  dir_row_t                                   row_repaired_d3;
+  logic          [ DirWays-1:0]               rebuilt_d3;
+  logic          [ DirWays-1:0]               marker_read_d3;
+  dir_tag_t      [ DirWays-1:0]               tag_d3;
+  dir_shr_t      [ DirWays-1:0]               shr_d3;
+  logic          [ DirWays-1:0]               tag_bad_d3;
+  logic          [ DirWays-1:0]               shr_bad_d3;
+  logic          [ DirWays-1:0]               hit_d3;
+  logic          [ DirWays-1:0]               occupied_d3;
+  logic          [ DirWays-1:0]               owner_d3;
+  logic          [ DirWays-1:0][HoldersW-1:0] holders_d3;
+  logic                                       unknown_tag_d3;
 
   // d4
-  logic                                      valid_d4;
-  logic                                      pass_d4;
-  logic                                      hazard_d4;
-  dir_issue_t                                issue_d4;
-  logic         [    SetW-1:0]               set_d4;
-  dir_row_t                                  row_d4;
+  logic                                       valid_d4;
+  logic                                       pass_d4;
+  logic                                       hazard_d4;
+  dir_issue_t                                 issue_d4;
+  logic          [    SetW-1:0]               set_d4;
+  dir_row_t                                   row_d4;
   // check bits and tags of the d4 row are only carried to the write-back
   /* verilator lint_off UNUSEDSIGNAL */
-  dir_code_t    [ DirWays-1:0]               row_code_d4;
-  dir_code_t                                 victim_code_d4;
+  dir_code_t     [ DirWays-1:0]               row_code_d4;
+  dir_code_t                                  victim_code_d4;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [ DirWays-1:0]               locked_d4;
-  logic         [ DirWays-1:0]               walk_ways_d4;
-  logic         [ DirWays-1:0]               hit_d4;
-  logic         [ DirWays-1:0]               occupied_d4;
-  logic         [ DirWays-1:0]               owner_d4;
-  logic         [ DirWays-1:0]               tag_bad_d4;
-  logic         [ DirWays-1:0]               shr_bad_d4;
-  logic         [ DirWays-1:0][HoldersW-1:0] holders_d4;
-  logic                                      unknown_tag_d4;
-  logic                                      hit_any_d4;
-  logic         [    WayW-1:0]               hit_way_d4;
-  dir_shr_t                                  hit_shr_d4;
-  logic                                      victim_found_d4;
-  logic         [    WayW-1:0]               victim_way_d4;
-  logic                                      victim_valid_d4;
-  logic                                      victim_owner_d4;
-  logic         [    WayW-1:0]               bi_way_d4;
-  dir_issue_t                                enc_issue_d4;
-  logic                                      enc_hit_d4;
-  dir_shr_t                                  enc_shr_d4;
-  logic                                      walk_bi_d4;
-  logic                                      walk_bi_write_d4;
-  logic                                      pass_found_d4;
-  logic         [    WayW-1:0]               pass_way_d4;
-  logic                                      pass_locked_d4;
-  logic         [      WayW:0]               pass_left_d4;
-  logic                                      pass_hit_match_d4;
-  logic                                      op_entry_write_d4;
-  logic                                      op_entry_keep_d4;
-  logic                                      op_alloc_d4;
-  dir_shr_t                                  op_shr_next_d4;
-  logic                                      op_snp_valid_d4;
-  snp_disp_t                                 op_snp_d4;
-  logic                                      op_mem_read_d4;
-  logic                                      op_mem_defer_d4;
-  mem_rd_disp_t                              op_mem_rd_d4;
-  logic         [    AckW-1:0]               op_acks_d4;
-  logic                                      op_need_slot_d4;
-  ans_e                                      op_answer_d4;
-  grant_e                                    op_state_d4;
-  logic                                      op_comp_follows_d4;
-  bcast_e                                    op_bcast_d4;
-  logic                                      op_owner_valid_d4;
-  logic         [   CoreW-1:0]               op_owner_d4;
-  logic         [ NumPtrs-1:0]               op_inv_valid_d4;
-  logic         [ NumPtrs-1:0][   CoreW-1:0] op_inv_core_d4;
-  logic                                      needs_bi_d4;
-  logic                                      victim_slot_d4;
-  logic         [    WayW-1:0]               way_d4;
-  dir_entry_t                                entry_d4;
+  logic          [ DirWays-1:0]               locked_d4;
+  logic          [ DirWays-1:0]               walk_ways_d4;
+  logic          [ DirWays-1:0]               hit_d4;
+  logic          [ DirWays-1:0]               occupied_d4;
+  logic          [ DirWays-1:0]               owner_d4;
+  logic          [ DirWays-1:0]               tag_bad_d4;
+  logic          [ DirWays-1:0]               shr_bad_d4;
+  logic          [ DirWays-1:0][HoldersW-1:0] holders_d4;
+  logic                                       unknown_tag_d4;
+  logic                                       hit_any_d4;
+  logic          [    WayW-1:0]               hit_way_d4;
+  dir_shr_t                                   hit_shr_d4;
+  logic                                       victim_found_d4;
+  logic          [    WayW-1:0]               victim_way_d4;
+  logic                                       victim_valid_d4;
+  logic                                       victim_owner_d4;
+  logic          [    WayW-1:0]               bi_way_d4;
+  dir_issue_t                                 enc_issue_d4;
+  logic                                       enc_hit_d4;
+  dir_shr_t                                   enc_shr_d4;
+  logic                                       walk_bi_d4;
+  logic                                       walk_bi_write_d4;
+  logic                                       pass_found_d4;
+  logic          [    WayW-1:0]               pass_way_d4;
+  logic                                       pass_locked_d4;
+  logic          [      WayW:0]               pass_left_d4;
+  logic                                       pass_hit_match_d4;
+  logic                                       op_entry_write_d4;
+  logic                                       op_entry_keep_d4;
+  logic                                       op_alloc_d4;
+  dir_shr_t                                   op_shr_next_d4;
+  logic                                       op_snp_valid_d4;
+  snp_disp_t                                  op_snp_d4;
+  logic                                       op_mem_read_d4;
+  logic                                       op_mem_defer_d4;
+  mem_rd_disp_t                               op_mem_rd_d4;
+  logic          [    AckW-1:0]               op_acks_d4;
+  logic                                       op_need_slot_d4;
+  ans_e                                       op_answer_d4;
+  grant_e                                     op_state_d4;
+  logic                                       op_comp_follows_d4;
+  bcast_e                                     op_bcast_d4;
+  logic                                       op_owner_valid_d4;
+  logic          [   CoreW-1:0]               op_owner_d4;
+  logic          [ NumPtrs-1:0]               op_inv_valid_d4;
+  logic          [ NumPtrs-1:0][   CoreW-1:0] op_inv_core_d4;
+  logic                                       needs_bi_d4;
+  logic                                       victim_slot_d4;
+  logic          [    WayW-1:0]               way_d4;
+  dir_entry_t                                 entry_d4;
 
   // d5
-  logic                                      valid_d5;
-  logic                                      pass_d5;
-  logic                                      hazard_d5;
-  // only the tracker number, class, line and slot fields of the d5 operation are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  dir_issue_t                                issue_d5;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic         [    SetW-1:0]               set_d5;
-  logic         [    WayW-1:0]               way_d5;
-  dir_entry_t                                entry_d5;
-  dir_row_t                                  row_d5;
-  logic                                      row_write_d5;
-  logic                                      op_way_write_d5;
-  logic                                      hit_any_d5;
-  logic                                      alloc_d5;
-  logic                                      victim_found_d5;
-  logic         [    WayW-1:0]               victim_way_d5;
-  logic                                      needs_bi_d5;
-  logic                                      victim_slot_d5;
-  logic                                      victim_owner_d5;
-  logic         [     LaW-1:0]               victim_line_d5;
-  dir_shr_t                                  victim_shr_d5;
-  logic                                      pass_found_d5;
-  logic         [    WayW-1:0]               pass_way_d5;
-  logic                                      pass_locked_d5;
-  logic         [      WayW:0]               pass_left_d5;
-  logic                                      snp_valid_d5;
-  snp_disp_t                                 snp_d5;
-  logic                                      mem_read_d5;
-  logic                                      mem_defer_d5;
-  mem_rd_disp_t                              mem_rd_d5;
-  logic         [    AckW-1:0]               acks_d5;
-  logic                                      need_slot_d5;
-  ans_e                                      answer_d5;
-  grant_e                                    state_d5;
-  logic                                      comp_follows_d5;
-  bcast_e                                    bcast_d5;
-  logic                                      owner_valid_d5;
-  logic         [   CoreW-1:0]               owner_d5;
-  logic         [ NumPtrs-1:0]               inv_valid_d5;
-  logic         [ NumPtrs-1:0][   CoreW-1:0] inv_core_d5;
-  logic                                      op_take_d5;
-  cls_e                                      slot_cls_d5;
-  logic                                      slot_free_d5;
-  logic         [    WdbW-1:0]               slot_d5;
-  logic                                      resource_replay_d5;
-  disp_e                                     disp_d5;
-  logic                                      active_d5;
-  logic                                      pass_ok_d5;
-  logic                                      pass_slot_d5;
-  logic                                      pass_start_d5;
-  logic                                      pass_claim_d5;
-  logic                                      pass_queue_d5;
-  logic                                      way_write_d5;
-  logic                                      write_d5;
-  logic                                      take_d5;
-  logic                                      bi_claim_d5;
-  dir_code_t                                 post_code_d5;
-  dir_row_t                                  post_base_d5;
-  dir_row_t                                  inject_mask_d5;
-  dir_row_t                                  post_data_d5;
-  logic                                      post_valid_d5;
-  logic         [   BankW-1:0]               post_bank_d5;
-  logic         [    RowW-1:0]               post_row_d5;
-
-  // d6
-  logic                                      valid_d6;
-  logic                                      pass_d6;
-  logic                                      active_d6;
-  disp_e                                     disp_d6;
-  logic         [    TrkW-1:0]               trk_d6;
-  logic                                      slot_valid_d6;
-  logic         [    SetW-1:0]               set_d6;
-  logic         [    WayW-1:0]               way_d6;
-  logic                                      snp_valid_d6;
-  snp_disp_t                                 snp_d6;
-  logic                                      mem_read_d6;
-  logic                                      mem_defer_d6;
-  mem_rd_disp_t                              mem_rd_d6;
-  logic         [    AckW-1:0]               acks_d6;
-  logic                                      need_slot_d6;
-  ans_e                                      answer_d6;
-  grant_e                                    state_d6;
-  logic                                      comp_follows_d6;
-  bcast_e                                    bcast_d6;
-  logic                                      owner_valid_d6;
-  logic         [   CoreW-1:0]               owner_d6;
-  logic         [ NumPtrs-1:0]               inv_valid_d6;
-  logic         [ NumPtrs-1:0][   CoreW-1:0] inv_core_d6;
-  logic                                      take_d6;
-  cls_e                                      take_cls_d6;
-  logic                                      bi_d6;
-  logic         [    WayW-1:0]               victim_way_d6;
-  logic         [     LaW-1:0]               victim_line_d6;
-  dir_shr_t                                  victim_shr_d6;
-  logic                                      victim_slot_d6;
-  logic         [    WdbW-1:0]               slot_d6;
-  logic         [   HtagW-1:0]               bi_htag_d6;
-  dir_issue_t                                victim_issue_d6;
-  logic                                      victim_entry_write_d6;
-  logic                                      victim_entry_keep_d6;
-  logic                                      victim_alloc_d6;
-  dir_shr_t                                  victim_shr_next_d6;
-  logic                                      victim_snp_valid_d6;
-  snp_disp_t                                 victim_snp_d6;
-  logic                                      victim_mem_read_d6;
-  logic                                      victim_mem_defer_d6;
-  mem_rd_disp_t                              victim_mem_rd_d6;
-  logic         [    AckW-1:0]               victim_acks_d6;
-  logic                                      victim_need_slot_d6;
-  ans_e                                      victim_answer_d6;
-  grant_e                                    victim_state_d6;
-  logic                                      victim_comp_follows_d6;
-  bcast_e                                    victim_bcast_d6;
-  logic                                      victim_owner_valid_d6;
-  logic         [   CoreW-1:0]               victim_owner_d6;
-  logic         [ NumPtrs-1:0]               victim_inv_valid_d6;
-  logic         [ NumPtrs-1:0][   CoreW-1:0] victim_inv_core_d6;
+  logic                                       valid_d5;
+  logic                                       pass_d5;
+  logic                                       hazard_d5;
+  dir_issue_t                                 issue_d5;
+  logic          [    SetW-1:0]               set_d5;
+  logic          [    WayW-1:0]               way_d5;
+  logic                                       row_write_d5;
+  logic                                       op_way_write_d5;
+  logic                                       hit_any_d5;
+  logic                                       alloc_d5;
+  logic                                       victim_found_d5;
+  logic          [    WayW-1:0]               victim_way_d5;
+  logic                                       needs_bi_d5;
+  logic                                       victim_slot_d5;
+  logic                                       victim_owner_d5;
+  logic          [     LaW-1:0]               victim_line_d5;
+  dir_shr_t                                   victim_shr_d5;
+  logic                                       pass_found_d5;
+  logic          [    WayW-1:0]               pass_way_d5;
+  logic                                       pass_locked_d5;
+  logic          [      WayW:0]               pass_left_d5;
+  logic                                       snp_valid_d5;
+  snp_disp_t                                  snp_d5;
+  mem_rd_disp_t                               mem_rd_d5;
+  dir_trk_disp_t                              op_disp_d4;
+  dir_trk_disp_t                              op_disp_d5;
+  logic                                       active_d5;
+  logic                                       write_d5;
+  logic                                       way_write_d5;
+  dir_row_t                                   post_data_d5;
+  logic                                       post_valid_d5;
+  logic          [   BankW-1:0]               post_bank_d5;
+  logic          [    RowW-1:0]               post_row_d5;
 
   // directory clear, all banks in parallel
   always_ff @(posedge clk or negedge rst_n) begin
@@ -713,6 +628,23 @@ module lhn_dir_pipe
       .dir_ctrl_ecc        (dir_ctrl_ecc)
   );
 
+  // encoded fields of the operation, completed with its tracker, set, way and slot in d6
+  always_comb begin
+    op_disp_d4 = '0;
+    op_disp_d4.acks = op_acks_d4;
+    op_disp_d4.mem_read = op_mem_read_d4;
+    op_disp_d4.data_capture = op_need_slot_d4;
+    op_disp_d4.answer = op_answer_d4;
+    op_disp_d4.state = op_state_d4;
+    op_disp_d4.comp_follows = op_comp_follows_d4;
+    op_disp_d4.bcast = op_bcast_d4;
+    op_disp_d4.mem_defer = op_mem_defer_d4;
+    op_disp_d4.owner_valid = op_owner_valid_d4;
+    op_disp_d4.owner = op_owner_d4;
+    op_disp_d4.inv_valid = op_inv_valid_d4;
+    op_disp_d4.inv_core = op_inv_core_d4;
+  end
+
   // d4 to d5
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -734,7 +666,6 @@ module lhn_dir_pipe
       way_d5   <= way_d4;
     end
     if (load_d4) begin
-      entry_d5 <= entry_d4;
       row_write_d5 <= row_write_d4;
       op_way_write_d5 <= way_write_d4;
       hit_any_d5 <= hit_any_d4;
@@ -751,22 +682,8 @@ module lhn_dir_pipe
       pass_locked_d5 <= pass_locked_d4;
       snp_valid_d5 <= op_snp_valid_d4;
       snp_d5 <= op_snp_d4;
-      mem_read_d5 <= op_mem_read_d4;
-      mem_defer_d5 <= op_mem_defer_d4;
       mem_rd_d5 <= op_mem_rd_d4;
-      acks_d5 <= op_acks_d4;
-      need_slot_d5 <= op_need_slot_d4;
-      answer_d5 <= op_answer_d4;
-      state_d5 <= op_state_d4;
-      comp_follows_d5 <= op_comp_follows_d4;
-      bcast_d5 <= op_bcast_d4;
-      owner_valid_d5 <= op_owner_valid_d4;
-      owner_d5 <= op_owner_d4;
-      inv_valid_d5 <= op_inv_valid_d4;
-      inv_core_d5 <= op_inv_core_d4;
-      for (int unsigned way = 0; way < DirWays; way++) begin
-        row_d5[way] <= clear_d4[way] ? '0 : row_d4[way];
-      end
+      op_disp_d5 <= op_disp_d4;
     end
     if (valid_d4 && pass_d4) begin
       pass_left_d5 <= pass_left_d4;
@@ -775,280 +692,88 @@ module lhn_dir_pipe
 
   assign set_d5 = la_set(issue_d5.line);
 
-  // The slot offered in d5 is the one taken in d6, so a slot that the d6
-  // operation takes in this cycle is not free for the d5 operation.
-  // a victim's dirty data lands in an eviction-class line
-  assign op_take_d5 = need_slot_d5 && !issue_d5.slot_valid;
-  assign slot_cls_d5 = (victim_slot_d5 || pass_d5) ? CLS_EVICT : issue_d5.cls;
-  assign slot_free_d5 = mem_dir_wdb_avail[slot_cls_d5] && !take_d6;
-
-  // an i/o write brings its own slot, every other operation takes the one offered
-  assign slot_d5 = (issue_d5.slot_valid && !pass_d5) ? issue_d5.slot : mem_dir_wdb_slot;
-
-  // d5 lock result and disposition
-  assign resource_replay_d5 = (alloc_d5 && !victim_found_d5) ||
-                              (needs_bi_d5 && !trk_dir_bi_avail) ||
-                              (need_slot_d5 && victim_slot_d5) ||
-                              ((op_take_d5 || victim_slot_d5) && !slot_free_d5);
-
-  always_comb begin
-    if (hazard_d5) begin
-      disp_d5 = DISP_REPLAY;
-    end else if (trk_dir_lock_held_d5) begin
-      disp_d5 = DISP_CHAINED;
-    end else if (resource_replay_d5) begin
-      disp_d5 = DISP_REPLAY;
-    end else begin
-      disp_d5 = DISP_ACTIVE;
-    end
-  end
-
-  assign active_d5 = valid_d5 && !pass_d5 && (disp_d5 == DISP_ACTIVE);
-
-  // A pass starts at most one back-invalidation, on the one spare tracker. An unlocked way
-  // is claimed and invalidated as a conflict victim is, and a locked way gets the tracker
-  // queued behind its line, because the holder may keep the line for a long time.
-  assign pass_ok_d5 = valid_d5 && pass_d5 && !hazard_d5;
-  assign pass_slot_d5 = !pass_locked_d5 && victim_owner_d5;
-  assign pass_start_d5 = pass_ok_d5 && pass_found_d5 && trk_dir_bi_avail && trk_dir_walk_room &&
-      !(pass_slot_d5 && !slot_free_d5);
-  assign pass_claim_d5 = pass_start_d5 && !pass_locked_d5;
-  assign pass_queue_d5 = pass_start_d5 && pass_locked_d5;
-
-  // the way of the pass takes the new entry
-  assign way_write_d5 = pass_d5 ? pass_claim_d5 : op_way_write_d5;
-  assign write_d5 = ((active_d5 || pass_ok_d5) && row_write_d5) || pass_claim_d5;
-  assign take_d5 = (active_d5 && (op_take_d5 || victim_slot_d5)) || (pass_claim_d5 && pass_slot_d5);
-  assign bi_claim_d5 = (active_d5 && needs_bi_d5) || pass_claim_d5;
-
-  assign dir_trk_hazard_d5 = valid_d5 && hazard_d5;
-  assign dir_trk_bi_claim_d5 = bi_claim_d5;
-  assign dir_trk_bi_queue_d5 = pass_queue_d5;
-  assign dir_trk_bi_line_d5 = victim_line_d5;
-  assign dir_trk_bi_way_d5 = pass_way_d5;
-
-  // the recorded way holds the line, or is invalid, after this pass
-  assign dir_trk_way_set_d5 = set_d5;
-  assign dir_trk_way_d5 = way_d5;
-  assign dir_trk_way_line_d5 = valid_d5 && !pass_d5 && !hazard_d5 &&
-      (hit_any_d5 || (active_d5 && alloc_d5));
-
-  // pass results to the back-invalidation engine
-  assign dir_bi_walk_valid_d5 = valid_d5 && pass_d5;
-  assign dir_bi_walk_replay_d5 = hazard_d5;
-  assign dir_bi_walk_set_d5 = set_d5;
-  assign dir_bi_walk_left_d5 = pass_left_d5 - (WayW + 1)'(pass_start_d5);
-
-  // d5 row build, the changed way re-encoded
-  assign post_code_d5.tag_word.data = entry_d5.tag;
-  assign post_code_d5.shr_word.data = entry_d5.shr;
-
-  lhn_secded_enc #(
-      .DataW (TagDataW),
-      .CheckW(TagCheckW)
-  ) u_tag_enc (
-      .data (entry_d5.tag),
-      .check(post_code_d5.tag_word.check)
+  // d5 lock result, claims and dispatch
+  lhn_dir_disp u_disp (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .valid_d5               (valid_d5),
+      .pass_d5                (pass_d5),
+      .hazard_d5              (hazard_d5),
+      .issue_d5               (issue_d5),
+      .set_d5                 (set_d5),
+      .way_d5                 (way_d5),
+      .row_write_d5           (row_write_d5),
+      .op_way_write_d5        (op_way_write_d5),
+      .hit_any_d5             (hit_any_d5),
+      .alloc_d5               (alloc_d5),
+      .victim_found_d5        (victim_found_d5),
+      .victim_way_d5          (victim_way_d5),
+      .needs_bi_d5            (needs_bi_d5),
+      .victim_slot_d5         (victim_slot_d5),
+      .victim_owner_d5        (victim_owner_d5),
+      .victim_line_d5         (victim_line_d5),
+      .victim_shr_d5          (victim_shr_d5),
+      .pass_found_d5          (pass_found_d5),
+      .pass_way_d5            (pass_way_d5),
+      .pass_locked_d5         (pass_locked_d5),
+      .pass_left_d5           (pass_left_d5),
+      .snp_valid_d5           (snp_valid_d5),
+      .snp_d5                 (snp_d5),
+      .mem_rd_d5              (mem_rd_d5),
+      .op_disp_d5             (op_disp_d5),
+      .trk_dir_lock_held_d5   (trk_dir_lock_held_d5),
+      .trk_dir_bi_avail       (trk_dir_bi_avail),
+      .trk_dir_bi_htag        (trk_dir_bi_htag),
+      .trk_dir_walk_room      (trk_dir_walk_room),
+      .mem_dir_wdb_avail      (mem_dir_wdb_avail),
+      .mem_dir_wdb_slot       (mem_dir_wdb_slot),
+      .active_d5              (active_d5),
+      .write_d5               (write_d5),
+      .way_write_d5           (way_write_d5),
+      .dir_trk_hazard_d5      (dir_trk_hazard_d5),
+      .dir_trk_bi_claim_d5    (dir_trk_bi_claim_d5),
+      .dir_trk_bi_queue_d5    (dir_trk_bi_queue_d5),
+      .dir_trk_bi_line_d5     (dir_trk_bi_line_d5),
+      .dir_trk_bi_way_d5      (dir_trk_bi_way_d5),
+      .dir_trk_way_set_d5     (dir_trk_way_set_d5),
+      .dir_trk_way_d5         (dir_trk_way_d5),
+      .dir_trk_way_line_d5    (dir_trk_way_line_d5),
+      .dir_bi_walk_valid_d5   (dir_bi_walk_valid_d5),
+      .dir_bi_walk_replay_d5  (dir_bi_walk_replay_d5),
+      .dir_bi_walk_set_d5     (dir_bi_walk_set_d5),
+      .dir_bi_walk_left_d5    (dir_bi_walk_left_d5),
+      .dir_trk_disp_valid_d6  (dir_trk_disp_valid_d6),
+      .dir_trk_disp_d6        (dir_trk_disp_d6),
+      .dir_trk_bi_valid_d6    (dir_trk_bi_valid_d6),
+      .dir_trk_bi_d6          (dir_trk_bi_d6),
+      .dir_snp_valid_d6       (dir_snp_valid_d6),
+      .dir_snp_disp_d6        (dir_snp_disp_d6),
+      .dir_bi_valid_d6        (dir_bi_valid_d6),
+      .dir_bi_snp_d6          (dir_bi_snp_d6),
+      .dir_mem_rd_valid_d6    (dir_mem_rd_valid_d6),
+      .dir_mem_rd_d6          (dir_mem_rd_d6),
+      .dir_mem_wdb_take_d6    (dir_mem_wdb_take_d6),
+      .dir_mem_wdb_take_cls_d6(dir_mem_wdb_take_cls_d6)
   );
 
-  lhn_secded_enc #(
-      .DataW (ShrDataW),
-      .CheckW(ShrCheckW)
-  ) u_shr_enc (
-      .data (entry_d5.shr),
-      .check(post_code_d5.shr_word.check)
+  // d5 row write
+  lhn_dir_row u_row (
+      .clk                  (clk),
+      .load_d4              (load_d4),
+      .clear_d4             (clear_d4),
+      .row_d4               (row_d4),
+      .entry_d4             (entry_d4),
+      .post_valid_d5        (post_valid_d5),
+      .way_d5               (way_d5),
+      .way_write_d5         (way_write_d5),
+      .post_data_d5         (post_data_d5),
+      .ctrl_dir_inject_valid(ctrl_dir_inject_valid),
+      .ctrl_dir_inject      (ctrl_dir_inject),
+      .dir_ctrl_inject_done (dir_ctrl_inject_done)
   );
-
-  always_comb begin
-    for (int unsigned way = 0; way < DirWays; way++) begin
-      post_base_d5[way] = (way_write_d5 && (way_d5 == WayW'(way))) ? post_code_d5 : row_d5[way];
-    end
-  end
-
-  // Injection inverts entry bits after the check bits are computed. A bit
-  // number past the entry selects nothing.
-  always_comb begin
-    inject_mask_d5 = '0;
-    for (int unsigned bit_index = 0; bit_index < EntryW; bit_index++) begin
-      inject_mask_d5[ctrl_dir_inject.way][bit_index] =
-          (ctrl_dir_inject.bit0 == EntryBitW'(bit_index)) ||
-          (ctrl_dir_inject.two && (ctrl_dir_inject.bit1 == EntryBitW'(bit_index)));
-    end
-  end
-
-  assign dir_ctrl_inject_done = ctrl_dir_inject_valid && post_valid_d5;
-  assign post_data_d5 = dir_ctrl_inject_done ? (post_base_d5 ^ inject_mask_d5) : post_base_d5;
 
   assign post_valid_d5 = write_d5;
-  assign post_bank_d5 = set_bank(set_d5);
-  assign post_row_d5 = set_row(set_d5);
-
-  // d5 to d6
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_d6 <= 1'b0;
-      pass_d6 <= 1'b0;
-      active_d6 <= 1'b0;
-      take_d6 <= 1'b0;
-      take_cls_d6 <= CLS_CORE;
-      bi_d6 <= 1'b0;
-      disp_d6 <= DISP_REPLAY;
-    end else begin
-      valid_d6 <= valid_d5;
-      pass_d6 <= pass_d5;
-      active_d6 <= active_d5;
-      take_d6 <= take_d5;
-      take_cls_d6 <= slot_cls_d5;
-      bi_d6 <= bi_claim_d5;
-      if (valid_d5) begin
-        disp_d6 <= disp_d5;
-      end
-    end
-  end
-
-  // the d6 fields are loaded for every operation, and the d6 flags above qualify them
-  always_ff @(posedge clk) begin
-    if (valid_d5) begin
-      trk_d6 <= issue_d5.trk;
-      slot_valid_d6 <= issue_d5.slot_valid;
-      set_d6 <= set_d5;
-      way_d6 <= way_d5;
-      slot_d6 <= slot_d5;
-    end
-    if (valid_d5 && !hazard_d5) begin
-      snp_valid_d6 <= snp_valid_d5;
-      snp_d6 <= snp_d5;
-      mem_read_d6 <= mem_read_d5;
-      mem_rd_d6 <= mem_rd_d5;
-      acks_d6 <= acks_d5;
-      need_slot_d6 <= need_slot_d5;
-      answer_d6 <= answer_d5;
-      state_d6 <= state_d5;
-      comp_follows_d6 <= comp_follows_d5;
-      mem_defer_d6 <= mem_defer_d5;
-      bcast_d6 <= bcast_d5;
-      owner_valid_d6 <= owner_valid_d5;
-      owner_d6 <= owner_d5;
-      inv_valid_d6 <= inv_valid_d5;
-      inv_core_d6 <= inv_core_d5;
-      victim_way_d6 <= pass_d5 ? pass_way_d5 : victim_way_d5;
-      victim_line_d6 <= victim_line_d5;
-      victim_shr_d6 <= victim_shr_d5;
-      victim_slot_d6 <= pass_d5 ? pass_slot_d5 : victim_slot_d5;
-      bi_htag_d6 <= trk_dir_bi_htag;
-    end
-  end
-
-  // d6 sharer encoding of the victim
-  always_comb begin
-    victim_issue_d6 = '0;
-    victim_issue_d6.trk = bi_htag_d6[TrkW-1:0];
-    victim_issue_d6.gen = bi_htag_d6[TrkW];
-    victim_issue_d6.cls = CLS_EVICT;
-    victim_issue_d6.op = OP_BACK_INV;
-    victim_issue_d6.line = victim_line_d6;
-    victim_issue_d6.lock_owned = 1'b1;
-  end
-
-  lhn_sharer_enc u_enc_victim (
-      .issue       (victim_issue_d6),
-      .hit         (1'b1),
-      .shr         (victim_shr_d6),
-      .unknown_tag (1'b0),
-      .slot        (slot_d6),
-      .entry_write (victim_entry_write_d6),
-      .entry_keep  (victim_entry_keep_d6),
-      .alloc       (victim_alloc_d6),
-      .shr_next    (victim_shr_next_d6),
-      .snp_valid   (victim_snp_valid_d6),
-      .snp         (victim_snp_d6),
-      .mem_read    (victim_mem_read_d6),
-      .mem_defer   (victim_mem_defer_d6),
-      .mem_rd      (victim_mem_rd_d6),
-      .acks        (victim_acks_d6),
-      .need_slot   (victim_need_slot_d6),
-      .answer      (victim_answer_d6),
-      .state       (victim_state_d6),
-      .comp_follows(victim_comp_follows_d6),
-      .bcast       (victim_bcast_d6),
-      .owner_valid (victim_owner_valid_d6),
-      .owner       (victim_owner_d6),
-      .inv_valid   (victim_inv_valid_d6),
-      .inv_core    (victim_inv_core_d6)
-  );
-
-  // The victim's entry is overwritten by the allocation, and the checker
-  // compares its slot need with the d4 prediction.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_victim_d6;
-  assign unused_victim_d6 = ^{victim_entry_write_d6, victim_entry_keep_d6, victim_alloc_d6,
-                              victim_shr_next_d6, victim_mem_read_d6, victim_mem_rd_d6,
-                              victim_need_slot_d6};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // d6 dispositions
-  always_comb begin
-    dir_trk_disp_d6 = '0;
-    dir_trk_disp_d6.trk = trk_d6;
-    dir_trk_disp_d6.disp = disp_d6;
-    dir_trk_disp_d6.set = set_d6;
-    dir_trk_disp_d6.way = way_d6;
-    if (active_d6) begin
-      dir_trk_disp_d6.acks = acks_d6;
-      dir_trk_disp_d6.mem_read = mem_read_d6;
-      dir_trk_disp_d6.data_capture = need_slot_d6;
-      dir_trk_disp_d6.slot = (need_slot_d6 || slot_valid_d6) ? slot_d6 : '0;
-      dir_trk_disp_d6.answer = answer_d6;
-      dir_trk_disp_d6.state = state_d6;
-      dir_trk_disp_d6.comp_follows = comp_follows_d6;
-      dir_trk_disp_d6.bcast = bcast_d6;
-      dir_trk_disp_d6.mem_defer = mem_defer_d6;
-      dir_trk_disp_d6.owner_valid = owner_valid_d6;
-      dir_trk_disp_d6.owner = owner_d6;
-      dir_trk_disp_d6.inv_valid = inv_valid_d6;
-      dir_trk_disp_d6.inv_core = inv_core_d6;
-    end
-  end
-
-  assign dir_trk_disp_valid_d6 = valid_d6 && !pass_d6;
-
-  always_comb begin
-    dir_trk_bi_d6 = '0;
-    dir_trk_bi_d6.trk = bi_htag_d6[TrkW-1:0];
-    dir_trk_bi_d6.disp = DISP_ACTIVE;
-    dir_trk_bi_d6.set = set_d6;
-    dir_trk_bi_d6.way = victim_way_d6;
-    dir_trk_bi_d6.acks = victim_acks_d6;
-    dir_trk_bi_d6.data_capture = victim_slot_d6;
-    dir_trk_bi_d6.slot = victim_slot_d6 ? slot_d6 : '0;
-    dir_trk_bi_d6.answer = victim_answer_d6;
-    dir_trk_bi_d6.state = victim_state_d6;
-    dir_trk_bi_d6.comp_follows = victim_comp_follows_d6;
-    dir_trk_bi_d6.bcast = victim_bcast_d6;
-    dir_trk_bi_d6.mem_defer = victim_mem_defer_d6;
-    dir_trk_bi_d6.owner_valid = victim_owner_valid_d6;
-    dir_trk_bi_d6.owner = victim_owner_d6;
-    dir_trk_bi_d6.inv_valid = victim_inv_valid_d6;
-    dir_trk_bi_d6.inv_core = victim_inv_core_d6;
-  end
-
-  assign dir_trk_bi_valid_d6 = bi_d6;
-
-  // d6 dispatch, the slot offered in d5 is the one taken in d6
-  always_comb begin
-    dir_snp_disp_d6 = snp_d6;
-    dir_snp_disp_d6.slot = slot_d6;
-    dir_bi_snp_d6 = victim_snp_d6;
-    if (victim_slot_d6) begin
-      dir_bi_snp_d6.slot = slot_d6;
-    end
-  end
-
-  assign dir_snp_valid_d6 = active_d6 && snp_valid_d6;
-  assign dir_bi_valid_d6 = bi_d6 && victim_snp_valid_d6;
-  assign dir_mem_rd_valid_d6 = active_d6 && mem_read_d6;
-  assign dir_mem_rd_d6 = mem_rd_d6;
-  assign dir_mem_wdb_take_d6 = take_d6;
-  assign dir_mem_wdb_take_cls_d6 = take_cls_d6;
+  assign post_bank_d5  = set_bank(set_d5);
+  assign post_row_d5   = set_row(set_d5);
 
 endmodule
