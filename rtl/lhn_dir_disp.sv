@@ -42,6 +42,7 @@ module lhn_dir_disp
 
     // lock result and resources
     input logic                  trk_dir_lock_held_d5,
+    input logic [   DirWays-1:0] ctrl_dir_retired_ways,
     input logic                  trk_dir_bi_avail,
     input logic [     HtagW-1:0] trk_dir_bi_htag,
     input logic                  trk_dir_walk_room,
@@ -158,7 +159,7 @@ module lhn_dir_disp
   assign slot_d5 = (issue_d5.slot_valid && !pass_d5) ? issue_d5.slot : mem_dir_wdb_slot;
 
   // d5 lock result and disposition
-  assign resource_replay_d5 = (alloc_d5 && !victim_found_d5) ||
+  assign resource_replay_d5 = (alloc_d5 && (!victim_found_d5 || ctrl_dir_retired_ways[victim_way_d5])) ||
                               (needs_bi_d5 && !trk_dir_bi_avail) ||
                               (need_slot_d5 && victim_slot_d5) ||
                               ((op_take_d5 || victim_slot_d5) && !slot_free_d5);

@@ -175,6 +175,7 @@ module lhn_dir_pipe
   dir_code_t                                  victim_code_d4;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [ DirWays-1:0]               locked_d4;
+  logic          [ DirWays-1:0]               retired_d4;
   logic          [ DirWays-1:0]               walk_ways_d4;
   logic          [ DirWays-1:0]               hit_d4;
   logic          [ DirWays-1:0]               occupied_d4;
@@ -440,9 +441,12 @@ module lhn_dir_pipe
   end
 
   always_ff @(posedge clk) begin
+    // The retired mask is sampled in D3 to keep the control register out of the victim
+    // choice path. D5 replays an allocation into a way retired since then.
     if (valid_d3) begin
       issue_d4 <= issue_d3;
       locked_d4 <= locked_d3;
+      retired_d4 <= ctrl_dir_retired_ways;
       walk_ways_d4 <= walk_ways_d3;
     end
     if (valid_d3 && !hazard_d3) begin
@@ -499,7 +503,7 @@ module lhn_dir_pipe
       .rst_n       (rst_n),
       .way_valid   (occupied_d4),
       .way_locked  (locked_d4),
-      .way_retired (ctrl_dir_retired_ways | marker_d4),
+      .way_retired (retired_d4 | marker_d4),
       .way_holders (holders_d4),
       .advance     (active_d5 && alloc_d5),
       .advance_way (victim_way_d5),
@@ -518,7 +522,7 @@ module lhn_dir_pipe
       .shr_d3       (shr_d3),
       .tag_bad_d3   (tag_bad_d3),
       .op_d4        (issue_d4.op),
-      .retired_d4   (ctrl_dir_retired_ways),
+      .retired_d4   (retired_d4),
       .locked_d4    (locked_d4),
       .walk_ways_d4 (walk_ways_d4),
       .hit_d4       (hit_d4),
@@ -722,6 +726,7 @@ module lhn_dir_pipe
       .mem_rd_d5              (mem_rd_d5),
       .op_disp_d5             (op_disp_d5),
       .trk_dir_lock_held_d5   (trk_dir_lock_held_d5),
+      .ctrl_dir_retired_ways  (ctrl_dir_retired_ways),
       .trk_dir_bi_avail       (trk_dir_bi_avail),
       .trk_dir_bi_htag        (trk_dir_bi_htag),
       .trk_dir_walk_room      (trk_dir_walk_room),

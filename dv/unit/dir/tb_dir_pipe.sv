@@ -155,6 +155,7 @@ module tb_dir_pipe;
     int                           pick;
     logic                         pick_slot;
     logic [DirWays-1:0]           markers_read;
+    logic [DirWays-1:0]           retired;
   } model_op_t;
 
   // model state
@@ -197,6 +198,7 @@ module tb_dir_pipe;
   int unsigned                    n_port_conflict;
   int unsigned                    n_chained;
   int unsigned                    n_no_victim;
+  int unsigned                    n_retired_replay;
   int unsigned                    n_no_bi;
   int unsigned                    n_slot_replay;
   int unsigned                    n_class_replay;
@@ -329,6 +331,7 @@ module tb_dir_pipe;
     op.pick = -1;
     op.pick_slot = 1'b0;
     op.markers_read = '0;
+    op.retired = '0;
     return op;
   endfunction
 
@@ -416,13 +419,14 @@ module tb_dir_pipe;
     return 1'b0;
   endfunction
 
-  // ways a sweep or scan acts on, with the retired mask of this cycle
+  // ways a sweep or scan acts on, with the retired mask sampled in d3
   function automatic logic [DirWays-1:0] walk_matches(
-      input dir_issue_t issue, input logic [SetW-1:0] set, input logic [DirWays-1:0] bad_ways);
+      input dir_issue_t issue, input logic [SetW-1:0] set, input logic [DirWays-1:0] bad_ways,
+      input logic [DirWays-1:0] retired);
     logic [DirWays-1:0] match;
     for (int w = 0; w < int'(DirWays); w++) begin
       match[w] = golden[set][w].tag.valid && !bad_ways[w] &&
-          ((issue.op == OP_SWEEP && ctrl_dir_retired_ways[w]) ||
+          ((issue.op == OP_SWEEP && retired[w]) ||
            (issue.op == OP_SCAN && entry_names(golden[set][w].shr, issue.req_core)));
     end
     return match;
@@ -693,7 +697,7 @@ module tb_dir_pipe;
       dir_issue_t bi_issue;
       bi_issue = op.issue;
       bi_issue.op = OP_BACK_INV;
-      op.still = op.hit && walk_matches(op.issue, set, op.bad_ways) [op.hit_way];
+      op.still = op.hit && walk_matches(op.issue, set, op.bad_ways, op.retired) [op.hit_way];
       op.enc = enc_double(bi_issue, op.still, op.still ? hit_shr : '0, op.marked, '0);
       op.enc.entry_write = op.still;
       if (!op.hit && op.marked) op.enc.alloc = op.enc.entry_write && op.enc.entry_keep;
@@ -707,17 +711,16 @@ module tb_dir_pipe;
     end else begin
       op.enc = enc_double(op.issue, op.hit, hit_shr, op.marked, '0);
     end
-    op.victim = ref_victim(op.valid_ways, op.locked, ctrl_dir_retired_ways | markers, holders,
-                           victim_start);
+    op.victim  = ref_victim(op.valid_ways, op.locked, op.retired | markers, holders, victim_start);
     op.weighed = 1'b0;
     for (int w = 0; w < int'(DirWays); w++) begin
-      if (op.valid_ways[w] && !markers[w] && !op.locked[w] && !ctrl_dir_retired_ways[w] &&
+      if (op.valid_ways[w] && !markers[w] && !op.locked[w] && !op.retired[w] &&
           golden[set][w].shr.mode != MODE_POINTER)
         op.weighed = 1'b1;
     end
 
     if (op.pass) begin
-      cand = walk_matches(op.issue, set, op.bad_ways) & ~op.walk_ways;
+      cand = walk_matches(op.issue, set, op.bad_ways, op.retired) & ~op.walk_ways;
       free = cand & ~op.locked;
       held = cand & op.locked;
       op.pick = -1;
@@ -814,6 +817,10 @@ module tb_dir_pipe;
         if (op.enc.alloc && op.victim < 0) begin
           resource_replay = 1'b1;
           if (!trk_dir_lock_held_d5) n_no_victim++;
+        end else if (op.enc.alloc && ctrl_dir_retired_ways[op.victim]) begin
+          // the way was retired after the mask was sampled in d3
+          resource_replay = 1'b1;
+          if (!trk_dir_lock_held_d5) n_retired_replay++;
         end else if (op.needs_bi && !trk_dir_bi_avail) begin
           resource_replay = 1'b1;
           if (!trk_dir_lock_held_d5) n_no_bi++;
@@ -1117,15 +1124,18 @@ module tb_dir_pipe;
       if (!draining && $urandom_range(39) == 0) inject_error();
       // one injection a cycle, because the backdoor event fires once per time step
       else if (!draining && $urandom_range(299) == 0) inject_double_error();
-      // retired ways change while passes are in flight
+      // retired ways change while passes and allocations are in flight
       if ($urandom_range(
               299
           ) == 0 || (stage[3].valid && stage[3].pass && $urandom_range(
               29
+          ) == 0) || (stage[4].valid && !stage[4].pass && $urandom_range(
+              59
           ) == 0)) begin
         ctrl_dir_retired_ways = ($urandom_range(1) == 0) ? '0 : sparse_mask(6);
         n_retired_changes++;
       end
+      stage[3].retired = ctrl_dir_retired_ways;
       trk_dir_issue_valid_d1 = !draining && ($urandom_range(99) < 85);
       trk_dir_issue_d1 = random_issue();
       trk_dir_pass_valid_d1 = 1'b0;
@@ -1230,6 +1240,7 @@ module tb_dir_pipe;
              n_pass_skipped);
     $display("queued back-invalidations matching %0d stale %0d, retired mask changes %0d",
              n_walk_bi_match, n_walk_bi_stale, n_retired_changes);
+    $display("allocations replayed for a way retired after d3: %0d", n_retired_replay);
     $display("repair writes: passes %0d (queueing %0d), queued back-invalidations %0d",
              n_pass_repairs, n_pass_queue_writes, n_walk_bi_repairs);
     $display("marker clears %0d, clears written %0d, markers cleared %0d", n_clear_passes,
@@ -1253,6 +1264,7 @@ module tb_dir_pipe;
         fail("a sweep or scan pass case was never exercised");
       end
     end
+    if (n_retired_replay == 0) fail("an allocation into a newly retired way was never replayed");
     if (n_pass_left == 0 || n_pass_replays == 0 || n_pass_no_room == 0 || n_pass_skipped == 0 ||
         n_walk_bi_match == 0 || n_walk_bi_stale == 0) begin
       fail("a walk case was never exercised");
