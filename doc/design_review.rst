@@ -183,8 +183,8 @@ Budgets
      - The first count placed five stages in four cycles and reached the port
        in c8.
      - Moderate
-     - Allocation and issue share c1, and the path reaches the port in c7
-       with output registers.
+          - Allocation and issue share c1, and the path reaches the port in c7
+       with output registers. The register added in D4 (C3) moves it to c8.
      - ``top_idle_latency``
    * - B5
      - Eight concurrent sweep back-invalidations push response-in to 1.12
@@ -354,8 +354,25 @@ fault found while the units were designed.
      - Serious
      - A core acks a counted broadcast exactly when it holds the line in S,
        SM included, whatever ``req_core`` names (P2).
-     - The core model of every top-level test acks by state alone. No test
+          - The core model of every top-level test acks by state alone. No test
        has core 0 among the counted sharers of a back-invalidated entry.
+   * - C3
+     - In D4 the path from the corrected tags through hit select, victim
+       choice and sharer encoding to the lock result, the victim claim and the
+       tracker's line register did not fit in one cycle at the slow corner
+       (unit synthesis: slack below zero on register paths and on every
+       ``dir_trk_*_d4`` output).
+     - Serious
+     - The pipeline has seven stages. D4 registers hit select, victim choice,
+       walk pass choice and sharer encoding. D5 applies the lock result,
+       claims the victim line, records the way and posts the row write, and
+       D6 registers the dispatch. The idle latency rises from seven to eight
+       cycles, within the limit of eight. The lock search vector is corrected
+       for one more cycle, the set hazard still ends at the posting stage, and
+       the port rule counts every D5 operation that may write.
+     - ``dir_pipe``, ``dir_pipe_bank``, ``trk_lock`` (release in D1 to D4),
+       ``top_idle_latency``, ``pipe_two_lines``, ``pipe_no_correction``,
+       ``pipe_no_port_rule``
 
 Findings of the top-level tests
 -------------------------------

@@ -597,8 +597,8 @@ Idle latency
 
 The idle latency is counted from the cycle in which a request flit is valid
 at ``mesh_hn_req_flit`` to the cycle in which the first resulting snoop flit
-or ARVALID is presented. On an idle slice it is seven cycles. The limit is
-eight.
+or ARVALID is presented. On an idle slice it is eight cycles, which is the
+limit.
 
 .. include:: protocol.rst
 

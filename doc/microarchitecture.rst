@@ -9,9 +9,12 @@ with its timing, because the units are built and tested separately.
 Pipeline
 --------
 
-Every coherent operation passes through one directory pipeline of six stages.
+Every coherent operation passes through one directory pipeline of seven stages.
 An operation never stalls once issued. An operation that cannot complete its
-pass is replayed, which means that its tracker requests issue again.
+pass is replayed, which means that its tracker requests issue again. The
+pipeline is ``lhn_dir_pipe``, which holds the banks and the stages up to the
+D5 registers, with ``lhn_dir_disp`` for the D5 disposition, the claims and the
+D6 dispatch, and ``lhn_dir_row`` for the D5 row write.
 
 .. list-table::
    :header-rows: 1
@@ -38,15 +41,19 @@ pass is replayed, which means that its tracker requests issue again.
      - D3
      - SECDED correction and repair of 32 codewords, tag compare, victim
        weights and the marker flag.
-   * - c5
+      * - c5
      - D4
-     - Lock result applied. Hit or victim choice and sharer encoding.
-       Notice resolution by the head of the line.
+     - Hit select, victim choice, walk pass choice and sharer encoding, all
+       registered for D5. Notice judged by the head of the line.
    * - c6
      - D5
-     - Row write posted. Dispatch registered towards snoop issue, the memory
-       interface, the back-invalidation engine and the trackers.
+     - Lock result applied, disposition, back-invalidation claims and way
+       record. Row write posted. Walk pass result. Notice resolution.
    * - c7
+     - D6
+     - Dispatch registered towards snoop issue, the memory interface, the
+       back-invalidation engine and the trackers.
+   * - c8
      -
      - Snoop flit or ARVALID at the port.
 
@@ -60,8 +67,8 @@ accepts every issue, and the tracker unit issues only while
 holds its line lock, which is the case for a chain successor that has been
 woken and for a replayed operation that had become active.
 
-Both units advance the operation through D1 to D5 in lock step, so the tracker
-unit knows which operation is in D4 without being told.
+Both units advance the operation through D1 to D6 in lock step, so the tracker
+unit knows which operation is in D5 without being told.
 
 Set hazard and replay
 ---------------------
@@ -69,18 +76,27 @@ Set hazard and replay
 In D1 the pipeline compares the set of the operation against every valid
 operation in D2, D3, D4 and D5 and against the posted write of its bank. A
 match marks the operation for replay. The flag travels with the operation and
-is presented in D4 as ``dir_trk_hazard_d4``. A replayed operation writes
-nothing and dispatches nothing.
+is presented in D5 as ``dir_trk_hazard_d5``. A replayed operation writes
+nothing and dispatches nothing. D6 holds no directory state, so the set hazard
+ends at D5.
 
 Each bank has one port. A lookup in D1 takes the port ahead of the posted
-write, except when the posted slot is full and another write to the same bank
-is in D5. In that cycle the posted write takes the port and the D1 lookup to
-that bank is replayed. The posted slot therefore never overflows.
+write, except when the posted slot is full and a D5 operation of the same bank
+may write its row. In that cycle the posted write takes the port and the D1
+lookup to that bank is replayed. The posted slot therefore never overflows.
+Whether the D5 operation writes is known only after the lock result, so the
+rule counts every D5 operation that is not replayed and has a row change, an
+error repair or a marker clear, and every pass that found a way. This keeps
+the tracker's lock result out of the bank port select, at the cost of a rare
+extra replay.
 
-The pipeline also replays an operation in D4 when it needs a victim and none
-is allowed (every way locked or retired), when the victim is valid and
+The pipeline also replays an operation in D5 when it needs a victim and none
+is allowed (every way locked or retired), when the way it chose has been
+retired since the retired mask was sampled in D3, when the victim is valid and
 ``trk_dir_bi_avail`` is low, or when it needs a write data buffer slot and
-``mem_dir_wdb_avail`` is low. The D5 disposition then reads ``DISP_REPLAY``.
+``mem_dir_wdb_avail`` is low. The D6 disposition then reads ``DISP_REPLAY``.
+The victim and the slot need are registered in D4, and the availability of the
+spare tracker and of the slot is read in D5.
 
 Line lock
 ---------
@@ -91,23 +107,29 @@ head flag (active holder), a tail flag and a next pointer. Waiting operations
 form a singly linked chain from the head.
 
 In D1 the tracker unit compares the line of the issued operation with every
-lock entry and registers the match vector. In D2, D3 and D4 the vector is
+lock entry and registers the match vector. In D2, D3, D4 and D5 the vector is
 corrected every cycle: a bit is cleared when its entry releases the lock, and
 a bit moves when a tracker hands its lock to a completion entry. New claims by
 other operations need no correction, because every operation that could claim
-the same line is in the same set and is replayed by the set hazard. In D4
-``trk_dir_lock_held_d4`` is the OR of the corrected vector, excluding the
+the same line is in the same set and is replayed by the set hazard. In D5
+``trk_dir_lock_held_d5`` is the OR of the corrected vector, excluding the
 operation's own tracker when ``lock_owned`` is set.
 
 When the lock is held and the operation is not a hazard replay, the tracker
-unit links it into the chain at the edge after D4. A request joins at the
+unit links it into the chain at the edge after D5. A request joins at the
 tail. An eviction notice joins directly behind the head, unless the head takes
-it in D4 as described under Notices during a transaction. When the lock is free
+it in D5 as described under Notices during a transaction. When the lock is free
 the operation becomes the head and tail of a new chain. The pipeline writes the
 directory and dispatches only for an operation that becomes or is the head.
 
 When a head releases, its successor becomes head and requests issue with
 ``lock_owned`` set.
+
+Every operation that is not chained and not a hazard replay holds its line
+after the edge that ends D5, whether it turns active or replays for a
+resource. Its way is recorded in its lock entry at that same edge, from
+``dir_trk_way_set_d5``, ``dir_trk_way_d5`` and ``dir_trk_way_line_d5``, which
+leave the pipeline in D5 beside the claims.
 
 A transaction that dispatched a broadcast keeps a report-pending flag until
 ``snp_trk_bdone_valid`` names its home tag. A finished tracker releases its
@@ -124,8 +146,8 @@ Sharer encoder
 
 ``lhn_sharer_enc`` is combinational. The pipeline uses two copies: one in D4
 for the issued operation, fed with the hit way's corrected sharer word, and
-one in D5 for the back-invalidation of a victim, fed with the victim's sharer
-word registered at the end of D4. The encoder computes the next sharer word,
+one in D6 for the back-invalidation of a victim, fed with the victim's sharer
+word registered at the end of D5. The encoder computes the next sharer word,
 the snoop dispatch, the memory read dispatch and the disposition of the home
 action tables in the protocol chapter, for pointer, counted and unknown
 entries.
@@ -189,7 +211,7 @@ bytes), an I/O read that copies from an owner or broadcasts, and an I/O write
 whose owner data is recalled or whose entry is unknown. An I/O write brings
 its own slot in ``dir_issue_t.slot`` (``slot_valid`` set), so the pipeline
 uses that slot and takes none from the offer. Every other slot user takes the
-offered slot in D5 and is replayed when ``mem_dir_wdb_avail`` is low for its
+offered slot in D6 and is replayed in D5 when ``mem_dir_wdb_avail`` is low for its
 class (``issue.cls``). The memory read dispatch carries ``dest``
 (``RD_DEST_AMO`` for an atomic, ``RD_DEST_IO`` for an I/O read) and, for an
 I/O read, the bridge's operation number in ``io_tag``. An I/O operation
@@ -229,7 +251,10 @@ Victim choice
 
 Victim choice takes an invalid way first, and otherwise the unlocked,
 unretired way with the fewest holders, ties broken round-robin. A marker
-counts as retired. The weight of
+counts as retired. The retired mask is registered in D3 so that the control
+register does not feed the compare-and-select tree, and D5 replays an
+allocation whose way was retired in between, so a retired way still stops
+allocating in the cycle after the register write. The weight of
 each way is formed in D3 from its corrected sharer word and registered for the
 compare-and-select tree in D4.
 
@@ -246,17 +271,19 @@ compare-and-select tree in D4.
      - 64
 
 D4 holds the 16-way hit select, the encoder and, in parallel, the victim's
-16-way compare-and-select. The encoder's arithmetic is one 7-bit add for the
-acks and a 6-bit increment and decrement of the count, with no population
-count wider than the four pointers. The victim's encoder runs in D5 from
-registers, so the stage timing and the idle latency of seven cycles are those
-of pointer mode.
+16-way compare-and-select, and every result is registered for D5. The
+encoder's arithmetic is one 7-bit add for the acks and a 6-bit increment and
+decrement of the count, with no population count wider than the four
+pointers. The round-robin start is advanced by the allocation in D5, so an
+operation in D4 chooses with the start from before the allocation of the
+operation ahead of it. The victim's encoder runs in D6 from registers, so the
+stage timing and the idle latency of eight cycles are those of pointer mode.
 
 Dispositions, ``lhn_dir_pipe`` to ``lhn_tracker``
 -------------------------------------------------
 
-``dir_trk_disp_valid_d5`` is asserted in D5 for every issued operation. The
-disposition (``dir_trk_disp_d5``) says whether the operation became active,
+``dir_trk_disp_valid_d6`` is asserted in D6 for every issued operation. The
+disposition (``dir_trk_disp_d6``) says whether the operation became active,
 was chained or is to be replayed. For an active operation it carries the set
 and way, the number of snoop acks expected, whether a memory read was
 dispatched (the memory interface then reports the data sent), whether snoop or
@@ -297,20 +324,20 @@ has ``ANS_NONE``, ``GRANT_M`` and ``mem_defer``. With the requester as owner
 it has ``ANS_GRANT`` and ``GRANT_M``, and with another owner it has
 ``ANS_COMP`` and ``comp_follows``, with SnpFwdUnique to that owner.
 
-In the snoop dispatch (``dir_snp_disp_d5``) ``bcast`` repeats the
+In the snoop dispatch (``dir_snp_disp_d6``) ``bcast`` repeats the
 disposition's broadcast form, and ``inv_mask`` is zero whenever a broadcast is
 sent. ``bcast_excl_valid`` and ``bcast_excl`` name the owner of a counted
 entry, which the counted broadcast leaves out of the domain mask. A full-ack
 broadcast excludes no core and is never combined with a named snoop. ``slot``
 is the capture slot when ``data_capture`` is set.
 
-A victim that needs back-invalidation is claimed with ``dir_trk_bi_claim_d4``
-and ``dir_trk_bi_line_d4`` in D4, using the tracker whose home tag
+A victim that needs back-invalidation is claimed with ``dir_trk_bi_claim_d5``
+and ``dir_trk_bi_line_d5`` in D5, using the tracker whose home tag
 ``trk_dir_bi_htag`` names. The tracker unit keeps that eviction-class tracker
 reserved ahead of time, never taking one of the last ``EvictKeepFromBi`` (4)
-eviction-class trackers. In D5 ``dir_trk_bi_valid_d5`` and ``dir_trk_bi_d5``
-give its disposition, with the fields above, and ``dir_bi_valid_d5`` with
-``dir_bi_snp_d5`` give its snoops to the back-invalidation engine. A counted
+eviction-class trackers. In D6 ``dir_trk_bi_valid_d6`` and ``dir_trk_bi_d6``
+give its disposition, with the fields above, and ``dir_bi_valid_d6`` with
+``dir_bi_snp_d6`` give its snoops to the back-invalidation engine. A counted
 victim gets SnpToHome to its owner, if any, with a capture slot and a counted
 broadcast that excludes the owner. An unknown victim gets a full-ack broadcast
 with a capture slot. ``mem_defer`` is never set for a back-invalidation.
@@ -393,7 +420,7 @@ Notices during a transaction
 The tracker unit (``lhn_tracker`` with ``lhn_trk_state``, ``lhn_trk_lock`` and
 ``lhn_trk_notice``) resolves a notice for a line whose head can take it
 without giving the notice a tracker of its own where possible, either from the
-eviction queue or when the notice reaches D4 with a tracker. Only a head that
+eviction queue or when the notice reaches D5 with a tracker. Only a head that
 is active and not finished takes notices. A completion entry never does.
 
 Awaited notices
@@ -409,12 +436,12 @@ sets no bit, because that notice later runs on its own.
 A notice from an ``inv_core`` core is answered by the head only after the
 core's ``evict_pending`` ack is in. An earlier answer would free an eviction
 buffer that the named snoop still needs. Until then a queued notice stays in
-the queue. A tracked notice that reaches D4 first is taken by the head and
+the queue. A tracked notice that reaches D5 first is taken by the head and
 counts as arrived, but it is parked on its own tracker, which answers
 ``RSPO_EVICT_ACK`` or ``RSPO_WB_DONE`` with the head's home tag once the ack
 from that core to the head's tag is in.
 
-A tracked notice that reaches D4 while the head of its line is a tracker that
+A tracked notice that reaches D5 while the head of its line is a tracker that
 has been issued or woken but is not yet active is not chained behind it,
 because the head could not judge it. It is replayed without the lock and
 issues again once no operation of its set is ahead, by which time the head is
@@ -470,20 +497,20 @@ Queued notices are claimed by a scanner of three stages.
 
 While a claim is held, the tracker unit does not take that core's notice for
 issue. A head whose line is in the compare stage or the claim register, or
-whose tracker is named by a notice in D4, cannot finish in that cycle. A
+whose tracker is named by a notice in D5, cannot finish in that cycle. A
 finished tracker leaves the arbiter, so the scan serves only the trackers that
 can still take notices.
 
-A notice issued with a tracker is resolved at D4. In D3 the unit reads the
+A notice issued with a tracker is resolved at D5. In D4 the unit reads the
 head of the line from the corrected search vector and muxes its absorb state
-into registers, together with the verdict for the notice's core. In D4 the
+into registers, together with the verdict for the notice's core. In D5 the
 verdict is used only if that head is neither releasing nor moving to a
-completion entry at this edge. ``trk_dir_lock_held_d4`` is unchanged, so the
+completion entry at this edge. ``trk_dir_lock_held_d5`` is unchanged, so the
 pipeline treats the notice as chained. The tracker unit instead records the
 notice's tracker as a solo tracker (no lock entry, its release wakes nobody),
 which sends the answer with the head's home tag and slot and then frees. An
-``evict_pending`` ack counts for D4 only if it was registered before the
-notice entered D3.
+``evict_pending`` ack counts for D5 only if it was registered before the
+notice entered D4.
 
 Claimed notices need no tracker, so an eviction class full of counted
 back-invalidations waiting for crossing notices still receives them.
@@ -725,7 +752,7 @@ form, and ``inv_mask`` is not used.
      - Copied from the dispatch
 
 ``snp_trk_ready`` is asserted while the dispatch queue has room for
-``PipeSlack`` (6) more dispatches. A dispatch registered in D5 reaches the port
+``PipeSlack`` (6) more dispatches. A dispatch registered in D6 reaches the port
 in the next cycle when the queue is empty and a credit (and, for a broadcast,
 a slot) is available. The broadcast of a dispatch with a named snoop follows
 one cycle after it.
@@ -873,7 +900,7 @@ of the held line of each way (``trk_dir_held_ways_d2``,
 ``trk_dir_held_tags_d2``), from every lock entry of the set whose recorded way
 is known to hold its line or to be invalid. That is the case when the pass
 that recorded the way hit in it or allocated it, which the pipeline reports
-with the disposition as ``dir_trk_way_line_d5``. A successor woken by a
+with the lock result as ``dir_trk_way_line_d5``. A successor woken by a
 release and a completion entry inherit the flag with the way. The mask
 includes the operation's own tracker, unlike the locked-way mask, so an
 operation that owns its lock hits its own rebuilt entry.
@@ -883,9 +910,9 @@ a known line, and it is exact because at most one entry of the set does. An
 invalid way can be allocated while a lock entry still names it, so when a
 disposition records a line in a way, every other lock entry of that set and
 way loses its known line in the same edge (a second set compare of all 128
-entries, against the D5 disposition). Every other pass of the set is replayed
-by the set hazard between D1 and D4, so the held tags seen in D1 still hold in
-D4. The assertion ``a_held_way_holds_line`` checks in every test that a held
+entries, against the D5 way record). Every other pass of the set is replayed
+by the set hazard between D1 and D5, so the held tags seen in D1 still hold in
+D5. The assertion ``a_held_way_holds_line`` checks in every test that a held
 way read with a clean valid tag holds exactly the held line.
 
 In D2 the 16 held tags are encoded, and D2 also compares them with the
@@ -961,7 +988,7 @@ injection is the only row that may carry a codeword that is not clean.
      - directory pipeline
      - trackers
      - 1
-     - With the D5 disposition: its way holds the operation's line, or is
+          - With the D5 lock result: its way holds the operation's line, or is
        invalid, after the pass.
    * - ``dir_ctrl_ecc_valid``, ``dir_ctrl_ecc``
      - directory pipeline
@@ -1037,7 +1064,7 @@ Walks
    * - ``WALK_SWEEP``
      - ``OP_SWEEP``
      - Visits all 2048 sets. Back-invalidates every valid entry in a way that
-       is retired when the pass reaches D4. The mask is read live, so a way
+                     is retired when the pass is in D3, where the mask is sampled, so a way
        re-enabled during the sweep is left alone in the sets visited after it.
    * - ``WALK_SCAN``
      - ``OP_SCAN``
@@ -1046,7 +1073,7 @@ Walks
        counted entry. Unknown entries and counted sharers are not matched.
    * - ``WALK_CLEAR``
      - ``OP_MARK_CLEAR``
-     - One pass on ``set``. What the pass changes in D4 belongs to the
+          - One pass on ``set``. What the pass changes in D5 belongs to the
        directory error handling. The walker repeats a replayed pass.
 
 ``bi_ctrl_walk_ready`` is high while no walk runs, and a walk is taken in the
@@ -1077,9 +1104,10 @@ tracker dispositions. It takes part in the set hazard like any operation.
 
 In D3 every way is matched against the walk (valid tag that is not
 uncorrectable, and for a scan an entry that names the core). In D4 the
-retired mask is applied for a sweep, and ways that already have a queued
+retired mask sampled in D3 is applied for a sweep, and ways that already have a queued
 back-invalidation of a walk (``trk_dir_walk_ways_d2``) are removed. The lowest
-unlocked matching way is chosen, or else the lowest locked one. A pass starts a
+unlocked matching way is chosen, or else the lowest locked one, and registered
+for D5. In D5 a pass starts a
 back-invalidation for it when the spare back-invalidation tracker is
 available, the walk has room (``trk_dir_walk_room``), and a write data buffer
 line is free if the way has an owner.
@@ -1088,18 +1116,19 @@ line is free if the way has an owner.
    :header-rows: 1
    :widths: 22 78
 
-   * - Chosen way
-     - D4 and D5
+      * - Chosen way
+     - D5 and D6
    * - Unlocked
-     - Handled as a conflict victim. The spare claims the line in D4
-       (``dir_trk_bi_claim_d4``), the row is written with the way invalid, and
-       D5 sends the victim disposition (``dir_trk_bi_d5``) and the snoop
+     - Handled as a conflict victim. The spare claims the line in D5
+       (``dir_trk_bi_claim_d5``), the row is written with the way invalid, and
+       D6 sends the victim disposition (``dir_trk_bi_d6``) and the snoop
        dispatch to the victim queue.
    * - Locked
-     - The spare is queued behind the line (``dir_trk_bi_queue_d4``,
-       ``dir_trk_bi_line_d4``, ``dir_trk_bi_way_d4``). Nothing is written.
+     - The spare is queued behind the line (``dir_trk_bi_queue_d5``,
+       ``dir_trk_bi_line_d5``, ``dir_trk_bi_way_d5``). Nothing is written.
 
-The result is reported in D5 on ``dir_bi_walk_valid_d5`` with the set,
+The result is reported in D5, combinationally beside the claim, on
+``dir_bi_walk_valid_d5`` with the set,
 ``dir_bi_walk_replay_d5`` (set hazard) and ``dir_bi_walk_left_d5``, the number
 of matching ways not covered by a queued back-invalidation, less the one just
 started. A set is final when its pass was not replayed and left nothing. The
@@ -1111,7 +1140,7 @@ Queued back-invalidations
 
 A queued back-invalidation takes the spare tracker with the line, the walk's
 opcode (``OP_SWEEP`` or ``OP_SCAN``) and the scan core, and sets it for
-re-issue without the lock. It then issues like any request. In D4 the lock
+re-issue without the lock. It then issues like any request. In D5 the lock
 search links it at the tail of the line's chain, or makes it the head when the
 line has been released. When it runs as head, the pipeline presents it to the
 sharer encoder as ``OP_BACK_INV``, with a hit only if the line still hits in a
@@ -1302,7 +1331,7 @@ reserves in all. Two offers are made in every cycle, each from a flop:
      - Taken by
    * - Pipeline
      - ``mem_dir_wdb_avail[cls]``, ``mem_dir_wdb_slot``
-     - ``dir_mem_wdb_take_d5`` with ``dir_mem_wdb_take_cls_d5`` in the next
+          - ``dir_mem_wdb_take_d6`` with ``dir_mem_wdb_take_cls_d6`` in the next
        cycle
    * - Bridge
      - ``mem_io_wdb_avail``, ``mem_io_wdb_slot``
@@ -1310,8 +1339,8 @@ reserves in all. Two offers are made in every cycle, each from a flop:
 
 The two offers name different free lines. The pipeline's offer changes every
 cycle and skips the line offered in the cycle before, which the pipeline may
-be taking. The pipeline never takes lines in two consecutive cycles (a D4
-operation finds no line while D5 takes one), and the class bits rely on this.
+be taking. The pipeline never takes lines in two consecutive cycles (a D5
+operation finds no line while D6 takes one), and the class bits rely on this.
 The bridge's offer is kept until taken. The class bits are
 computed from the lines held, the takes of the current cycle and the other
 offer, which is counted as taken, so two takes in one cycle never overrun a

@@ -515,11 +515,11 @@ The message-level model leaves out the following: AMOs, I/O reads and writes and
 Pipeline model
 --------------
 
-The pipeline model follows the directory pipeline and the line lock of one bank cycle by cycle, as the microarchitecture chapter describes them. The issue register and stages D2 to D5 are registers of the model, and the bank has one port and one posted slot. A lookup in D1 that is not replayed takes the port, and in any other cycle a full slot drains into the macros. The model contains the set hazard against D2 to D5 and the slot, the port rule for a full slot, the line-lock search in D1 with its correction for releases and moves in D2 to D4, chaining at the tail for requests and behind the head for notices, wakes with ``lock_owned``, moves to completion entries and RSPI_COMP_ACK at any time. It has no other stall or bypass.
+The pipeline model follows the directory pipeline and the line lock of one bank cycle by cycle, as the microarchitecture chapter describes them. The issue register and stages D2 to D5 are registers of the model, and the bank has one port and one posted slot. A lookup in D1 that is not replayed takes the port, and in any other cycle a full slot drains into the macros. The model contains the set hazard against D2 to D5 and the slot, the port rule for a full slot, the line-lock search in D1 with its correction for releases and moves in D2 to D5, chaining at the tail for requests and behind the head for notices, wakes with ``lock_owned``, moves to completion entries and RSPI_COMP_ACK at any time. It has no other stall or bypass.
 
-The environment is free. In every cycle it can issue a new request or notice on a free tracker to any line, re-issue a woken or replayed tracker once its previous pass has left D5, or issue nothing. An operation that becomes or is the head in D4 can be replayed for want of a resource instead of going active, and it then re-issues with ``lock_owned``. An active tracker can finish at any edge after D5. A finished notice releases its lock. A finished request releases its lock if its CompAck has arrived and otherwise moves it to a free completion entry. The CompAck can arrive before or after the move. Finish and CompAck events fire between clock rules and take effect at the next edge, so several can share one edge.
+The environment is free. In every cycle it can issue a new request or notice on a free tracker to any line, re-issue a woken or replayed tracker once its previous pass has left D6, or issue nothing. An operation that becomes or is the head in D5 can be replayed for want of a resource instead of going active, and it then re-issues with ``lock_owned``. An active tracker can finish at any edge after D6. A finished notice releases its lock. A finished request releases its lock if its CompAck has arrived and otherwise moves it to a free completion entry. The CompAck can arrive before or after the move. Finish and CompAck events fire between clock rules and take effect at the next edge, so several can share one edge.
 
-Directory contents are reduced to one version bit per set. Every active operation writes its row and toggles the bit, and the model keeps the latest version in the home's order beside the versions held by the macros, the slot and D5. A lookup carries the version that it read to D4.
+Directory contents are reduced to one version bit per set. Every active operation writes its row and toggles the bit, and the model keeps the latest version in the home's order beside the versions held by the macros and the slot. A lookup carries the version that it read to D5, where its row write goes straight into the slot.
 
 .. list-table:: Pipeline model checks
    :header-rows: 1
@@ -529,10 +529,10 @@ Directory contents are reduced to one version bit per set. Every active operatio
      - Condition
    * - stale directory read
      - assertion
-     - An operation in D4 that the set hazard did not replay has read the latest version of its set.
+          - An operation in D5 that the set hazard did not replay has read the latest version of its set.
    * - posted write lost
      - assertion
-     - A row write leaves D5 only into an empty slot.
+          - A row write leaves D5 only into an empty slot.
    * - chained behind a freed or reused entry
      - assertion
      - A chained operation's corrected search vector names only live entries that hold its line, and the operation links behind one of them.
@@ -547,7 +547,7 @@ Directory contents are reduced to one version bit per set. Every active operatio
      - The successor of every entry that is not a tail is a chained tracker of the same line.
    * - the bank holds the latest row of every set
      - invariant
-     - D5 holds the latest version of its set, the slot holds it when D5 does not, and the macros hold it otherwise.
+          - The posted slot holds the latest version of the set that it holds, and the macros hold it for every other set.
    * - every tracker in the pipeline is in exactly one stage
      - invariant
      - The tracker states agree with the stage registers.
@@ -565,39 +565,39 @@ Rumur checks liveness as reachability and assumes no fairness, so the liveness p
      - Expected
      - States
      - Time
-   * - pipe_two_lines
+      * - pipe_two_lines
      - two sets of two lines in two ways, no liveness
      - pass
-     - 4,454,143
-     - 111 s
+     - 4,989,699
+     - 460 s
    * - pipe_line_live
      - two sets of one line, liveness
      - pass
-     - 231,515
-     - 10 s
+     - 254,387
+     - 62 s
    * - pipe_three_sets
      - three sets of one line, liveness
      - pass
-     - 996,000
-     - 52 s
+     - 1,017,472
+     - 184 s
    * - pipe_no_correction
      - two sets of one line, search vector not corrected
      - counterexample
-     - 39,505
-     - 0 s
+     - 46,284
+     - 5 s
    * - pipe_no_port_rule
      - three sets of one line, no port rule
      - counterexample
-     - 2,793
+     - 1,945
      - 0 s
 
-Times are the verifier's run time through ``make protocol`` (one thread for the counterexample runs), and compiling each verifier takes about seven seconds more. With liveness, two sets of two lines did not finish within five minutes, so that run checks safety only.
+Times are the verifier's run time through ``make protocol`` (one thread for the counterexample runs), measured with two runs at a time on a shared machine with a load of about 15 on its eight cores, and compiling each verifier takes about seven seconds more. With liveness, two sets of two lines did not finish within five minutes, so that run checks safety only.
 
-The design as built passes every run. With two sets in a bank the port rule is never needed. The lookup that takes the port from a full slot must miss the set in the slot and the set in D5, and with two sets the set hazard replays it anyway. The port rule runs therefore use three sets.
+The design as built passes every run. With two sets in a bank the port rule is never needed. The lookup that takes the port from a full slot must miss the set in the slot and the set in D5, and with two sets the set hazard replays it anyway. The model applies the port rule to every D5 operation that is not a hazard replay, as the pipeline does before the lock result is known. The port rule runs therefore use three sets.
 
 The two known-bad runs keep the fixes as regression checks, and each trace describes a directed test:
 
-* Without the vector correction, request T1 to line A becomes the head. A later request T0 to A searches in D1 and finds T1. T1 finishes without its CompAck while T0 is in D4, and its lock moves to the completion entry at the edge where T0 leaves D4. T0 links behind T1, which has freed, and nothing will wake it. With only the correction for completion entry releases removed, the same check fails when the completion entry receives its CompAck and releases between T0's search and D4.
-* Without the port rule, writes W1 to set 1 and W2 to set 0 issue in consecutive cycles, and lookup L to set 2 issues four cycles after W2. L is in D1 while W1's row is in the slot and W2's row is in D5. L takes the port, the slot does not drain, and W2's row overwrites W1's.
+* Without the vector correction, request T1 to line A becomes the head. A later request T0 to A searches in D1 and finds T1. T1 finishes without its CompAck while T0 is in D5, and its lock moves to the completion entry at the edge where T0 leaves D5. T0 links behind T1, which has freed, and nothing will wake it. With only the correction for completion entry releases removed, the same check fails when the completion entry receives its CompAck and releases between T0's search and D5.
+* Without the port rule, writes W1 to set 1 and W2 to set 0 issue in consecutive cycles, and lookup L to set 2 issues so that it is in D1 while W1's row is in the slot and W2 is in D5. L takes the port, the slot does not drain, and W2's row overwrites W1's.
 
-The pipeline model leaves out the following: more than one bank, victim choice, the locked-way mask and back-invalidation claims in D4 (a set never has more lines than ways, so no victim is needed); SECDED and the contents of a row; hits and misses, since every active operation writes; tracker classes, quotas, home tags and the generation rule for matching a CompAck; the issue arbiter's order and ``snp_trk_ready``; and more than three trackers or one completion entry. A finish or CompAck event is applied before the edge that follows it, so the search in D1 always sees the events of the edge that ends D1, and the uncorrected run can show the missing correction only at the three later edges.
+The pipeline model leaves out the following: more than one bank, victim choice, the locked-way mask and back-invalidation claims in D5 (a set never has more lines than ways, so no victim is needed); SECDED and the contents of a row; hits and misses, since every active operation writes; tracker classes, quotas, home tags and the generation rule for matching a CompAck; the issue arbiter's order and ``snp_trk_ready``; and more than three trackers or one completion entry. A finish or CompAck event is applied before the edge that follows it, so the search in D1 always sees the events of the edge that ends D1, and the uncorrected run can show the missing correction only at the four later edges. D6 is modelled only as the stage in which a tracker's disposition is still on its way, because it holds no directory state.

@@ -49,7 +49,7 @@ failing tests listed under Known issues.
 
 - Four credited mesh channels (request with CORE and EVICT classes, snoop,
   response, data) in the formats of `doc/interface.rst`.
-- Directory of six pipeline stages with a 2-cycle SRAM read, 16-way tag match,
+- Directory of seven pipeline stages with a 2-cycle SRAM read, 16-way tag match,
   victim choice with back-invalidation of conflict victims, and MOESI states
   with direct cache-to-cache forwarding and upgrades without data.
 - Pointer mode with four pointers, counted broadcast beyond them (one
@@ -107,7 +107,7 @@ outside continuous integration.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Idle latency, request accepted to first snoop or ARVALID | 8 cycles or fewer | 7 cycles (read miss and snoop) | `make sim T=top_idle_latency` |
+| Idle latency, request accepted to first snoop or ARVALID | 8 cycles or fewer | 8 cycles (read miss and snoop) | `make sim T=top_idle_latency` |
 | Read bandwidth on the data-out channel, 64 cores, 120-cycle memory | 0.45 lines per cycle or more | 0.475 lines per cycle (1,748 retries in the run) | `make sim T=top_read_bw` |
 | Workload mix, seed 2: reads, writes, mean sharers seen by writes, broadcast fraction of writes | 2/3, 1/3, 4, 0.1, each within a tenth | 0.680, 0.320, 3.94, 0.100, with 752 counted and 54 full-ack broadcasts | `make sim T=top_mix_2` |
 | Accepted request rate with a way sweep at 60% load, against the undisturbed run on the same seed | 80% or more, no request over 2,000 cycles | 100.0% (0.2425 against 0.2425 requests per cycle, sweep of 8,272 cycles), longest wait 421 cycles | `make sim T=top_load_sweep` |
