@@ -1015,30 +1015,48 @@ beside the tag compare, whose 31-bit compare after the correction is the
 longer path. The flags, syndromes and the repaired row are registered for D4.
 D4 adds a 16-bit OR (any error), a priority select of the logged way, one OR
 gate on the mode bits in front of the encoder for a miss in a marked set, and
-a select of the allocation for that case. The row register for D5 is loaded
-for every pass that may write, not only for an active one, so its 1280 enables
-do not load the disposition and the victim claim. The population counts of the
+a select of the allocation for that case. Hit select, victim choice, walk pass
+choice and the encoder end in the D5 registers, so the lock result, the
+resource replays, the claims and the way record in D5 are a few gates from
+flops. The row register for D5 is loaded for every lookup that is not a hazard
+replay, so its 1280 enables load no D4 choice. The population counts of the
 report are in D5, beside the row build, and are registered before they leave
 the unit.
 
 ``lhn_dir_pipe`` alone was synthesized with ``syn/synth.sh lhn_dir_pipe`` at
 the slow corner under the block's constraints, so a path to an output port
 carries the 375 ps output delay and ends where the tracker's logic would
-continue it. The line-lock unit with its held-tag search was not synthesized.
+continue it, and a path from an input port starts 375 ps into the cycle. The
+line-lock unit with its held-tag search was not synthesized.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Value
+     - Worst path
    * - Area, the 40 macros included
-     - 124,410 square micrometres
+     - 124,684 square micrometres
+     -
    * - Worst slack, register to register
-     - 110.6 ps
-   * - Slack, register to ``dir_trk_bi_claim_d4``
-     - -177.0 ps
-   * - Slack, register to ``dir_trk_bi_line_d4``
-     - -181.3 ps
+     - 232.5 ps
+     - ``locked_d4`` through the victim choice and the victim row select to
+       ``victim_shr_d5``
+   * - Worst slack, input to register
+     - 605.2 ps
+     - ``mem_dir_wdb_avail`` through the disposition to the posted row of a
+       bank
+   * - Worst slack, register to output
+     - 801.3 ps
+     - ``pass_d5`` to ``dir_ctrl_inject_done``
+   * - Worst slack, input to output
+     - 606.6 ps
+     - ``mem_dir_wdb_avail`` to ``dir_ctrl_inject_done``
+
+With the lock result in D4, before the D4 register was added, the same run
+gave -215.1 ps from register to register (``occupied_d4`` to
+``dir_bi_walk_left_d5``), -469.0 ps from register to ``dir_trk_bi_claim_d4``
+and -491.0 ps from ``ctrl_dir_retired_ways`` to the D5 registers.
 
 Back-invalidation engine
 ------------------------
