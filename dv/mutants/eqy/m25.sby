@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 4
+depth 5
 
 [engines]
 smtbmc yices
