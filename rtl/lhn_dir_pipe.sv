@@ -13,7 +13,7 @@ module lhn_dir_pipe
     input logic       [DirWays-1:0]           trk_dir_locked_ways_d2,
     input logic       [DirWays-1:0]           trk_dir_held_ways_d2,
     input logic       [DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2,
-    input logic                               trk_dir_lock_held_d4,
+    input logic                               trk_dir_lock_held_d5,
     input logic                               trk_dir_bi_avail,
     input logic       [  HtagW-1:0]           trk_dir_bi_htag,
 
@@ -26,29 +26,31 @@ module lhn_dir_pipe
     input logic [NumClasses-1:0] mem_dir_wdb_avail,
     input logic [      WdbW-1:0] mem_dir_wdb_slot,
 
-    // d4 to the trackers
-    output logic            dir_trk_hazard_d4,
-    output logic            dir_trk_bi_claim_d4,
-    output logic            dir_trk_bi_queue_d4,
-    output logic [ LaW-1:0] dir_trk_bi_line_d4,
-    output logic [WayW-1:0] dir_trk_bi_way_d4,
+    // d5 to the trackers
+    output logic            dir_trk_hazard_d5,
+    output logic            dir_trk_bi_claim_d5,
+    output logic            dir_trk_bi_queue_d5,
+    output logic [ LaW-1:0] dir_trk_bi_line_d5,
+    output logic [WayW-1:0] dir_trk_bi_way_d5,
+    output logic [SetW-1:0] dir_trk_way_set_d5,
+    output logic [WayW-1:0] dir_trk_way_d5,
+    output logic            dir_trk_way_line_d5,
 
-    // d5 dispositions
-    output logic          dir_trk_disp_valid_d5,
-    output dir_trk_disp_t dir_trk_disp_d5,
-    output logic          dir_trk_way_line_d5,
-    output logic          dir_trk_bi_valid_d5,
-    output dir_trk_disp_t dir_trk_bi_d5,
+    // d6 dispositions
+    output logic          dir_trk_disp_valid_d6,
+    output dir_trk_disp_t dir_trk_disp_d6,
+    output logic          dir_trk_bi_valid_d6,
+    output dir_trk_disp_t dir_trk_bi_d6,
 
-    // d5 dispatch
-    output logic         dir_snp_valid_d5,
-    output snp_disp_t    dir_snp_disp_d5,
-    output logic         dir_bi_valid_d5,
-    output snp_disp_t    dir_bi_snp_d5,
-    output logic         dir_mem_rd_valid_d5,
-    output mem_rd_disp_t dir_mem_rd_d5,
-    output logic         dir_mem_wdb_take_d5,
-    output cls_e         dir_mem_wdb_take_cls_d5,
+    // d6 dispatch
+    output logic         dir_snp_valid_d6,
+    output snp_disp_t    dir_snp_disp_d6,
+    output logic         dir_bi_valid_d6,
+    output snp_disp_t    dir_bi_snp_d6,
+    output logic         dir_mem_rd_valid_d6,
+    output mem_rd_disp_t dir_mem_rd_d6,
+    output logic         dir_mem_wdb_take_d6,
+    output cls_e         dir_mem_wdb_take_cls_d6,
 
     // walk pass results
     output logic            dir_bi_walk_valid_d5,
@@ -80,7 +82,7 @@ module lhn_dir_pipe
   logic [DirWays-1:0][ShrCheckW-1:0] shr_syn_d3;
   logic [DirWays-1:0] marker_d3;
 
-  // error flags, markers and row write, d4
+  // error flags and markers, d4
   logic [DirWays-1:0] tag_corr_d4;
   logic [DirWays-1:0] shr_corr_d4;
   logic [DirWays-1:0][TagCheckW-1:0] tag_syn_d4;
@@ -91,17 +93,11 @@ module lhn_dir_pipe
   logic marked_miss_d4;
   logic alloc_d4;
   logic entry_write_d4;
-  logic way_write_d4;
   logic load_d4;
   logic errors_d4;
   logic [DirWays-1:0] clear_d4;
-  logic way_line_d4;
-
-  // injection and row write, d5
-  logic entry_write_d5;
-  logic way_line_d5;
-  dir_row_t post_base_d5;
-  dir_row_t inject_mask_d5;
+  logic way_write_d4;
+  logic row_write_d4;
 
   // victim weight: pointers, or counted sharers plus the owner, or every core
   function automatic logic [HoldersW-1:0] holders_of(input dir_mode_e mode, input dir_state_e state,
@@ -114,199 +110,156 @@ module lhn_dir_pipe
   endfunction
 
   // directory clear
-  logic                                      init_done_q;
-  logic         [    RowW-1:0]               init_row_q;
+  logic                                       init_done_q;
+  logic          [    RowW-1:0]               init_row_q;
 
   // d1
-  logic                                      issue_valid_d1;
-  logic         [    SetW-1:0]               set_d1;
-  logic         [   BankW-1:0]               bank_d1;
-  logic         [    RowW-1:0]               row_d1;
-  logic                                      set_match_d1;
-  logic                                      port_conflict_d1;
-  logic                                      replay_d1;
+  logic                                       issue_valid_d1;
+  logic          [    SetW-1:0]               set_d1;
+  logic          [   BankW-1:0]               bank_d1;
+  logic          [    RowW-1:0]               row_d1;
+  logic                                       set_match_d1;
+  logic                                       port_conflict_d1;
+  logic                                       replay_d1;
 
   // banks
-  logic         [DirBanks-1:0]               bank_lookup_valid;
-  logic         [DirBanks-1:0]               bank_post_valid;
-  logic         [DirBanks-1:0]               bank_slot_valid;
-  logic         [DirBanks-1:0][    RowW-1:0] bank_slot_row;
+  logic          [DirBanks-1:0]               bank_lookup_valid;
+  logic          [DirBanks-1:0]               bank_post_valid;
+  logic          [DirBanks-1:0]               bank_slot_valid;
+  logic          [DirBanks-1:0][    RowW-1:0] bank_slot_row;
   // drain is watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [DirBanks-1:0]               bank_slot_drain;
+  logic          [DirBanks-1:0]               bank_slot_drain;
   /* verilator lint_on UNUSEDSIGNAL */
-  dir_row_t     [DirBanks-1:0]               bank_read_data;
+  dir_row_t      [DirBanks-1:0]               bank_read_data;
 
   // d2
-  logic                                      valid_d2;
-  logic                                      pass_d2;
-  logic                                      hazard_d2;
-  dir_issue_t                                issue_d2;
-  logic         [    SetW-1:0]               set_d2;
+  logic                                       valid_d2;
+  logic                                       pass_d2;
+  logic                                       hazard_d2;
+  dir_issue_t                                 issue_d2;
+  logic          [    SetW-1:0]               set_d2;
 
   // d3
-  logic                                      valid_d3;
-  logic                                      pass_d3;
-  logic                                      hazard_d3;
-  dir_issue_t                                issue_d3;
-  logic         [    SetW-1:0]               set_d3;
-  dir_row_t                                  row_d3;
-  logic         [ DirWays-1:0]               locked_d3;
-  logic         [ DirWays-1:0]               walk_ways_d3;
-  dir_row_t                                  row_repaired_d3;
-  logic         [ DirWays-1:0]               rebuilt_d3;
-  logic         [ DirWays-1:0]               marker_read_d3;
-  dir_tag_t     [ DirWays-1:0]               tag_d3;
-  dir_shr_t     [ DirWays-1:0]               shr_d3;
-  logic         [ DirWays-1:0]               tag_bad_d3;
-  logic         [ DirWays-1:0]               shr_bad_d3;
-  logic         [ DirWays-1:0]               hit_d3;
-  logic         [ DirWays-1:0]               occupied_d3;
-  logic         [ DirWays-1:0]               owner_d3;
-  logic         [ DirWays-1:0][HoldersW-1:0] holders_d3;
-  logic                                      unknown_tag_d3;
+  logic                                       valid_d3;
+  logic                                       pass_d3;
+  logic                                       hazard_d3;
+  dir_issue_t                                 issue_d3;
+  logic          [    SetW-1:0]               set_d3;
+  dir_row_t                                   row_d3;
+  logic          [ DirWays-1:0]               locked_d3;
+  logic          [ DirWays-1:0]               walk_ways_d3;
+  dir_row_t                                   row_repaired_d3;
+  logic          [ DirWays-1:0]               rebuilt_d3;
+  logic          [ DirWays-1:0]               marker_read_d3;
+  dir_tag_t      [ DirWays-1:0]               tag_d3;
+  dir_shr_t      [ DirWays-1:0]               shr_d3;
+  logic          [ DirWays-1:0]               tag_bad_d3;
+  logic          [ DirWays-1:0]               shr_bad_d3;
+  logic          [ DirWays-1:0]               hit_d3;
+  logic          [ DirWays-1:0]               occupied_d3;
+  logic          [ DirWays-1:0]               owner_d3;
+  logic          [ DirWays-1:0][HoldersW-1:0] holders_d3;
+  logic                                       unknown_tag_d3;
 
   // d4
-  logic                                      valid_d4;
-  logic                                      pass_d4;
-  logic                                      hazard_d4;
-  dir_issue_t                                issue_d4;
-  logic         [    SetW-1:0]               set_d4;
-  dir_row_t                                  row_d4;
+  logic                                       valid_d4;
+  logic                                       pass_d4;
+  logic                                       hazard_d4;
+  dir_issue_t                                 issue_d4;
+  logic          [    SetW-1:0]               set_d4;
+  dir_row_t                                   row_d4;
   // check bits and tags of the d4 row are only carried to the write-back
   /* verilator lint_off UNUSEDSIGNAL */
-  dir_code_t    [ DirWays-1:0]               row_code_d4;
-  dir_code_t                                 victim_code_d4;
+  dir_code_t     [ DirWays-1:0]               row_code_d4;
+  dir_code_t                                  victim_code_d4;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [ DirWays-1:0]               locked_d4;
-  logic         [ DirWays-1:0]               walk_ways_d4;
-  logic         [ DirWays-1:0]               hit_d4;
-  logic         [ DirWays-1:0]               occupied_d4;
-  logic         [ DirWays-1:0]               owner_d4;
-  logic         [ DirWays-1:0]               tag_bad_d4;
-  logic         [ DirWays-1:0]               shr_bad_d4;
-  logic         [ DirWays-1:0][HoldersW-1:0] holders_d4;
-  logic                                      unknown_tag_d4;
-  logic                                      hit_any_d4;
-  logic         [    WayW-1:0]               hit_way_d4;
-  dir_shr_t                                  hit_shr_d4;
-  logic                                      victim_found_d4;
-  logic         [    WayW-1:0]               victim_way_d4;
-  logic                                      victim_valid_d4;
-  logic                                      victim_owner_d4;
-  logic         [    WayW-1:0]               bi_way_d4;
-  dir_issue_t                                enc_issue_d4;
-  logic                                      enc_hit_d4;
-  dir_shr_t                                  enc_shr_d4;
-  logic                                      walk_bi_d4;
-  logic                                      walk_bi_write_d4;
-  logic                                      pass_ok_d4;
-  logic                                      pass_found_d4;
-  logic         [    WayW-1:0]               pass_way_d4;
-  logic                                      pass_locked_d4;
-  logic         [      WayW:0]               pass_left_d4;
-  logic                                      pass_hit_match_d4;
-  logic                                      pass_slot_d4;
-  logic                                      pass_start_d4;
-  logic                                      pass_claim_d4;
-  logic                                      pass_queue_d4;
-  logic                                      op_entry_write_d4;
-  logic                                      op_entry_keep_d4;
-  logic                                      op_alloc_d4;
-  dir_shr_t                                  op_shr_next_d4;
-  logic                                      op_snp_valid_d4;
-  snp_disp_t                                 op_snp_d4;
-  logic                                      op_mem_read_d4;
-  logic                                      op_mem_defer_d4;
-  mem_rd_disp_t                              op_mem_rd_d4;
-  logic         [    AckW-1:0]               op_acks_d4;
-  logic                                      op_need_slot_d4;
-  ans_e                                      op_answer_d4;
-  grant_e                                    op_state_d4;
-  logic                                      op_comp_follows_d4;
-  bcast_e                                    op_bcast_d4;
-  logic                                      op_owner_valid_d4;
-  logic         [   CoreW-1:0]               op_owner_d4;
-  logic         [ NumPtrs-1:0]               op_inv_valid_d4;
-  logic         [ NumPtrs-1:0][   CoreW-1:0] op_inv_core_d4;
-  logic                                      slot_free_d4;
-  logic                                      op_take_d4;
-  logic         [    WdbW-1:0]               op_slot_d4;
-  logic                                      needs_bi_d4;
-  logic                                      victim_slot_d4;
-  logic                                      resource_replay_d4;
-  disp_e                                     disp_d4;
-  logic                                      active_d4;
-  logic                                      write_d4;
-  logic         [    WayW-1:0]               way_d4;
-  dir_entry_t                                entry_d4;
+  logic          [ DirWays-1:0]               locked_d4;
+  logic          [ DirWays-1:0]               retired_d4;
+  logic          [ DirWays-1:0]               walk_ways_d4;
+  logic          [ DirWays-1:0]               hit_d4;
+  logic          [ DirWays-1:0]               occupied_d4;
+  logic          [ DirWays-1:0]               owner_d4;
+  logic          [ DirWays-1:0]               tag_bad_d4;
+  logic          [ DirWays-1:0]               shr_bad_d4;
+  logic          [ DirWays-1:0][HoldersW-1:0] holders_d4;
+  logic                                       unknown_tag_d4;
+  logic                                       hit_any_d4;
+  logic          [    WayW-1:0]               hit_way_d4;
+  dir_shr_t                                   hit_shr_d4;
+  logic                                       victim_found_d4;
+  logic          [    WayW-1:0]               victim_way_d4;
+  logic                                       victim_valid_d4;
+  logic                                       victim_owner_d4;
+  logic          [    WayW-1:0]               bi_way_d4;
+  dir_issue_t                                 enc_issue_d4;
+  logic                                       enc_hit_d4;
+  dir_shr_t                                   enc_shr_d4;
+  logic                                       walk_bi_d4;
+  logic                                       walk_bi_write_d4;
+  logic                                       pass_found_d4;
+  logic          [    WayW-1:0]               pass_way_d4;
+  logic                                       pass_locked_d4;
+  logic          [      WayW:0]               pass_left_d4;
+  logic                                       pass_hit_match_d4;
+  logic                                       op_entry_write_d4;
+  logic                                       op_entry_keep_d4;
+  logic                                       op_alloc_d4;
+  dir_shr_t                                   op_shr_next_d4;
+  logic                                       op_snp_valid_d4;
+  snp_disp_t                                  op_snp_d4;
+  logic                                       op_mem_read_d4;
+  logic                                       op_mem_defer_d4;
+  mem_rd_disp_t                               op_mem_rd_d4;
+  logic          [    AckW-1:0]               op_acks_d4;
+  logic                                       op_need_slot_d4;
+  ans_e                                       op_answer_d4;
+  grant_e                                     op_state_d4;
+  logic                                       op_comp_follows_d4;
+  bcast_e                                     op_bcast_d4;
+  logic                                       op_owner_valid_d4;
+  logic          [   CoreW-1:0]               op_owner_d4;
+  logic          [ NumPtrs-1:0]               op_inv_valid_d4;
+  logic          [ NumPtrs-1:0][   CoreW-1:0] op_inv_core_d4;
+  logic                                       needs_bi_d4;
+  logic                                       victim_slot_d4;
+  logic          [    WayW-1:0]               way_d4;
+  dir_entry_t                                 entry_d4;
 
   // d5
-  logic                                      valid_d5;
-  logic                                      pass_d5;
-  logic                                      pass_replay_d5;
-  logic         [      WayW:0]               pass_left_d5;
-  disp_e                                     disp_d5;
-  // only the tracker number, line and slot flag of the d5 operation are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  dir_issue_t                                issue_d5;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic         [    SetW-1:0]               set_d5;
-  logic                                      active_d5;
-  logic                                      write_d5;
-  logic         [    WayW-1:0]               way_d5;
-  dir_entry_t                                entry_d5;
-  dir_row_t                                  row_d5;
-  logic                                      snp_valid_d5;
-  snp_disp_t                                 snp_d5;
-  logic                                      mem_read_d5;
-  logic                                      mem_defer_d5;
-  mem_rd_disp_t                              mem_rd_d5;
-  logic         [    AckW-1:0]               acks_d5;
-  logic                                      need_slot_d5;
-  ans_e                                      answer_d5;
-  grant_e                                    state_d5;
-  logic                                      comp_follows_d5;
-  bcast_e                                    bcast_d5;
-  logic                                      owner_valid_d5;
-  logic         [   CoreW-1:0]               owner_d5;
-  logic         [ NumPtrs-1:0]               inv_valid_d5;
-  logic         [ NumPtrs-1:0][   CoreW-1:0] inv_core_d5;
-  logic                                      take_d5;
-  cls_e                                      take_cls_d5;
-  cls_e                                      slot_cls_d4;
-  logic                                      bi_d5;
-  logic         [    WayW-1:0]               victim_way_d5;
-  logic         [     LaW-1:0]               victim_line_d5;
-  dir_shr_t                                  victim_shr_d5;
-  logic                                      victim_slot_d5;
-  logic         [    WdbW-1:0]               slot_d5;
-  logic         [   HtagW-1:0]               bi_htag_d5;
-  dir_code_t                                 post_code_d5;
-  dir_row_t                                  post_data_d5;
-  logic                                      post_valid_d5;
-  logic         [   BankW-1:0]               post_bank_d5;
-  logic         [    RowW-1:0]               post_row_d5;
-  dir_issue_t                                victim_issue_d5;
-  logic                                      victim_entry_write_d5;
-  logic                                      victim_entry_keep_d5;
-  logic                                      victim_alloc_d5;
-  dir_shr_t                                  victim_shr_next_d5;
-  logic                                      victim_snp_valid_d5;
-  snp_disp_t                                 victim_snp_d5;
-  logic                                      victim_mem_read_d5;
-  logic                                      victim_mem_defer_d5;
-  mem_rd_disp_t                              victim_mem_rd_d5;
-  logic         [    AckW-1:0]               victim_acks_d5;
-  logic                                      victim_need_slot_d5;
-  ans_e                                      victim_answer_d5;
-  grant_e                                    victim_state_d5;
-  logic                                      victim_comp_follows_d5;
-  bcast_e                                    victim_bcast_d5;
-  logic                                      victim_owner_valid_d5;
-  logic         [   CoreW-1:0]               victim_owner_d5;
-  logic         [ NumPtrs-1:0]               victim_inv_valid_d5;
-  logic         [ NumPtrs-1:0][   CoreW-1:0] victim_inv_core_d5;
+  logic                                       valid_d5;
+  logic                                       pass_d5;
+  logic                                       hazard_d5;
+  dir_issue_t                                 issue_d5;
+  logic          [    SetW-1:0]               set_d5;
+  logic          [    WayW-1:0]               way_d5;
+  logic                                       row_write_d5;
+  logic                                       op_way_write_d5;
+  logic                                       hit_any_d5;
+  logic                                       alloc_d5;
+  logic                                       victim_found_d5;
+  logic          [    WayW-1:0]               victim_way_d5;
+  logic                                       needs_bi_d5;
+  logic                                       victim_slot_d5;
+  logic                                       victim_owner_d5;
+  logic          [     LaW-1:0]               victim_line_d5;
+  dir_shr_t                                   victim_shr_d5;
+  logic                                       pass_found_d5;
+  logic          [    WayW-1:0]               pass_way_d5;
+  logic                                       pass_locked_d5;
+  logic          [      WayW:0]               pass_left_d5;
+  logic                                       snp_valid_d5;
+  snp_disp_t                                  snp_d5;
+  mem_rd_disp_t                               mem_rd_d5;
+  dir_trk_disp_t                              op_disp_d4;
+  dir_trk_disp_t                              op_disp_d5;
+  logic                                       active_d5;
+  logic                                       write_d5;
+  logic                                       way_write_d5;
+  dir_row_t                                   post_data_d5;
+  logic                                       post_valid_d5;
+  logic          [   BankW-1:0]               post_bank_d5;
+  logic          [    RowW-1:0]               post_row_d5;
 
   // directory clear, all banks in parallel
   always_ff @(posedge clk or negedge rst_n) begin
@@ -335,8 +288,11 @@ module lhn_dir_pipe
                         (valid_d5 && (set_d5 == set_d1)) ||
                         (bank_slot_valid[bank_d1] && (bank_slot_row[bank_d1] == row_d1));
 
-  // a full slot that receives another write takes the port from the lookup
-  assign port_conflict_d1 = bank_slot_valid[bank_d1] && post_valid_d5 && (post_bank_d5 == bank_d1);
+  // A full slot that may receive another write takes the port from the lookup. The d5 row
+  // write is known only after the lock result, so the rule uses every d5 pass that may
+  // write, which keeps the tracker's lock result out of the bank port select.
+  assign port_conflict_d1 = bank_slot_valid[bank_d1] && valid_d5 && !hazard_d5 &&
+      (row_write_d5 || (pass_d5 && pass_found_d5)) && (post_bank_d5 == bank_d1);
 
   assign replay_d1 = set_match_d1 || port_conflict_d1;
 
@@ -485,9 +441,12 @@ module lhn_dir_pipe
   end
 
   always_ff @(posedge clk) begin
+    // The retired mask is sampled in D3 to keep the control register out of the victim
+    // choice path. D5 replays an allocation into a way retired since then.
     if (valid_d3) begin
       issue_d4 <= issue_d3;
       locked_d4 <= locked_d3;
+      retired_d4 <= ctrl_dir_retired_ways;
       walk_ways_d4 <= walk_ways_d3;
     end
     if (valid_d3 && !hazard_d3) begin
@@ -536,7 +495,7 @@ module lhn_dir_pipe
   assign alloc_d4 = marked_miss_d4 ? (op_entry_write_d4 && op_entry_keep_d4) : op_alloc_d4;
   assign entry_write_d4 = alloc_d4 || op_entry_write_d4;
 
-  // d4 victim
+  // d4 victim, its start advanced by the allocation in d5
   lhn_dir_victim #(
       .HoldersW(HoldersW)
   ) u_victim (
@@ -544,9 +503,10 @@ module lhn_dir_pipe
       .rst_n       (rst_n),
       .way_valid   (occupied_d4),
       .way_locked  (locked_d4),
-      .way_retired (ctrl_dir_retired_ways | marker_d4),
+      .way_retired (retired_d4 | marker_d4),
       .way_holders (holders_d4),
-      .advance     (active_d4 && alloc_d4),
+      .advance     (active_d5 && alloc_d5),
+      .advance_way (victim_way_d5),
       .found       (victim_found_d4),
       .way         (victim_way_d4),
       .victim_valid(victim_valid_d4)
@@ -562,7 +522,7 @@ module lhn_dir_pipe
       .shr_d3       (shr_d3),
       .tag_bad_d3   (tag_bad_d3),
       .op_d4        (issue_d4.op),
-      .retired_d4   (ctrl_dir_retired_ways),
+      .retired_d4   (retired_d4),
       .locked_d4    (locked_d4),
       .walk_ways_d4 (walk_ways_d4),
       .hit_d4       (hit_d4),
@@ -593,16 +553,13 @@ module lhn_dir_pipe
     end
   end
 
-  // an i/o write brings its own slot, every other operation takes the one offered
-  assign op_slot_d4 = issue_d4.slot_valid ? issue_d4.slot : mem_dir_wdb_slot;
-
-  // d4 sharer encoding of the operation
+  // d4 sharer encoding of the operation, its slot field replaced in d6
   lhn_sharer_enc u_enc_op (
       .issue       (enc_issue_d4),
       .hit         (enc_hit_d4),
       .shr         (enc_shr_d4),
       .unknown_tag (unknown_tag_d4),
-      .slot        (op_slot_d4),
+      .slot        (issue_d4.slot),
       .entry_write (op_entry_write_d4),
       .entry_keep  (op_entry_keep_d4),
       .alloc       (op_alloc_d4),
@@ -624,48 +581,12 @@ module lhn_dir_pipe
       .inv_core    (op_inv_core_d4)
   );
 
-  // The slot offered in d4 is the one taken in d5, so a slot that the d5
-  // operation takes in this cycle is not free for the d4 operation.
-  // a victim's dirty data lands in an eviction-class line
-  assign slot_cls_d4 = (victim_slot_d4 || pass_d4) ? CLS_EVICT : issue_d4.cls;
-  assign slot_free_d4 = mem_dir_wdb_avail[slot_cls_d4] && !take_d5;
-
   assign needs_bi_d4 = alloc_d4 && victim_valid_d4;
   assign victim_slot_d4 = needs_bi_d4 && victim_owner_d4;
-  assign op_take_d4 = op_need_slot_d4 && !issue_d4.slot_valid;
-
-  assign resource_replay_d4 = (alloc_d4 && !victim_found_d4) ||
-                              (needs_bi_d4 && !trk_dir_bi_avail) ||
-                              (op_need_slot_d4 && victim_slot_d4) ||
-                              ((op_take_d4 || victim_slot_d4) && !slot_free_d4);
-
-  always_comb begin
-    if (hazard_d4) begin
-      disp_d4 = DISP_REPLAY;
-    end else if (trk_dir_lock_held_d4) begin
-      disp_d4 = DISP_CHAINED;
-    end else if (resource_replay_d4) begin
-      disp_d4 = DISP_REPLAY;
-    end else begin
-      disp_d4 = DISP_ACTIVE;
-    end
-  end
-
-  assign active_d4 = valid_d4 && !pass_d4 && (disp_d4 == DISP_ACTIVE);
   assign walk_bi_write_d4 = walk_bi_d4 && enc_hit_d4;
   assign way_d4 = pass_d4 ? pass_way_d4 : alloc_d4 ? victim_way_d4 : hit_way_d4;
 
-  // A pass starts at most one back-invalidation, on the one spare tracker. An unlocked way
-  // is claimed and invalidated as a conflict victim is, and a locked way gets the tracker
-  // queued behind its line, because the holder may keep the line for a long time.
-  assign pass_ok_d4 = valid_d4 && pass_d4 && !hazard_d4;
-  assign pass_slot_d4 = !pass_locked_d4 && victim_owner_d4;
-  assign pass_start_d4 = pass_ok_d4 && pass_found_d4 && trk_dir_bi_avail && trk_dir_walk_room &&
-      !(pass_slot_d4 && !slot_free_d4);
-  assign pass_claim_d4 = pass_start_d4 && !pass_locked_d4;
-  assign pass_queue_d4 = pass_start_d4 && pass_locked_d4;
-
-  // every active pass writes back the corrections and repairs it found
+  // every pass writes back the corrections and repairs it found
   assign errors_d4 = |{tag_corr_d4, shr_corr_d4, tag_bad_d4, shr_bad_d4};
 
   always_comb begin
@@ -674,16 +595,14 @@ module lhn_dir_pipe
     end
   end
 
-  // the way of the pass takes the new entry
-  assign way_write_d4 = walk_bi_d4 ? walk_bi_write_d4 : pass_d4 ? pass_claim_d4 : entry_write_d4;
+  // A sweep or scan pass writes its way only when it claims it in d5, so its row write
+  // is decided there.
+  assign way_write_d4 = walk_bi_d4 ? walk_bi_write_d4 : !pass_d4 && entry_write_d4;
+  assign row_write_d4 = way_write_d4 || errors_d4 || (|clear_d4);
 
-  // The row is loaded for D5 whether or not the pass becomes active, so the
-  // disposition does not drive the enables of the 1280-bit row register.
-  assign load_d4 = valid_d4 && !hazard_d4 && (way_write_d4 || errors_d4 || (|clear_d4));
-  assign write_d4 = ((active_d4 || pass_ok_d4) && load_d4) || pass_claim_d4;
-
-  // the recorded way holds the line, or is invalid, after this pass
-  assign way_line_d4 = !pass_d4 && !hazard_d4 && (hit_any_d4 || (active_d4 && alloc_d4));
+  // The row is loaded for every lookup, so no d4 choice drives the enables of the
+  // 1280-bit row register.
+  assign load_d4 = valid_d4 && !hazard_d4;
 
   // new entry, zero when invalidated
   always_comb begin
@@ -695,18 +614,11 @@ module lhn_dir_pipe
     end
   end
 
-  assign dir_trk_hazard_d4   = valid_d4 && hazard_d4;
-  assign dir_trk_bi_claim_d4 = (active_d4 && needs_bi_d4) || pass_claim_d4;
-  assign dir_trk_bi_queue_d4 = pass_queue_d4;
-  assign dir_trk_bi_line_d4  = la_from(victim_code_d4.tag_word.data.tag, set_d4);
-  assign dir_trk_bi_way_d4   = pass_way_d4;
-
   // error report
   lhn_dir_ecc_log u_ecc_log (
       .clk                 (clk),
       .rst_n               (rst_n),
       .load_d4             (load_d4),
-      .write_d4            (write_d4),
       .set_d4              (set_d4),
       .tag_corrected_d4    (tag_corr_d4),
       .shr_corrected_d4    (shr_corr_d4),
@@ -715,35 +627,39 @@ module lhn_dir_pipe
       .tag_syndrome_d4     (tag_syn_d4),
       .shr_syndrome_d4     (shr_syn_d4),
       .marker_d4           (marker_d4),
+      .write_d5            (write_d5),
       .dir_ctrl_ecc_valid  (dir_ctrl_ecc_valid),
       .dir_ctrl_ecc        (dir_ctrl_ecc)
   );
 
+  // encoded fields of the operation, completed with its tracker, set, way and slot in d6
+  always_comb begin
+    op_disp_d4 = '0;
+    op_disp_d4.acks = op_acks_d4;
+    op_disp_d4.mem_read = op_mem_read_d4;
+    op_disp_d4.data_capture = op_need_slot_d4;
+    op_disp_d4.answer = op_answer_d4;
+    op_disp_d4.state = op_state_d4;
+    op_disp_d4.comp_follows = op_comp_follows_d4;
+    op_disp_d4.bcast = op_bcast_d4;
+    op_disp_d4.mem_defer = op_mem_defer_d4;
+    op_disp_d4.owner_valid = op_owner_valid_d4;
+    op_disp_d4.owner = op_owner_d4;
+    op_disp_d4.inv_valid = op_inv_valid_d4;
+    op_disp_d4.inv_core = op_inv_core_d4;
+  end
+
   // d4 to d5
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_d5 <= 1'b0;
-      pass_d5 <= 1'b0;
-      active_d5 <= 1'b0;
-      write_d5 <= 1'b0;
-      entry_write_d5 <= 1'b0;
-      way_line_d5 <= 1'b0;
-      take_d5 <= 1'b0;
-      take_cls_d5 <= CLS_CORE;
-      bi_d5 <= 1'b0;
-      disp_d5 <= DISP_REPLAY;
+      valid_d5  <= 1'b0;
+      pass_d5   <= 1'b0;
+      hazard_d5 <= 1'b0;
     end else begin
       valid_d5 <= valid_d4;
-      pass_d5 <= pass_d4;
-      active_d5 <= active_d4;
-      write_d5 <= write_d4;
-      entry_write_d5 <= write_d4 && way_write_d4;
-      way_line_d5 <= valid_d4 && way_line_d4;
-      take_d5 <= (active_d4 && (op_take_d4 || victim_slot_d4)) || (pass_claim_d4 && pass_slot_d4);
-      take_cls_d5 <= slot_cls_d4;
-      bi_d5 <= (active_d4 && needs_bi_d4) || pass_claim_d4;
+      pass_d5  <= pass_d4;
       if (valid_d4) begin
-        disp_d5 <= disp_d4;
+        hazard_d5 <= hazard_d4;
       end
     end
   end
@@ -754,211 +670,115 @@ module lhn_dir_pipe
       way_d5   <= way_d4;
     end
     if (load_d4) begin
-      entry_d5 <= entry_d4;
-      for (int unsigned way = 0; way < DirWays; way++) begin
-        row_d5[way] <= clear_d4[way] ? '0 : row_d4[way];
-      end
-    end
-    if (active_d4) begin
+      row_write_d5 <= row_write_d4;
+      op_way_write_d5 <= way_write_d4;
+      hit_any_d5 <= hit_any_d4;
+      alloc_d5 <= alloc_d4;
+      victim_found_d5 <= victim_found_d4;
+      victim_way_d5 <= victim_way_d4;
+      needs_bi_d5 <= needs_bi_d4;
+      victim_slot_d5 <= victim_slot_d4;
+      victim_owner_d5 <= victim_owner_d4;
+      victim_line_d5 <= la_from(victim_code_d4.tag_word.data.tag, set_d4);
+      victim_shr_d5 <= victim_code_d4.shr_word.data;
+      pass_found_d5 <= pass_found_d4;
+      pass_way_d5 <= pass_way_d4;
+      pass_locked_d5 <= pass_locked_d4;
       snp_valid_d5 <= op_snp_valid_d4;
       snp_d5 <= op_snp_d4;
-      mem_read_d5 <= op_mem_read_d4;
       mem_rd_d5 <= op_mem_rd_d4;
-      acks_d5 <= op_acks_d4;
-      need_slot_d5 <= op_need_slot_d4;
-      slot_d5 <= op_slot_d4;
-      answer_d5 <= op_answer_d4;
-      state_d5 <= op_state_d4;
-      comp_follows_d5 <= op_comp_follows_d4;
-      mem_defer_d5 <= op_mem_defer_d4;
-      bcast_d5 <= op_bcast_d4;
-      owner_valid_d5 <= op_owner_valid_d4;
-      owner_d5 <= op_owner_d4;
-      inv_valid_d5 <= op_inv_valid_d4;
-      inv_core_d5 <= op_inv_core_d4;
-    end
-    if (pass_claim_d4) begin
-      slot_d5 <= mem_dir_wdb_slot;
-    end
-    if ((active_d4 && needs_bi_d4) || pass_claim_d4) begin
-      victim_way_d5 <= bi_way_d4;
-      victim_line_d5 <= dir_trk_bi_line_d4;
-      victim_shr_d5 <= victim_code_d4.shr_word.data;
-      victim_slot_d5 <= pass_d4 ? pass_slot_d4 : victim_slot_d4;
-      bi_htag_d5 <= trk_dir_bi_htag;
+      op_disp_d5 <= op_disp_d4;
     end
     if (valid_d4 && pass_d4) begin
-      pass_replay_d5 <= hazard_d4;
-      pass_left_d5   <= pass_left_d4 - (WayW + 1)'(pass_start_d4);
+      pass_left_d5 <= pass_left_d4;
     end
   end
 
   assign set_d5 = la_set(issue_d5.line);
 
-  // d5 row build, the changed way re-encoded
-  assign post_code_d5.tag_word.data = entry_d5.tag;
-  assign post_code_d5.shr_word.data = entry_d5.shr;
-
-  lhn_secded_enc #(
-      .DataW (TagDataW),
-      .CheckW(TagCheckW)
-  ) u_tag_enc (
-      .data (entry_d5.tag),
-      .check(post_code_d5.tag_word.check)
+  // d5 lock result, claims and dispatch
+  lhn_dir_disp u_disp (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .valid_d5               (valid_d5),
+      .pass_d5                (pass_d5),
+      .hazard_d5              (hazard_d5),
+      .issue_d5               (issue_d5),
+      .set_d5                 (set_d5),
+      .way_d5                 (way_d5),
+      .row_write_d5           (row_write_d5),
+      .op_way_write_d5        (op_way_write_d5),
+      .hit_any_d5             (hit_any_d5),
+      .alloc_d5               (alloc_d5),
+      .victim_found_d5        (victim_found_d5),
+      .victim_way_d5          (victim_way_d5),
+      .needs_bi_d5            (needs_bi_d5),
+      .victim_slot_d5         (victim_slot_d5),
+      .victim_owner_d5        (victim_owner_d5),
+      .victim_line_d5         (victim_line_d5),
+      .victim_shr_d5          (victim_shr_d5),
+      .pass_found_d5          (pass_found_d5),
+      .pass_way_d5            (pass_way_d5),
+      .pass_locked_d5         (pass_locked_d5),
+      .pass_left_d5           (pass_left_d5),
+      .snp_valid_d5           (snp_valid_d5),
+      .snp_d5                 (snp_d5),
+      .mem_rd_d5              (mem_rd_d5),
+      .op_disp_d5             (op_disp_d5),
+      .trk_dir_lock_held_d5   (trk_dir_lock_held_d5),
+      .ctrl_dir_retired_ways  (ctrl_dir_retired_ways),
+      .trk_dir_bi_avail       (trk_dir_bi_avail),
+      .trk_dir_bi_htag        (trk_dir_bi_htag),
+      .trk_dir_walk_room      (trk_dir_walk_room),
+      .mem_dir_wdb_avail      (mem_dir_wdb_avail),
+      .mem_dir_wdb_slot       (mem_dir_wdb_slot),
+      .active_d5              (active_d5),
+      .write_d5               (write_d5),
+      .way_write_d5           (way_write_d5),
+      .dir_trk_hazard_d5      (dir_trk_hazard_d5),
+      .dir_trk_bi_claim_d5    (dir_trk_bi_claim_d5),
+      .dir_trk_bi_queue_d5    (dir_trk_bi_queue_d5),
+      .dir_trk_bi_line_d5     (dir_trk_bi_line_d5),
+      .dir_trk_bi_way_d5      (dir_trk_bi_way_d5),
+      .dir_trk_way_set_d5     (dir_trk_way_set_d5),
+      .dir_trk_way_d5         (dir_trk_way_d5),
+      .dir_trk_way_line_d5    (dir_trk_way_line_d5),
+      .dir_bi_walk_valid_d5   (dir_bi_walk_valid_d5),
+      .dir_bi_walk_replay_d5  (dir_bi_walk_replay_d5),
+      .dir_bi_walk_set_d5     (dir_bi_walk_set_d5),
+      .dir_bi_walk_left_d5    (dir_bi_walk_left_d5),
+      .dir_trk_disp_valid_d6  (dir_trk_disp_valid_d6),
+      .dir_trk_disp_d6        (dir_trk_disp_d6),
+      .dir_trk_bi_valid_d6    (dir_trk_bi_valid_d6),
+      .dir_trk_bi_d6          (dir_trk_bi_d6),
+      .dir_snp_valid_d6       (dir_snp_valid_d6),
+      .dir_snp_disp_d6        (dir_snp_disp_d6),
+      .dir_bi_valid_d6        (dir_bi_valid_d6),
+      .dir_bi_snp_d6          (dir_bi_snp_d6),
+      .dir_mem_rd_valid_d6    (dir_mem_rd_valid_d6),
+      .dir_mem_rd_d6          (dir_mem_rd_d6),
+      .dir_mem_wdb_take_d6    (dir_mem_wdb_take_d6),
+      .dir_mem_wdb_take_cls_d6(dir_mem_wdb_take_cls_d6)
   );
 
-  lhn_secded_enc #(
-      .DataW (ShrDataW),
-      .CheckW(ShrCheckW)
-  ) u_shr_enc (
-      .data (entry_d5.shr),
-      .check(post_code_d5.shr_word.check)
+  // d5 row write
+  lhn_dir_row u_row (
+      .clk                  (clk),
+      .load_d4              (load_d4),
+      .clear_d4             (clear_d4),
+      .row_d4               (row_d4),
+      .entry_d4             (entry_d4),
+      .post_valid_d5        (post_valid_d5),
+      .way_d5               (way_d5),
+      .way_write_d5         (way_write_d5),
+      .post_data_d5         (post_data_d5),
+      .ctrl_dir_inject_valid(ctrl_dir_inject_valid),
+      .ctrl_dir_inject      (ctrl_dir_inject),
+      .dir_ctrl_inject_done (dir_ctrl_inject_done)
   );
-
-  always_comb begin
-    for (int unsigned way = 0; way < DirWays; way++) begin
-      post_base_d5[way] = (entry_write_d5 && (way_d5 == WayW'(way))) ? post_code_d5 : row_d5[way];
-    end
-  end
-
-  // Injection inverts entry bits after the check bits are computed. A bit
-  // number past the entry selects nothing.
-  always_comb begin
-    inject_mask_d5 = '0;
-    for (int unsigned bit_index = 0; bit_index < EntryW; bit_index++) begin
-      inject_mask_d5[ctrl_dir_inject.way][bit_index] =
-          (ctrl_dir_inject.bit0 == EntryBitW'(bit_index)) ||
-          (ctrl_dir_inject.two && (ctrl_dir_inject.bit1 == EntryBitW'(bit_index)));
-    end
-  end
-
-  assign dir_ctrl_inject_done = ctrl_dir_inject_valid && post_valid_d5;
-  assign post_data_d5 = dir_ctrl_inject_done ? (post_base_d5 ^ inject_mask_d5) : post_base_d5;
 
   assign post_valid_d5 = write_d5;
-  assign post_bank_d5 = set_bank(set_d5);
-  assign post_row_d5 = set_row(set_d5);
-
-
-  // d5 sharer encoding of the victim
-  always_comb begin
-    victim_issue_d5 = '0;
-    victim_issue_d5.trk = bi_htag_d5[TrkW-1:0];
-    victim_issue_d5.gen = bi_htag_d5[TrkW];
-    victim_issue_d5.cls = CLS_EVICT;
-    victim_issue_d5.op = OP_BACK_INV;
-    victim_issue_d5.line = victim_line_d5;
-    victim_issue_d5.lock_owned = 1'b1;
-  end
-
-  lhn_sharer_enc u_enc_victim (
-      .issue       (victim_issue_d5),
-      .hit         (1'b1),
-      .shr         (victim_shr_d5),
-      .unknown_tag (1'b0),
-      .slot        (slot_d5),
-      .entry_write (victim_entry_write_d5),
-      .entry_keep  (victim_entry_keep_d5),
-      .alloc       (victim_alloc_d5),
-      .shr_next    (victim_shr_next_d5),
-      .snp_valid   (victim_snp_valid_d5),
-      .snp         (victim_snp_d5),
-      .mem_read    (victim_mem_read_d5),
-      .mem_defer   (victim_mem_defer_d5),
-      .mem_rd      (victim_mem_rd_d5),
-      .acks        (victim_acks_d5),
-      .need_slot   (victim_need_slot_d5),
-      .answer      (victim_answer_d5),
-      .state       (victim_state_d5),
-      .comp_follows(victim_comp_follows_d5),
-      .bcast       (victim_bcast_d5),
-      .owner_valid (victim_owner_valid_d5),
-      .owner       (victim_owner_d5),
-      .inv_valid   (victim_inv_valid_d5),
-      .inv_core    (victim_inv_core_d5)
-  );
-
-  // The victim's entry is overwritten by the allocation, and the checker
-  // compares its slot need with the d4 prediction.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_victim_d5;
-  assign unused_victim_d5 = ^{victim_entry_write_d5, victim_entry_keep_d5, victim_alloc_d5,
-                              victim_shr_next_d5, victim_mem_read_d5, victim_mem_rd_d5,
-                              victim_need_slot_d5};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // d5 dispositions
-  always_comb begin
-    dir_trk_disp_d5 = '0;
-    dir_trk_disp_d5.trk = issue_d5.trk;
-    dir_trk_disp_d5.disp = disp_d5;
-    dir_trk_disp_d5.set = set_d5;
-    dir_trk_disp_d5.way = way_d5;
-    if (active_d5) begin
-      dir_trk_disp_d5.acks = acks_d5;
-      dir_trk_disp_d5.mem_read = mem_read_d5;
-      dir_trk_disp_d5.data_capture = need_slot_d5;
-      dir_trk_disp_d5.slot = (need_slot_d5 || issue_d5.slot_valid) ? slot_d5 : '0;
-      dir_trk_disp_d5.answer = answer_d5;
-      dir_trk_disp_d5.state = state_d5;
-      dir_trk_disp_d5.comp_follows = comp_follows_d5;
-      dir_trk_disp_d5.bcast = bcast_d5;
-      dir_trk_disp_d5.mem_defer = mem_defer_d5;
-      dir_trk_disp_d5.owner_valid = owner_valid_d5;
-      dir_trk_disp_d5.owner = owner_d5;
-      dir_trk_disp_d5.inv_valid = inv_valid_d5;
-      dir_trk_disp_d5.inv_core = inv_core_d5;
-    end
-  end
-
-  assign dir_trk_disp_valid_d5 = valid_d5 && !pass_d5;
-
-  // pass results to the back-invalidation engine
-  assign dir_bi_walk_valid_d5  = valid_d5 && pass_d5;
-  assign dir_bi_walk_replay_d5 = pass_replay_d5;
-  assign dir_bi_walk_set_d5    = set_d5;
-  assign dir_bi_walk_left_d5   = pass_left_d5;
-  assign dir_trk_way_line_d5 = way_line_d5;
-
-  always_comb begin
-    dir_trk_bi_d5 = '0;
-    dir_trk_bi_d5.trk = bi_htag_d5[TrkW-1:0];
-    dir_trk_bi_d5.disp = DISP_ACTIVE;
-    dir_trk_bi_d5.set = set_d5;
-    dir_trk_bi_d5.way = victim_way_d5;
-    dir_trk_bi_d5.acks = victim_acks_d5;
-    dir_trk_bi_d5.data_capture = victim_slot_d5;
-    dir_trk_bi_d5.slot = victim_slot_d5 ? slot_d5 : '0;
-    dir_trk_bi_d5.answer = victim_answer_d5;
-    dir_trk_bi_d5.state = victim_state_d5;
-    dir_trk_bi_d5.comp_follows = victim_comp_follows_d5;
-    dir_trk_bi_d5.bcast = victim_bcast_d5;
-    dir_trk_bi_d5.mem_defer = victim_mem_defer_d5;
-    dir_trk_bi_d5.owner_valid = victim_owner_valid_d5;
-    dir_trk_bi_d5.owner = victim_owner_d5;
-    dir_trk_bi_d5.inv_valid = victim_inv_valid_d5;
-    dir_trk_bi_d5.inv_core = victim_inv_core_d5;
-  end
-
-  assign dir_trk_bi_valid_d5 = bi_d5;
-
-  // d5 dispatch, the slot offered in d4 is the one taken in d5
-  always_comb begin
-    dir_snp_disp_d5 = snp_d5;
-    if (need_slot_d5) begin
-      dir_snp_disp_d5.slot = slot_d5;
-    end
-    dir_bi_snp_d5 = victim_snp_d5;
-    if (victim_slot_d5) begin
-      dir_bi_snp_d5.slot = slot_d5;
-    end
-  end
-
-  assign dir_snp_valid_d5 = active_d5 && snp_valid_d5;
-  assign dir_bi_valid_d5 = bi_d5 && victim_snp_valid_d5;
-  assign dir_mem_rd_valid_d5 = active_d5 && mem_read_d5;
-  assign dir_mem_rd_d5 = mem_rd_d5;
-  assign dir_mem_wdb_take_d5 = take_d5;
-  assign dir_mem_wdb_take_cls_d5 = take_cls_d5;
+  assign post_bank_d5  = set_bank(set_d5);
+  assign post_row_d5   = set_row(set_d5);
 
 endmodule
