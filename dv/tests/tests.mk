@@ -139,7 +139,7 @@ top_walk_scan_FILES = $(TB_FILES)
 top_walk_scan_ARGS  := +test=walk_scan +seed=1 +name=top_walk_scan
 
 # directed protocol tests on the same build
--include dv/ref/ref_tests.mk
+include dv/ref/ref_tests.mk
 
 # reconfiguration, load and directory error tests
 $(BUILD)/sim/top/sim: dv/tests/lhn_reconf_tests.svh dv/tests/lhn_load_tests.svh \
