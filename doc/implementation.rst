@@ -3,12 +3,24 @@ Implementation
 
 The block is synthesized for the ASAP7 PDK with the OpenROAD flow scripts,
 which are found through ``$FLOW_HOME`` and bring the ASAP7 platform files with
-them. ``make synth`` runs ``syn/synth.sh``, which calls
-the flow's own synthesis step with ``syn/config.mk`` and then times the
-synthesized netlist with OpenSTA at the slow corner. Build products go to
-``build/syn``. The script takes an optional module name, so that one unit
-(for example ``lhn_dir_pipe``) can be synthesized from the same configuration
-and constraints.
+them. ``make synth`` runs ``syn/synth.sh``, which calls the flow's own
+synthesis step with ``syn/config.mk`` and then times the synthesized netlists
+together with OpenSTA at the slow corner. Build products go to ``build/syn``,
+or to ``SYN_WORK`` where it is set.
+
+The design is synthesized bottom-up. A flat run of ``lhn_top`` was stopped
+twice by the memory limit of a shared machine, and the flat ``lhn_tracker``
+alone spends more than 40 minutes in abc. Every module named in ``SYN_SPLIT``
+(by default ``lhn_top`` and ``lhn_tracker``) is synthesized as a shell whose
+units, the ``lhn_`` modules that its own file instantiates, are black boxes.
+Every unit is synthesized alone, flat, from the same configuration and
+constraints, and the timing run reads all the netlists and links them into
+one hierarchical design. Paths between units are therefore timed in full, but
+synthesis does not optimize across a unit boundary, so the figures are
+slightly pessimistic against a flat run. ``SYN_SPLIT=`` (empty) selects the
+flat run on a machine that has the memory. The script also takes a module
+name, so that one unit (for example ``lhn_dir_pipe``) can be synthesized and
+timed alone, with the block's port budgets on its own ports.
 
 Flow settings
 -------------
@@ -37,9 +49,12 @@ Flow settings
      - empty
      - Full adders are mapped by abc.
 
-Synthesis writes ``1_2_yosys.v`` and ``1_synth.odb``. The report of the timing
-run is ``build/syn/<module>/timing_wc.rpt``, and the source revision and file
-hashes that were read are recorded next to it in ``source.txt``.
+Synthesis of a unit writes ``results/asap7/<unit>/base/1_2_yosys.v``, and
+that of a shell ``results/asap7/<module>/shell/1_2_yosys.v``. The flow's make
+rules skip a unit whose netlist is newer than the RTL, so a second run
+synthesizes only the units whose files changed. The report of the timing run
+is ``<module>/timing_wc.rpt`` in the build directory, and the source revision
+and file hashes that were read are recorded next to it in ``source.txt``.
 
 Constraints
 -----------
@@ -72,44 +87,193 @@ because it only reaches the reset synchronizer.
 Before placement only data pins are timed. The synchronized reset drives the
 asynchronous reset pin of every flop and is not buffered until placement, so
 recovery and removal checks are turned off in the synthesis timing run and are
-left to layout.
+left to layout. For the same reason a path that starts at the reset
+synchronizer is listed in the report but is kept out of the slack figure and
+the verdict. The report's ``UNITS`` lines give the worst path between each pair of units
+among the 2,000 worst endpoints of each path group, and its ``RESULT`` lines
+give the cell, flop and macro counts, the worst data slack with the number of
+failing endpoints, and the verdict.
 
 Results
 -------
 
-The figures below are from ``make synth`` on the full design at the slow
-corner, without wire parasitics and with high-fanout nets not yet buffered.
-Synthesis of the full design took about 25 minutes, most of it in abc.
+The figures below were taken at the slow corner (WC), without wire parasitics
+and with high-fanout nets not yet buffered, from ``make synth`` on revision
+``cd831d9`` (the RTL of that revision, with the scripts of this chapter). The
+run was not complete. Every unit of ``lhn_top`` except ``lhn_tracker`` was
+synthesized, and so were ``lhn_trk_busy`` and ``lhn_trk_home``, but the other
+units of the tracker were still in synthesis on an overloaded machine when
+these figures were written. The design was therefore timed with
+``lhn_tracker`` as a black box, so no path that starts or ends in the tracker
+is in the figures.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Value
-   * - Cells, macros included
-     - 346,278
-   * - Flops
-     - 52,999
-   * - Macros
-     - 40 ``fakeram7_256x256``, 8 ``fakeregfile_128x64``, 4 ``fakeregfile_64x64``
-   * - Worst setup slack, data paths
-     - 7.2 ps
-   * - Worst setup slack, all paths
-     - -83,835 ps
+   * - Worst setup slack, data paths, tracker left out
+     - -249.6 ps (``u_ctrl`` to ``u_dir_pipe``, stage D4 to D5)
+   * - Failing endpoints, tracker left out
+     - 1,753, all in ``lhn_dir_pipe``
    * - Worst hold slack
-     - 2.2 ps
+     - 2.1 ps
+   * - Cells, macros included, tracker left out
+     - 384,239
+   * - Flops, tracker left out
+     - 58,698
+   * - Macros
+     - 40 ``fakeram7_256x256``, 13 ``fakeregfile_128x64``, 12 ``fakeregfile_64x64``
+   * - Area, tracker left out
+     - 167,463 square micrometres, of which the macros take 116,405
 
-The worst data paths start at the uncorrectable-tag flags of stage D4
-(``tag_bad_d4``) and pass through hit and victim choice into the tracker's
-line register and the line-lock chain. Their slack leaves no room for wires,
-so they must be shortened in the RTL before layout.
+Every failing path ends in a D5 register of ``lhn_dir_pipe``. The worst starts
+at the retired-way register of ``lhn_ctrl`` (134 ps at the pipeline's input),
+passes about 1,100 ps of victim choice in D4 and a 300 ps carry chain into
+``dir_bi_walk_left_d5``, and arrives at 2,107 ps against 1,858 ps required.
+The same cone started at ``occupied_d4`` fails by 215 ps. These paths are the
+D4 stage that is being split with a register.
 
-The negative figure for all paths comes from the synchronized reset, which is
-one unbuffered net of 14,626 loads before placement and also reaches
-``hn_apb_pready`` and ``hn_apb_pslverr``. Those two outputs must be timed
-again once the reset net is buffered.
+The worst path between each pair of units, tracker left out, is given below.
 
-Layout (``make pnr``) has not been run.
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Slack (ps)
+   * - ``u_ctrl``
+     - ``u_dir_pipe``
+     - -249.6
+   * - ``u_io_bridge``
+     - ``u_mem_if``
+     - 165.6
+   * - inputs
+     - ``u_mem_if``
+     - 236.0
+   * - inputs
+     - ``u_ingress``
+     - 286.1
+   * - ``u_bi_engine``
+     - ``u_ctrl``
+     - 430.4
+   * - ``u_bi_engine``
+     - ``u_snoop_issue``
+     - 449.2
+   * - ``u_bi_engine``
+     - ``u_bi_engine``
+     - 493.4
+   * - inputs
+     - outputs (``hn_apb_pslverr``)
+     - 528.6
+   * - ``u_ctrl``
+     - outputs
+     - 932.8
+
+Each unit was also timed alone, with the port budgets of
+``syn/constraints.sdc`` on its own ports (``syn/synth.sh <unit>``). A unit
+alone sees 375 ps of input and output delay on every port, which is
+pessimistic for a port driven by another unit's register and optimistic for a
+port reached through another unit's logic, so these figures bound each unit's
+internal paths only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (square micrometres)
+     - Macros
+     - Worst slack alone (ps)
+   * - ``lhn_dir_pipe``
+     - 109,568
+     - 16,131
+     - 124,605
+     - 40 ``fakeram7_256x256``
+     - -744.8 (-215.1 between registers)
+   * - ``lhn_mem_if``
+     - 132,337
+     - 18,879
+     - 21,178
+     - 8 ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``
+     - 445.9
+   * - ``lhn_ingress``
+     - 68,966
+     - 10,974
+     - 9,351
+     -
+     - 286.1
+   * - ``lhn_io_bridge``
+     - 18,887
+     - 3,428
+     - 3,532
+     - 4 ``fakeregfile_64x64``
+     - 686.5
+   * - ``lhn_snoop_issue``
+     - 25,242
+     - 4,388
+     - 3,483
+     -
+     - 408.9
+   * - ``lhn_amo``
+     - 8,857
+     - 1,208
+     - 2,510
+     - 5 ``fakeregfile_128x64``
+     - 671.0
+   * - ``lhn_bi_engine``
+     - 14,127
+     - 2,571
+     - 1,926
+     -
+     - 1,015.9
+   * - ``lhn_ctrl``
+     - 2,920
+     - 421
+     - 387
+     -
+     - 528.5
+   * - ``lhn_out_arb``
+     - 1,871
+     - 382
+     - 280
+     -
+     - 917.2
+   * - ``lhn_rsp_collect``
+     - 1,458
+     - 314
+     - 210
+     -
+     - 1,099.5
+   * - ``lhn_trk_home``
+     - 24,627
+     - 2,043
+     - 2,870
+     -
+     - not timed
+   * - ``lhn_trk_busy``
+     - 10,445
+     - 1,921
+     - 1,607
+     -
+     - not timed
+
+The dispatch from D4 is the unit's own budget problem. Alone, ``lhn_dir_pipe``
+fails by 744.8 ps from ``ctrl_dir_retired_ways`` to ``dir_trk_bi_claim_d4``
+and by 469.0 ps from ``occupied_d4`` to the same port, both with 375 ps of
+output delay standing in for the tracker's logic.
+
+The granted-request buffer of ``lhn_ingress`` holds 16 whole request flits in
+3,104 flops (16 of the 3,120 bits are constant and were removed), which take
+1,131 square micrometres. The logic that only those flops use, the shift and
+load multiplexers, adds 907 square micrometres in 9,691 cells, so the buffer
+takes about 2,040 square micrometres, 22% of ``lhn_ingress`` and 4% of the
+logic area of the design without the tracker (macros left out).
+
+Hold was checked at the slow corner only, with an ideal clock. Layout
+(``make pnr``), routed timing, the fast corner and the reset network were not
+run.
 
 Simulation builds
 -----------------
