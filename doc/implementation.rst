@@ -8,9 +8,10 @@ synthesis step with ``syn/config.mk`` and then times the synthesized netlists
 together with OpenSTA at the slow corner. Build products go to ``build/syn``,
 or to ``SYN_WORK`` where it is set.
 
-The design is synthesized bottom-up. A flat run of ``lhn_top`` was stopped
-twice by the memory limit of a shared machine, and the flat ``lhn_tracker``
-alone spends more than 40 minutes in abc. Every module named in ``SYN_SPLIT``
+The design is synthesized bottom-up, because a flat run of ``lhn_top`` needs
+more memory than a shared machine can be relied on to give, and the flat
+``lhn_tracker`` alone spent more than 40 minutes in abc without finishing.
+Every module named in ``SYN_SPLIT``
 (by default ``lhn_top`` and ``lhn_tracker``) is synthesized as a shell whose
 units, the ``lhn_`` modules that its own file instantiates, are black boxes.
 Every unit is synthesized alone, flat, from the same configuration and
@@ -89,8 +90,9 @@ asynchronous reset pin of every flop and is not buffered until placement, so
 recovery and removal checks are turned off in the synthesis timing run and are
 left to layout. For the same reason a path that starts at the reset
 synchronizer is listed in the report but is kept out of the slack figure and
-the verdict. The report's ``UNITS`` lines give the worst path between each pair of units
-among the 2,000 worst endpoints of each path group, and its ``RESULT`` lines
+the verdict. The report's ``UNITS`` lines give the worst path between each
+pair of units among the 2,000 worst endpoints of each path group, and its
+``RESULT`` lines
 give the cell, flop and macro counts, the worst data slack with the number of
 failing endpoints, and the verdict.
 
@@ -98,14 +100,14 @@ Results
 -------
 
 The figures below were taken at the slow corner (WC), without wire parasitics
-and with high-fanout nets not yet buffered, from ``make synth`` on revision
-``cd831d9`` (the RTL of that revision, with the scripts of this chapter). The
-run was not complete. Every unit of ``lhn_top`` except ``lhn_tracker`` was
-synthesized, and so were ``lhn_trk_busy`` and ``lhn_trk_home``, but the other
-units of the tracker were still in synthesis on an overloaded machine when
-these figures were written. The design was therefore timed with
-``lhn_tracker`` as a black box, so no path that starts or ends in the tracker
-is in the figures.
+and with high-fanout nets not yet buffered, on revision ``cd831d9`` (its RTL,
+with the scripts of this chapter). ``make synth`` did not finish. Every unit
+of ``lhn_top`` except ``lhn_tracker`` was synthesized by it, and so were
+``lhn_trk_busy`` and ``lhn_trk_home``, but the other units of the tracker were
+still in synthesis on an overloaded machine when these figures were written.
+The unit netlists and a shell of ``lhn_top`` made the same way were therefore
+timed with ``syn/timing.tcl`` and ``lhn_tracker`` left as a black box, so no
+path that starts or ends in the tracker is in the figures.
 
 .. list-table::
    :header-rows: 1
@@ -116,8 +118,8 @@ is in the figures.
      - -249.6 ps (``u_ctrl`` to ``u_dir_pipe``, stage D4 to D5)
    * - Failing endpoints, tracker left out
      - 1,753, all in ``lhn_dir_pipe``
-   * - Worst hold slack
-     - 2.1 ps
+   * - Worst hold slack, tracker left out
+     - 2.2 ps
    * - Cells, macros included, tracker left out
      - 384,239
    * - Flops, tracker left out
@@ -127,8 +129,9 @@ is in the figures.
    * - Area, tracker left out
      - 167,463 square micrometres, of which the macros take 116,405
 
-Every failing path ends in a D5 register of ``lhn_dir_pipe``. The worst starts
-at the retired-way register of ``lhn_ctrl`` (134 ps at the pipeline's input),
+Every failing endpoint is a register of ``lhn_dir_pipe``, and the worst path
+to each of them starts at the retired-way register of ``lhn_ctrl``. The worst
+reaches the pipeline's input at 134 ps,
 passes about 1,100 ps of victim choice in D4 and a 300 ps carry chain into
 ``dir_bi_walk_left_d5``, and arrives at 2,107 ps against 1,858 ps required.
 The same cone started at ``occupied_d4`` fails by 215 ps. These paths are the
@@ -251,13 +254,13 @@ internal paths only.
      - 2,043
      - 2,870
      -
-     - not timed
+     - 607.1
    * - ``lhn_trk_busy``
      - 10,445
      - 1,921
      - 1,607
      -
-     - not timed
+     - 935.8
 
 The dispatch from D4 is the unit's own budget problem. Alone, ``lhn_dir_pipe``
 fails by 744.8 ps from ``ctrl_dir_retired_ways`` to ``dir_trk_bi_claim_d4``
