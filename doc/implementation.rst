@@ -103,8 +103,10 @@ The figures below were taken at the slow corner (WC), without wire parasitics
 and with high-fanout nets not yet buffered, on revision ``cd831d9`` (its RTL,
 with the scripts of this chapter). ``make synth`` did not finish. Every unit
 of ``lhn_top`` except ``lhn_tracker`` was synthesized by it, and so were
-``lhn_trk_busy`` and ``lhn_trk_home``, but the other units of the tracker were
-still in synthesis on an overloaded machine when these figures were written.
+``lhn_trk_busy`` and ``lhn_trk_home``, but ``lhn_trk_lock`` was still in abc
+after 32 minutes of processor time on an overloaded machine, and
+``lhn_trk_notice``, ``lhn_trk_state``, ``lhn_trk_walk`` and the tracker shell
+had not started when the run was stopped.
 The unit netlists and a shell of ``lhn_top`` made the same way were therefore
 timed with ``syn/timing.tcl`` and ``lhn_tracker`` left as a black box, so no
 path that starts or ends in the tracker is in the figures.
