@@ -282,10 +282,12 @@ module lhn_dir_pipe
   assign bank_d1 = set_bank(set_d1);
   assign row_d1 = set_row(set_d1);
 
-  assign set_match_d1 = (valid_d2 && (set_d2 == set_d1)) ||
-                        (valid_d3 && (set_d3 == set_d1)) ||
-                        (valid_d4 && (set_d4 == set_d1)) ||
-                        (valid_d5 && (set_d5 == set_d1)) ||
+  // A replayed operation reads and writes nothing, so it does not hold its set. Counting
+  // it would make a stream of operations to one set replay each other in turn.
+  assign set_match_d1 = (valid_d2 && !hazard_d2 && (set_d2 == set_d1)) ||
+                        (valid_d3 && !hazard_d3 && (set_d3 == set_d1)) ||
+                        (valid_d4 && !hazard_d4 && (set_d4 == set_d1)) ||
+                        (valid_d5 && !hazard_d5 && (set_d5 == set_d1)) ||
                         (bank_slot_valid[bank_d1] && (bank_slot_row[bank_d1] == row_d1));
 
   // A full slot that may receive another write takes the port from the lookup. The d5 row

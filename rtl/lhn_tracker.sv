@@ -232,6 +232,14 @@ module lhn_tracker
   logic       [   SetW-1:0]                         op_set_d2_q;
   logic       [   SetW-1:0]                         op_set_d3_q;
   logic       [   SetW-1:0]                         op_set_d4_q;
+  logic       [   SetW-1:0]                         op_set_d5_q;
+  logic                                             hold_d2_q;
+  logic                                             hold_d3_q;
+  logic                                             hold_d4_q;
+  logic                                             hold_d5_q;
+  logic                                             issue_any_d1;
+  logic       [   SetW-1:0]                         issue_set_d1;
+  logic                                             replay_guess_d1;
   logic       [   SetW-1:0]                         stage_set;
   logic                                             stage_conflict;
   logic                                             core_stage_set;
@@ -239,8 +247,7 @@ module lhn_tracker
   logic                                             op_notice_d1;
 
   // walk passes
-  logic       [        4:2]                         walk_pass;
-  logic       [        4:1]                         ahead_valid;
+  logic       [        5:1]                         ahead_valid;
   logic                                             walk_cand;
   logic                                             walk_conflict;
   logic                                             walk_turn_q;
@@ -371,20 +378,38 @@ module lhn_tracker
   assign evict_cand = ing_trk_evict_valid && evict_ok && alloc_any && !evict_stage_set &&
       !evict_claimed;
 
-  // a re-issue waits until no operation of its set is ahead of it, because back-to-back
-  // re-issues of one set would replay each other on the set hazard forever
-  assign ahead_valid = {
-    op_valid_d4_q || walk_pass[4],
-    op_valid_d3_q || walk_pass[3],
-    op_valid_d2_q || walk_pass[2],
-    trk_dir_issue_valid_d1 || trk_dir_pass_valid_d1
-  };
+  // A re-issue waits until no operation that holds its set is ahead of it. The window runs
+  // to d5, because that row stays in the bank's posted slot for one more cycle, and leaves
+  // out the operations that the set hazard will replay as far as the sets in flight tell,
+  // so a wrong guess costs one replay.
+  assign issue_any_d1 = trk_dir_issue_valid_d1 || trk_dir_pass_valid_d1;
+  assign issue_set_d1 = la_set(trk_dir_issue_d1.line);
+  assign replay_guess_d1 = (hold_d2_q && (op_set_d2_q == issue_set_d1)) ||
+      (hold_d3_q && (op_set_d3_q == issue_set_d1)) ||
+      (hold_d4_q && (op_set_d4_q == issue_set_d1)) ||
+      (hold_d5_q && (op_set_d5_q == issue_set_d1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_d2_q <= 1'b0;
+      hold_d3_q <= 1'b0;
+      hold_d4_q <= 1'b0;
+      hold_d5_q <= 1'b0;
+    end else begin
+      hold_d2_q <= issue_any_d1 && !replay_guess_d1;
+      hold_d3_q <= hold_d2_q;
+      hold_d4_q <= hold_d3_q;
+      hold_d5_q <= hold_d4_q;
+    end
+  end
+
+  assign ahead_valid = {hold_d5_q, hold_d4_q, hold_d3_q, hold_d2_q, issue_any_d1};
   assign stage_set = la_set(stage_issue_q.line);
-  assign stage_conflict = stage_valid_q && ((ahead_valid[1] && (la_set(
-      trk_dir_issue_d1.line
-  ) == stage_set)) || (ahead_valid[2] && (op_set_d2_q == stage_set)) ||
+  assign stage_conflict = stage_valid_q && ((ahead_valid[1] && (issue_set_d1 == stage_set)) ||
+      (ahead_valid[2] && (op_set_d2_q == stage_set)) ||
       (ahead_valid[3] && (op_set_d3_q == stage_set)) ||
-      (ahead_valid[4] && (op_set_d4_q == stage_set)));
+      (ahead_valid[4] && (op_set_d4_q == stage_set)) ||
+      (ahead_valid[5] && (op_set_d5_q == stage_set)));
 
   // new requests of that set wait behind it, so it cannot starve
   assign core_stage_set = stage_valid_q && (la_set(
@@ -399,15 +424,15 @@ module lhn_tracker
   ) == stage_set);
 
   // walk passes take turns with requests, and a pass waits while its set is ahead
-  assign walk_conflict = (ahead_valid[1] && (la_set(
-      trk_dir_issue_d1.line
-  ) == la_set(
+  assign walk_conflict = (ahead_valid[1] && (issue_set_d1 == la_set(
       bi_trk_walk.line
   ))) || (ahead_valid[2] && (op_set_d2_q == la_set(
       bi_trk_walk.line
   ))) || (ahead_valid[3] && (op_set_d3_q == la_set(
       bi_trk_walk.line
   ))) || (ahead_valid[4] && (op_set_d4_q == la_set(
+      bi_trk_walk.line
+  ))) || (ahead_valid[5] && (op_set_d5_q == la_set(
       bi_trk_walk.line
   )));
   assign walk_cand = bi_trk_walk_valid && !walk_conflict;
@@ -613,10 +638,12 @@ module lhn_tracker
       op_set_d2_q <= '0;
       op_set_d3_q <= '0;
       op_set_d4_q <= '0;
+      op_set_d5_q <= '0;
     end else begin
-      op_set_d2_q <= la_set(trk_dir_issue_d1.line);
+      op_set_d2_q <= issue_set_d1;
       op_set_d3_q <= op_set_d2_q;
       op_set_d4_q <= op_set_d3_q;
+      op_set_d5_q <= op_set_d4_q;
       op_valid_d2_q <= trk_dir_issue_valid_d1;
       op_valid_d3_q <= op_valid_d2_q;
       op_valid_d4_q <= op_valid_d3_q;
@@ -864,7 +891,6 @@ module lhn_tracker
       .lock_walk_move_trk      (lock_move_trk),
       .lock_walk_cmp_rel_valid (lock_cmp_rel_valid),
       .lock_walk_cmp_rel_htag  (lock_cmp_rel_htag),
-      .walk_pool_pass          (walk_pass),
       .walk_pool_queue         (walk_queue),
       .walk_pool_queue_op      (walk_queue_op),
       .walk_pool_queue_core    (walk_queue_core),

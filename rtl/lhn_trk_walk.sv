@@ -39,7 +39,6 @@ module lhn_trk_walk
     input logic [ HtagW-1:0] lock_walk_cmp_rel_htag,
 
     // to the pool
-    output logic    [      4:2] walk_pool_pass,
     output logic                walk_pool_queue,
     output dir_op_e             walk_pool_queue_op,
     output logic    [CoreW-1:0] walk_pool_queue_core,
@@ -95,7 +94,6 @@ module lhn_trk_walk
   end
 
   // the issue window ends in d4, the last stage that a new issue meets in the set hazard
-  assign walk_pool_pass = pass_q[4:2];
   assign start = pass_q[5] && (dir_trk_bi_claim_d5 || dir_trk_bi_queue_d5);
   assign walk_pool_queue = pass_q[5] && dir_trk_bi_queue_d5;
   assign walk_pool_queue_op = pass_op_q[5];

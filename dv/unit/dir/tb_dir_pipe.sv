@@ -992,7 +992,7 @@ module tb_dir_pipe;
     if (op.valid) begin
       n_issued++;
       for (int s = 2; s <= 5; s++) begin
-        if (stage[s].valid && op_set(stage[s]) == set && !op.hazard) begin
+        if (stage[s].valid && !stage[s].hazard && op_set(stage[s]) == set && !op.hazard) begin
           op.hazard = 1'b1;
           n_stage_hazard++;
         end
