@@ -287,17 +287,18 @@ module tb_trk;
   bit                      directed;
 
   // model
-  op_t                     ops              [int];
+  op_t                     ops               [int];
   int                      next_id;
-  int                      htag_id          [     256];
-  int                      chain            [NumLines] [$];
-  ev_t                     events           [       $];
-  req_flit_t               core_q           [       $];
-  req_flit_t               evict_q          [       $];
-  int                      activated        [       $];
+  int                      htag_id           [     256];
+  int                      chain             [NumLines] [$];
+  ev_t                     events            [       $];
+  req_flit_t               core_q            [       $];
+  req_flit_t               evict_q           [       $];
+  int                      activated         [       $];
   logic       [NumTrk-1:0] last_gen;
   logic       [ HtagW-1:0] spare_htag_seen;
   bit                      spare_seen;
+  logic       [QuotaW-1:0] spare_quota_evict;
   longint                  cycle;
   int                      reqs_made;
   int                      errors;
@@ -321,20 +322,20 @@ module tb_trk;
 
   // per-core eviction queue, broadcasts and notices
   bit                      nmode;
-  bit                      evq_v            [NumCores];
-  int                      evq_li           [NumCores];
-  bit                      evq_wb           [NumCores];
-  longint                  evq_off_at       [NumCores];
+  bit                      evq_v             [NumCores];
+  int                      evq_li            [NumCores];
+  bit                      evq_wb            [NumCores];
+  longint                  evq_off_at        [NumCores];
   int                      offer_core;
   int                      offer_rr;
-  bit                      nt_busy          [NumCores];
-  bit                      req_busy         [NumCores];
-  int                      part_op          [NumCores];
-  part_e                   part_kind        [NumCores];
-  bit                      part_note        [NumCores];
-  bit                      part_wb          [NumCores];
-  bit                      part_data        [NumCores];
-  bit                      part_answered    [NumCores];
+  bit                      nt_busy           [NumCores];
+  bit                      req_busy          [NumCores];
+  int                      part_op           [NumCores];
+  part_e                   part_kind         [NumCores];
+  bit                      part_note         [NumCores];
+  bit                      part_wb           [NumCores];
+  bit                      part_data         [NumCores];
+  bit                      part_answered     [NumCores];
   plan_t                   next_plan;
   plan_t                   next_bi_plan;
   int                      claim_pct;
@@ -347,13 +348,13 @@ module tb_trk;
   int                      own_notices;
 
   // pipeline model
-  logic                    p_valid          [     2:6];
-  dir_issue_t              p_issue          [     2:6];
-  logic                    p_haz            [     2:6];
-  logic                    p_vic            [     2:6];
-  logic                    p_rep            [     2:6];
-  int                      p_vline          [     2:6];
-  int                      p_id             [     2:6];
+  logic                    p_valid           [     2:6];
+  dir_issue_t              p_issue           [     2:6];
+  logic                    p_haz             [     2:6];
+  logic                    p_vic             [     2:6];
+  logic                    p_rep             [     2:6];
+  int                      p_vline           [     2:6];
+  int                      p_id              [     2:6];
   logic                    alloc_pend;
   cls_e                    alloc_pend_cls;
   req_flit_t               alloc_pend_req;
@@ -1228,19 +1229,22 @@ module tb_trk;
     end
 
     // spare reservation never takes the last eviction-class trackers
+    // The spare shows one cycle after it is reserved, so it is checked against the quota of
+    // that earlier cycle. A quota lowered on the same edge does not take a reserved spare back.
     if (trk_dir_bi_avail && (!spare_seen || trk_dir_bi_htag != spare_htag_seen)) begin
       int t = int'(trk_dir_bi_htag[TrkW-1:0]);
       if (spare_seen && htag_id[spare_htag_seen] < 0 && trk_dir_bi_htag != spare_htag_seen) begin
         // the previous spare was never claimed, so it cannot change
         fail("spare changed without a claim");
       end
-      if (live_class(1) + 1 > int'(ctrl_trk_quota.evict) - int'(EvictKeepFromBi))
+      if (live_class(1) + 1 > int'(spare_quota_evict) - int'(EvictKeepFromBi))
         fail("spare takes a kept tracker");
       if (last_gen[t] == trk_dir_bi_htag[TrkW]) fail("spare generation did not toggle");
       last_gen[t] = trk_dir_bi_htag[TrkW];
       spare_seen = 1;
       spare_htag_seen = trk_dir_bi_htag;
     end
+    spare_quota_evict = ctrl_trk_quota.evict;
 
     // d6 back to the pipeline outputs of last cycle are replaced below
     dir_trk_disp_valid_d6 <= 1'b0;
@@ -2550,6 +2554,7 @@ module tb_trk;
     ctrl_trk_quota.core = QuotaCoreDefault;
     ctrl_trk_quota.io = QuotaIoDefault;
     ctrl_trk_quota.evict = QuotaEvictDefault;
+    spare_quota_evict = QuotaEvictDefault;
     ctrl_query_core = '0;
     snp_trk_ready = 1;
     out_trk_rsp_ready = 1;
