@@ -74,11 +74,13 @@ Set hazard and replay
 ---------------------
 
 In D1 the pipeline compares the set of the operation against every valid
-operation in D2, D3, D4 and D5 and against the posted write of its bank. A
-match marks the operation for replay. The flag travels with the operation and
-is presented in D5 as ``dir_trk_hazard_d5``. A replayed operation writes
-nothing and dispatches nothing. D6 holds no directory state, so the set hazard
-ends at D5.
+operation in D2, D3, D4 and D5 that is not itself marked for replay, and
+against the posted write of its bank. A match marks the operation for replay.
+The flag travels with the operation and is presented in D5 as
+``dir_trk_hazard_d5``. A replayed operation reads nothing, writes nothing and
+dispatches nothing, so it does not hold its set. Counting it would make a
+stream of operations to one set replay each other in turn. D6 holds no
+directory state, so the set hazard ends at D5.
 
 Each bank has one port. A lookup in D1 takes the port ahead of the posted
 write, except when the posted slot is full and a D5 operation of the same bank
@@ -669,6 +671,12 @@ one whose set was not blocked in the previous cycle, so a resend of the
 blocked set does not hold up resends of other sets. An entry that issues is
 removed and the younger entries close up behind it.
 
+A staged re-issue waits only for operations that hold its set in D1 to D5.
+The tracker unit does not see the replay flag of D1, so it counts an issued
+operation as a holder unless an operation of the same set that it counted is
+in D2 to D5. A replay for the posted write or the bank port is not known to
+it either. A wrong guess costs the re-issue one replay.
+
 Each buffered resend carries a flag registered from the blocked set, which
 keeps the set compare out of the tracker unit's issue cycle. In the first
 cycle of a block the ingress can therefore still present a resend of the
@@ -1136,10 +1144,10 @@ A pass is a ``dir_issue_t`` with ``line`` set to ``la_from('0, set)``,
 ``CLS_EVICT`` and ``lock_owned`` low. The walker holds it in a register
 (``bi_trk_walk_valid``, ``bi_trk_walk``) until the tracker unit takes it
 (``trk_bi_walk_ready``). The tracker unit has a third issue source in D0 for
-passes. A pass waits while an operation of its set is in D1 to D4, and passes
-and requests (new core requests, notices and re-issues together) take turns
-when both are ready: after a pass, requests go first, and after a request
-issued while a pass was waiting, the pass goes first. A pass is issued on
+passes. A pass waits while an operation that holds its set is in D1 to D5,
+and passes and requests (new core requests, notices and re-issues together)
+take turns when both are ready: after a pass, requests go first, and after a
+request issued while a pass was waiting, the pass goes first. A pass is issued on
 ``trk_dir_pass_valid_d1`` beside ``trk_dir_issue_d1`` and never on
 ``trk_dir_issue_valid_d1``, so it reaches neither the line lock nor the
 tracker dispositions. It takes part in the set hazard like any operation.

@@ -93,7 +93,7 @@ module lhn_trk_walk
     pass_core_q[5] <= pass_core_q[4];
   end
 
-  // the issue window ends in d4, the last stage that a new issue meets in the set hazard
+  // d5 pass result
   assign start = pass_q[5] && (dir_trk_bi_claim_d5 || dir_trk_bi_queue_d5);
   assign walk_pool_queue = pass_q[5] && dir_trk_bi_queue_d5;
   assign walk_pool_queue_op = pass_op_q[5];
