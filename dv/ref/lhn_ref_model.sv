@@ -672,7 +672,11 @@ module lhn_ref_model
       dir.delete(t.line);
       set_count[set] = count_of(set) - 1;
     end
-    if (t.alloc_owed) victims_owed[set]--;
+    // a victim already seen for the undone allocation belongs to the allocation still unseen
+    if (t.alloc_owed) begin
+      if (victims_owed[set] > 0) victims_owed[set]--;
+      else victims_ahead[set] = victims_ahead.exists(set) ? victims_ahead[set] + 1 : 1;
+    end
     if (t.alloc_ahead) victims_ahead[set]++;
     t.alloc_owed = 1'b0;
     t.alloc_ahead = 1'b0;
@@ -928,8 +932,8 @@ module lhn_ref_model
   function automatic bit set_needs_victim(chk_line_t line);
     int set;
     set = set_of(line);
-    return dir.exists(line) &&
-        (count_of(set) >= capacity(set) || (victims_owed.exists(set) && victims_owed[set] > 0));
+    return dir.exists(line) && (count_of(set) + unseen_allocations(set) >= capacity(set) ||
+                                (victims_owed.exists(set) && victims_owed[set] > 0));
   endfunction
 
   // a broadcast flit: the transaction it belongs to, its mask, slot and expected acks
@@ -1110,6 +1114,12 @@ module lhn_ref_model
           if (pend[i].core != int'(snp.req_core) || pend[i].txn != snp.req_txn) continue;
           predict(pend[i]);
           if (!covers_inv(pend[i], snp.dest)) continue;
+
+          // a back-invalidation also names core 0 txn 0, and its flit carries no comp_follows,
+          // while a request's SnpInv copies the comp_follows of its own dispatch
+          if ((set_needs_victim(snp.line) || walk_takes(snp.line)) &&
+              snp.comp_follows != (pend[i].exp_cf | pend[i].fwd_cf))
+            continue;
           if (cand == null) cand = pend[i];
         end
         if (cand == null) cand = pending_match(snp);
