@@ -843,25 +843,37 @@ module lhn_ref_model
     if (t.kind != TK_AMO) closed_at[t.line] = cycle;
   endfunction
 
+  function automatic bit waits_on(chk_line_t line);
+    foreach (pend[i]) if (pend[i].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // victim choice: a valid, unlocked entry with the fewest holders
   function automatic void check_victim(chk_line_t line);
     int set;
     int best;
     int mine;
+    chk_line_t best_line;
     set  = set_of(line);
     mine = dir[line].holders();
     best = NumCores + 1;
+    best_line = '0;
     foreach (dir[other]) begin
       if (other == line || set_of(other) != set) continue;
       if (active_on(other) != null) continue;
       if (closed_at.exists(other) && cycle - closed_at[other] < RecentClose) continue;
-      if (dir[other].holders() < best) best = dir[other].holders();
+
+      // a request not yet seen to start may already hold the line, as a woken successor or a
+      // head replayed for a resource, and a locked way is never a victim
+      if (waits_on(other)) continue;
+      if (dir[other].holders() < best) begin
+        best = dir[other].holders();
+        best_line = other;
+      end
     end
     if (best <= NumCores && mine > best)
-      fail(
-          $sformatf(
-          "line %h: victim has %0d holders, another entry of set %0d has %0d", line, mine, set, best
-          ));
+      fail($sformatf("line %h: victim has %0d holders, line %h of set %0d has %0d (entry %s)", line,
+                     mine, best_line, set, best, dir[best_line].show()));
   endfunction
 
   // A miss allocates in the pipeline but shows first at its memory read, which waits while a
