@@ -217,7 +217,16 @@ A miss allocates its entry in the pipeline but is seen first at its memory
 read, which can follow its victim's snoop and the answers to notices of the
 set that were ordered after it. A back-invalidation is therefore accepted as a
 victim while the set's entries, its markers and the waiting reads of lines
-without an entry together fill every way that is not retired.
+without an entry together fill every way that is not retired. A guessed start
+that is undone after its victim was seen leaves that victim to the allocation
+still unseen. The victim is compared only with entries whose line has no
+transaction open or waiting to start, because a woken successor or a head
+replayed for a resource holds its line before it is seen at the ports.
+
+A back-invalidation and a request of core 0 with transaction 0 both name
+requester 0/0 in a SnpInv. While the set needs a victim, a SnpInv is taken as
+the request only when its ``comp_follows`` equals the request's own, since the
+flit copies it from the dispatch and a back-invalidation has none.
 
 A counted broadcast expects the entry's count, lowered by one for each Evict
 from a core other than the requester and the owner that the home answers
