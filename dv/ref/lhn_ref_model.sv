@@ -672,7 +672,11 @@ module lhn_ref_model
       dir.delete(t.line);
       set_count[set] = count_of(set) - 1;
     end
-    if (t.alloc_owed) victims_owed[set]--;
+    // a victim already seen for the undone allocation belongs to the allocation still unseen
+    if (t.alloc_owed) begin
+      if (victims_owed[set] > 0) victims_owed[set]--;
+      else victims_ahead[set] = victims_ahead.exists(set) ? victims_ahead[set] + 1 : 1;
+    end
     if (t.alloc_ahead) victims_ahead[set]++;
     t.alloc_owed = 1'b0;
     t.alloc_ahead = 1'b0;
@@ -839,25 +843,37 @@ module lhn_ref_model
     if (t.kind != TK_AMO) closed_at[t.line] = cycle;
   endfunction
 
+  function automatic bit waits_on(chk_line_t line);
+    foreach (pend[i]) if (pend[i].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // victim choice: a valid, unlocked entry with the fewest holders
   function automatic void check_victim(chk_line_t line);
     int set;
     int best;
     int mine;
+    chk_line_t best_line;
     set  = set_of(line);
     mine = dir[line].holders();
     best = NumCores + 1;
+    best_line = '0;
     foreach (dir[other]) begin
       if (other == line || set_of(other) != set) continue;
       if (active_on(other) != null) continue;
       if (closed_at.exists(other) && cycle - closed_at[other] < RecentClose) continue;
-      if (dir[other].holders() < best) best = dir[other].holders();
+
+      // a request not yet seen to start may already hold the line, as a woken successor or a
+      // head replayed for a resource, and a locked way is never a victim
+      if (waits_on(other)) continue;
+      if (dir[other].holders() < best) begin
+        best = dir[other].holders();
+        best_line = other;
+      end
     end
     if (best <= NumCores && mine > best)
-      fail(
-          $sformatf(
-          "line %h: victim has %0d holders, another entry of set %0d has %0d", line, mine, set, best
-          ));
+      fail($sformatf("line %h: victim has %0d holders, line %h of set %0d has %0d (entry %s)", line,
+                     mine, best_line, set, best, dir[best_line].show()));
   endfunction
 
   // A miss allocates in the pipeline but shows first at its memory read, which waits while a
@@ -928,8 +944,8 @@ module lhn_ref_model
   function automatic bit set_needs_victim(chk_line_t line);
     int set;
     set = set_of(line);
-    return dir.exists(line) &&
-        (count_of(set) >= capacity(set) || (victims_owed.exists(set) && victims_owed[set] > 0));
+    return dir.exists(line) && (count_of(set) + unseen_allocations(set) >= capacity(set) ||
+                                (victims_owed.exists(set) && victims_owed[set] > 0));
   endfunction
 
   // a broadcast flit: the transaction it belongs to, its mask, slot and expected acks
@@ -1110,6 +1126,12 @@ module lhn_ref_model
           if (pend[i].core != int'(snp.req_core) || pend[i].txn != snp.req_txn) continue;
           predict(pend[i]);
           if (!covers_inv(pend[i], snp.dest)) continue;
+
+          // a back-invalidation also names core 0 txn 0, and its flit carries no comp_follows,
+          // while a request's SnpInv copies the comp_follows of its own dispatch
+          if ((set_needs_victim(snp.line) || walk_takes(snp.line)) &&
+              snp.comp_follows != (pend[i].exp_cf | pend[i].fwd_cf))
+            continue;
           if (cand == null) cand = pend[i];
         end
         if (cand == null) cand = pending_match(snp);
