@@ -432,5 +432,29 @@ design, and the fixes now in it.
      - A core queue head of the blocked set is answered with Retry, and its
        resend waits in the granted-request buffer, which passes over resends
        of the blocked set.
-     - ``ing_blocked_head``; ``top_hot_set`` measures 99.8% but fails on
-       hot-line requests waiting over 2,000 cycles
+     - ``ing_blocked_head``, ``top_hot_set``, ``top_hot_set_2``
+   * - T4
+     - With one set hammered, requests to its lines waited just over 2,000
+       cycles. An operation replayed on the set hazard still counted as
+       holding its set, so the next operation of the set replayed behind it,
+       and the trackers released a staged re-issue while the previous row of
+       the set still sat in the bank's posted slot. Only about one pass in
+       eight cycles did useful work for the hot set.
+     - Serious
+     - A replayed operation no longer holds its set in the D1 comparison. A
+       staged re-issue or walk pass waits for the operations that hold its
+       set through D5 and leaves out those the set hazard will replay, as
+       far as the sets in flight tell, so a wrong guess costs one replay.
+     - ``top_hot_set``, ``top_hot_set_2``, ``top_hot_load_1``,
+       ``top_hot_load_2``, ``dir_pipe``
+   * - T5
+     - A core that took credit grants and never resent them stayed busy for
+       ever, so its leave never finished, and its grants kept their places
+       in the grant count, which starves the other cores of grants.
+     - Serious
+     - From the refusal of a leaving core its grants no longer count as
+       busy and give their places back one a cycle. A granted resend that
+       arrives after that is answered ``RSPO_ERROR`` from the core queue
+       without taking a place.
+     - ``top_leave_grant_unused``, ``ing_leave_unused``,
+       ``ing_leave_stale_join``

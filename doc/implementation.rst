@@ -137,7 +137,35 @@ reaches the pipeline's input at 134 ps,
 passes about 1,100 ps of victim choice in D4 and a 300 ps carry chain into
 ``dir_bi_walk_left_d5``, and arrives at 2,107 ps against 1,858 ps required.
 The same cone started at ``occupied_d4`` fails by 215 ps. These paths are the
-D4 stage that is being split with a register.
+D4 stage, which the present revision splits with a register (D4 ends in
+flops after hit select, victim choice and sharer encoding, D5 applies the lock
+result, D6 registers the dispatch) and whose retired-way mask is sampled in D3.
+``make synth SYN_TOP=lhn_dir_pipe`` on the split pipeline (revision
+``fa535b2``, before the set-hazard change of four lines), timed alone with the
+375 ps port budgets, gives the figures below against the same run on
+``cd831d9``. The connected design has not been timed again since the split.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``lhn_dir_pipe`` alone
+     - ``cd831d9``
+     - Split pipeline
+   * - Register to register
+     - -215.1 ps (``occupied_d4`` to ``dir_bi_walk_left_d5``)
+     - 232.5 ps (``locked_d4`` to ``victim_shr_d5``)
+   * - Register to output
+     - -469.0 ps (to ``dir_trk_bi_claim_d4``)
+     - 801.3 ps (``pass_d5`` to ``dir_ctrl_inject_done``)
+   * - Input to register
+     - -491.0 ps (from ``ctrl_dir_retired_ways``)
+     - 605.2 ps
+   * - Input to output
+     - -744.8 ps
+     - 606.6 ps
+   * - Area
+     - 124,605 square micrometres
+     - 124,684 square micrometres
 
 The worst path between each pair of units, tracker left out, is given below.
 
@@ -489,9 +517,23 @@ its line no longer exists. When an edit moves a drawn line, the row's line
 number is corrected with the edit. Later draws only add rows.
 
 ``make mutants`` (``dv/mutants/run.sh``) runs every row ``JOBS`` at a time.
-For each row it copies ``Makefile``, ``rtl/`` and ``dv/`` to
-``build/mutants/<id>/src``, checks that the row's line holds exactly the old
-text, replaces it with the new text, builds the row's test and runs it.
+For each row it finds the row's line, copies ``Makefile``, ``rtl/`` and
+``dv/`` to ``build/mutants/<id>/src``, replaces that line with the new text,
+builds the row's test and runs it.
+
+A row's line is found in two steps, because edits of the RTL move lines. The
+recorded line is first carried through the changes that git shows for the
+file since the commit that last wrote the table, and is taken if it still
+holds the old text. Otherwise the occurrence of the old text nearest to that
+place is taken. Text is compared without its indentation and with every run
+of blanks taken as one space. A row is not applied, and the run fails, when
+its file or its text is gone, when two occurrences are equally near, or when
+rows with the same text would change their order.
+``dv/mutants/realign.sh --write dv/mutants/mutants.tsv`` rewrites the line
+numbers of moved rows in the table and is run after every merge that changes
+a file named in the table. ``--drop-gone`` also removes the rows whose text
+is gone. A gone row is never moved to another file, and an ambiguous row is
+never changed.
 
 .. list-table::
    :header-rows: 1
@@ -532,10 +574,10 @@ the one its file expects or passes the 1800 s limit.
      - Check
      - Result
    * - m21, m24, m25
-     - Bounded check from reset, depth 4, on ``lhn_tracker`` with
+     - Bounded check from reset, depth 5, on ``lhn_tracker`` with
        ``lhn_tracker_reset_chk.sv`` bound in. Every reader of the changed
        shadow flop is masked until the flop and its copies further down the
-       pipeline hold their normal values again, by the third clock edge after
+       pipeline hold their normal values again, by the fourth clock edge after
        any reset.
      - Proved equivalent
    * - m22
@@ -543,9 +585,9 @@ the one its file expects or passes the 1800 s limit.
        and the parameters of the read data buffer (192 by 256)
      - Not equivalent, as expected by the file
 
-The depth-4 check is complete for the tracker claim, because that claim covers
-only the cycles before the third edge after a reset, the last of which is step
-3, and the check starts in reset with every flop that has no reset left free.
+The depth-5 check is complete for the tracker claim, because that claim covers
+only the cycles before the fourth edge after a reset, the last of which is step
+4, and the check starts in reset with every flop that has no reset left free.
 
 For m22 the macro models in ``fakeregfile.sv`` hold their output while the
 read enable is low. A read
@@ -588,78 +630,61 @@ the 35 rows.
 Run time of continuous integration
 ----------------------------------
 
-Every figure below was taken on the eight-core machine while other builds and
-simulations loaded it (load average 6 to 27), so wall-clock times are upper
-bounds and processor times are the better guide.
+``make ci`` runs lint, elaboration, every build and test, the model runs, the
+mutants and their proofs as targets of one make under one job limit. Every
+target records its wall-clock and processor time with ``/usr/bin/time`` in
+``build/times``, and ``make ci`` ends with the total and the 15 largest.
 
-The flow as it stood before the shared job limit (commit ``210dee7``) was
-timed target by target with ``JOBS=3`` and ``/usr/bin/time``: lint,
-elaboration, every build and test of ``make test``, every model run, the
-formal runs and 11 of the 30 mutants. The other 19 mutants are estimated from
-the processor time of their build at ``-O1`` and of their test. In that flow
-``make test`` alone took 11.4 minutes, of which the builds took 10.0 minutes
-before the first test could start.
+The top-level testbench is compiled in two parts. Verilator writes one C++
+file per unit (``--output-groups 0``). The files that hold the test processes
+(the initial-block coroutines, which hold every test task) are compiled at
+``-O0``, because ``-O1`` takes tens of minutes on them, and the design,
+models and checkers at ``-O1``, one file a job. Every test is started in a
+``fork`` branch of its own, so that no single function holds all tests. The
+Verilator runtime is compiled once for each optimization level and reused by
+every build. Long top-level tests start first, in the order of their measured
+processor time.
+
+The clean-clone run of ``.ci/run`` on this build, with an empty ``HOME`` and
+eight jobs, took 16.0 minutes of wall-clock time and 120 minutes of processor
+time, while a synthesis run shared the machine at low priority. The timed
+targets took 7,198 s of processor time. It ran 182 tests (179 passed, 0
+failed and the 3 known failures), the 18 model runs, the 4 formal runs and
+the 35 mutants, every one with its expected result. The largest targets are
+given below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Part
-     - Targets
+   * - Target
      - Processor time
-     - Largest
-   * - Lint and elaboration
-     - 2
-     - 35 s
-     - elaboration 32 s
-   * - Test builds, ``-O1``
-     - 14
-     - 953 s
-     - ``top`` 253 s, ``shr_enc`` 171 s, ``ing_tb`` 157 s, ``trk`` 121 s
-   * - Test runs
-     - 101
-     - 207 s
-     - ``top_mix_1`` to ``top_mix_4``, 28 to 30 s each
-   * - Model runs
-     - 18
-     - 1,543 s
-     - ``pipe_two_lines`` 268 s on two threads
-   * - Formal runs of survivors
-     - 4
-     - 240 s
-     - ``m21``, ``m24`` and ``m25``, about 2.5 minutes of wall-clock time each
-   * - Mutants, each built at ``-O1``
-     - 30
-     - about 3,050 s
-     - ``m02`` 263 s (top-level build), the 13 tracker mutants about 115 s each
-   * - Total
-     - 169
-     - about 6,030 s (100 min)
-     - mutants and model runs
+     - Wall-clock time
+   * - Mutant m02 (its own top-level build and ``top_random_1``)
+     - 564 s
+     - 283 s
+   * - Top-level testbench, C++ compile
+     - 554 s
+     - 230 s
+   * - ``pipe_two_lines``
+     - 341 s
+     - 335 s
+   * - ``msg_two_lines``
+     - 175 s
+     - 248 s
+   * - ``msg_leave_join``
+     - 173 s
+     - 237 s
+   * - Formal runs of m21, m24, m25
+     - 155 to 158 s each
+     - 142 to 146 s each
+   * - ``msg_line_live``
+     - 157 s
+     - 288 s
+   * - ``top_hot_line_1``, ``top_mix_1``, ``top_mix_4``
+     - 101 to 104 s each
+     - 104 to 108 s each
 
-The mutants were the largest part, because each builds its own copy of a
-testbench at ``-O1`` for one test. The model runs come next. About 50 to 65 s
-of every model run is the ``-O2`` compile of the C that rumur generates, so a
-run that stops at its expected counterexample still costs about a minute.
-
-With the present flow, ``make ci JOBS=3`` on a clean clone of commit
-``5d2fc60`` with an empty ``HOME`` took 37.8 minutes of wall-clock time and
-74.0 minutes (4,441 s) of processor time, while the load average stood
-between 13 and 27. Every one of the 18 model runs and 4 formal runs gave its
-expected result, the mutants gave 26 killed, 3 proved equivalent and 1
-waived, and the tests gave 99 passed, 0 failed, with the 2 known failures
-run. The processor time is about 26% below the flow before. It is spent
-within three jobs, where a model run that must pass counts as one job on two
-threads, while the flow before let its three parts take ``JOBS`` jobs each,
-up to twelve threads in all.
-
-The clean-clone run of ``.ci/run`` on this build, with an empty ``HOME`` and
-eight jobs on a machine that nothing else loaded, took 14.5 minutes of
-wall-clock time and 104 minutes of processor time. It ran 168 tests (161
-passed, 0 failed and the 7 known failures), the 18 model runs, the 4 formal
-runs and the 35 mutants, every one with its expected result. The top-level
-testbench was built at ``-O0`` for that run. An earlier clean-clone run of
-``.ci/run`` with the flow before took 16.5 minutes on eight jobs. The aim of ten minutes is not met by any measured run.
-``.ci/run`` with ``JOBS=8`` was not run on the present flow, because the
-machine was shared. Its processor time divided by eight gives 9.3 minutes, a
-lower bound that an idle machine could approach. The model runs (about 1,550 s, unchanged) and
-the mutant builds are now the largest parts.
+The aim of ten minutes is not met. The run is bound by its total processor
+time rather than by one chain: 7,198 s over eight jobs is 15 minutes. About
+72 s of every message-model run is the ``-O2`` compile of the C that rumur
+generates, and the top-level mutant repeats the top-level build.

@@ -108,15 +108,17 @@ outside continuous integration.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Idle latency, request accepted to first snoop or ARVALID | 8 cycles or fewer | 8 cycles (read miss and snoop) | `make sim T=top_idle_latency` |
-| Read bandwidth on the data-out channel, 64 cores, 120-cycle memory | 0.45 lines per cycle or more | 0.475 lines per cycle (1,748 retries in the run) | `make sim T=top_read_bw` |
-| Workload mix, seed 2: reads, writes, mean sharers seen by writes, broadcast fraction of writes | 2/3, 1/3, 4, 0.1, each within a tenth | 0.680, 0.320, 3.94, 0.100, with 752 counted and 54 full-ack broadcasts | `make sim T=top_mix_2` |
-| Accepted request rate with a way sweep at 60% load, against the undisturbed run on the same seed | 80% or more, no request over 2,000 cycles | 100.0% (0.2425 against 0.2425 requests per cycle, sweep of 8,272 cycles), longest wait 421 cycles | `make sim T=top_load_sweep` |
-| Accepted request rate with a core leaving the domain at 60% load, against the undisturbed run | 80% or more, no request over 2,000 cycles | 99.9% (0.2422 against 0.2425 requests per cycle, leave of 8,443 cycles), longest wait 466 cycles | `make sim T=top_load_leave` |
-| Saturation and 60% load, mix of the load tests, seed 1 | load is defined against the saturation rate | saturation 0.4039 accepted requests per cycle, 60% load 0.2423 offered and 0.2425 accepted, longest wait 554 cycles | `make sim T=top_load_undisturbed` |
-| Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_leave_join` 876,040 states and `pipe_two_lines` 4,454,143 states | `make protocol` |
+| Read bandwidth on the data-out channel, 64 cores, 120-cycle memory | 0.45 lines per cycle or more | 0.471 lines per cycle (1,799 retries in the run) | `make sim T=top_read_bw` |
+| Workload mix, seed 2: reads, writes, mean sharers seen by writes, broadcast fraction of writes | 2/3, 1/3, 4, 0.1, each within a tenth | 0.683, 0.317, 4.00, 0.100, with 648 counted and 54 full-ack broadcasts | `make sim T=top_mix_2` |
+| Accepted request rate with a way sweep at 60% load, against the undisturbed run on the same seed | 80% or more, no request over 2,000 cycles | 99.9% (0.2377 against 0.2379 requests per cycle, sweep of 8,256 cycles), longest wait 380 cycles | `make sim T=top_load_sweep` |
+| Accepted request rate with a core leaving the domain at 60% load, against the undisturbed run | 80% or more, no request over 2,000 cycles | 99.9% (0.2377 against 0.2379 requests per cycle, leave of 8,500 cycles), longest wait 470 cycles | `make sim T=top_load_leave` |
+| Saturation and 60% load, mix of the load tests, seed 1 | load is defined against the saturation rate | saturation 0.3963 accepted requests per cycle, 60% load 0.2377 offered and 0.2379 accepted, longest wait 548 cycles | `make sim T=top_load_undisturbed` |
+| One set hammered by 24 cores beside the workload mix at 60% load on the other 40 | no request over 2,000 cycles, other cores at 80% or more of their rate | other cores at 100.1% of their rate on seeds 1 and 2, longest wait 1,509 and 1,729 cycles (hot cores) | `make sim T=top_hot_load_1` |
+| Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_leave_join` 876,040 states and `pipe_two_lines` 4,989,699 states | `make protocol` |
 | Mutants, 35 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 30 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
-| Worst setup slack of the full design, slow corner | 0 ps or more | not measured on this build: synthesis of the full design was stopped by the machine's memory limit while other builds ran | `make synth` |
-| Worst setup slack of single units alone, slow corner, no wires | 0 ps or more | `lhn_ctrl` +528 ps, `lhn_io_bridge` +687 ps, `lhn_mem_if` +446 ps, `lhn_snoop_issue` +409 ps, `lhn_dir_pipe` +111 ps between flops but −177 ps from D4 to its output `dir_trk_bi_claim_d4` with 375 ps of output delay | `make synth SYN_TOP=<unit>` |
+| Worst setup slack of the full design, slow corner, no wires | 0 ps or more | not measured: the tracker's synthesis did not finish (`lhn_trk_lock` still in abc after 32 minutes of processor time). The other units of `cd831d9`, timed together with the tracker left out, gave −249.6 ps, all on the D4 path that this build splits (`doc/implementation.rst`) | `make synth` |
+| Worst slack of the split directory pipeline alone, slow corner, no wires, 375 ps port budgets | 0 ps or more | +232.5 ps between flops, +801.3 ps to outputs, on `fa535b2` before the set-hazard change (−215.1 ps and −469.0 ps on `cd831d9`) | `make synth SYN_TOP=lhn_dir_pipe` |
+| Worst setup slack of other units alone, same conditions, on `cd831d9` | 0 ps or more | `lhn_ctrl` +528 ps, `lhn_snoop_issue` +409 ps, `lhn_ingress` +286 ps, `lhn_mem_if` +446 ps, `lhn_io_bridge` +687 ps, `lhn_amo` +671 ps, `lhn_trk_home` +607 ps, others above +900 ps | `make synth SYN_TOP=<unit>` |
 
 The model runs and their known-bad variants (each of which must find its named
 error) are described in `doc/protocol.rst`. The load definition and the phases
@@ -127,36 +129,45 @@ of the load tests are given in `doc/verification.rst`.
 `dv/tests/known_failures.txt` lists the tests below, which run in `make test`
 but do not fail it.
 
-- `top_mix_1` and `top_mix_4`. Requests of several cores to one line wait
-  over 2,000 cycles (from cycle 9,152 and 12,480), with no reference-model
-  error. The testbench changes of this build shifted the random traffic of
-  these seeds, and the RTL from before this round fails the same way with the
-  new testbench. The generator's write steering then sends about 45
-  ReadUniques to one widely shared line, which the home serves one at a time
-  as the protocol requires. Whether such traffic is within the specified mix
-  is not decided. `top_mix_2` and `top_mix_3` pass.
-- `top_hot_set` and `top_hot_set_2`. Many cores hammer one set while the others
-  run the random mix, and requests to the hot lines wait just over 2,000
-  cycles. The reference model then reports a WriteBack started while a
-  ReadUnique of the line still waits for an ack (seed 1), and a
-  back-invalidation while the set has a free way (seed 2). Whether the design
-  or the model is wrong there is not decided.
-- `top_amo_io_mix_1` to `_3`. In the random mix of core traffic, atomics and
-  I/O, the reference model reports a memory read that no request needs on a
-  line that an I/O read has just used (seeds 1 and 3), and on seed 2 requests
-  to three lines wait over 2,000 cycles. The directed atomic and I/O tests
-  pass.
+- `top_amo_io_mix_1` to `_3`. The random mix of core traffic, atomics and
+  I/O uses only four directory sets, and core requests wait over 2,000 cycles
+  from cycle 3,136 to 7,808 depending on the seed. On seeds 1 and 2 the
+  reference model then reports a BRESP while an I/O write still waits for a
+  counted ack, and I/O read data before the home served the read. Neither
+  report has been traced to the design or the model. The directed atomic and
+  I/O tests pass.
 
 The following limits of this build are known.
 
-- The D4 path of the directory pipeline has no register split. Alone, the unit
-  misses its output budget by 177 ps on the path from D4 to the trackers'
-  line claim, and the full design has not been synthesized since counted mode,
-  reconfiguration, atomics, I/O and error recovery were added. Layout
-  (`make pnr`), coverage and formal proofs of the protocol properties are not
-  run.
-- `lhn_tracker.sv` (1,040 lines) and `lhn_dir_pipe.sv` (964 lines) are past
-  the size at which a module is split.
+- The full design has not been timed. The bottom-up synthesis of `make synth`
+  did not finish the tracker, so no path into, out of or inside
+  `lhn_tracker` has been timed, and the connected figure above predates the
+  D4 split. Layout (`make pnr`), coverage and formal proofs of the protocol
+  properties are not run.
+- The idle latency is 8 cycles, at its limit, because the D4 split added a
+  pipeline stage.
+- `lhn_tracker.sv` (1,082 lines), `lhn_ingress.sv` (816) and
+  `lhn_dir_pipe.sv` (786) are past the size at which a module is split.
+- Same-ID I/O writes are passed to the home one at a time, each once the one
+  ahead holds its line. A stream of writes with one ID is estimated at one
+  line in about 10 cycles from the latency chain; this was not measured.
+  Writes with different IDs are not affected.
+- A granted resend that is still on the mesh when its core leaves and joins
+  again, and the core has been granted again meanwhile, uses the new grant,
+  and the core's real resend is answered `RSPO_ERROR`. The join sequence in
+  `doc/registers.rst` has software make sure the core has no request
+  outstanding, which excludes this.
+- An idle slice was seen to hold 15 response-channel credits rather than the
+  16 that the mesh model grants. The mesh model may return credits while the
+  slice is still in its synchronized reset. This was not checked.
+- A hot line with about 45 ReadUniques queued is served one hand-off at a
+  time, about 68 cycles each when the response-in channel is saturated, so
+  such a pile-up can exceed 2,000 cycles. `top_hot_line_1` and `_4`, which
+  produce one by steering writes, pass on this build.
+- The reference model guesses which request a memory read belongs to and
+  undoes wrong guesses. Its victim check leaves out lines with a request that
+  has arrived but has not been seen to start, and it does not check the
+  `comp_follows` field of a SnpInv.
 - The random directory-pipeline test (`dir_pipe`) injects errors through the
   RAM model rather than through the injection port, which the top-level ECC
   tests drive.
@@ -164,9 +175,12 @@ The following limits of this build are known.
   reset value is never read before it is overwritten, over a list of readers
   taken from the source by hand. Mutant m34 is waived as equivalent on a
   written argument, without a formal proof.
-- `.ci/run` took 14.5 minutes on a clean clone with eight jobs on the otherwise
-  idle eight-core machine (104 minutes of processor time), against the
-  ten-minute aim: 161 tests passed, 0 failed, 7 known failures run, every model
-  run and mutant as expected (`doc/implementation.rst`).
+- `.ci/run` took 16.0 minutes on a clean clone with eight jobs and an empty
+  `HOME`, against the ten-minute aim, while a synthesis run shared the
+  machine at low priority (120 minutes of processor time, 7,198 s of it in
+  the timed targets): 179 tests passed, 0 failed, 3 known failures run, every
+  model run and mutant as expected. The mutant of the reset synchronizer
+  (its own top-level build), the top-level build and `pipe_two_lines` are the
+  largest parts.
 - A design assertion stops the simulation without a `RESULT` line. The run
   still counts as failed.
