@@ -248,6 +248,8 @@ module lhn_tracker
 
   // walk passes
   logic       [        5:1]                         ahead_valid;
+  logic       [        5:1][   SetW-1:0]            ahead_set;
+  logic       [   SetW-1:0]                         walk_set;
   logic                                             walk_cand;
   logic                                             walk_conflict;
   logic                                             walk_turn_q;
@@ -384,11 +386,6 @@ module lhn_tracker
   // so a wrong guess costs one replay.
   assign issue_any_d1 = trk_dir_issue_valid_d1 || trk_dir_pass_valid_d1;
   assign issue_set_d1 = la_set(trk_dir_issue_d1.line);
-  assign replay_guess_d1 = (hold_d2_q && (op_set_d2_q == issue_set_d1)) ||
-      (hold_d3_q && (op_set_d3_q == issue_set_d1)) ||
-      (hold_d4_q && (op_set_d4_q == issue_set_d1)) ||
-      (hold_d5_q && (op_set_d5_q == issue_set_d1));
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_d2_q <= 1'b0;
@@ -404,12 +401,23 @@ module lhn_tracker
   end
 
   assign ahead_valid = {hold_d5_q, hold_d4_q, hold_d3_q, hold_d2_q, issue_any_d1};
+  assign ahead_set = {op_set_d5_q, op_set_d4_q, op_set_d3_q, op_set_d2_q, issue_set_d1};
   assign stage_set = la_set(stage_issue_q.line);
-  assign stage_conflict = stage_valid_q && ((ahead_valid[1] && (issue_set_d1 == stage_set)) ||
-      (ahead_valid[2] && (op_set_d2_q == stage_set)) ||
-      (ahead_valid[3] && (op_set_d3_q == stage_set)) ||
-      (ahead_valid[4] && (op_set_d4_q == stage_set)) ||
-      (ahead_valid[5] && (op_set_d5_q == stage_set)));
+  assign walk_set = la_set(bi_trk_walk.line);
+
+  // sets held ahead, matched against the new issue, the staged re-issue and the walk pass
+  always_comb begin
+    replay_guess_d1 = 1'b0;
+    stage_conflict  = 1'b0;
+    walk_conflict   = 1'b0;
+    for (int stage = 1; stage <= 5; stage++) begin
+      if (ahead_valid[stage]) begin
+        replay_guess_d1 |= (stage >= 2) && (ahead_set[stage] == issue_set_d1);
+        stage_conflict |= stage_valid_q && (ahead_set[stage] == stage_set);
+        walk_conflict |= (ahead_set[stage] == walk_set);
+      end
+    end
+  end
 
   // new requests of that set wait behind it, so it cannot starve
   assign core_stage_set = stage_valid_q && (la_set(
@@ -424,17 +432,6 @@ module lhn_tracker
   ) == stage_set);
 
   // walk passes take turns with requests, and a pass waits while its set is ahead
-  assign walk_conflict = (ahead_valid[1] && (issue_set_d1 == la_set(
-      bi_trk_walk.line
-  ))) || (ahead_valid[2] && (op_set_d2_q == la_set(
-      bi_trk_walk.line
-  ))) || (ahead_valid[3] && (op_set_d3_q == la_set(
-      bi_trk_walk.line
-  ))) || (ahead_valid[4] && (op_set_d4_q == la_set(
-      bi_trk_walk.line
-  ))) || (ahead_valid[5] && (op_set_d5_q == la_set(
-      bi_trk_walk.line
-  )));
   assign walk_cand = bi_trk_walk_valid && !walk_conflict;
   assign walk_first = walk_cand && walk_turn_q;
   assign req_cand = core_cand || evict_cand || io_cand || (stage_valid_q && !stage_conflict);
