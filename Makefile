@@ -21,6 +21,8 @@ VFLAGS := $(VFLAGS_COMMON) -j $(JOBS)
 TESTS :=
 -include $(wildcard dv/unit/*/unit.mk)
 include dv/tests/tests.mk
+# coverage, formal and layout targets, each in a file of its own
+-include dv/cov/cov.mk dv/formal/formal.mk syn/pnr.mk
 
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/lhn.f 2>/dev/null)
 
