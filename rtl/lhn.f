@@ -18,6 +18,8 @@ rtl/lhn_dir_pipe.sv
 rtl/lhn_bi_walk.sv
 rtl/lhn_bi_engine.sv
 rtl/lhn_snoop_issue.sv
+rtl/lhn_ing_notice.sv
+rtl/lhn_ing_grant_buf.sv
 rtl/lhn_ingress.sv
 rtl/lhn_out_arb.sv
 rtl/lhn_amo.sv

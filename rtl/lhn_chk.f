@@ -1,3 +1,5 @@
+rtl/lhn_ing_notice_chk.sv
+rtl/lhn_ing_grant_buf_chk.sv
 rtl/lhn_ingress_chk.sv
 rtl/lhn_out_arb_chk.sv
 rtl/lhn_dir_pipe_chk.sv

@@ -50,194 +50,135 @@ module lhn_ingress
   localparam int unsigned ReqW = $bits(req_flit_t);
   localparam int unsigned QueueW = ReqW + 1;
   localparam int unsigned RspW = $bits(rspo_flit_t);
-  localparam int unsigned ClaimW = $bits(notice_claim_t);
   localparam int unsigned CoreCountW = $clog2(CoreQueueDepth + 1);
-  localparam int unsigned EvictCountW = $clog2(EvictQueueDepth + 1);
   localparam int unsigned GrantCountW = $clog2(GrantBufDepth + 1);
   localparam int unsigned RetryListDepth = NumCores + 1;
   localparam int unsigned RetryCountW = $clog2(RetryListDepth + 1);
   localparam int unsigned RspQueueDepth = 2;
   localparam int unsigned RspCountW = $clog2(RspQueueDepth + 1);
-  localparam int unsigned AnswerQueueDepth = 4;
-  localparam int unsigned AnswerCountW = $clog2(AnswerQueueDepth + 1);
   localparam int unsigned PendW = TxnW + 1;
   localparam int unsigned PromiseW = QuotaW + 1;
   localparam int unsigned HeldW = $clog2(CoreQueueDepth + GrantBufDepth + 1);
   localparam int unsigned SumW = QuotaW + 2;
   localparam logic [CoreCountW-1:0] CoreCredits = CoreCountW'(CoreQueueDepth);
-  localparam logic [EvictCountW-1:0] EvictCredits = EvictCountW'(EvictQueueDepth);
-  localparam int unsigned CreditCore = 0;
-  localparam int unsigned CreditEvict = 1;
   localparam int unsigned WordOffW = 2;
   localparam int unsigned DwordOffW = 3;
 
   // request class split
-  logic                                         req_is_evict;
-  logic                                         core_queue_push;
-  logic                                         core_queue_pop;
-  logic                                         core_head_valid;
-  req_flit_t                                    core_head;
-  logic                                         core_head_stale;
-  logic                                         arrival_stale;
-  logic          [       QueueW-1:0]            core_queue_data;
+  logic                                    req_is_evict;
+  logic                                    core_queue_push;
+  logic                                    core_queue_pop;
+  logic                                    core_head_valid;
+  req_flit_t                               core_head;
+  logic                                    core_head_stale;
+  logic                                    arrival_stale;
+  logic       [     QueueW-1:0]            core_queue_data;
 
   // head decode and tracker headroom
-  logic                                         arrival_amo_legal;
-  logic                                         head_amo_legal;
-  logic                                         head_is_core_op;
-  logic                                         head_is_refused;
-  logic                                         head_core_refused;
-  logic                                         head_is_live;
-  logic                                         blocked_valid_q;
-  logic          [         SetW-1:0]            blocked_set_q;
-  logic                                         head_blocked;
-  logic          [         SumW-1:0]            free_wide;
-  logic          [         SumW-1:0]            buffered_wide;
-  logic          [         SumW-1:0]            promised_wide;
-  logic                                         new_has_tracker;
+  logic                                    arrival_amo_legal;
+  logic                                    head_amo_legal;
+  logic                                    head_is_core_op;
+  logic                                    head_is_refused;
+  logic                                    head_core_refused;
+  logic                                    head_is_live;
+  logic                                    blocked_valid_q;
+  logic       [       SetW-1:0]            blocked_set_q;
+  logic                                    head_blocked;
+  logic       [       SumW-1:0]            free_wide;
+  logic       [       SumW-1:0]            buffered_wide;
+  logic       [       SumW-1:0]            promised_wide;
+  logic                                    new_has_tracker;
 
   // presentation to the trackers
-  logic                                         present_buffer;
-  logic                                         present_head;
-  logic                                         core_taken;
-  logic                                         head_issued;
+  logic                                    present_buffer;
+  logic                                    present_head;
+  logic                                    core_taken;
+  logic                                    head_issued;
 
   // granted-request buffer, oldest first
-  logic                                         grant_buf_push;
-  logic                                         grant_buf_push_ready;
-  logic                                         grant_buf_valid;
-  req_flit_t                                    grant_buf_head;
-  logic                                         grant_buf_pop;
-  logic          [  GrantCountW-1:0]            grant_buf_count;
-  logic          [  GrantCountW-1:0]            grant_buf_count_q;
-  logic          [  GrantCountW-1:0]            grant_buf_append;
-  logic          [GrantBufDepth-1:0]            grant_buf_used;
-  logic          [GrantBufDepth-1:0]            grant_buf_stall_q;
-  logic          [GrantBufDepth-1:0]            grant_buf_open;
-  logic          [GrantBufDepth-1:0]            grant_buf_cand;
-  logic          [GrantBufDepth-1:0]            grant_buf_refused_q;
-  logic          [GrantBufDepth-1:0]            grant_buf_refuse_now;
-  logic                                         grant_buf_any;
-  logic                                         grant_buf_pick_refused;
-  logic                                         grant_buf_remove;
-  logic          [GrantBufDepth-1:0]            grant_buf_pick;
-  logic          [GrantBufDepth-1:0]            grant_buf_below;
-  logic          [GrantBufDepth-1:0]            grant_buf_shift;
-  logic          [GrantBufDepth-1:0]            grant_buf_fill;
-  logic          [GrantBufDepth-1:0]            grant_buf_match;
-  logic                                         arrival_match;
-  req_flit_t     [GrantBufDepth-1:0]            grant_buf_req_q;
-  logic          [         ReqW-1:0]            grant_buf_pick_bits;
+  logic                                    grant_buf_push;
+  logic                                    grant_buf_push_ready;
+  logic                                    grant_buf_any;
+  logic                                    grant_buf_valid;
+  logic                                    grant_buf_refused;
+  req_flit_t                               grant_buf_head;
+  logic                                    grant_buf_pop;
+  logic       [GrantCountW-1:0]            grant_buf_count;
+  logic                                    grant_buf_remove;
 
   // refusals and grants
-  logic                                         head_retry;
-  logic                                         head_answer;
-  logic                                         head_answer_go;
-  logic                                         buf_answer;
-  logic                                         buf_answer_go;
-  logic                                         retry_fire;
-  logic                                         refused_granted;
-  logic                                         grant_room;
-  logic                                         req_is_resend;
-  logic                                         grant_go;
+  logic                                    head_retry;
+  logic                                    head_answer;
+  logic                                    head_answer_go;
+  logic                                    buf_answer;
+  logic                                    buf_answer_go;
+  logic                                    retry_fire;
+  logic                                    refused_granted;
+  logic                                    grant_room;
+  logic                                    req_is_resend;
+  logic                                    grant_go;
 
   // grants outstanding plus buffer entries
-  logic          [     PromiseW-1:0]            promised_q;
-  logic          [     PromiseW-1:0]            promised_next;
-  logic                                         promised_change;
+  logic       [   PromiseW-1:0]            promised_q;
+  logic       [   PromiseW-1:0]            promised_next;
+  logic                                    promised_change;
 
   // retry list
-  logic          [     NumCores-1:0][PendW-1:0] pending_q;
-  logic                                         retry_list_push;
-  logic          [        CoreW-1:0]            retry_list_push_core;
-  logic                                         retry_list_valid;
-  logic          [        CoreW-1:0]            retry_list_head;
-  logic          [     NumCores-1:0]            listed_q;
-  logic                                         list_head_live;
-  logic                                         list_skip;
-  logic                                         list_pop;
-  logic          [        PendW-1:0]            list_head_after;
-  logic                                         list_requeue;
-  logic                                         list_new_push;
+  logic       [   NumCores-1:0][PendW-1:0] pending_q;
+  logic                                    retry_list_push;
+  logic       [      CoreW-1:0]            retry_list_push_core;
+  logic                                    retry_list_valid;
+  logic       [      CoreW-1:0]            retry_list_head;
+  logic       [   NumCores-1:0]            listed_q;
+  logic                                    list_head_live;
+  logic                                    list_skip;
+  logic                                    list_pop;
+  logic       [      PendW-1:0]            list_head_after;
+  logic                                    list_requeue;
+  logic                                    list_new_push;
 
   // per-core activity for the leave sequence
-  logic          [     NumCores-1:0][HeldW-1:0] held_q;
-  logic          [     NumCores-1:0][PendW-1:0] granted_q;
-  logic          [     NumCores-1:0]            core_busy;
-  logic                                         core_arrive;
-  logic                                         arrival_grant_used;
+  logic       [   NumCores-1:0][HeldW-1:0] held_q;
+  logic       [   NumCores-1:0][PendW-1:0] granted_q;
+  logic       [   NumCores-1:0]            core_busy;
+  logic                                    core_arrive;
+  logic                                    arrival_grant_used;
 
   // grants given back by refused cores, returned to the promised count one per cycle
-  logic          [     NumCores-1:0][PendW-1:0] void_q;
-  logic          [     NumCores-1:0]            void_cand;
-  logic          [     NumCores-1:0]            void_pick;
-  logic                                         void_fire;
+  logic       [   NumCores-1:0][PendW-1:0] void_q;
+  logic       [   NumCores-1:0]            void_cand;
+  logic       [   NumCores-1:0]            void_pick;
+  logic                                    void_fire;
 
-  // eviction queue, one entry per core
-  logic          [     NumCores-1:0]            evq_used_q;
-  logic          [     NumCores-1:0]            evq_open_q;
-  logic          [     NumCores-1:0][  LaW-1:0] evq_line_q;
-  logic          [     NumCores-1:0]            evq_wb_q;
-  logic                                         notice_arrive;
-  logic          [     NumCores-1:0]            arrive_onehot;
-  logic          [     NumCores-1:0]            claim_onehot;
-  logic          [     NumCores-1:0]            take_onehot;
-  logic          [     NumCores-1:0]            answer_onehot;
-  logic                                         claim_fire;
-  logic                                         take_fire;
-
-  // notice offer for issue
-  logic                                         offer_valid_q;
-  logic          [        CoreW-1:0]            offer_core_q;
-  logic          [          LaW-1:0]            offer_line_q;
-  logic                                         offer_wb_q;
-  logic                                         offer_done;
-  logic                                         offer_load;
-  logic          [     NumCores-1:0]            offer_cand;
-  logic          [     NumCores-1:0]            offer_grant;
-  logic                                         offer_grant_any;
-  logic                                         offer_from_flit;
-  logic          [        CoreW-1:0]            offer_core_next;
-  logic          [          LaW-1:0]            offer_line_next;
-  logic                                         offer_wb_next;
-
-  // claimed notices waiting for the response path
-  logic                                         answer_valid;
-  notice_claim_t                                answer_head;
-  logic                                         answer_go;
-  rspo_op_e                                     answer_op;
-  logic          [          LaW-1:0]            answer_line;
+  // eviction notices and their claimed answers
+  logic                                    notice_arrive;
+  logic                                    notice_credit;
+  logic                                    answer_valid;
+  logic                                    answer_go;
+  rspo_flit_t                              answer_flit;
 
   // response queue and its two requesters
-  logic                                         rsp_push;
-  logic                                         rsp_push_ready;
-  rspo_flit_t                                   rsp_flit;
-  logic                                         core_rsp_want;
-  logic                                         core_rsp_allow;
-  logic                                         answer_turn_q;
+  logic                                    rsp_push;
+  logic                                    rsp_push_ready;
+  rspo_flit_t                              rsp_flit;
+  logic                                    core_rsp_want;
+  logic                                    core_rsp_allow;
+  logic                                    answer_turn_q;
 
   // link credits
-  logic          [   CoreCountW-1:0]            core_owed_q;
-  logic          [  EvictCountW-1:0]            evict_owed_q;
-  logic                                         core_credit_send;
-  logic                                         evict_credit_send;
-  logic          [              1:0]            credit_q;
+  logic       [ CoreCountW-1:0]            core_owed_q;
+  logic                                    core_credit_send;
+  logic                                    core_credit_q;
 
   // checker observation points, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                         core_queue_push_ready;
-  logic          [   CoreCountW-1:0]            core_queue_count;
-  logic                                         grant_buf_blocked;
-  logic                                         retry_list_push_ready;
-  logic          [  RetryCountW-1:0]            retry_list_count;
-  logic          [    RspCountW-1:0]            rsp_count;
-  logic                                         answer_push_ready;
-  logic          [ AnswerCountW-1:0]            answer_count;
+  logic                                    core_queue_push_ready;
+  logic       [ CoreCountW-1:0]            core_queue_count;
+  logic                                    grant_buf_blocked;
+  logic                                    retry_list_push_ready;
+  logic       [RetryCountW-1:0]            retry_list_count;
+  logic       [  RspCountW-1:0]            rsp_count;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [NumCores-1:0] core_onehot(input logic [CoreW-1:0] core);
-    return NumCores'(1) << core;
-  endfunction
 
   // naturally aligned and a defined operation
   function automatic logic amo_legal(input amo_op_e op, input amo_size_e size,
@@ -286,129 +227,29 @@ module lhn_ingress
   assign core_head_stale = core_queue_data[ReqW];
   assign core_head = core_queue_data[ReqW-1:0];
 
-  // eviction queue events
-  assign claim_fire = trk_ing_claim_valid && ing_trk_claim_ready;
-  assign take_fire = ing_trk_evict_valid && trk_ing_evict_ready;
-  assign arrive_onehot = notice_arrive ? core_onehot(mesh_hn_req_flit.src) : '0;
-  assign claim_onehot = claim_fire ? core_onehot(trk_ing_claim.core) : '0;
-  assign take_onehot = take_fire ? core_onehot(offer_core_q) : '0;
-  assign answer_onehot = answer_go ? core_onehot(answer_head.core) : '0;
-
-  // An entry stays used while its claimed answer waits, and becomes open to claims and
-  // issue in the cycle after its notice arrives.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evq_used_q <= '0;
-      evq_open_q <= '0;
-    end else begin
-      evq_used_q <= (evq_used_q & ~take_onehot & ~answer_onehot) | arrive_onehot;
-      evq_open_q <= (evq_open_q & ~take_onehot & ~claim_onehot) | arrive_onehot;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int core = 0; core < NumCores; core++) begin
-      if (arrive_onehot[core]) begin
-        evq_line_q[core] <= mesh_hn_req_flit.addr[PaW-1:LineOffW];
-        evq_wb_q[core]   <= (mesh_hn_req_flit.op == REQ_WRITEBACK);
-      end
-    end
-  end
-
-  assign ing_trk_evq_valid = evq_open_q;
-  assign ing_trk_evq_line = evq_line_q;
-  assign ing_trk_evq_wb = evq_wb_q;
-
-  // notice offer
-  // The offer holds until it is taken or claimed. A notice arriving into an idle offer
-  // is offered in the next cycle, straight from the flit.
-  assign offer_done = offer_valid_q && (take_fire ||
-      (claim_fire && (trk_ing_claim.core == offer_core_q)));
-  assign offer_load = !offer_valid_q || offer_done;
-  assign offer_cand = (evq_open_q & ~take_onehot & ~claim_onehot) | arrive_onehot;
-
-  lhn_rr_arb #(
-      .Width(NumCores)
-  ) u_offer_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (offer_cand),
-      .advance(offer_load),
-      .grant  (offer_grant)
+  // eviction notices
+  lhn_ing_notice u_notice (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .notice_valid       (notice_arrive),
+      .notice_core        (mesh_hn_req_flit.src),
+      .notice_line        (mesh_hn_req_flit.addr[PaW-1:LineOffW]),
+      .notice_wb          (mesh_hn_req_flit.op == REQ_WRITEBACK),
+      .dir_ing_init_done  (dir_ing_init_done),
+      .notice_credit      (notice_credit),
+      .ing_trk_evict_valid(ing_trk_evict_valid),
+      .ing_trk_evict_req  (ing_trk_evict_req),
+      .trk_ing_evict_ready(trk_ing_evict_ready),
+      .ing_trk_evq_valid  (ing_trk_evq_valid),
+      .ing_trk_evq_line   (ing_trk_evq_line),
+      .ing_trk_evq_wb     (ing_trk_evq_wb),
+      .trk_ing_claim_valid(trk_ing_claim_valid),
+      .trk_ing_claim      (trk_ing_claim),
+      .ing_trk_claim_ready(ing_trk_claim_ready),
+      .answer_valid       (answer_valid),
+      .answer_flit        (answer_flit),
+      .answer_take        (answer_go)
   );
-
-  assign offer_grant_any = |offer_grant;
-  assign offer_from_flit = |(offer_grant & arrive_onehot);
-
-  always_comb begin
-    offer_core_next = '0;
-    offer_line_next = '0;
-    offer_wb_next   = 1'b0;
-    for (int core = 0; core < NumCores; core++) begin
-      if (offer_grant[core]) begin
-        offer_core_next = offer_core_next | CoreW'(core);
-        offer_line_next = offer_line_next | evq_line_q[core];
-        offer_wb_next   = offer_wb_next | evq_wb_q[core];
-      end
-    end
-    if (offer_from_flit) begin
-      offer_line_next = mesh_hn_req_flit.addr[PaW-1:LineOffW];
-      offer_wb_next   = (mesh_hn_req_flit.op == REQ_WRITEBACK);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_valid_q <= 1'b0;
-    end else if (offer_load) begin
-      offer_valid_q <= offer_grant_any;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (offer_load && offer_grant_any) begin
-      offer_core_q <= offer_core_next;
-      offer_line_q <= offer_line_next;
-      offer_wb_q   <= offer_wb_next;
-    end
-  end
-
-  always_comb begin
-    ing_trk_evict_req      = '0;
-    ing_trk_evict_req.op   = offer_wb_q ? REQ_WRITEBACK : REQ_EVICT;
-    ing_trk_evict_req.src  = offer_core_q;
-    ing_trk_evict_req.addr = {offer_line_q, LineOffW'(0)};
-  end
-
-  assign ing_trk_evict_valid = offer_valid_q;
-
-  // claimed notices
-  lhn_fifo #(
-      .Width(ClaimW),
-      .Depth(AnswerQueueDepth)
-  ) u_answer_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(claim_fire),
-      .push_data (trk_ing_claim),
-      .push_ready(answer_push_ready),
-      .pop_valid (answer_valid),
-      .pop_data  (answer_head),
-      .pop_ready (answer_go),
-      .count     (answer_count)
-  );
-
-  assign ing_trk_claim_ready = answer_push_ready;
-
-  always_comb begin
-    case (answer_head.answer)
-      ANS_WB_PULL: answer_op = RSPO_WB_PULL;
-      ANS_WB_DONE: answer_op = RSPO_WB_DONE;
-      default:     answer_op = RSPO_EVICT_ACK;
-    endcase
-  end
-
-  assign answer_line = evq_line_q[answer_head.core];
 
   // head decode
   // A request of a refused core, and an atomic that is misaligned or undefined, is
@@ -464,96 +305,28 @@ module lhn_ingress
   assign head_issued = core_taken && present_head;
 
   // granted-request buffer
-  // Entries stay oldest first and close up over an entry that issues. The oldest entry
-  // whose set was not blocked in the previous cycle is presented. The blocked flags are
-  // registered to keep the set compare out of the tracker's issue cycle, so the tracker
-  // unit must still refuse a request of its blocked set in the first cycle of a block.
   assign grant_buf_push = req_is_resend;
-  assign grant_buf_push_ready = (grant_buf_count_q != GrantCountW'(GrantBufDepth));
   assign grant_buf_blocked = req_is_resend && !grant_buf_push_ready;
-  assign grant_buf_count = grant_buf_count_q;
-
-  always_comb begin
-    for (int index = 0; index < GrantBufDepth; index++) begin
-      grant_buf_used[index] = (GrantCountW'(index) < grant_buf_count_q);
-    end
-  end
-
-  // A resend of a refused core is picked even when its set is blocked, and is answered with
-  // an error on the response path instead of being presented.
-  assign grant_buf_open = grant_buf_used & ~grant_buf_stall_q;
-  assign grant_buf_cand = grant_buf_open | (grant_buf_used & grant_buf_refused_q);
-  assign grant_buf_pick = grant_buf_cand & ~(grant_buf_cand - 1'b1);
-  assign grant_buf_any = |grant_buf_cand;
-  assign grant_buf_pick_refused = |(grant_buf_pick & grant_buf_refused_q);
-  assign grant_buf_valid = grant_buf_any && !grant_buf_pick_refused;
-  assign buf_answer = grant_buf_any && grant_buf_pick_refused;
   assign grant_buf_remove = grant_buf_pop || buf_answer_go;
-  // entries at or above the pick
-  assign grant_buf_below = grant_buf_pick - 1'b1;
+  assign buf_answer = grant_buf_any && grant_buf_refused;
 
-  // one-hot and-or pick
-  always_comb begin
-    grant_buf_pick_bits = '0;
-    for (int index = 0; index < GrantBufDepth; index++) begin
-      grant_buf_pick_bits = grant_buf_pick_bits |
-          ({ReqW{grant_buf_pick[index]}} & grant_buf_req_q[index]);
-    end
-  end
-
-  always_comb begin
-    grant_buf_head = grant_buf_pick_bits;
-    grant_buf_head.granted = 1'b1;
-  end
-
-  // close up over the issued entry, then append
-  assign grant_buf_shift  = grant_buf_remove ? ~grant_buf_below : '0;
-  assign grant_buf_append = grant_buf_count_q - GrantCountW'(grant_buf_remove);
-
-  always_comb begin
-    for (int index = 0; index < GrantBufDepth; index++) begin
-      grant_buf_fill[index] = grant_buf_push && (grant_buf_append == GrantCountW'(index));
-      grant_buf_match[index] = trk_ing_blocked_set_valid &&
-          (la_set(grant_buf_req_q[index].addr[PaW-1:LineOffW]) == trk_ing_blocked_set);
-      grant_buf_refuse_now[index] = ctrl_ing_refuse[grant_buf_req_q[index].src];
-    end
-  end
-
-  assign arrival_match = trk_ing_blocked_set_valid && (la_set(
-      mesh_hn_req_flit.addr[PaW-1:LineOffW]
-  ) == trk_ing_blocked_set);
-
-  always_ff @(posedge clk) begin
-    for (int index = 0; index < GrantBufDepth; index++) begin
-      if (grant_buf_fill[index]) begin
-        grant_buf_req_q[index] <= mesh_hn_req_flit;
-      end else if (grant_buf_shift[index] && (index < GrantBufDepth - 1)) begin
-        grant_buf_req_q[index] <= grant_buf_req_q[index+1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_buf_count_q   <= '0;
-      grant_buf_stall_q   <= '0;
-      grant_buf_refused_q <= '0;
-    end else begin
-      grant_buf_count_q <= grant_buf_append + GrantCountW'(grant_buf_push);
-      for (int index = 0; index < GrantBufDepth; index++) begin
-        if (grant_buf_fill[index]) begin
-          grant_buf_stall_q[index]   <= arrival_match;
-          grant_buf_refused_q[index] <= ctrl_ing_refuse[mesh_hn_req_flit.src];
-        end else if (grant_buf_shift[index] && (index < GrantBufDepth - 1)) begin
-          grant_buf_stall_q[index]   <= grant_buf_match[index+1];
-          grant_buf_refused_q[index] <= grant_buf_refuse_now[index+1];
-        end else begin
-          grant_buf_stall_q[index]   <= grant_buf_match[index];
-          grant_buf_refused_q[index] <= grant_buf_refuse_now[index];
-        end
-      end
-    end
-  end
+  lhn_ing_grant_buf u_grant_buf (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .push_valid               (grant_buf_push),
+      .push_flit                (mesh_hn_req_flit),
+      .push_ready               (grant_buf_push_ready),
+      .trk_ing_blocked_set_valid(trk_ing_blocked_set_valid),
+      .trk_ing_blocked_set      (trk_ing_blocked_set),
+      .ctrl_ing_refuse          (ctrl_ing_refuse),
+      .head_any                 (grant_buf_any),
+      .head_valid               (grant_buf_valid),
+      .head_refused             (grant_buf_refused),
+      .head                     (grant_buf_head),
+      .head_issue               (grant_buf_pop),
+      .head_answer              (buf_answer_go),
+      .count                    (grant_buf_count)
+  );
 
   // response path turns
   // Notice answers and core responses alternate while both wait, so neither starves.
@@ -670,12 +443,7 @@ module lhn_ingress
   always_comb begin
     rsp_flit = '0;
     if (answer_go) begin
-      rsp_flit.op    = answer_op;
-      rsp_flit.dst   = answer_head.core;
-      rsp_flit.htag  = answer_head.htag;
-      rsp_flit.state = GRANT_S;
-      rsp_flit.slot  = answer_head.slot;
-      rsp_flit.line  = answer_line;
+      rsp_flit = answer_flit;
     end else if (grant_go) begin
       rsp_flit.op  = RSPO_CREDIT_GRANT;
       rsp_flit.dst = retry_list_head;
@@ -778,11 +546,9 @@ module lhn_ingress
   end
 
   // link credits
-  // The owed counters start at the queue depths, so the initial credits leave one per
-  // cycle once the directory is initialized. An eviction entry owes its credit once it
-  // is taken or its answer has entered the response queue.
-  assign core_credit_send  = dir_ing_init_done && (core_owed_q != '0);
-  assign evict_credit_send = dir_ing_init_done && (evict_owed_q != '0);
+  // The owed counter starts at the queue depth, so the initial credits leave one per
+  // cycle once the directory is initialized.
+  assign core_credit_send = dir_ing_init_done && (core_owed_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -795,22 +561,12 @@ module lhn_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evict_owed_q <= EvictCredits;
-    end else if (take_fire || answer_go || evict_credit_send) begin
-      evict_owed_q <= evict_owed_q + EvictCountW'(take_fire) + EvictCountW'(answer_go) -
-          EvictCountW'(evict_credit_send);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_q <= '0;
+      core_credit_q <= 1'b0;
     end else begin
-      credit_q[CreditCore]  <= core_credit_send;
-      credit_q[CreditEvict] <= evict_credit_send;
+      core_credit_q <= core_credit_send;
     end
   end
 
-  assign hn_mesh_req_credit = credit_q;
+  assign hn_mesh_req_credit = {notice_credit, core_credit_q};
 
 endmodule

@@ -4,149 +4,103 @@ module lhn_ingress_chk
   import lhn_pkg::*;
 #(
     parameter int unsigned CoreCountW = $clog2(CoreQueueDepth + 1),
-    parameter int unsigned EvictCountW = $clog2(EvictQueueDepth + 1),
     parameter int unsigned GrantCountW = $clog2(GrantBufDepth + 1),
-    parameter int unsigned AnswerCountW = 3,
-    parameter int unsigned AnswerQueueDepth = 4,
-    parameter int unsigned RspQueueDepth = 2,
     parameter int unsigned PendW = TxnW + 1,
     parameter int unsigned PromiseW = QuotaW + 1,
     parameter int unsigned HeldW = $clog2(CoreQueueDepth + GrantBufDepth + 1)
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        mesh_hn_req_valid,
-    input req_flit_t                                   mesh_hn_req_flit,
-    input logic          [             1:0]            hn_mesh_req_credit,
-    input logic                                        dir_ing_init_done,
-    input logic          [    NumCores-1:0]            ctrl_ing_refuse,
-    input logic          [       CoreW-1:0]            ctrl_query_core,
-    input logic                                        ing_ctrl_core_busy,
-    input logic                                        ing_trk_core_valid,
-    input logic          [      QuotaW-1:0]            trk_ing_core_free,
-    input logic                                        trk_ing_core_ready,
-    input logic                                        ing_trk_evict_valid,
-    input req_flit_t                                   ing_trk_evict_req,
-    input logic                                        trk_ing_evict_ready,
-    input logic          [    NumCores-1:0]            ing_trk_evq_valid,
-    input logic          [    NumCores-1:0][  LaW-1:0] ing_trk_evq_line,
-    input logic          [    NumCores-1:0]            ing_trk_evq_wb,
-    input logic                                        trk_ing_claim_valid,
-    input notice_claim_t                               trk_ing_claim,
-    input logic                                        ing_trk_claim_ready,
-    input logic                                        ing_out_rsp_valid,
-    input rspo_flit_t                                  ing_out_rsp_flit,
-    input logic                                        out_ing_rsp_ready,
-    input logic                                        req_is_evict,
-    input logic                                        core_queue_push_ready,
-    input logic                                        core_queue_pop,
-    input logic          [  CoreCountW-1:0]            core_queue_count,
-    input logic          [    NumCores-1:0]            evq_used_q,
-    input logic                                        answer_push_ready,
-    input logic          [AnswerCountW-1:0]            answer_count,
-    input logic                                        answer_go,
-    input logic          [       CoreW-1:0]            answer_head_core,
-    input logic          [  CoreCountW-1:0]            core_owed_q,
-    input logic          [ EvictCountW-1:0]            evict_owed_q,
-    input logic                                        grant_buf_blocked,
-    input logic                                        grant_buf_push,
-    input logic                                        grant_buf_push_ready,
-    input logic          [ GrantCountW-1:0]            grant_buf_count,
-    input logic          [    PromiseW-1:0]            promised_q,
-    input logic                                        retry_fire,
-    input logic                                        grant_go,
-    input logic                                        head_answer_go,
-    input logic                                        head_issued,
-    input logic                                        head_blocked,
-    input logic                                        rsp_push,
-    input logic                                        rsp_push_ready,
-    input logic          [       CoreW-1:0]            core_head_src,
-    input logic                                        core_head_valid,
-    input req_flit_t                                   core_head,
-    input logic          [    NumCores-1:0][PendW-1:0] pending_q,
-    input logic                                        retry_list_push,
-    input logic          [       CoreW-1:0]            retry_list_push_core,
-    input logic                                        retry_list_push_ready,
-    input logic                                        retry_list_valid,
-    input logic          [       CoreW-1:0]            retry_list_head,
-    input logic                                        list_pop,
-    input logic                                        list_skip,
-    input logic                                        buf_answer_go,
-    input req_flit_t                                   ing_trk_core_req,
-    input rspo_flit_t                                  rsp_flit,
-    input logic          [    NumCores-1:0][PendW-1:0] granted_q,
-    input logic          [    NumCores-1:0][HeldW-1:0] held_q,
-    input logic                                        core_head_stale,
-    input logic          [    NumCores-1:0][PendW-1:0] void_q,
-    input logic                                        void_fire
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    mesh_hn_req_valid,
+    input req_flit_t                               mesh_hn_req_flit,
+    input logic       [            1:0]            hn_mesh_req_credit,
+    input logic                                    dir_ing_init_done,
+    input logic       [   NumCores-1:0]            ctrl_ing_refuse,
+    input logic       [      CoreW-1:0]            ctrl_query_core,
+    input logic                                    ing_ctrl_core_busy,
+    input logic                                    ing_trk_core_valid,
+    input logic       [     QuotaW-1:0]            trk_ing_core_free,
+    input logic                                    trk_ing_core_ready,
+    input logic                                    ing_out_rsp_valid,
+    input rspo_flit_t                              ing_out_rsp_flit,
+    input logic                                    out_ing_rsp_ready,
+    input logic                                    req_is_evict,
+    input logic                                    core_queue_push_ready,
+    input logic                                    core_queue_pop,
+    input logic       [ CoreCountW-1:0]            core_queue_count,
+    input logic                                    answer_go,
+    input rspo_flit_t                              answer_flit,
+    input logic                                    grant_buf_pop,
+    input req_flit_t                               grant_buf_head,
+    input logic       [ CoreCountW-1:0]            core_owed_q,
+    input logic                                    grant_buf_blocked,
+    input logic                                    grant_buf_push,
+    input logic                                    grant_buf_push_ready,
+    input logic       [GrantCountW-1:0]            grant_buf_count,
+    input logic       [   PromiseW-1:0]            promised_q,
+    input logic                                    retry_fire,
+    input logic                                    grant_go,
+    input logic                                    head_answer_go,
+    input logic                                    head_issued,
+    input logic                                    head_blocked,
+    input logic                                    rsp_push,
+    input logic                                    rsp_push_ready,
+    input logic       [      CoreW-1:0]            core_head_src,
+    input logic                                    core_head_valid,
+    input req_flit_t                               core_head,
+    input logic       [   NumCores-1:0][PendW-1:0] pending_q,
+    input logic                                    retry_list_push,
+    input logic       [      CoreW-1:0]            retry_list_push_core,
+    input logic                                    retry_list_push_ready,
+    input logic                                    retry_list_valid,
+    input logic       [      CoreW-1:0]            retry_list_head,
+    input logic                                    list_pop,
+    input logic                                    list_skip,
+    input logic                                    buf_answer_go,
+    input req_flit_t                               ing_trk_core_req,
+    input rspo_flit_t                              rsp_flit,
+    input logic       [   NumCores-1:0][PendW-1:0] granted_q,
+    input logic       [   NumCores-1:0][HeldW-1:0] held_q,
+    input logic                                    core_head_stale,
+    input logic       [   NumCores-1:0][PendW-1:0] void_q,
+    input logic                                    void_fire
 );
 
   localparam int unsigned CoreHeldW = CoreCountW + 1;
-  localparam int unsigned EvictHeldW = EvictCountW + 1;
   localparam int unsigned CoreCreditSum = CoreQueueDepth;
-  localparam int unsigned EvictCreditSum = EvictQueueDepth;
   localparam int unsigned CreditCore = 0;
-  localparam int unsigned CreditEvict = 1;
-
-  typedef enum logic [1:0] {
-    SLOT_EMPTY   = 2'd0,
-    SLOT_OPEN    = 2'd1,
-    SLOT_CLAIMED = 2'd2
-  } slot_e;
 
   // credits held by the mesh
-  logic          [    CoreHeldW-1:0]          core_held_q;
-  logic          [   EvictHeldW-1:0]          evict_held_q;
-  logic                                       core_arrival;
-  logic                                       evict_arrival;
-  logic          [     NumCores-1:0]          listed_q;
-
-  // eviction queue shadow, kept from the ports alone
-  slot_e         [     NumCores-1:0]          slot_q;
-  logic          [     NumCores-1:0][LaW-1:0] slot_line_q;
-  logic          [     NumCores-1:0]          slot_wb_q;
-  notice_claim_t [     NumCores-1:0]          slot_claim_q;
-  logic                                       claim_fire;
-  logic                                       take_fire;
-  logic                                       answer_out;
-  logic          [        CoreW-1:0]          arrival_core;
-  logic          [        CoreW-1:0]          claim_core;
-  logic          [        CoreW-1:0]          take_core;
-  logic          [        CoreW-1:0]          answer_core;
-  logic          [     NumCores-1:0]          shadow_open;
-  logic          [     NumCores-1:0]          contents_bad;
-  logic          [     NumCores-1:0]          shadow_claimed;
+  logic        [  CoreHeldW-1:0]      core_held_q;
+  logic                               core_arrival;
+  logic        [      CoreW-1:0]      arrival_core;
+  logic        [   NumCores-1:0]      listed_q;
 
   // per-core requests and grants, kept from the ports and the response pushes
-  logic          [     NumCores-1:0][    7:0] req_in_q;
-  logic          [     NumCores-1:0][    7:0] grant_out_q;
-  logic          [     NumCores-1:0]          shadow_busy;
-  logic                                       core_issue;
-  logic                                       core_answer;
-  logic                                       grant_push;
-  int unsigned                                grants_total;
-  logic          [     NumCores-1:0]          pending_live;
-  logic          [     NumCores-1:0]          count_bad;
-  logic                                       shadow_query_q;
-  logic          [     NumCores-1:0]          refuse_seen_q;
+  logic        [   NumCores-1:0][7:0] req_in_q;
+  logic        [   NumCores-1:0][7:0] grant_out_q;
+  logic        [   NumCores-1:0]      shadow_busy;
+  logic                               core_issue;
+  logic                               core_answer;
+  logic                               grant_push;
+  int unsigned                        grants_total;
+  logic        [   NumCores-1:0]      pending_live;
+  logic        [   NumCores-1:0]      count_bad;
+  logic                               shadow_query_q;
+  logic        [   NumCores-1:0]      refuse_seen_q;
 
-  // granted-request buffer shadow, kept from the ports
-  req_flit_t     [GrantBufDepth-1:0]          shadow_req_q;
-  logic          [GrantBufDepth-1:0]          shadow_used_q;
-  logic                                       resend_arrival;
-  logic                                       resend_issue;
-  logic          [GrantBufDepth-1:0]          issue_hit;
-  logic          [GrantBufDepth-1:0]          answer_hit;
-  logic          [GrantBufDepth-1:0]          shadow_fill;
-  logic                                       head_amo_illegal;
-  logic          [  GrantCountW-1:0]          granted_queued_q;
-  logic                                       arrival_stale;
+  // granted requests
+  logic                               resend_arrival;
+  logic                               resend_issue;
+  logic                               head_amo_illegal;
+  logic        [GrantCountW-1:0]      granted_queued_q;
+  logic                               arrival_stale;
 
   // grants given back by refused cores and not yet out of the promised count
-  int unsigned                                void_total_q;
-  int unsigned                                void_total_now;
-  int unsigned                                void_sum;
-  logic          [     NumCores-1:0]          count_wrap;
+  int unsigned                        void_total_q;
+  int unsigned                        void_total_now;
+  int unsigned                        void_sum;
+  logic        [   NumCores-1:0]      count_wrap;
 
   // naturally aligned and a defined operation
   function automatic logic amo_legal(input req_flit_t req);
@@ -157,61 +111,14 @@ module lhn_ingress_chk
   endfunction
 
   assign core_arrival = mesh_hn_req_valid && !req_is_evict;
-  assign evict_arrival = mesh_hn_req_valid && req_is_evict;
-  assign claim_fire = trk_ing_claim_valid && ing_trk_claim_ready;
-  assign take_fire = ing_trk_evict_valid && trk_ing_evict_ready;
-  assign answer_out = ing_out_rsp_valid && out_ing_rsp_ready &&
-      ((ing_out_rsp_flit.op == RSPO_EVICT_ACK) || (ing_out_rsp_flit.op == RSPO_WB_PULL) ||
-       (ing_out_rsp_flit.op == RSPO_WB_DONE));
   assign arrival_core = mesh_hn_req_flit.src;
-  assign claim_core = trk_ing_claim.core;
-  assign take_core = ing_trk_evict_req.src;
-  assign answer_core = ing_out_rsp_flit.dst;
-
-  always_comb begin
-    for (int core = 0; core < NumCores; core++) begin
-      shadow_open[core] = (slot_q[core] == SLOT_OPEN);
-      shadow_claimed[core] = (slot_q[core] == SLOT_CLAIMED);
-      contents_bad[core] = shadow_open[core] && ((ing_trk_evq_line[core] != slot_line_q[core]) ||
-          (ing_trk_evq_wb[core] != slot_wb_q[core]));
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      core_held_q  <= '0;
-      evict_held_q <= '0;
+      core_held_q <= '0;
     end else begin
       core_held_q <= core_held_q + CoreHeldW'(hn_mesh_req_credit[CreditCore]) -
           CoreHeldW'(core_arrival);
-      evict_held_q <= evict_held_q + EvictHeldW'(hn_mesh_req_credit[CreditEvict]) -
-          EvictHeldW'(evict_arrival);
-    end
-  end
-
-  // eviction queue shadow
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_q <= {NumCores{SLOT_EMPTY}};
-      slot_line_q <= '0;
-      slot_wb_q <= '0;
-      slot_claim_q <= '0;
-    end else begin
-      if (answer_out) begin
-        slot_q[answer_core] <= SLOT_EMPTY;
-      end
-      if (take_fire) begin
-        slot_q[take_core] <= SLOT_EMPTY;
-      end
-      if (claim_fire) begin
-        slot_q[claim_core] <= SLOT_CLAIMED;
-        slot_claim_q[claim_core] <= trk_ing_claim;
-      end
-      if (evict_arrival) begin
-        slot_q[arrival_core] <= SLOT_OPEN;
-        slot_line_q[arrival_core] <= mesh_hn_req_flit.addr[PaW-1:LineOffW];
-        slot_wb_q[arrival_core] <= (mesh_hn_req_flit.op == REQ_WRITEBACK);
-      end
     end
   end
 
@@ -271,10 +178,8 @@ module lhn_ingress_chk
     end
   end
 
-  // granted-request buffer shadow
-  // A granted read or legal atomic enters the buffer. It leaves when it issues, and must
-  // then match the flit it arrived with field for field, or when its error is pushed.
-  // A granted request of a refused core, or of a core with no grant outstanding, is stale.
+  // granted arrivals
+  // A granted read or legal atomic enters the buffer. A granted request of a refused core, or of a core with no grant outstanding, is stale.
   assign arrival_stale = mesh_hn_req_flit.granted &&
       (ctrl_ing_refuse[arrival_core] || (grant_out_q[arrival_core] == '0));
   assign resend_arrival = core_arrival && mesh_hn_req_flit.granted && !arrival_stale &&
@@ -283,48 +188,6 @@ module lhn_ingress_chk
       mesh_hn_req_flit
   )));
   assign resend_issue = core_issue && ing_trk_core_req.granted;
-
-  always_comb begin
-    issue_hit   = '0;
-    answer_hit  = '0;
-    shadow_fill = '0;
-    for (int index = GrantBufDepth - 1; index >= 0; index--) begin
-      if (shadow_used_q[index] && (shadow_req_q[index] == ing_trk_core_req)) begin
-        issue_hit = GrantBufDepth'(1) << index;
-      end
-    end
-    for (int index = GrantBufDepth - 1; index >= 0; index--) begin
-      if (shadow_used_q[index] && (shadow_req_q[index].src == rsp_flit.dst) &&
-          (shadow_req_q[index].txn == rsp_flit.txn) &&
-          (shadow_req_q[index].addr[PaW-1:LineOffW] == rsp_flit.line)) begin
-        answer_hit = GrantBufDepth'(1) << index;
-      end
-    end
-    for (int index = GrantBufDepth - 1; index >= 0; index--) begin
-      if (!shadow_used_q[index]) begin
-        shadow_fill = GrantBufDepth'(1) << index;
-      end
-    end
-    if (!resend_arrival) begin
-      shadow_fill = '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_used_q <= '0;
-      shadow_req_q  <= '0;
-    end else begin
-      for (int index = 0; index < GrantBufDepth; index++) begin
-        if (shadow_fill[index]) begin
-          shadow_used_q[index] <= 1'b1;
-          shadow_req_q[index]  <= mesh_hn_req_flit;
-        end else if ((resend_issue && issue_hit[index]) || (buf_answer_go && answer_hit[index])) begin
-          shadow_used_q[index] <= 1'b0;
-        end
-      end
-    end
-  end
 
   // a granted request that fails the operand check waits in the core queue
   always_ff @(posedge clk or negedge rst_n) begin
@@ -442,16 +305,19 @@ module lhn_ingress_chk
   buffer_takes_resends :
   assert property (@(posedge clk) disable iff (!rst_n) grant_buf_push == resend_arrival);
 
-  buffer_matches_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(grant_buf_count) == 32'($countones(
-      shadow_used_q
-  )));
-
-  resend_leaves_as_it_came :
-  assert property (@(posedge clk) disable iff (!rst_n) resend_issue |-> issue_hit != '0);
+  // a granted request issues only from the buffer, and as the buffer presents it
+  resend_issued_from_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resend_issue |-> grant_buf_pop && ing_trk_core_req == grant_buf_head);
 
   buffer_refusal_names_resend :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_answer_go |-> answer_hit != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buf_answer_go |-> rsp_flit.dst == grant_buf_head.src && rsp_flit.txn == grant_buf_head.txn &&
+        rsp_flit.line == grant_buf_head.addr[PaW-1:LineOffW]);
+
+  // a notice answer leaves as the notice unit built it
+  answer_passes_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_go |-> rsp_flit == answer_flit);
 
   issued_amo_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -467,93 +333,19 @@ module lhn_ingress_chk
   core_flit_has_credit :
   assert property (@(posedge clk) disable iff (!rst_n) core_arrival |-> core_held_q != '0);
 
-  evict_flit_has_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) evict_arrival |-> evict_held_q != '0);
-
   core_credits_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(core_held_q) + 32'(core_queue_count) + 32'(core_owed_q) +
         32'(hn_mesh_req_credit[CreditCore]) == CoreCreditSum);
 
-  evict_credits_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(evict_held_q) + 32'($countones(
-      evq_used_q
-  )) + 32'(evict_owed_q) + 32'(hn_mesh_req_credit[CreditEvict]) == EvictCreditSum);
-
   core_owed_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(core_owed_q) <= CoreQueueDepth && !(core_queue_pop && 32'(core_owed_q) == CoreQueueDepth));
-
-  evict_owed_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(evict_owed_q) <= EvictQueueDepth);
 
   no_credit_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       dir_ing_init_done
   ) |-> hn_mesh_req_credit == '0);
-
-  // eviction queue
-  // A second notice from a core whose entry is still used breaks the one-notice rule of
-  // the sender.
-  notice_for_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    evict_arrival |-> slot_q[arrival_core] == SLOT_EMPTY && !evq_used_q[arrival_core]);
-
-  evq_valid_matches_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_trk_evq_valid == shadow_open);
-
-  evq_used_covers_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) (shadow_open & ~evq_used_q) == '0);
-
-  evq_contents_match :
-  assert property (@(posedge clk) disable iff (!rst_n) contents_bad == '0);
-
-  claim_names_open_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) claim_fire |-> shadow_open[claim_core]);
-
-  claim_answer_fits_notice :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    claim_fire |-> (slot_wb_q[claim_core] ?
-        (trk_ing_claim.answer == ANS_WB_PULL || trk_ing_claim.answer == ANS_WB_DONE) :
-        (trk_ing_claim.answer == ANS_EVICT_ACK)));
-
-  // The tracker does not take the offered notice in the cycle it claims it.
-  never_claimed_and_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(claim_fire && take_fire && claim_core == take_core));
-
-  offer_is_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ing_trk_evict_valid |-> shadow_open[take_core] &&
-        ing_trk_evict_req.addr == {slot_line_q[take_core], LineOffW'(0)} &&
-        ing_trk_evict_req.op == (slot_wb_q[take_core] ? REQ_WRITEBACK : REQ_EVICT));
-
-  answer_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(answer_count) <= AnswerQueueDepth && !(claim_fire && !answer_push_ready));
-
-  // A claim not yet answered at the port waits in the answer queue or the response queue.
-  answer_queue_holds_claims :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(answer_count) <= 32'($countones(
-      shadow_claimed
-  )) && 32'($countones(
-      shadow_claimed
-  )) <= 32'(answer_count) + RspQueueDepth);
-
-  answer_frees_claimed_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    answer_go |-> evq_used_q[answer_head_core] && !ing_trk_evq_valid[answer_head_core]);
-
-  // Each claimed entry is answered once, with the claim's fields and the entry's line.
-  answer_matches_claim :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    answer_out |-> slot_q[answer_core] == SLOT_CLAIMED &&
-        ing_out_rsp_flit.htag == slot_claim_q[answer_core].htag &&
-        ing_out_rsp_flit.slot == slot_claim_q[answer_core].slot &&
-        ing_out_rsp_flit.line == slot_line_q[answer_core] &&
-        ing_out_rsp_flit.txn == '0 && ing_out_rsp_flit.state == GRANT_S &&
-        ing_out_rsp_flit.op == (slot_claim_q[answer_core].answer == ANS_WB_PULL ? RSPO_WB_PULL :
-        (slot_claim_q[answer_core].answer == ANS_WB_DONE ? RSPO_WB_DONE : RSPO_EVICT_ACK)));
 
   // queues
   core_queue_no_overflow :
@@ -602,14 +394,6 @@ module lhn_ingress_chk
   core_ready_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) trk_ing_core_ready |-> ing_trk_core_valid);
 
-  // The offer holds until it is taken or claimed.
-  evict_held_until_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ing_trk_evict_valid && !trk_ing_evict_ready && !(claim_fire && claim_core == take_core) |=>
-        ing_trk_evict_valid && $stable(
-      ing_trk_evict_req
-  ));
-
   rsp_held_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_out_rsp_valid && !out_ing_rsp_ready |=> ing_out_rsp_valid && $stable(
@@ -620,10 +404,7 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind lhn_ingress lhn_ingress_chk #(
-    .HeldW           (HeldW),
-    .AnswerCountW    (AnswerCountW),
-    .AnswerQueueDepth(AnswerQueueDepth),
-    .RspQueueDepth   (RspQueueDepth)
+    .HeldW(HeldW)
 ) u_ingress_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -634,15 +415,6 @@ bind lhn_ingress lhn_ingress_chk #(
     .ing_trk_core_valid   (ing_trk_core_valid),
     .trk_ing_core_free    (trk_ing_core_free),
     .trk_ing_core_ready   (trk_ing_core_ready),
-    .ing_trk_evict_valid  (ing_trk_evict_valid),
-    .ing_trk_evict_req    (ing_trk_evict_req),
-    .trk_ing_evict_ready  (trk_ing_evict_ready),
-    .ing_trk_evq_valid    (ing_trk_evq_valid),
-    .ing_trk_evq_line     (ing_trk_evq_line),
-    .ing_trk_evq_wb       (ing_trk_evq_wb),
-    .trk_ing_claim_valid  (trk_ing_claim_valid),
-    .trk_ing_claim        (trk_ing_claim),
-    .ing_trk_claim_ready  (ing_trk_claim_ready),
     .ing_out_rsp_valid    (ing_out_rsp_valid),
     .ing_out_rsp_flit     (ing_out_rsp_flit),
     .out_ing_rsp_ready    (out_ing_rsp_ready),
@@ -650,13 +422,11 @@ bind lhn_ingress lhn_ingress_chk #(
     .core_queue_push_ready(core_queue_push_ready),
     .core_queue_pop       (core_queue_pop),
     .core_queue_count     (core_queue_count),
-    .evq_used_q           (evq_used_q),
-    .answer_push_ready    (answer_push_ready),
-    .answer_count         (answer_count),
     .answer_go            (answer_go),
-    .answer_head_core     (answer_head.core),
+    .answer_flit          (answer_flit),
+    .grant_buf_pop        (grant_buf_pop),
+    .grant_buf_head       (grant_buf_head),
     .core_owed_q          (core_owed_q),
-    .evict_owed_q         (evict_owed_q),
     .grant_buf_blocked    (grant_buf_blocked),
     .grant_buf_push       (grant_buf_push),
     .grant_buf_push_ready (grant_buf_push_ready),
