@@ -14,6 +14,8 @@ rtl/lhn_bi_walk_match.sv
 rtl/lhn_sharer_enc.sv
 rtl/lhn_dir_row.sv
 rtl/lhn_dir_disp.sv
+rtl/lhn_dir_lookup.sv
+rtl/lhn_dir_resolve.sv
 rtl/lhn_dir_pipe.sv
 rtl/lhn_bi_walk.sv
 rtl/lhn_bi_engine.sv

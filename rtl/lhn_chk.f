@@ -2,6 +2,8 @@ rtl/lhn_ing_notice_chk.sv
 rtl/lhn_ing_grant_buf_chk.sv
 rtl/lhn_ingress_chk.sv
 rtl/lhn_out_arb_chk.sv
+rtl/lhn_dir_lookup_chk.sv
+rtl/lhn_dir_resolve_chk.sv
 rtl/lhn_dir_pipe_chk.sv
 rtl/lhn_bi_walk_pipe_chk.sv
 rtl/lhn_bi_engine_chk.sv

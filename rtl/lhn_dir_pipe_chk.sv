@@ -5,99 +5,34 @@
 module lhn_dir_pipe_chk
   import lhn_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     dir_init_done,
-    input logic                                     trk_dir_issue_valid_d1,
-    input dir_issue_t                               trk_dir_issue_d1,
-    input logic          [NumClasses-1:0]           mem_dir_wdb_avail,
-    input cls_e                                     dir_mem_wdb_take_cls_d6,
-    input logic                                     valid_d2,
-    input logic                                     hazard_d2,
-    input logic          [      SetW-1:0]           set_d2,
-    input logic                                     valid_d3,
-    input logic                                     hazard_d3,
-    input logic          [      SetW-1:0]           set_d3,
-    input logic                                     valid_d4,
-    input logic                                     hazard_d4,
-    input logic          [      SetW-1:0]           set_d4,
-    input logic          [   DirWays-1:0]           hit_d4,
-    input dir_shr_t                                 hit_shr_d4,
-    input logic                                     valid_d5,
-    input logic                                     hazard_d5,
-    input logic          [      SetW-1:0]           set_d5,
-    input logic                                     post_valid_d5,
-    input dir_entry_t                               entry_d5,
-    input logic                                     bi_d6,
-    input logic                                     victim_slot_d6,
-    input logic                                     victim_need_slot_d6,
-    input logic                                     victim_mem_read_d6,
-    input dir_shr_t                                 victim_shr_d6,
-    input logic          [  DirBanks-1:0]           bank_post_valid,
-    input logic          [  DirBanks-1:0]           bank_slot_valid,
-    input logic          [  DirBanks-1:0][RowW-1:0] bank_slot_row,
-    input logic          [  DirBanks-1:0]           bank_slot_drain,
-    input logic          [  DirBanks-1:0]           bank_lookup_valid,
-    input logic                                     dir_trk_disp_valid_d6,
-    input dir_trk_disp_t                            dir_trk_disp_d6,
-    input logic                                     dir_trk_bi_valid_d6,
-    input dir_trk_disp_t                            dir_trk_bi_d6,
-    input logic                                     dir_snp_valid_d6,
-    input snp_disp_t                                dir_snp_disp_d6,
-    input logic                                     dir_bi_valid_d6,
-    input snp_disp_t                                dir_bi_snp_d6,
-    input logic                                     dir_mem_rd_valid_d6,
-    input logic                                     dir_mem_wdb_take_d6,
-    input logic                                     alloc_d4,
-    input logic                                     victim_found_d4,
-    input logic          [   DirWays-1:0]           marker_d4,
-    input logic          [      WayW-1:0]           victim_way_d4,
-    input dir_row_t                                 post_data_d5,
-    input logic                                     dir_ctrl_inject_done,
-    input logic                                     dir_ctrl_ecc_valid,
-    input logic          [   DirWays-1:0]           held_d3,
-    input dir_tag_word_t [   DirWays-1:0]           held_word_d3,
-    input dir_tag_t      [   DirWays-1:0]           tag_d3,
-    input logic          [   DirWays-1:0]           tag_bad_d3
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           trk_dir_issue_valid_d1,
+    input dir_issue_t                     trk_dir_issue_d1,
+    input logic          [NumClasses-1:0] mem_dir_wdb_avail,
+    input cls_e                           dir_mem_wdb_take_cls_d6,
+    input dir_shr_t                       hit_shr_d4,
+    input logic                           post_valid_d5,
+    input dir_entry_t                     entry_d5,
+    input logic                           bi_d6,
+    input logic                           victim_slot_d6,
+    input logic                           victim_need_slot_d6,
+    input logic                           victim_mem_read_d6,
+    input dir_shr_t                       victim_shr_d6,
+    input logic                           dir_trk_disp_valid_d6,
+    input dir_trk_disp_t                  dir_trk_disp_d6,
+    input logic                           dir_trk_bi_valid_d6,
+    input dir_trk_disp_t                  dir_trk_bi_d6,
+    input logic                           dir_snp_valid_d6,
+    input snp_disp_t                      dir_snp_disp_d6,
+    input logic                           dir_bi_valid_d6,
+    input snp_disp_t                      dir_bi_snp_d6,
+    input logic                           dir_mem_rd_valid_d6,
+    input logic                           dir_mem_wdb_take_d6,
+    input dir_row_t                       post_data_d5,
+    input logic                           dir_ctrl_inject_done,
+    input logic                           dir_ctrl_ecc_valid
 );
-
-  logic [3:0]           writer_valid;
-  logic [3:0][SetW-1:0] writer_set;
-
-  // operations in d2..d5 that may still write
-  assign writer_valid = {
-    valid_d5 && !hazard_d5, valid_d4 && !hazard_d4, valid_d3 && !hazard_d3, valid_d2 && !hazard_d2
-  };
-  assign writer_set = {set_d5, set_d4, set_d3, set_d2};
-
-  for (genvar first = 0; first < 4; first++) begin : g_first
-    for (genvar second = first + 1; second < 4; second++) begin : g_second
-      a_one_writer_per_set :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        !(writer_valid[first] && writer_valid[second] &&
-          (writer_set[first] == writer_set[second])));
-    end
-
-    a_writer_not_posted :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !(writer_valid[first] && bank_slot_valid[set_bank(
-        writer_set[first]
-    )] && (bank_slot_row[set_bank(
-        writer_set[first]
-    )] == set_row(
-        writer_set[first]
-    ))));
-  end
-
-  for (genvar bank = 0; bank < DirBanks; bank++) begin : g_bank
-    a_slot_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      bank_post_valid[bank] |-> (!bank_slot_valid[bank] || bank_slot_drain[bank]));
-
-    a_port_one_user :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !(bank_lookup_valid[bank] && bank_slot_drain[bank]));
-  end
 
   a_replay_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,12 +54,6 @@ module lhn_dir_pipe_chk
       trk_dir_issue_valid_d1, 5
   ));
 
-  a_init_done_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) dir_init_done |=> dir_init_done);
-
-  a_no_issue_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !dir_init_done |-> !trk_dir_issue_valid_d1);
-
   // a d6 take uses the line offered to its class in d5
   logic [NumClasses-1:0] avail_q;
 
@@ -133,11 +62,6 @@ module lhn_dir_pipe_chk
   a_take_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
         dir_mem_wdb_take_d6 |-> avail_q[dir_mem_wdb_take_cls_d6]);
-
-  a_hit_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) (valid_d4 && !hazard_d4) |-> $onehot0(
-      hit_d4
-  ));
 
   a_victim_slot_predicted :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -258,23 +182,6 @@ module lhn_dir_pipe_chk
        ((entry_d5.shr.state != DST_S) || (entry_d5.shr.ptr[0] == '0))));
 
 
-  // markers never hit and never allocate
-  a_hit_not_marker :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (valid_d4 && !hazard_d4) |-> ((hit_d4 & marker_d4) == '0));
-
-  a_marker_not_victim :
-  assert property (@(posedge clk) disable iff (!rst_n)
-        (valid_d4 && !hazard_d4 && alloc_d4 && victim_found_d4) |-> !marker_d4[victim_way_d4]);
-
-  // a held way holds its line or is invalid, which makes the tag rebuild exact
-  for (genvar way = 0; way < DirWays; way++) begin : g_held
-    a_held_way_holds_line :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (valid_d3 && !hazard_d3 && held_d3[way] && !tag_bad_d3[way] && tag_d3[way].valid) |->
-        (tag_d3[way].tag == held_word_d3[way].data.tag));
-  end
-
   // every codeword written is clean, except where injection changed it
   logic [DirWays-1:0] written_clean;
 
@@ -322,25 +229,11 @@ endmodule
 bind lhn_dir_pipe lhn_dir_pipe_chk u_lhn_dir_pipe_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .dir_init_done          (dir_init_done),
     .trk_dir_issue_valid_d1 (trk_dir_issue_valid_d1),
     .trk_dir_issue_d1       (trk_dir_issue_d1),
     .mem_dir_wdb_avail      (mem_dir_wdb_avail),
     .dir_mem_wdb_take_cls_d6(dir_mem_wdb_take_cls_d6),
-    .valid_d2               (valid_d2),
-    .hazard_d2              (hazard_d2),
-    .set_d2                 (set_d2),
-    .valid_d3               (valid_d3),
-    .hazard_d3              (hazard_d3),
-    .set_d3                 (set_d3),
-    .valid_d4               (valid_d4),
-    .hazard_d4              (hazard_d4),
-    .set_d4                 (set_d4),
-    .hit_d4                 (hit_d4),
-    .hit_shr_d4             (hit_shr_d4),
-    .valid_d5               (valid_d5),
-    .hazard_d5              (hazard_d5),
-    .set_d5                 (set_d5),
+    .hit_shr_d4             (u_resolve.hit_shr_d4),
     .post_valid_d5          (post_valid_d5),
     .entry_d5               (u_row.entry_d5),
     .bi_d6                  (u_disp.bi_d6),
@@ -348,11 +241,6 @@ bind lhn_dir_pipe lhn_dir_pipe_chk u_lhn_dir_pipe_chk (
     .victim_need_slot_d6    (u_disp.victim_need_slot_d6),
     .victim_mem_read_d6     (u_disp.victim_mem_read_d6),
     .victim_shr_d6          (u_disp.victim_shr_d6),
-    .bank_post_valid        (bank_post_valid),
-    .bank_slot_valid        (bank_slot_valid),
-    .bank_slot_row          (bank_slot_row),
-    .bank_slot_drain        (bank_slot_drain),
-    .bank_lookup_valid      (bank_lookup_valid),
     .dir_trk_disp_valid_d6  (dir_trk_disp_valid_d6),
     .dir_trk_disp_d6        (dir_trk_disp_d6),
     .dir_trk_bi_valid_d6    (dir_trk_bi_valid_d6),
@@ -363,15 +251,7 @@ bind lhn_dir_pipe lhn_dir_pipe_chk u_lhn_dir_pipe_chk (
     .dir_bi_snp_d6          (dir_bi_snp_d6),
     .dir_mem_rd_valid_d6    (dir_mem_rd_valid_d6),
     .dir_mem_wdb_take_d6    (dir_mem_wdb_take_d6),
-    .alloc_d4               (alloc_d4),
-    .victim_found_d4        (victim_found_d4),
-    .marker_d4              (marker_d4),
-    .victim_way_d4          (victim_way_d4),
     .post_data_d5           (post_data_d5),
     .dir_ctrl_inject_done   (dir_ctrl_inject_done),
-    .dir_ctrl_ecc_valid     (dir_ctrl_ecc_valid),
-    .held_d3                (held_d3),
-    .held_word_d3           (held_word_d3),
-    .tag_d3                 (tag_d3),
-    .tag_bad_d3             (tag_bad_d3)
+    .dir_ctrl_ecc_valid     (dir_ctrl_ecc_valid)
 );

@@ -1,7 +1,8 @@
 DIR_SECDED_RTL := rtl/lhn_pkg.sv rtl/lhn_secded_enc.sv rtl/lhn_secded_dec.sv
 DIR_PIPE_RTL := rtl/lhn_pkg.sv rtl/lhn_ram_sp.sv rtl/lhn_secded_enc.sv rtl/lhn_secded_dec.sv \
 	rtl/lhn_dir_ecc.sv rtl/lhn_dir_ecc_log.sv rtl/lhn_dir_bank.sv rtl/lhn_dir_victim.sv \
-	rtl/lhn_bi_walk_match.sv rtl/lhn_dir_row.sv rtl/lhn_dir_disp.sv rtl/lhn_dir_pipe.sv \
+	rtl/lhn_bi_walk_match.sv rtl/lhn_dir_row.sv rtl/lhn_dir_disp.sv rtl/lhn_dir_lookup.sv \
+	rtl/lhn_dir_resolve.sv rtl/lhn_dir_pipe.sv rtl/lhn_dir_lookup_chk.sv rtl/lhn_dir_resolve_chk.sv \
 	rtl/lhn_dir_pipe_chk.sv rtl/lhn_bi_walk_pipe_chk.sv
 
 TESTS += dir_secded
