@@ -3,8 +3,8 @@ module lhn_bi_engine
 (
     input  logic      clk,
     input  logic      rst_n,
-    input  logic      dir_bi_valid_d5,
-    input  snp_disp_t dir_bi_snp_d5,
+    input  logic      dir_bi_valid_d6,
+    input  snp_disp_t dir_bi_snp_d6,
     output logic      bi_snp_valid,
     output snp_disp_t bi_snp_disp,
     input  logic      snp_bi_ready,
@@ -55,8 +55,8 @@ module lhn_bi_engine
   ) u_victim_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(dir_bi_valid_d5),
-      .push_data (dir_bi_snp_d5),
+      .push_valid(dir_bi_valid_d6),
+      .push_data (dir_bi_snp_d6),
       .push_ready(victim_push_ready),
       .pop_valid (victim_valid),
       .pop_data  (victim_disp),

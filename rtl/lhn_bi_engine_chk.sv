@@ -6,9 +6,9 @@ module lhn_bi_engine_chk
 (
     input logic      clk,
     input logic      rst_n,
-    input logic      dir_bi_valid_d5,
+    input logic      dir_bi_valid_d6,
     input logic      victim_push_ready,
-    input snp_disp_t dir_bi_snp_d5,
+    input snp_disp_t dir_bi_snp_d6,
     input logic      bi_snp_valid,
     input snp_disp_t bi_snp_disp,
     input logic      snp_bi_ready,
@@ -28,22 +28,22 @@ module lhn_bi_engine_chk
 
   // back-invalidations hold eviction-class trackers, so the victim queue has room
   victim_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) dir_bi_valid_d5 |-> victim_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) dir_bi_valid_d6 |-> victim_push_ready);
 
   victim_dispatch_has_target :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dir_bi_valid_d5 |-> (dir_bi_snp_d5.fwd_valid || (dir_bi_snp_d5.inv_mask != '0) ||
-                         (dir_bi_snp_d5.bcast != BC_NONE)));
+    dir_bi_valid_d6 |-> (dir_bi_snp_d6.fwd_valid || (dir_bi_snp_d6.inv_mask != '0) ||
+                         (dir_bi_snp_d6.bcast != BC_NONE)));
 
   // a victim's named snoop is always SnpToHome to its owner, which its broadcast leaves out
   victim_named_to_home :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dir_bi_valid_d5 && dir_bi_snp_d5.fwd_valid) |-> (dir_bi_snp_d5.fwd_op == SNP_TO_HOME));
+    (dir_bi_valid_d6 && dir_bi_snp_d6.fwd_valid) |-> (dir_bi_snp_d6.fwd_op == SNP_TO_HOME));
 
   victim_bcast_excludes_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dir_bi_valid_d5 && (dir_bi_snp_d5.bcast != BC_NONE) && dir_bi_snp_d5.fwd_valid) |->
-      (dir_bi_snp_d5.bcast_excl_valid && (dir_bi_snp_d5.bcast_excl == dir_bi_snp_d5.fwd_core)));
+    (dir_bi_valid_d6 && (dir_bi_snp_d6.bcast != BC_NONE) && dir_bi_snp_d6.fwd_valid) |->
+      (dir_bi_snp_d6.bcast_excl_valid && (dir_bi_snp_d6.bcast_excl == dir_bi_snp_d6.fwd_core)));
 
   // offer held until taken
   offer_held_valid :
@@ -97,9 +97,9 @@ endmodule
 bind lhn_bi_engine lhn_bi_engine_chk u_bi_engine_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .dir_bi_valid_d5        (dir_bi_valid_d5),
+    .dir_bi_valid_d6        (dir_bi_valid_d6),
     .victim_push_ready      (victim_push_ready),
-    .dir_bi_snp_d5          (dir_bi_snp_d5),
+    .dir_bi_snp_d6          (dir_bi_snp_d6),
     .bi_snp_valid           (bi_snp_valid),
     .bi_snp_disp            (bi_snp_disp),
     .snp_bi_ready           (snp_bi_ready),

@@ -5,8 +5,8 @@ module lhn_snoop_issue
     input logic rst_n,
 
     // dispatches
-    input  logic      dir_snp_valid_d5,
-    input  snp_disp_t dir_snp_disp_d5,
+    input  logic      dir_snp_valid_d6,
+    input  snp_disp_t dir_snp_disp_d6,
     output logic      snp_trk_ready,
     input  logic      bi_snp_valid,
     input  snp_disp_t bi_snp_disp,
@@ -179,10 +179,10 @@ module lhn_snoop_issue
   logic      [NumSources-1:0] cand_bcast_next;
   logic      [NumSources-1:0] cand_req;
 
-  assign dir_bypass = !disp_head_valid && dir_snp_valid_d5;
+  assign dir_bypass = !disp_head_valid && dir_snp_valid_d6;
 
-  assign cand_valid[SRC_DIR] = disp_head_valid || dir_snp_valid_d5;
-  assign cand_disp[SRC_DIR] = disp_head_valid ? disp_head.disp : dir_snp_disp_d5;
+  assign cand_valid[SRC_DIR] = disp_head_valid || dir_snp_valid_d6;
+  assign cand_disp[SRC_DIR] = disp_head_valid ? disp_head.disp : dir_snp_disp_d6;
   assign cand_fwd_done[SRC_DIR] = disp_head_valid && (disp_head.fwd_sent || head_fwd_done_q);
   assign cand_valid[SRC_BI] = bi_snp_valid;
   assign cand_disp[SRC_BI] = bi_snp_disp;
@@ -292,9 +292,9 @@ module lhn_snoop_issue
   assign disp_pop = dir_consume && sel_last && disp_head_valid;
 
   always_comb begin
-    disp_push_valid = dir_snp_valid_d5 && !(dir_bypass && dir_consume && sel_last);
+    disp_push_valid = dir_snp_valid_d6 && !(dir_bypass && dir_consume && sel_last);
     disp_push_entry.fwd_sent = dir_bypass && dir_consume;
-    disp_push_entry.disp = dir_snp_disp_d5;
+    disp_push_entry.disp = dir_snp_disp_d6;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -8,8 +8,8 @@ module lhn_snoop_issue_chk
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
-    input logic                                            dir_snp_valid_d5,
-    input snp_disp_t                                       dir_snp_disp_d5,
+    input logic                                            dir_snp_valid_d6,
+    input snp_disp_t                                       dir_snp_disp_d6,
     input logic                                            disp_push_valid,
     input logic                                            disp_push_ready,
     input logic                                            dir_bypass,
@@ -63,13 +63,13 @@ module lhn_snoop_issue_chk
 
   disp_never_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dir_snp_valid_d5 |-> ((disp_push_valid && disp_push_ready) ||
+    dir_snp_valid_d6 |-> ((disp_push_valid && disp_push_ready) ||
                           (dir_bypass && dir_consume && sel_last)));
 
   disp_has_target :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dir_snp_valid_d5 |-> (dir_snp_disp_d5.fwd_valid || (dir_snp_disp_d5.inv_mask != '0) ||
-                          (dir_snp_disp_d5.bcast != BC_NONE)));
+    dir_snp_valid_d6 |-> (dir_snp_disp_d6.fwd_valid || (dir_snp_disp_d6.inv_mask != '0) ||
+                          (dir_snp_disp_d6.bcast != BC_NONE)));
 
   bi_ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) snp_bi_ready |-> bi_snp_valid);
@@ -80,8 +80,8 @@ module lhn_snoop_issue_chk
     logic      valid;
     snp_disp_t disp;
 
-    assign valid = (src == 0) ? dir_snp_valid_d5 : bi_snp_valid;
-    assign disp  = (src == 0) ? dir_snp_disp_d5 : bi_snp_disp;
+    assign valid = (src == 0) ? dir_snp_valid_d6 : bi_snp_valid;
+    assign disp  = (src == 0) ? dir_snp_disp_d6 : bi_snp_disp;
 
     disp_bcast_known :
     assert property (@(posedge clk) disable iff (!rst_n) valid |-> (disp.bcast != bcast_e'(2'd3)));
@@ -275,8 +275,8 @@ bind lhn_snoop_issue lhn_snoop_issue_chk #(
 ) u_snoop_issue_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
-    .dir_snp_valid_d5      (dir_snp_valid_d5),
-    .dir_snp_disp_d5       (dir_snp_disp_d5),
+    .dir_snp_valid_d6      (dir_snp_valid_d6),
+    .dir_snp_disp_d6       (dir_snp_disp_d6),
     .disp_push_valid       (disp_push_valid),
     .disp_push_ready       (disp_push_ready),
     .dir_bypass            (dir_bypass),

@@ -504,8 +504,8 @@ module lhn_top
   lhn_bi_engine u_bi_engine (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
-      .dir_bi_valid_d5      (dir_bi_valid_d6),
-      .dir_bi_snp_d5        (dir_bi_snp_d6),
+      .dir_bi_valid_d6      (dir_bi_valid_d6),
+      .dir_bi_snp_d6        (dir_bi_snp_d6),
       .bi_snp_valid         (bi_snp_valid),
       .bi_snp_disp          (bi_snp_disp),
       .snp_bi_ready         (snp_bi_ready),
@@ -529,8 +529,8 @@ module lhn_top
   lhn_snoop_issue u_snoop_issue (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
-      .dir_snp_valid_d5      (dir_snp_valid_d6),
-      .dir_snp_disp_d5       (dir_snp_disp_d6),
+      .dir_snp_valid_d6      (dir_snp_valid_d6),
+      .dir_snp_disp_d6       (dir_snp_disp_d6),
       .snp_trk_ready         (snp_trk_ready),
       .bi_snp_valid          (bi_snp_valid),
       .bi_snp_disp           (bi_snp_disp),

@@ -9,8 +9,8 @@ module tb_shr_bi;
 
   logic                    clk;
   logic                    rst_n;
-  logic                    dir_bi_valid_d5;
-  snp_disp_t               dir_bi_snp_d5;
+  logic                    dir_bi_valid_d6;
+  snp_disp_t               dir_bi_snp_d6;
   logic                    bi_snp_valid;
   snp_disp_t               bi_snp_disp;
   logic                    snp_bi_ready;
@@ -35,8 +35,8 @@ module tb_shr_bi;
   lhn_bi_engine u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .dir_bi_valid_d5      (dir_bi_valid_d5),
-      .dir_bi_snp_d5        (dir_bi_snp_d5),
+      .dir_bi_valid_d6      (dir_bi_valid_d6),
+      .dir_bi_snp_d6        (dir_bi_snp_d6),
       .bi_snp_valid         (bi_snp_valid),
       .bi_snp_disp          (bi_snp_disp),
       .snp_bi_ready         (snp_bi_ready),
@@ -104,7 +104,7 @@ module tb_shr_bi;
   // sources and sink registered on the clock, like the pipeline and snoop issue
   always @(posedge clk) begin
     if (!rst_n) begin
-      dir_bi_valid_d5 <= 1'b0;
+      dir_bi_valid_d6 <= 1'b0;
       snp_bi_ready <= 1'b0;
     end else begin
       cycle++;
@@ -116,24 +116,24 @@ module tb_shr_bi;
         if (bi_snp_disp.bcast == BC_COUNTED) counted_offered++;
         if (bi_snp_disp.bcast == BC_FULL) full_offered++;
       end
-      if (!bi_snp_valid && expected.size() != 0 && !dir_bi_valid_d5) begin
+      if (!bi_snp_valid && expected.size() != 0 && !dir_bi_valid_d6) begin
         // nothing may sit in the queue unoffered
         finish_fail("queued dispatch not offered");
       end
-      if (dir_bi_valid_d5) begin
-        expected.push_back(dir_bi_snp_d5);
+      if (dir_bi_valid_d6) begin
+        expected.push_back(dir_bi_snp_d6);
         pushed++;
       end
       // phases change the load so that the queue fills to its limit and drains
       push_pct  = ((cycle / 2000) % 2 == 0) ? 70 : 20;
       ready_pct = ((cycle / 2000) % 3 == 0) ? 10 : 60;
       if (cycle > Cycles) push_pct = 0;
-      dir_bi_valid_d5 <= 1'b0;
+      dir_bi_valid_d6 <= 1'b0;
       if (($urandom_range(
               99
-          ) < push_pct) && (expected.size() + 1 + int'(dir_bi_valid_d5) <= QueueLimit)) begin
-        dir_bi_valid_d5 <= 1'b1;
-        dir_bi_snp_d5   <= random_disp();
+          ) < push_pct) && (expected.size() + 1 + int'(dir_bi_valid_d6) <= QueueLimit)) begin
+        dir_bi_valid_d6 <= 1'b1;
+        dir_bi_snp_d6   <= random_disp();
       end
       snp_bi_ready <= ($urandom_range(99) < ready_pct);
     end
@@ -410,7 +410,7 @@ module tb_shr_bi;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
-    wait (cycle > Cycles && expected.size() == 0 && !dir_bi_valid_d5 && walk_finished);
+    wait (cycle > Cycles && expected.size() == 0 && !dir_bi_valid_d6 && walk_finished);
     repeat (4) @(posedge clk);
     $display("%0d pushed, %0d offered, deepest %0d", pushed, popped, max_fill);
     $display("%0d counted and %0d full-ack broadcasts offered", counted_offered, full_offered);

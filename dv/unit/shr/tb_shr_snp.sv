@@ -39,11 +39,11 @@ module tb_shr_snp;
 
   logic                     clk;
   logic                     rst_n;
-  logic                     dir_snp_valid_d5;
-  snp_disp_t                dir_snp_disp_d5;
+  logic                     dir_snp_valid_d6;
+  snp_disp_t                dir_snp_disp_d6;
   logic                     snp_trk_ready;
-  logic                     dir_bi_valid_d5;
-  snp_disp_t                dir_bi_snp_d5;
+  logic                     dir_bi_valid_d6;
+  snp_disp_t                dir_bi_snp_d6;
   logic                     bi_snp_valid;
   snp_disp_t                bi_snp_disp;
   logic                     snp_bi_ready;
@@ -69,8 +69,8 @@ module tb_shr_snp;
   lhn_bi_engine u_bi_engine (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .dir_bi_valid_d5      (dir_bi_valid_d5),
-      .dir_bi_snp_d5        (dir_bi_snp_d5),
+      .dir_bi_valid_d6      (dir_bi_valid_d6),
+      .dir_bi_snp_d6        (dir_bi_snp_d6),
       .bi_snp_valid         (bi_snp_valid),
       .bi_snp_disp          (bi_snp_disp),
       .snp_bi_ready         (snp_bi_ready),
@@ -95,8 +95,8 @@ module tb_shr_snp;
   lhn_snoop_issue u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .dir_snp_valid_d5      (dir_snp_valid_d5),
-      .dir_snp_disp_d5       (dir_snp_disp_d5),
+      .dir_snp_valid_d6      (dir_snp_valid_d6),
+      .dir_snp_disp_d6       (dir_snp_disp_d6),
       .snp_trk_ready         (snp_trk_ready),
       .bi_snp_valid          (bi_snp_valid),
       .bi_snp_disp           (bi_snp_disp),
@@ -544,8 +544,8 @@ module tb_shr_snp;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dir_snp_valid_d5 <= 1'b0;
-      dir_bi_valid_d5 <= 1'b0;
+      dir_snp_valid_d6 <= 1'b0;
+      dir_bi_valid_d6 <= 1'b0;
       rsp_snp_ack_valid <= 1'b0;
       rsp_snp_bdone_valid <= 1'b0;
       mesh_hn_snp_credit <= 1'b0;
@@ -594,17 +594,17 @@ module tb_shr_snp;
       if (hn_mesh_snp_valid) release_trk(hn_mesh_snp_flit.htag[TrkW-1:0]);
 
       // dispatches seen by the unit this cycle
-      if (dir_snp_valid_d5) begin
+      if (dir_snp_valid_d6) begin
         if (directed_on) begin
           directed_d5_cycle = cycle;
           directed_first_cycle = 0;
         end
-        expect_flits(dir_snp_disp_d5, dir_expected);
+        expect_flits(dir_snp_disp_d6, dir_expected);
         dir_dispatches++;
-        release_trk(dir_snp_disp_d5.htag[TrkW-1:0]);
+        release_trk(dir_snp_disp_d6.htag[TrkW-1:0]);
       end
-      if (dir_bi_valid_d5) begin
-        expect_flits(dir_bi_snp_d5, bi_expected);
+      if (dir_bi_valid_d6) begin
+        expect_flits(dir_bi_snp_d6, bi_expected);
         bi_dispatches++;
       end
       if (snp_bi_ready && bi_snp_valid) bi_in_flight--;
@@ -648,13 +648,13 @@ module tb_shr_snp;
       foreach (outstanding_model[i]) if (outstanding_model[i] >= AckBusy) acks_busy = 1;
 
       // tracker issue, seen at d5 five cycles later
-      dir_snp_valid_d5 <= 1'b0;
+      dir_snp_valid_d6 <= 1'b0;
       if (issue_pipe[IssueToD5-1] >= 0) begin
         int t;
         t = issue_pipe[IssueToD5-1];
         if ($urandom_range(99) < disp_pct) begin
-          dir_snp_valid_d5 <= 1'b1;
-          dir_snp_disp_d5  <= random_disp(1'b0, t);
+          dir_snp_valid_d6 <= 1'b1;
+          dir_snp_disp_d6  <= random_disp(1'b0, t);
         end else begin
           release_trk(t);
         end
@@ -667,24 +667,24 @@ module tb_shr_snp;
         issue_pipe[0] = alloc_trk();
       end
       if (directed_on) begin
-        dir_snp_valid_d5 <= directed_send;
-        dir_snp_disp_d5  <= directed_disp;
+        dir_snp_valid_d6 <= directed_send;
+        dir_snp_disp_d6  <= directed_disp;
         directed_send = 0;
       end
 
       // victims, bounded by the eviction-class trackers
-      dir_bi_valid_d5 <= 1'b0;
+      dir_bi_valid_d6 <= 1'b0;
       if (traffic_on && !acks_busy && (bi_in_flight < BiLimit) && trk_free_count > TrkSpare &&
           ($urandom_range(
               99
           ) < 15)) begin
-        dir_bi_valid_d5 <= 1'b1;
-        dir_bi_snp_d5   <= random_disp(1'b1, alloc_trk());
+        dir_bi_valid_d6 <= 1'b1;
+        dir_bi_snp_d6   <= random_disp(1'b1, alloc_trk());
         bi_in_flight++;
       end
       if (directed_on && directed_bi_send) begin
-        dir_bi_valid_d5 <= 1'b1;
-        dir_bi_snp_d5   <= directed_bi_disp;
+        dir_bi_valid_d6 <= 1'b1;
+        dir_bi_snp_d6   <= directed_bi_disp;
         bi_in_flight++;
         directed_bi_send = 0;
       end
