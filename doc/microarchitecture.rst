@@ -12,9 +12,37 @@ Pipeline
 Every coherent operation passes through one directory pipeline of seven stages.
 An operation never stalls once issued. An operation that cannot complete its
 pass is replayed, which means that its tracker requests issue again. The
-pipeline is ``lhn_dir_pipe``, which holds the banks and the stages up to the
-D5 registers, with ``lhn_dir_disp`` for the D5 disposition, the claims and the
-D6 dispatch, and ``lhn_dir_row`` for the D5 row write.
+pipeline is ``lhn_dir_pipe``, which holds the banks with their RAM macros and
+connects these units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stages
+     - Work
+   * - ``lhn_dir_lookup``
+     - D1 to D4
+     - Directory clear, set hazard and bank port choice, held-line tags
+       re-encoded for a rebuild, correction and repair, tag compare and
+       victim weights, all registered for D4, and the walk pass match of D4.
+   * - ``lhn_dir_resolve``
+     - D4 to the D5 registers
+     - Hit select, victim choice, sharer encoding of the operation and the new
+       directory entry.
+   * - ``lhn_dir_disp``
+     - D5 to the D6 registers
+     - Lock result, disposition, back-invalidation claims, way record and the
+       D6 dispatch.
+   * - ``lhn_dir_row``
+     - D5
+     - Row write and error injection.
+   * - ``lhn_dir_ecc_log``
+     - D4 and D5
+     - Error report to the control block.
+
+The D5 operation and its posted row write are inputs of ``lhn_dir_lookup``,
+because the set hazard and the bank port choice in D1 depend on them.
 
 .. list-table::
    :header-rows: 1
@@ -544,12 +572,14 @@ completion entry a few cycles later. The line stays locked until then.
 Ingress
 -------
 
-``lhn_ingress`` holds the core queue (``CoreQueueDepth``, 16), the eviction
-queue (``EvictQueueDepth``, 64, one entry per core), the retry list, the
-granted-request buffer (``GrantBufDepth``, 16), an answer queue of four
-entries for claimed notices and a two-entry response queue. It returns the
-initial link credits of both request classes, one per class per cycle, after
-``dir_ing_init_done`` rises.
+``lhn_ingress`` holds the core queue (``CoreQueueDepth``, 16), the retry
+list and a two-entry response queue. It contains two units. ``lhn_ing_notice``
+holds the eviction queue (``EvictQueueDepth``, 64, one entry per core), the
+notice offer, an answer queue of four entries for claimed notices and the
+EVICT link credits. ``lhn_ing_grant_buf`` holds the granted-request buffer
+(``GrantBufDepth``, 16, set by its ``Depth`` parameter). The ingress returns
+the initial link credits of both request classes, one per class per cycle,
+after ``dir_ing_init_done`` rises.
 
 Eviction queue
 ~~~~~~~~~~~~~~
@@ -1094,7 +1124,7 @@ Back-invalidation engine
 ------------------------
 
 ``lhn_bi_engine`` has two parts. The victim queue takes the snoop dispatch of
-every conflict victim from D5 (``dir_bi_snp_d5``) and offers it to snoop issue
+every conflict victim from D6 (``dir_bi_snp_d6``) and offers it to snoop issue
 unchanged. An offer that snoop issue has partly sent (the named snoop) is held
 until the broadcast has gone too, which can take as long as every broadcast
 slot stays held. The walker (``lhn_bi_walk``) runs the walks that the control
@@ -1916,12 +1946,18 @@ and notice logic, beside the handshake and FIFO checks of every unit.
        it, a full-ack broadcast excludes nobody, and a broadcast has no
        multicast mask. A counted entry written to the directory holds no
        pointer but the owner's.
+   * - ``lhn_dir_lookup_chk``
+     - No two operations in D2 to D5 that may write hold the same set, and
+       none holds the row of its bank's posted write. No hit selects a marker,
+       and at most one way hits. A held way read with a clean valid tag holds
+       the held line.
+   * - ``lhn_dir_resolve_chk``
+     - No allocation selects a marker or a retired way, and a valid victim is
+       not locked. A hit never allocates, and the hit way is the way hit.
    * - ``lhn_dir_pipe_chk``
-     - No hit selects a marker, and no allocation or victim claim selects a
-       marker. A held way read with a clean valid tag holds the held line.
-       Every codeword of a row written is clean unless
-       injection changed the row, injection happens only with a row write, and
-       an error report follows a row write.
+     - Every codeword of a row written is clean unless injection changed the
+       row, injection happens only with a row write, and an error report
+       follows a row write.
    * - ``lhn_snoop_issue_chk``
      - A broadcast flit uses a slot not held by another broadcast, at most
        ``NumBcastSlots`` broadcasts are outstanding, a delivery report names an
@@ -1967,10 +2003,19 @@ and notice logic, beside the handshake and FIFO checks of every unit.
      - A deferred read names an idle tracker, is held until taken, is taken
        while the queue has room, is never dispatched in a cycle with a D5 read
        and is dispatched in every cycle without one.
-   * - ``lhn_ingress_chk``
+   * - ``lhn_ing_notice_chk``
      - No eviction queue entry is both claimed and taken, a claim names an
        open entry with an answer that fits the notice, and no notice arrives
-       for a core whose entry is in use.
+       for a core whose entry is in use. The answer queue holds exactly the
+       claims not yet answered, and its head carries its claim's fields and
+       its entry's line.
+   * - ``lhn_ing_grant_buf_chk``
+     - The buffer holds only granted resends, its count matches a shadow kept
+       from its ports, and an entry leaves, issued or refused, exactly as it
+       arrived.
+   * - ``lhn_ingress_chk``
+     - A granted request issues only from the granted-request buffer, and a
+       notice answer leaves on the response path unchanged.
    * - ``lhn_tracker_chk``
      - The expected ack count never falls below zero. A tracker leaves with
        every awaited notice in and releases its line only after its delivery

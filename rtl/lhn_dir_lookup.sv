@@ -19,14 +19,24 @@ module lhn_dir_lookup
     input logic       [DirWays-1:0]           trk_dir_walk_ways_d2,
 
     // d5 operation and its posted row write
-    input logic                valid_d5,
-    input logic                pass_d5,
-    input logic                hazard_d5,
-    input logic     [SetW-1:0] set_d5,
-    input logic                row_write_d5,
-    input logic                pass_found_d5,
-    input logic                post_valid_d5,
-    input dir_row_t            post_data_d5,
+    input logic            valid_d5,
+    input logic            pass_d5,
+    input logic            hazard_d5,
+    input logic [SetW-1:0] set_d5,
+    input logic            row_write_d5,
+    input logic            pass_found_d5,
+    input logic            post_valid_d5,
+
+    // bank ports
+    output logic                              init_valid,
+    output logic     [    RowW-1:0]           init_row,
+    output logic     [DirBanks-1:0]           bank_lookup_valid,
+    output logic     [    RowW-1:0]           row_d1,
+    output logic     [DirBanks-1:0]           bank_post_valid,
+    output logic     [    RowW-1:0]           post_row_d5,
+    input  logic     [DirBanks-1:0]           bank_slot_valid,
+    input  logic     [DirBanks-1:0][RowW-1:0] bank_slot_row,
+    input  dir_row_t [DirBanks-1:0]           bank_read_data,
 
     // d4 row, tag compare and error flags
     output logic                                    valid_d4,
@@ -72,72 +82,61 @@ module lhn_dir_lookup
   endfunction
 
   // directory clear
-  logic                                        init_done_q;
-  logic          [    RowW-1:0]                init_row_q;
+  logic                                       init_done_q;
+  logic          [   RowW-1:0]                init_row_q;
 
   // d1
-  logic                                        issue_valid_d1;
-  logic          [    SetW-1:0]                set_d1;
-  logic          [   BankW-1:0]                bank_d1;
-  logic          [    RowW-1:0]                row_d1;
-  logic                                        set_match_d1;
-  logic                                        port_conflict_d1;
-  logic                                        replay_d1;
+  logic                                       issue_valid_d1;
+  logic          [   SetW-1:0]                set_d1;
+  logic          [  BankW-1:0]                bank_d1;
+  logic                                       set_match_d1;
+  logic                                       port_conflict_d1;
+  logic                                       replay_d1;
 
-  // banks
-  logic          [DirBanks-1:0]                bank_lookup_valid;
-  logic          [DirBanks-1:0]                bank_post_valid;
-  logic          [DirBanks-1:0]                bank_slot_valid;
-  logic          [DirBanks-1:0][     RowW-1:0] bank_slot_row;
-  // drain is watched by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [DirBanks-1:0]                bank_slot_drain;
-  /* verilator lint_on UNUSEDSIGNAL */
-  dir_row_t      [DirBanks-1:0]                bank_read_data;
-  logic          [   BankW-1:0]                post_bank_d5;
-  logic          [    RowW-1:0]                post_row_d5;
+  // bank of the posted write
+  logic          [  BankW-1:0]                post_bank_d5;
 
   // d2
-  logic                                        valid_d2;
-  logic                                        pass_d2;
-  logic                                        hazard_d2;
-  dir_issue_t                                  issue_d2;
-  logic          [    SetW-1:0]                set_d2;
-  dir_tag_word_t [ DirWays-1:0]                held_word_d2;
-  logic          [ DirWays-1:0]                held_hit_d2;
+  logic                                       valid_d2;
+  logic                                       pass_d2;
+  logic                                       hazard_d2;
+  dir_issue_t                                 issue_d2;
+  logic          [   SetW-1:0]                set_d2;
+  dir_tag_word_t [DirWays-1:0]                held_word_d2;
+  logic          [DirWays-1:0]                held_hit_d2;
 
   // d3
-  logic                                        valid_d3;
-  logic                                        pass_d3;
-  logic                                        hazard_d3;
-  dir_issue_t                                  issue_d3;
-  logic          [    SetW-1:0]                set_d3;
-  dir_row_t                                    row_d3;
-  logic          [ DirWays-1:0]                locked_d3;
-  logic          [ DirWays-1:0]                walk_ways_d3;
-  logic          [ DirWays-1:0]                held_d3;
-  dir_tag_word_t [ DirWays-1:0]                held_word_d3;
-  logic          [ DirWays-1:0]                held_hit_d3;
-  dir_row_t                                    row_repaired_d3;
-  logic          [ DirWays-1:0]                rebuilt_d3;
-  logic          [ DirWays-1:0]                marker_read_d3;
-  logic          [ DirWays-1:0]                marker_d3;
-  dir_tag_t      [ DirWays-1:0]                tag_d3;
-  dir_shr_t      [ DirWays-1:0]                shr_d3;
-  logic          [ DirWays-1:0]                tag_bad_d3;
-  logic          [ DirWays-1:0]                shr_bad_d3;
-  logic          [ DirWays-1:0]                tag_corr_d3;
-  logic          [ DirWays-1:0]                shr_corr_d3;
-  logic          [ DirWays-1:0][TagCheckW-1:0] tag_syn_d3;
-  logic          [ DirWays-1:0][ShrCheckW-1:0] shr_syn_d3;
-  logic          [ DirWays-1:0]                hit_d3;
-  logic          [ DirWays-1:0]                occupied_d3;
-  logic          [ DirWays-1:0]                owner_d3;
-  logic          [ DirWays-1:0][ HoldersW-1:0] holders_d3;
-  logic                                        unknown_tag_d3;
+  logic                                       valid_d3;
+  logic                                       pass_d3;
+  logic                                       hazard_d3;
+  dir_issue_t                                 issue_d3;
+  logic          [   SetW-1:0]                set_d3;
+  dir_row_t                                   row_d3;
+  logic          [DirWays-1:0]                locked_d3;
+  logic          [DirWays-1:0]                walk_ways_d3;
+  logic          [DirWays-1:0]                held_d3;
+  dir_tag_word_t [DirWays-1:0]                held_word_d3;
+  logic          [DirWays-1:0]                held_hit_d3;
+  dir_row_t                                   row_repaired_d3;
+  logic          [DirWays-1:0]                rebuilt_d3;
+  logic          [DirWays-1:0]                marker_read_d3;
+  logic          [DirWays-1:0]                marker_d3;
+  dir_tag_t      [DirWays-1:0]                tag_d3;
+  dir_shr_t      [DirWays-1:0]                shr_d3;
+  logic          [DirWays-1:0]                tag_bad_d3;
+  logic          [DirWays-1:0]                shr_bad_d3;
+  logic          [DirWays-1:0]                tag_corr_d3;
+  logic          [DirWays-1:0]                shr_corr_d3;
+  logic          [DirWays-1:0][TagCheckW-1:0] tag_syn_d3;
+  logic          [DirWays-1:0][ShrCheckW-1:0] shr_syn_d3;
+  logic          [DirWays-1:0]                hit_d3;
+  logic          [DirWays-1:0]                occupied_d3;
+  logic          [DirWays-1:0]                owner_d3;
+  logic          [DirWays-1:0][ HoldersW-1:0] holders_d3;
+  logic                                       unknown_tag_d3;
 
   // d4 walk ways
-  logic          [ DirWays-1:0]                walk_ways_d4;
+  logic          [DirWays-1:0]                walk_ways_d4;
 
   // directory clear, all banks in parallel
   always_ff @(posedge clk or negedge rst_n) begin
@@ -153,6 +152,8 @@ module lhn_dir_lookup
   end
 
   assign dir_init_done = init_done_q;
+  assign init_valid = !init_done_q;
+  assign init_row = init_row_q;
 
   // d1 set hazard and port conflict
   assign issue_valid_d1 = trk_dir_issue_valid_d1 || trk_dir_pass_valid_d1;
@@ -181,24 +182,6 @@ module lhn_dir_lookup
       bank_lookup_valid[bank] = issue_valid_d1 && !replay_d1 && (bank_d1 == BankW'(bank));
       bank_post_valid[bank]   = post_valid_d5 && (post_bank_d5 == BankW'(bank));
     end
-  end
-
-  for (genvar bank = 0; bank < DirBanks; bank++) begin : g_bank
-    lhn_dir_bank u_bank (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .init_valid  (!init_done_q),
-        .init_row    (init_row_q),
-        .lookup_valid(bank_lookup_valid[bank]),
-        .lookup_row  (row_d1),
-        .post_valid  (bank_post_valid[bank]),
-        .post_row    (post_row_d5),
-        .post_data   (post_data_d5),
-        .slot_valid  (bank_slot_valid[bank]),
-        .slot_row    (bank_slot_row[bank]),
-        .slot_drain  (bank_slot_drain[bank]),
-        .read_data   (bank_read_data[bank])
-    );
   end
 
   // d1 to d2

@@ -21,11 +21,8 @@ module lhn_dir_lookup_chk
     input logic                                   valid_d5,
     input logic                                   hazard_d5,
     input logic          [    SetW-1:0]           set_d5,
-    input logic          [DirBanks-1:0]           bank_post_valid,
     input logic          [DirBanks-1:0]           bank_slot_valid,
     input logic          [DirBanks-1:0][RowW-1:0] bank_slot_row,
-    input logic          [DirBanks-1:0]           bank_slot_drain,
-    input logic          [DirBanks-1:0]           bank_lookup_valid,
     input logic          [ DirWays-1:0]           held_d3,
     input dir_tag_word_t [ DirWays-1:0]           held_word_d3,
     input dir_tag_t      [ DirWays-1:0]           tag_d3,
@@ -58,16 +55,6 @@ module lhn_dir_lookup_chk
     )] == set_row(
         writer_set[first]
     ))));
-  end
-
-  for (genvar bank = 0; bank < DirBanks; bank++) begin : g_bank
-    a_slot_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      bank_post_valid[bank] |-> (!bank_slot_valid[bank] || bank_slot_drain[bank]));
-
-    a_port_one_user :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !(bank_lookup_valid[bank] && bank_slot_drain[bank]));
   end
 
   a_init_done_stays :
@@ -116,11 +103,8 @@ bind lhn_dir_lookup lhn_dir_lookup_chk u_dir_lookup_chk (
     .valid_d5              (valid_d5),
     .hazard_d5             (hazard_d5),
     .set_d5                (set_d5),
-    .bank_post_valid       (bank_post_valid),
     .bank_slot_valid       (bank_slot_valid),
     .bank_slot_row         (bank_slot_row),
-    .bank_slot_drain       (bank_slot_drain),
-    .bank_lookup_valid     (bank_lookup_valid),
     .held_d3               (held_d3),
     .held_word_d3          (held_word_d3),
     .tag_d3                (tag_d3),

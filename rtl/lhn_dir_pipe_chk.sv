@@ -34,6 +34,17 @@ module lhn_dir_pipe_chk
     input logic                           dir_ctrl_ecc_valid
 );
 
+  // one user of a bank port per cycle, and no posted write lost
+  for (genvar bank = 0; bank < DirBanks; bank++) begin : g_bank
+    a_slot_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bank_post_valid[bank] |-> (!bank_slot_valid[bank] || bank_slot_drain[bank]));
+
+    a_port_one_user :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(bank_lookup_valid[bank] && bank_slot_drain[bank]));
+  end
+
   a_replay_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
         (dir_trk_disp_valid_d6 && (dir_trk_disp_d6.disp != DISP_ACTIVE)) |->
@@ -252,6 +263,10 @@ bind lhn_dir_pipe lhn_dir_pipe_chk u_lhn_dir_pipe_chk (
     .dir_mem_rd_valid_d6    (dir_mem_rd_valid_d6),
     .dir_mem_wdb_take_d6    (dir_mem_wdb_take_d6),
     .post_data_d5           (post_data_d5),
+    .bank_post_valid        (bank_post_valid),
+    .bank_slot_valid        (bank_slot_valid),
+    .bank_slot_drain        (bank_slot_drain),
+    .bank_lookup_valid      (bank_lookup_valid),
     .dir_ctrl_inject_done   (dir_ctrl_inject_done),
     .dir_ctrl_ecc_valid     (dir_ctrl_ecc_valid)
 );

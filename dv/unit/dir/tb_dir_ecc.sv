@@ -129,14 +129,14 @@ module tb_dir_ecc;
     for (genvar macro = 0; macro < NumMacros; macro++) begin : g_door_macro
       always @(put_event) begin
         if (door_bank == bank) begin
-          u_dut.u_lookup.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[door_row] =
+          u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[door_row] =
               door_data[macro*MacroW+:MacroW];
         end
       end
       always @(get_event) begin
         if (door_bank == bank) begin
           door_data[macro*MacroW+:MacroW] =
-              u_dut.u_lookup.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[door_row];
+              u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[door_row];
         end
       end
     end

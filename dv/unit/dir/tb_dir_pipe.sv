@@ -248,22 +248,22 @@ module tb_dir_pipe;
     for (genvar macro = 0; macro < NumMacros; macro++) begin : g_hook_macro
       always @(inject_event) begin
         if (inject_bank == bank && inject_pos / MacroW == macro) begin
-          u_dut.u_lookup.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[inject_row][inject_pos % MacroW] =
-              ~u_dut.u_lookup.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[inject_row][inject_pos % MacroW];
+          u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[inject_row][inject_pos % MacroW] =
+              ~u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[inject_row][inject_pos % MacroW];
         end
         if (inject_two && inject_bank == bank && inject_pos2 / MacroW == macro) begin
-          u_dut.u_lookup.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[inject_row][inject_pos2 % MacroW] =
-              ~u_dut.u_lookup.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[inject_row][inject_pos2 % MacroW];
+          u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[inject_row][inject_pos2 % MacroW] =
+              ~u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[inject_row][inject_pos2 % MacroW];
         end
       end
       always @(scramble_event) begin
         for (int row = 0; row < int'(DirRows); row++) begin
-          u_dut.u_lookup.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[row] = {8{$urandom()}};
+          u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[row] = {8{$urandom()}};
         end
       end
       always @(compare_event) begin
         for (int row = 0; row < int'(DirRows); row++) begin
-          if (u_dut.u_lookup.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[row] !==
+          if (u_dut.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q[row] !==
               ram_model[bank][row][macro*MacroW+:MacroW]) begin
             if (n_mismatch_rows < 5) begin
               $display("ram bank %0d row %0d macro %0d differs from the model", bank, row, macro);
@@ -1013,7 +1013,7 @@ module tb_dir_pipe;
           $time, op.valid, set, bank, row, op.hazard, post_valid, post_bank, set_row(op_set(
                                                                                      stage[5])), {
           slot_valid[7], slot_valid[6], slot_valid[5], slot_valid[4], slot_valid[3], slot_valid[2],
-          slot_valid[1], slot_valid[0]}, u_dut.u_lookup.bank_slot_valid);
+          slot_valid[1], slot_valid[0]}, u_dut.bank_slot_valid);
     end
     for (int b = 0; b < int'(DirBanks); b++) begin
       if (!(op.valid && !op.hazard && bank == BankW'(b)) && slot_valid[b]) begin
