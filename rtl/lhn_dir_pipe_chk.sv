@@ -30,6 +30,10 @@ module lhn_dir_pipe_chk
     input logic                           dir_mem_rd_valid_d6,
     input logic                           dir_mem_wdb_take_d6,
     input dir_row_t                       post_data_d5,
+    input logic          [  DirBanks-1:0] bank_post_valid,
+    input logic          [  DirBanks-1:0] bank_slot_valid,
+    input logic          [  DirBanks-1:0] bank_slot_drain,
+    input logic          [  DirBanks-1:0] bank_lookup_valid,
     input logic                           dir_ctrl_inject_done,
     input logic                           dir_ctrl_ecc_valid
 );
