@@ -69,116 +69,123 @@ module lhn_trk_lock
 );
 
   // tracker lock entries
-  logic [ NumTrk-1:0]            lk_valid_q;
-  logic [ NumTrk-1:0]            lk_head_q;
-  logic [ NumTrk-1:0]            lk_tail_q;
-  logic [ NumTrk-1:0][ TrkW-1:0] lk_next_q;
-  logic [ NumTrk-1:0]            lk_way_known_q;
-  logic [ NumTrk-1:0][ WayW-1:0] lk_way_q;
-  logic [ NumTrk-1:0]            lk_way_line_q;
-  logic [ NumTrk-1:0]            lk_compack_q;
-  logic [ NumTrk-1:0]            lk_solo_q;
-  logic [ NumTrk-1:0][      1:0] lk_cmp_holds_q;
+  logic [ NumTrk-1:0]              lk_valid_q;
+  logic [ NumTrk-1:0]              lk_head_q;
+  logic [ NumTrk-1:0]              lk_tail_q;
+  logic [ NumTrk-1:0][   TrkW-1:0] lk_next_q;
+  logic [ NumTrk-1:0]              lk_way_known_q;
+  logic [ NumTrk-1:0][   WayW-1:0] lk_way_q;
+  logic [ NumTrk-1:0]              lk_way_line_q;
+  logic [ NumTrk-1:0]              lk_compack_q;
+  logic [ NumTrk-1:0]              lk_solo_q;
+  logic [ NumTrk-1:0][        1:0] lk_cmp_holds_q;
 
   // completion entries, always heads
-  logic [ NumCmp-1:0]            cmp_valid_q;
-  logic [ NumCmp-1:0][  LaW-1:0] cmp_line_q;
-  logic [ NumCmp-1:0]            cmp_tail_q;
-  logic [ NumCmp-1:0][ TrkW-1:0] cmp_next_q;
-  logic [ NumCmp-1:0][HtagW-1:0] cmp_htag_q;
-  logic [ NumCmp-1:0]            cmp_way_known_q;
-  logic [ NumCmp-1:0][ WayW-1:0] cmp_way_q;
-  logic [ NumCmp-1:0]            cmp_way_line_q;
-  logic [ NumCmp-1:0]            cmp_compack_q;
-  logic [ NumCmp-1:0]            cmp_bdone_q;
+  logic [ NumCmp-1:0]              cmp_valid_q;
+  logic [ NumCmp-1:0][    LaW-1:0] cmp_line_q;
+  logic [ NumCmp-1:0]              cmp_tail_q;
+  logic [ NumCmp-1:0][   TrkW-1:0] cmp_next_q;
+  logic [ NumCmp-1:0][  HtagW-1:0] cmp_htag_q;
+  logic [ NumCmp-1:0]              cmp_way_known_q;
+  logic [ NumCmp-1:0][   WayW-1:0] cmp_way_q;
+  logic [ NumCmp-1:0]              cmp_way_line_q;
+  logic [ NumCmp-1:0]              cmp_compack_q;
+  logic [ NumCmp-1:0]              cmp_bdone_q;
 
   // picks registered one cycle ahead of their fire
-  logic [ NumTrk-1:0]            rel_trk_oh_q;
-  logic [   TrkW-1:0]            rel_trk_idx_q;
-  logic                          rel_trk_fire_q;
-  logic [ NumCmp-1:0]            rel_cmp_oh_q;
-  logic [   CmpW-1:0]            rel_cmp_idx_q;
-  logic                          rel_cmp_fire_q;
-  logic [ NumTrk-1:0]            mv_trk_oh_q;
-  logic [   TrkW-1:0]            mv_trk_idx_q;
-  logic [ NumCmp-1:0]            mv_cmp_oh_q;
-  logic                          mv_fire_q;
-  logic [    LaW-1:0]            mv_line_q;
+  logic [ NumTrk-1:0]              rel_trk_oh_q;
+  logic [   TrkW-1:0]              rel_trk_idx_q;
+  logic                            rel_trk_fire_q;
+  logic [ NumCmp-1:0]              rel_cmp_oh_q;
+  logic [   CmpW-1:0]              rel_cmp_idx_q;
+  logic                            rel_cmp_fire_q;
+  logic [ NumTrk-1:0]              mv_trk_oh_q;
+  logic [   TrkW-1:0]              mv_trk_idx_q;
+  logic [ NumCmp-1:0]              mv_cmp_oh_q;
+  logic                            mv_fire_q;
+  logic [    LaW-1:0]              mv_line_q;
 
   // search vectors
-  logic [NumLock-1:0]            match_d2_q;
-  logic [NumLock-1:0]            match_d3_q;
-  logic [NumLock-1:0]            match_d4_q;
-  logic [NumLock-1:0]            match_d5_q;
-  logic [NumLock-1:0]            search_d1;
-  logic [NumLock-1:0]            keep_mask;
-  logic [NumLock-1:0]            move_dst;
-  logic [NumLock-1:0]            match_d2_next;
-  logic [NumLock-1:0]            match_d3_next;
-  logic [NumLock-1:0]            match_d4_next;
-  logic [NumLock-1:0]            match_d5_next;
-  logic [NumLock-1:0]            match_d5_corr;
-  logic [NumLock-1:0]            own_d5;
-  logic [NumLock-1:0]            others_d5;
-  logic [DirWays-1:0]            locked_ways_d1;
-  logic [DirWays-1:0]            held_ways_d1;
-  logic [DirWays-1:0][ TagW-1:0] held_tags_d1;
+  logic [NumLock-1:0]              match_d2_q;
+  logic [NumLock-1:0]              match_d3_q;
+  logic [NumLock-1:0]              match_d4_q;
+  logic [NumLock-1:0]              match_d5_q;
+  logic [NumLock-1:0]              search_d1;
+  logic [NumLock-1:0]              keep_mask;
+  logic [NumLock-1:0]              move_dst;
+  logic [NumLock-1:0]              match_d2_next;
+  logic [NumLock-1:0]              match_d3_next;
+  logic [NumLock-1:0]              match_d4_next;
+  logic [NumLock-1:0]              match_d5_next;
+  logic [NumLock-1:0]              match_d5_corr;
+  logic [NumLock-1:0]              own_d5;
+  logic [NumLock-1:0]              others_d5;
+  logic [NumLock-1:0]              entry_valid;
+  logic [NumLock-1:0][    LaW-1:0] entry_line;
+  logic [NumLock-1:0]              entry_way_known;
+  logic [NumLock-1:0][   WayW-1:0] entry_way;
+  logic [NumLock-1:0]              entry_way_line;
+  logic [NumLock-1:0]              set_hit_d1;
+  logic [NumLock-1:0]              lock_hit_d1;
+  logic [NumLock-1:0]              held_hit_d1;
+  logic [DirWays-1:0][NumLock-1:0] way_sel;
+  logic [DirWays-1:0]              locked_ways_d1;
+  logic [DirWays-1:0]              held_ways_d1;
+  logic [DirWays-1:0][   TagW-1:0] held_tags_d1;
 
   // view of the entries after this edge's releases, moves and wakes
-  logic [NumLock-1:0]            view_head;
-  logic [NumLock-1:0]            view_tail;
-  logic [NumLock-1:0][ TrkW-1:0] view_next;
+  logic [NumLock-1:0]              view_head;
+  logic [NumLock-1:0]              view_tail;
+  logic [NumLock-1:0][   TrkW-1:0] view_next;
 
-  logic                          wake_trk_valid;
-  logic                          wake_cmp_valid;
-  logic [   TrkW-1:0]            wake_trk_idx;
-  logic [   TrkW-1:0]            wake_cmp_idx;
-  logic [ NumTrk-1:0]            wake;
-  logic [ NumTrk-1:0]            wake_way_known;
-  logic [ NumTrk-1:0][ WayW-1:0] wake_way;
-  logic [ NumTrk-1:0]            wake_way_line;
+  logic                            wake_trk_valid;
+  logic                            wake_cmp_valid;
+  logic [   TrkW-1:0]              wake_trk_idx;
+  logic [   TrkW-1:0]              wake_cmp_idx;
+  logic [ NumTrk-1:0]              wake;
+  logic [ NumTrk-1:0]              wake_way_known;
+  logic [ NumTrk-1:0][   WayW-1:0] wake_way;
+  logic [ NumTrk-1:0]              wake_way_line;
 
-  logic                          commit;
-  logic                          notice_replay;
-  logic                          link;
-  logic                          resolve;
-  logic                          held;
-  logic [NumLock-1:0]            link_sel;
-  logic [   TrkW-1:0]            link_next;
-  logic                          link_tail;
+  logic                            commit;
+  logic                            notice_replay;
+  logic                            link;
+  logic                            resolve;
+  logic                            held;
+  logic [NumLock-1:0]              link_sel;
+  logic [   TrkW-1:0]              link_next;
+  logic                            link_tail;
 
-  logic [   TrkW-1:0]            compack_trk;
-  logic                          compack_gen;
-  logic                          compack_live;
-  logic                          compack_moving;
-  logic [ NumCmp-1:0]            compack_cmp_hit;
-  logic                          bdone_moving;
-  logic [ NumCmp-1:0]            bdone_cmp_hit;
-  logic [ NumTrk-1:0]            needs_cmp;
+  logic [   TrkW-1:0]              compack_trk;
+  logic                            compack_gen;
+  logic                            compack_live;
+  logic                            compack_moving;
+  logic [ NumCmp-1:0]              compack_cmp_hit;
+  logic                            bdone_moving;
+  logic [ NumCmp-1:0]              bdone_cmp_hit;
+  logic [ NumTrk-1:0]              needs_cmp;
 
-  logic [ NumTrk-1:0]            rel_trk_req;
-  logic [ NumTrk-1:0]            rel_trk_grant;
-  logic [ NumTrk-1:0]            mv_req;
-  logic [ NumTrk-1:0]            mv_grant;
-  logic [ NumCmp-1:0]            cmp_free;
-  logic [ NumCmp-1:0]            cmp_free_low;
-  logic                          mv_pick;
-  logic [ NumCmp-1:0]            rel_cmp_req;
-  logic [ NumCmp-1:0]            rel_cmp_grant;
-  logic [    LaW-1:0]            mv_pick_line;
+  logic [ NumTrk-1:0]              rel_trk_req;
+  logic [ NumTrk-1:0]              rel_trk_grant;
+  logic [ NumTrk-1:0]              mv_req;
+  logic [ NumTrk-1:0]              mv_grant;
+  logic [ NumCmp-1:0]              cmp_free;
+  logic [ NumCmp-1:0]              cmp_free_low;
+  logic                            mv_pick;
+  logic [ NumCmp-1:0]              rel_cmp_req;
+  logic [ NumCmp-1:0]              rel_cmp_grant;
+  logic [    LaW-1:0]              mv_pick_line;
 
-  logic                          way_rec;
-  logic                          line_rec;
-  logic [NumLock-1:0]            way_line_stale;
-  logic                          bi_claim_valid;
+  logic                            way_rec;
+  logic                            line_rec;
+  logic [NumLock-1:0]              way_line_stale;
+  logic                            bi_claim_valid;
 
   function automatic logic [CmpW-1:0] cmp_index(input logic [NumCmp-1:0] onehot);
     logic [CmpW-1:0] index;
     index = '0;
     for (int i = 0; i < NumCmp; i++) begin
-      if (onehot[i]) begin
-        index = index | CmpW'(i);
-      end
+      index = index | ({CmpW{onehot[i]}} & CmpW'(i));
     end
     return index;
   endfunction
@@ -234,13 +241,41 @@ module lhn_trk_lock
     end
   end
 
-  // line search, d1
+  // entries in one view, tracker entries first
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
-      search_d1[t] = lk_valid_q[t] && (pool_lock_line[t] == pool_lock_issue_line_d1);
+      entry_valid[t] = lk_valid_q[t];
+      entry_line[t] = pool_lock_line[t];
+      entry_way_known[t] = lk_way_known_q[t];
+      entry_way[t] = lk_way_q[t];
+      entry_way_line[t] = lk_way_line_q[t];
     end
     for (int c = 0; c < NumCmp; c++) begin
-      search_d1[NumTrk+c] = cmp_valid_q[c] && (cmp_line_q[c] == pool_lock_issue_line_d1);
+      entry_valid[NumTrk+c] = cmp_valid_q[c];
+      entry_line[NumTrk+c] = cmp_line_q[c];
+      entry_way_known[NumTrk+c] = cmp_way_known_q[c];
+      entry_way[NumTrk+c] = cmp_way_q[c];
+      entry_way_line[NumTrk+c] = cmp_way_line_q[c];
+    end
+  end
+
+  // line and set search, d1
+  always_comb begin
+    for (int i = 0; i < NumLock; i++) begin
+      set_hit_d1[i]  = entry_valid[i] && (la_set(entry_line[i]) == la_set(pool_lock_issue_line_d1));
+      search_d1[i]   = set_hit_d1[i] && (la_tag(entry_line[i]) == la_tag(pool_lock_issue_line_d1));
+      held_hit_d1[i] = set_hit_d1[i] && entry_way_known[i] && entry_way_line[i];
+      lock_hit_d1[i] = set_hit_d1[i] && entry_way_known[i];
+      for (int w = 0; w < DirWays; w++) begin
+        way_sel[w][i] = entry_way[i] == WayW'(w);
+      end
+    end
+
+    // an operation that owns its lock finds its own way free
+    for (int t = 0; t < NumTrk; t++) begin
+      if (pool_lock_issue_owned_d1 && (pool_lock_issue_trk_d1 == TrkW'(t))) begin
+        lock_hit_d1[t] = 1'b0;
+      end
     end
   end
 
@@ -270,52 +305,18 @@ module lhn_trk_lock
     end
   end
 
-  // locked ways, d1
+  // Locked and held ways of the issued set, d1. A held way names a line for the tag
+  // rebuild of an uncorrectable tag word, and at most one entry holds each way. The
+  // ways are gathered as and-or planes, because an indexed write in the entry loop
+  // builds a mux chain as long as the entry count.
   always_comb begin
-    locked_ways_d1 = '0;
-    for (int t = 0; t < NumTrk; t++) begin
-      if (lk_valid_q[t] && lk_way_known_q[t] && (la_set(
-              pool_lock_line[t]
-          ) == la_set(
-              pool_lock_issue_line_d1
-          )) && !(pool_lock_issue_owned_d1 && (pool_lock_issue_trk_d1 == TrkW'(t)))) begin
-        locked_ways_d1[lk_way_q[t]] = 1'b1;
-      end
-    end
-    for (int c = 0; c < NumCmp; c++) begin
-      if (cmp_valid_q[c] && cmp_way_known_q[c] && (la_set(
-              cmp_line_q[c]
-          ) == la_set(
-              pool_lock_issue_line_d1
-          ))) begin
-        locked_ways_d1[cmp_way_q[c]] = 1'b1;
-      end
-    end
-  end
-
-  // Held lines by way, for the tag rebuild of an uncorrectable tag word. Only a
-  // way known to hold its line, or to be invalid, is listed.
-  always_comb begin
-    held_ways_d1 = '0;
-    held_tags_d1 = '0;
-    for (int t = 0; t < NumTrk; t++) begin
-      if (lk_valid_q[t] && lk_way_known_q[t] && lk_way_line_q[t] && (la_set(
-              pool_lock_line[t]
-          ) == la_set(
-              pool_lock_issue_line_d1
-          ))) begin
-        held_ways_d1[lk_way_q[t]] = 1'b1;
-        held_tags_d1[lk_way_q[t]] = held_tags_d1[lk_way_q[t]] | la_tag(pool_lock_line[t]);
-      end
-    end
-    for (int c = 0; c < NumCmp; c++) begin
-      if (cmp_valid_q[c] && cmp_way_known_q[c] && cmp_way_line_q[c] && (la_set(
-              cmp_line_q[c]
-          ) == la_set(
-              pool_lock_issue_line_d1
-          ))) begin
-        held_ways_d1[cmp_way_q[c]] = 1'b1;
-        held_tags_d1[cmp_way_q[c]] = held_tags_d1[cmp_way_q[c]] | la_tag(cmp_line_q[c]);
+    for (int w = 0; w < DirWays; w++) begin
+      locked_ways_d1[w] = |(lock_hit_d1 & way_sel[w]);
+      held_ways_d1[w]   = |(held_hit_d1 & way_sel[w]);
+      held_tags_d1[w]   = '0;
+      for (int i = 0; i < NumLock; i++) begin
+        held_tags_d1[w] = held_tags_d1[w] |
+            ({TagW{held_hit_d1[i] && way_sel[w][i]}} & la_tag(entry_line[i]));
       end
     end
   end
@@ -371,9 +372,7 @@ module lhn_trk_lock
   always_comb begin
     link_next = '0;
     for (int i = 0; i < NumLock; i++) begin
-      if (link_sel[i]) begin
-        link_next = link_next | view_next[i];
-      end
+      link_next = link_next | ({TrkW{link_sel[i]}} & view_next[i]);
     end
   end
 
@@ -466,9 +465,7 @@ module lhn_trk_lock
   always_comb begin
     mv_pick_line = '0;
     for (int t = 0; t < NumTrk; t++) begin
-      if (mv_grant[t]) begin
-        mv_pick_line = mv_pick_line | pool_lock_line[t];
-      end
+      mv_pick_line = mv_pick_line | ({LaW{mv_grant[t]}} & pool_lock_line[t]);
     end
   end
 
