@@ -27,6 +27,8 @@ rtl/lhn_trk_home.sv
 rtl/lhn_trk_state.sv
 rtl/lhn_trk_walk.sv
 rtl/lhn_trk_busy.sv
+rtl/lhn_trk_pool.sv
+rtl/lhn_trk_issue.sv
 rtl/lhn_tracker.sv
 rtl/lhn_rsp_collect.sv
 rtl/lhn_mem_rd.sv

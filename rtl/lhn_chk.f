@@ -5,6 +5,9 @@ rtl/lhn_bi_walk_pipe_chk.sv
 rtl/lhn_bi_engine_chk.sv
 rtl/lhn_snoop_issue_chk.sv
 rtl/lhn_tracker_chk.sv
+rtl/lhn_trk_pool_chk.sv
+rtl/lhn_trk_issue_chk.sv
+rtl/lhn_trk_lock_chk.sv
 rtl/lhn_trk_walk_chk.sv
 rtl/lhn_rsp_collect_chk.sv
 rtl/lhn_mem_if_chk.sv

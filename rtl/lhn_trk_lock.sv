@@ -1,47 +1,55 @@
 module lhn_trk_lock
   import lhn_pkg::*;
-(
+#(
+    parameter int unsigned Trackers = NumTrk,
+    parameter int unsigned Completions = NumCmp,
+    localparam int unsigned IdxW = $clog2(Trackers),
+    localparam int unsigned CmpIdxW = $clog2(Completions),
+    localparam int unsigned HtagIdxW = IdxW + 1,
+    localparam int unsigned Entries = Trackers + Completions,
+    localparam int unsigned EntIdxW = $clog2(Entries)
+) (
     input logic clk,
     input logic rst_n,
 
     // tracker pool
-    input logic [NumTrk-1:0]          pool_lock_valid,
-    input logic [NumTrk-1:0]          pool_lock_gen,
-    input logic [NumTrk-1:0][LaW-1:0] pool_lock_line,
-    input logic [NumTrk-1:0]          pool_lock_alloc,
-    input logic [NumTrk-1:0]          state_lock_finished,
-    input logic [NumTrk-1:0]          state_lock_active,
-    input logic [NumTrk-1:0]          pool_lock_needs_compack,
-    input logic [NumTrk-1:0]          state_lock_bdone_pend,
+    input logic [Trackers-1:0]          pool_lock_valid,
+    input logic [Trackers-1:0]          pool_lock_gen,
+    input logic [Trackers-1:0][LaW-1:0] pool_lock_line,
+    input logic [Trackers-1:0]          pool_lock_alloc,
+    input logic [Trackers-1:0]          state_lock_finished,
+    input logic [Trackers-1:0]          state_lock_active,
+    input logic [Trackers-1:0]          pool_lock_needs_compack,
+    input logic [Trackers-1:0]          state_lock_bdone_pend,
 
     // search in d1
-    input  logic                         pool_lock_issue_valid_d1,
-    input  logic [   TrkW-1:0]           pool_lock_issue_trk_d1,
-    input  logic [    LaW-1:0]           pool_lock_issue_line_d1,
-    input  logic                         pool_lock_issue_owned_d1,
+    input  logic                         issue_lock_valid_d1,
+    input  logic [   IdxW-1:0]           issue_lock_trk_d1,
+    input  logic [    LaW-1:0]           issue_lock_line_d1,
+    input  logic                         issue_lock_owned_d1,
     output logic [DirWays-1:0]           trk_dir_locked_ways_d2,
     output logic [DirWays-1:0]           trk_dir_held_ways_d2,
     output logic [DirWays-1:0][TagW-1:0] trk_dir_held_tags_d2,
 
     // commit after d5
-    input  logic            pool_lock_op_valid_d5,
-    input  logic [TrkW-1:0] pool_lock_op_trk_d5,
-    input  logic            pool_lock_op_owned_d5,
-    input  logic            pool_lock_op_notice_d5,
+    input  logic            issue_lock_op_valid_d5,
+    input  logic [IdxW-1:0] issue_lock_op_trk_d5,
+    input  logic            issue_lock_op_owned_d5,
+    input  logic            issue_lock_op_notice_d5,
     input  logic            dir_trk_hazard_d5,
     output logic            trk_dir_lock_held_d5,
     input  logic            dir_trk_bi_claim_d5,
-    input  logic [TrkW-1:0] pool_lock_bi_trk_d5,
+    input  logic [IdxW-1:0] pool_lock_spare_trk,
 
     // notices taken by the head of their line
-    output logic [NumTrk-1:0] lock_notice_head_d4,
-    output logic [NumTrk-1:0] lock_notice_leave,
-    input  logic              notice_lock_ok_d5,
-    input  logic              notice_lock_resolve_d5,
-    input  logic              notice_lock_judged_d5,
-    output logic              lock_pool_replay_d5,
-    output logic              lock_state_notice_d5,
-    output logic              lock_state_resolve_d5,
+    output logic [Trackers-1:0] lock_notice_head_d4,
+    output logic [Trackers-1:0] lock_notice_leave,
+    input  logic                notice_lock_ok_d5,
+    input  logic                notice_lock_resolve_d5,
+    input  logic                notice_lock_judged_d5,
+    output logic                lock_issue_replay_d5,
+    output logic                lock_state_notice_d5,
+    output logic                lock_state_resolve_d5,
 
     // way recorded in the same edge as the commit
     input logic [SetW-1:0] dir_trk_way_set_d5,
@@ -49,150 +57,159 @@ module lhn_trk_lock
     input logic            dir_trk_way_line_d5,
 
     // completion acknowledgements
-    input logic             rsp_trk_compack_valid,
-    input logic [HtagW-1:0] rsp_trk_compack_htag,
-    input logic             snp_trk_bdone_valid,
-    input logic [HtagW-1:0] snp_trk_bdone_htag,
+    input logic                rsp_trk_compack_valid,
+    input logic [HtagIdxW-1:0] rsp_trk_compack_htag,
+    input logic                snp_trk_bdone_valid,
+    input logic [HtagIdxW-1:0] snp_trk_bdone_htag,
 
     // back to the pool
-    output logic [NumTrk-1:0] lock_pool_head,
-    output logic [NumTrk-1:0] lock_pool_wake,
-    output logic [NumTrk-1:0] lock_pool_block,
-    output logic [NumTrk-1:0] lock_pool_waiting,
-    output logic              lock_pool_rel_valid,
-    output logic [  TrkW-1:0] lock_pool_rel_trk,
-    output logic              lock_pool_move_valid,
-    output logic [  TrkW-1:0] lock_pool_move_trk,
-    output logic [NumTrk-1:0] lock_pool_free,
-    output logic              lock_pool_cmp_rel_valid,
-    output logic [ HtagW-1:0] lock_pool_cmp_rel_htag
+    output logic [Trackers-1:0] lock_pool_head,
+    output logic [Trackers-1:0] lock_pool_wake,
+    output logic [Trackers-1:0] lock_pool_block,
+    output logic [Trackers-1:0] lock_pool_waiting,
+    output logic                lock_pool_rel_valid,
+    output logic [    IdxW-1:0] lock_pool_rel_trk,
+    output logic                lock_pool_move_valid,
+    output logic [    IdxW-1:0] lock_pool_move_trk,
+    output logic [Trackers-1:0] lock_pool_free,
+    output logic                lock_pool_cmp_rel_valid,
+    output logic [HtagIdxW-1:0] lock_pool_cmp_rel_htag
 );
 
   // tracker lock entries
-  logic [ NumTrk-1:0]              lk_valid_q;
-  logic [ NumTrk-1:0]              lk_head_q;
-  logic [ NumTrk-1:0]              lk_tail_q;
-  logic [ NumTrk-1:0][   TrkW-1:0] lk_next_q;
-  logic [ NumTrk-1:0]              lk_way_known_q;
-  logic [ NumTrk-1:0][   WayW-1:0] lk_way_q;
-  logic [ NumTrk-1:0]              lk_way_line_q;
-  logic [ NumTrk-1:0]              lk_compack_q;
-  logic [ NumTrk-1:0]              lk_solo_q;
-  logic [ NumTrk-1:0][        1:0] lk_cmp_holds_q;
+  logic [   Trackers-1:0]               lk_valid_q;
+  logic [   Trackers-1:0]               lk_head_q;
+  logic [   Trackers-1:0]               lk_tail_q;
+  logic [   Trackers-1:0][    IdxW-1:0] lk_next_q;
+  logic [   Trackers-1:0]               lk_way_known_q;
+  logic [   Trackers-1:0][    WayW-1:0] lk_way_q;
+  logic [   Trackers-1:0]               lk_way_line_q;
+  logic [   Trackers-1:0]               lk_compack_q;
+  logic [   Trackers-1:0]               lk_solo_q;
+  logic [   Trackers-1:0][         1:0] lk_cmp_holds_q;
 
   // completion entries, always heads
-  logic [ NumCmp-1:0]              cmp_valid_q;
-  logic [ NumCmp-1:0][    LaW-1:0] cmp_line_q;
-  logic [ NumCmp-1:0]              cmp_tail_q;
-  logic [ NumCmp-1:0][   TrkW-1:0] cmp_next_q;
-  logic [ NumCmp-1:0][  HtagW-1:0] cmp_htag_q;
-  logic [ NumCmp-1:0]              cmp_way_known_q;
-  logic [ NumCmp-1:0][   WayW-1:0] cmp_way_q;
-  logic [ NumCmp-1:0]              cmp_way_line_q;
-  logic [ NumCmp-1:0]              cmp_compack_q;
-  logic [ NumCmp-1:0]              cmp_bdone_q;
+  logic [Completions-1:0]               cmp_valid_q;
+  logic [Completions-1:0][     LaW-1:0] cmp_line_q;
+  logic [Completions-1:0]               cmp_tail_q;
+  logic [Completions-1:0][    IdxW-1:0] cmp_next_q;
+  logic [Completions-1:0][HtagIdxW-1:0] cmp_htag_q;
+  logic [Completions-1:0]               cmp_way_known_q;
+  logic [Completions-1:0][    WayW-1:0] cmp_way_q;
+  logic [Completions-1:0]               cmp_way_line_q;
+  logic [Completions-1:0]               cmp_compack_q;
+  logic [Completions-1:0]               cmp_bdone_q;
 
   // picks registered one cycle ahead of their fire
-  logic [ NumTrk-1:0]              rel_trk_oh_q;
-  logic [   TrkW-1:0]              rel_trk_idx_q;
-  logic                            rel_trk_fire_q;
-  logic [ NumCmp-1:0]              rel_cmp_oh_q;
-  logic [   CmpW-1:0]              rel_cmp_idx_q;
-  logic                            rel_cmp_fire_q;
-  logic [ NumTrk-1:0]              mv_trk_oh_q;
-  logic [   TrkW-1:0]              mv_trk_idx_q;
-  logic [ NumCmp-1:0]              mv_cmp_oh_q;
-  logic                            mv_fire_q;
-  logic [    LaW-1:0]              mv_line_q;
+  logic [   Trackers-1:0]               rel_trk_oh_q;
+  logic [       IdxW-1:0]               rel_trk_idx_q;
+  logic                                 rel_trk_fire_q;
+  logic [Completions-1:0]               rel_cmp_oh_q;
+  logic [    CmpIdxW-1:0]               rel_cmp_idx_q;
+  logic                                 rel_cmp_fire_q;
+  logic [   Trackers-1:0]               mv_trk_oh_q;
+  logic [       IdxW-1:0]               mv_trk_idx_q;
+  logic [Completions-1:0]               mv_cmp_oh_q;
+  logic                                 mv_fire_q;
+  logic [        LaW-1:0]               mv_line_q;
 
   // search vectors
-  logic [NumLock-1:0]              match_d2_q;
-  logic [NumLock-1:0]              match_d3_q;
-  logic [NumLock-1:0]              match_d4_q;
-  logic [NumLock-1:0]              match_d5_q;
-  logic [NumLock-1:0]              search_d1;
-  logic [NumLock-1:0]              keep_mask;
-  logic [NumLock-1:0]              move_dst;
-  logic [NumLock-1:0]              match_d2_next;
-  logic [NumLock-1:0]              match_d3_next;
-  logic [NumLock-1:0]              match_d4_next;
-  logic [NumLock-1:0]              match_d5_next;
-  logic [NumLock-1:0]              match_d5_corr;
-  logic [NumLock-1:0]              own_d5;
-  logic [NumLock-1:0]              others_d5;
-  logic [NumLock-1:0]              entry_valid;
-  logic [NumLock-1:0][    LaW-1:0] entry_line;
-  logic [NumLock-1:0]              entry_way_known;
-  logic [NumLock-1:0][   WayW-1:0] entry_way;
-  logic [NumLock-1:0]              entry_way_line;
-  logic [NumLock-1:0]              set_hit_d1;
-  logic [NumLock-1:0]              lock_hit_d1;
-  logic [NumLock-1:0]              held_hit_d1;
-  logic [DirWays-1:0][NumLock-1:0] way_sel;
-  logic [DirWays-1:0]              locked_ways_d1;
-  logic [DirWays-1:0]              held_ways_d1;
-  logic [DirWays-1:0][   TagW-1:0] held_tags_d1;
+  logic [    Entries-1:0]               match_d2_q;
+  logic [    Entries-1:0]               match_d3_q;
+  logic [    Entries-1:0]               match_d4_q;
+  logic [    Entries-1:0]               match_d5_q;
+  logic [    Entries-1:0]               search_d1;
+  logic [    Entries-1:0]               keep_mask;
+  logic [    Entries-1:0]               move_dst;
+  logic [    Entries-1:0]               match_d2_next;
+  logic [    Entries-1:0]               match_d3_next;
+  logic [    Entries-1:0]               match_d4_next;
+  logic [    Entries-1:0]               match_d5_next;
+  logic [    Entries-1:0]               match_d5_corr;
+  logic [    Entries-1:0]               own_d5;
+  logic [    Entries-1:0]               others_d5;
+  logic [    Entries-1:0]               entry_valid;
+  logic [    Entries-1:0][     LaW-1:0] entry_line;
+  logic [    Entries-1:0]               entry_way_known;
+  logic [    Entries-1:0][    WayW-1:0] entry_way;
+  logic [    Entries-1:0]               entry_way_line;
+  logic [    Entries-1:0]               set_hit_d1;
+  logic [    Entries-1:0]               lock_hit_d1;
+  logic [    Entries-1:0]               held_hit_d1;
+  logic [    DirWays-1:0][ Entries-1:0] way_sel;
+  logic [    DirWays-1:0]               locked_ways_d1;
+  logic [    DirWays-1:0]               held_ways_d1;
+  logic [    DirWays-1:0][    TagW-1:0] held_tags_d1;
 
   // view of the entries after this edge's releases, moves and wakes
-  logic [NumLock-1:0]              view_head;
-  logic [NumLock-1:0]              view_tail;
-  logic [NumLock-1:0][   TrkW-1:0] view_next;
+  logic [    Entries-1:0]               view_head;
+  logic [    Entries-1:0]               view_tail;
+  logic [    Entries-1:0][    IdxW-1:0] view_next;
 
-  logic                            wake_trk_valid;
-  logic                            wake_cmp_valid;
-  logic [   TrkW-1:0]              wake_trk_idx;
-  logic [   TrkW-1:0]              wake_cmp_idx;
-  logic [ NumTrk-1:0]              wake;
-  logic [ NumTrk-1:0]              wake_way_known;
-  logic [ NumTrk-1:0][   WayW-1:0] wake_way;
-  logic [ NumTrk-1:0]              wake_way_line;
+  logic                                 wake_trk_valid;
+  logic                                 wake_cmp_valid;
+  logic [       IdxW-1:0]               wake_trk_idx;
+  logic [       IdxW-1:0]               wake_cmp_idx;
+  logic [   Trackers-1:0]               wake;
+  logic [   Trackers-1:0]               wake_way_known;
+  logic [   Trackers-1:0][    WayW-1:0] wake_way;
+  logic [   Trackers-1:0]               wake_way_line;
 
-  logic                            commit;
-  logic                            notice_replay;
-  logic                            link;
-  logic                            resolve;
-  logic                            held;
-  logic [NumLock-1:0]              link_sel;
-  logic [   TrkW-1:0]              link_next;
-  logic                            link_tail;
+  logic                                 commit;
+  logic                                 notice_replay;
+  logic                                 link;
+  logic                                 resolve;
+  logic                                 held;
+  logic [    Entries-1:0]               link_sel;
+  logic [       IdxW-1:0]               link_next;
+  logic                                 link_tail;
 
-  logic [   TrkW-1:0]              compack_trk;
-  logic                            compack_gen;
-  logic                            compack_live;
-  logic                            compack_moving;
-  logic [ NumCmp-1:0]              compack_cmp_hit;
-  logic                            bdone_moving;
-  logic [ NumCmp-1:0]              bdone_cmp_hit;
-  logic [ NumTrk-1:0]              needs_cmp;
+  logic [       IdxW-1:0]               compack_trk;
+  logic                                 compack_gen;
+  logic                                 compack_live;
+  logic                                 compack_moving;
+  logic [Completions-1:0]               compack_cmp_hit;
+  logic                                 bdone_moving;
+  logic [Completions-1:0]               bdone_cmp_hit;
+  logic [   Trackers-1:0]               needs_cmp;
 
-  logic [ NumTrk-1:0]              rel_trk_req;
-  logic [ NumTrk-1:0]              rel_trk_grant;
-  logic [ NumTrk-1:0]              mv_req;
-  logic [ NumTrk-1:0]              mv_grant;
-  logic [ NumCmp-1:0]              cmp_free;
-  logic [ NumCmp-1:0]              cmp_free_low;
-  logic                            mv_pick;
-  logic [ NumCmp-1:0]              rel_cmp_req;
-  logic [ NumCmp-1:0]              rel_cmp_grant;
-  logic [    LaW-1:0]              mv_pick_line;
+  logic [   Trackers-1:0]               rel_trk_req;
+  logic [   Trackers-1:0]               rel_trk_grant;
+  logic [   Trackers-1:0]               mv_req;
+  logic [   Trackers-1:0]               mv_grant;
+  logic [Completions-1:0]               cmp_free;
+  logic [Completions-1:0]               cmp_free_low;
+  logic                                 mv_pick;
+  logic [Completions-1:0]               rel_cmp_req;
+  logic [Completions-1:0]               rel_cmp_grant;
+  logic [        LaW-1:0]               mv_pick_line;
 
-  logic                            way_rec;
-  logic                            line_rec;
-  logic [NumLock-1:0]              way_line_stale;
-  logic                            bi_claim_valid;
+  logic                                 way_rec;
+  logic                                 line_rec;
+  logic [    Entries-1:0]               way_line_stale;
+  logic                                 bi_claim_valid;
 
-  function automatic logic [CmpW-1:0] cmp_index(input logic [NumCmp-1:0] onehot);
-    logic [CmpW-1:0] index;
+  function automatic logic [IdxW-1:0] trk_index_of(input logic [Trackers-1:0] onehot);
+    logic [IdxW-1:0] index;
     index = '0;
-    for (int i = 0; i < NumCmp; i++) begin
-      index = index | ({CmpW{onehot[i]}} & CmpW'(i));
+    for (int i = 0; i < Trackers; i++) begin
+      index = index | ({IdxW{onehot[i]}} & IdxW'(i));
+    end
+    return index;
+  endfunction
+
+  function automatic logic [CmpIdxW-1:0] cmp_index(input logic [Completions-1:0] onehot);
+    logic [CmpIdxW-1:0] index;
+    index = '0;
+    for (int i = 0; i < Completions; i++) begin
+      index = index | ({CmpIdxW{onehot[i]}} & CmpIdxW'(i));
     end
     return index;
   endfunction
 
   // events firing at this edge
-  assign keep_mask = ~({rel_cmp_oh_q, rel_trk_oh_q} |{{NumCmp{1'b0}}, mv_trk_oh_q});
-  assign move_dst = {mv_cmp_oh_q, {NumTrk{1'b0}}};
+  assign keep_mask = ~({rel_cmp_oh_q, rel_trk_oh_q} |{{Completions{1'b0}}, mv_trk_oh_q});
+  assign move_dst = {mv_cmp_oh_q, {Trackers{1'b0}}};
 
   assign wake_trk_valid = rel_trk_fire_q && !lk_tail_q[rel_trk_idx_q];
   assign wake_trk_idx = lk_next_q[rel_trk_idx_q];
@@ -205,65 +222,65 @@ module lhn_trk_lock
     wake_way_known = '0;
     wake_way = '0;
     wake_way_line = '0;
-    for (int t = 0; t < NumTrk; t++) begin
-      if (wake_trk_valid && (wake_trk_idx == TrkW'(t))) begin
+    for (int t = 0; t < Trackers; t++) begin
+      if (wake_trk_valid && (wake_trk_idx == IdxW'(t))) begin
         wake[t] = 1'b1;
         wake_way_known[t] = lk_way_known_q[rel_trk_idx_q];
         wake_way[t] = lk_way_q[rel_trk_idx_q];
-        wake_way_line[t] = lk_way_line_q[rel_trk_idx_q] && !way_line_stale[rel_trk_idx_q];
+        wake_way_line[t] = lk_way_line_q[rel_trk_idx_q] && !way_line_stale[EntIdxW'(rel_trk_idx_q)];
       end
-      if (wake_cmp_valid && (wake_cmp_idx == TrkW'(t))) begin
+      if (wake_cmp_valid && (wake_cmp_idx == IdxW'(t))) begin
         wake[t] = 1'b1;
         wake_way_known[t] = cmp_way_known_q[rel_cmp_idx_q];
         wake_way[t] = cmp_way_q[rel_cmp_idx_q];
         wake_way_line[t] = cmp_way_line_q[rel_cmp_idx_q] &&
-            !way_line_stale[NumTrk+int'(rel_cmp_idx_q)];
+            !way_line_stale[Trackers+int'(rel_cmp_idx_q)];
       end
     end
   end
 
   always_comb begin
-    for (int t = 0; t < NumTrk; t++) begin
+    for (int t = 0; t < Trackers; t++) begin
       view_head[t] = (lk_head_q[t] && !rel_trk_oh_q[t] && !mv_trk_oh_q[t]) || wake[t];
       view_tail[t] = lk_tail_q[t];
       view_next[t] = lk_next_q[t];
     end
-    for (int c = 0; c < NumCmp; c++) begin
+    for (int c = 0; c < Completions; c++) begin
       if (mv_cmp_oh_q[c]) begin
-        view_head[NumTrk+c] = 1'b1;
-        view_tail[NumTrk+c] = lk_tail_q[mv_trk_idx_q];
-        view_next[NumTrk+c] = lk_next_q[mv_trk_idx_q];
+        view_head[Trackers+c] = 1'b1;
+        view_tail[Trackers+c] = lk_tail_q[mv_trk_idx_q];
+        view_next[Trackers+c] = lk_next_q[mv_trk_idx_q];
       end else begin
-        view_head[NumTrk+c] = cmp_valid_q[c] && !rel_cmp_oh_q[c];
-        view_tail[NumTrk+c] = cmp_tail_q[c];
-        view_next[NumTrk+c] = cmp_next_q[c];
+        view_head[Trackers+c] = cmp_valid_q[c] && !rel_cmp_oh_q[c];
+        view_tail[Trackers+c] = cmp_tail_q[c];
+        view_next[Trackers+c] = cmp_next_q[c];
       end
     end
   end
 
   // entries in one view, tracker entries first
   always_comb begin
-    for (int t = 0; t < NumTrk; t++) begin
+    for (int t = 0; t < Trackers; t++) begin
       entry_valid[t] = lk_valid_q[t];
       entry_line[t] = pool_lock_line[t];
       entry_way_known[t] = lk_way_known_q[t];
       entry_way[t] = lk_way_q[t];
       entry_way_line[t] = lk_way_line_q[t];
     end
-    for (int c = 0; c < NumCmp; c++) begin
-      entry_valid[NumTrk+c] = cmp_valid_q[c];
-      entry_line[NumTrk+c] = cmp_line_q[c];
-      entry_way_known[NumTrk+c] = cmp_way_known_q[c];
-      entry_way[NumTrk+c] = cmp_way_q[c];
-      entry_way_line[NumTrk+c] = cmp_way_line_q[c];
+    for (int c = 0; c < Completions; c++) begin
+      entry_valid[Trackers+c] = cmp_valid_q[c];
+      entry_line[Trackers+c] = cmp_line_q[c];
+      entry_way_known[Trackers+c] = cmp_way_known_q[c];
+      entry_way[Trackers+c] = cmp_way_q[c];
+      entry_way_line[Trackers+c] = cmp_way_line_q[c];
     end
   end
 
   // line and set search, d1
   always_comb begin
-    for (int i = 0; i < NumLock; i++) begin
-      set_hit_d1[i]  = entry_valid[i] && (la_set(entry_line[i]) == la_set(pool_lock_issue_line_d1));
-      search_d1[i]   = set_hit_d1[i] && (la_tag(entry_line[i]) == la_tag(pool_lock_issue_line_d1));
+    for (int i = 0; i < Entries; i++) begin
+      set_hit_d1[i]  = entry_valid[i] && (la_set(entry_line[i]) == la_set(issue_lock_line_d1));
+      search_d1[i]   = set_hit_d1[i] && (la_tag(entry_line[i]) == la_tag(issue_lock_line_d1));
       held_hit_d1[i] = set_hit_d1[i] && entry_way_known[i] && entry_way_line[i];
       lock_hit_d1[i] = set_hit_d1[i] && entry_way_known[i];
       for (int w = 0; w < DirWays; w++) begin
@@ -272,8 +289,8 @@ module lhn_trk_lock
     end
 
     // an operation that owns its lock finds its own way free
-    for (int t = 0; t < NumTrk; t++) begin
-      if (pool_lock_issue_owned_d1 && (pool_lock_issue_trk_d1 == TrkW'(t))) begin
+    for (int t = 0; t < Trackers; t++) begin
+      if (issue_lock_owned_d1 && (issue_lock_trk_d1 == IdxW'(t))) begin
         lock_hit_d1[t] = 1'b0;
       end
     end
@@ -281,15 +298,15 @@ module lhn_trk_lock
 
   // the moving tracker's line is held in a flop so that no mux follows the search
   assign match_d2_next = (search_d1 & keep_mask) |
-      (move_dst & {NumLock{mv_line_q == pool_lock_issue_line_d1}});
+      (move_dst & {Entries{mv_line_q == issue_lock_line_d1}});
   assign match_d3_next = (match_d2_q & keep_mask) |
-      (move_dst & {NumLock{match_d2_q[mv_trk_idx_q]}});
+      (move_dst & {Entries{match_d2_q[EntIdxW'(mv_trk_idx_q)]}});
   assign match_d4_next = (match_d3_q & keep_mask) |
-      (move_dst & {NumLock{match_d3_q[mv_trk_idx_q]}});
+      (move_dst & {Entries{match_d3_q[EntIdxW'(mv_trk_idx_q)]}});
   assign match_d5_next = (match_d4_q & keep_mask) |
-      (move_dst & {NumLock{match_d4_q[mv_trk_idx_q]}});
+      (move_dst & {Entries{match_d4_q[EntIdxW'(mv_trk_idx_q)]}});
   assign match_d5_corr = (match_d5_q & keep_mask) |
-      (move_dst & {NumLock{match_d5_q[mv_trk_idx_q]}});
+      (move_dst & {Entries{match_d5_q[EntIdxW'(mv_trk_idx_q)]}});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,7 +315,7 @@ module lhn_trk_lock
       match_d4_q <= '0;
       match_d5_q <= '0;
     end else begin
-      match_d2_q <= pool_lock_issue_valid_d1 ? match_d2_next : '0;
+      match_d2_q <= issue_lock_valid_d1 ? match_d2_next : '0;
       match_d3_q <= match_d3_next;
       match_d4_q <= match_d4_next;
       match_d5_q <= match_d5_next;
@@ -314,7 +331,7 @@ module lhn_trk_lock
       locked_ways_d1[w] = |(lock_hit_d1 & way_sel[w]);
       held_ways_d1[w]   = |(held_hit_d1 & way_sel[w]);
       held_tags_d1[w]   = '0;
-      for (int i = 0; i < NumLock; i++) begin
+      for (int i = 0; i < Entries; i++) begin
         held_tags_d1[w] = held_tags_d1[w] |
             ({TagW{held_hit_d1[i] && way_sel[w][i]}} & la_tag(entry_line[i]));
       end
@@ -326,13 +343,13 @@ module lhn_trk_lock
       trk_dir_locked_ways_d2 <= '0;
       trk_dir_held_ways_d2   <= '0;
     end else begin
-      trk_dir_locked_ways_d2 <= pool_lock_issue_valid_d1 ? locked_ways_d1 : '0;
-      trk_dir_held_ways_d2   <= pool_lock_issue_valid_d1 ? held_ways_d1 : '0;
+      trk_dir_locked_ways_d2 <= issue_lock_valid_d1 ? locked_ways_d1 : '0;
+      trk_dir_held_ways_d2   <= issue_lock_valid_d1 ? held_ways_d1 : '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pool_lock_issue_valid_d1) begin
+    if (issue_lock_valid_d1) begin
       trk_dir_held_tags_d2 <= held_tags_d1;
     end
   end
@@ -340,39 +357,39 @@ module lhn_trk_lock
   // lock result, d5
   always_comb begin
     own_d5 = '0;
-    own_d5[pool_lock_op_trk_d5] = 1'b1;
+    own_d5[EntIdxW'(issue_lock_op_trk_d5)] = 1'b1;
   end
 
   assign others_d5 = match_d5_corr & ~own_d5;
   assign held = |others_d5;
 
   // an operation that owns its lock is never held by its own waiters
-  assign trk_dir_lock_held_d5 = held && !pool_lock_op_owned_d5;
-  assign commit = pool_lock_op_valid_d5 && !dir_trk_hazard_d5 && !pool_lock_op_owned_d5;
+  assign trk_dir_lock_held_d5 = held && !issue_lock_op_owned_d5;
+  assign commit = issue_lock_op_valid_d5 && !dir_trk_hazard_d5 && !issue_lock_op_owned_d5;
 
   // A notice that its head did not judge in d4 is replayed while that head is a tracker
   // not yet active, because the head never looks at notices chained before it was.
-  assign notice_replay = commit && held && pool_lock_op_notice_d5 && !notice_lock_judged_d5 &&
-      |(link_sel[NumTrk-1:0] & ~state_lock_active);
-  assign lock_pool_replay_d5 = notice_replay;
+  assign notice_replay = commit && held && issue_lock_op_notice_d5 && !notice_lock_judged_d5 &&
+      |(link_sel[Trackers-1:0] & ~state_lock_active);
+  assign lock_issue_replay_d5 = notice_replay;
   assign link = commit && !notice_replay;
 
   // a notice that its head answers neither links nor holds a lock entry
-  assign lock_state_notice_d5 = commit && held && pool_lock_op_notice_d5 && notice_lock_ok_d5;
+  assign lock_state_notice_d5 = commit && held && issue_lock_op_notice_d5 && notice_lock_ok_d5;
   assign resolve = lock_state_notice_d5 && notice_lock_resolve_d5;
   assign lock_state_resolve_d5 = resolve;
 
   // heads that stay heads across this edge, for the notice in d4
-  assign lock_notice_head_d4 = match_d4_q[NumTrk-1:0] & lk_head_q & ~rel_trk_oh_q & ~mv_trk_oh_q;
+  assign lock_notice_head_d4 = match_d4_q[Trackers-1:0] & lk_head_q & ~rel_trk_oh_q & ~mv_trk_oh_q;
   assign lock_notice_leave = rel_trk_oh_q | mv_trk_oh_q;
 
   // requests join at the tail, notices directly behind the head
-  assign link_sel = pool_lock_op_notice_d5 ? (others_d5 & view_head) : (others_d5 & view_tail);
+  assign link_sel = issue_lock_op_notice_d5 ? (others_d5 & view_head) : (others_d5 & view_tail);
 
   always_comb begin
     link_next = '0;
-    for (int i = 0; i < NumLock; i++) begin
-      link_next = link_next | ({TrkW{link_sel[i]}} & view_next[i]);
+    for (int i = 0; i < Entries; i++) begin
+      link_next = link_next | ({IdxW{link_sel[i]}} & view_next[i]);
     end
   end
 
@@ -382,7 +399,7 @@ module lhn_trk_lock
 
   // Every operation that is not chained holds its line after this edge, whether it turns
   // active or replays for a resource, so its way is recorded with the commit.
-  assign way_rec = pool_lock_op_valid_d5 && !dir_trk_hazard_d5 && !trk_dir_lock_held_d5;
+  assign way_rec = issue_lock_op_valid_d5 && !dir_trk_hazard_d5 && !trk_dir_lock_held_d5;
 
   // A line recorded in a way leaves no other entry of the set naming that way
   // with a known line. An invalid way that a lock entry still names can be
@@ -390,26 +407,26 @@ module lhn_trk_lock
   assign line_rec = way_rec && dir_trk_way_line_d5;
 
   always_comb begin
-    for (int t = 0; t < NumTrk; t++) begin
+    for (int t = 0; t < Trackers; t++) begin
       way_line_stale[t] = line_rec && lk_valid_q[t] && lk_way_known_q[t] &&
           (la_set(pool_lock_line[t]) == dir_trk_way_set_d5) && (lk_way_q[t] == dir_trk_way_d5) &&
-          (pool_lock_op_trk_d5 != TrkW'(t));
+          (issue_lock_op_trk_d5 != IdxW'(t));
     end
-    for (int c = 0; c < NumCmp; c++) begin
-      way_line_stale[NumTrk+c] = line_rec && cmp_valid_q[c] && cmp_way_known_q[c] &&
+    for (int c = 0; c < Completions; c++) begin
+      way_line_stale[Trackers+c] = line_rec && cmp_valid_q[c] && cmp_way_known_q[c] &&
           (la_set(cmp_line_q[c]) == dir_trk_way_set_d5) && (cmp_way_q[c] == dir_trk_way_d5);
     end
   end
 
   // completion acknowledgements
-  assign compack_trk = rsp_trk_compack_htag[TrkW-1:0];
-  assign compack_gen = rsp_trk_compack_htag[TrkW];
+  assign compack_trk = rsp_trk_compack_htag[IdxW-1:0];
+  assign compack_gen = rsp_trk_compack_htag[IdxW];
   assign compack_live = rsp_trk_compack_valid && pool_lock_valid[compack_trk] &&
       (pool_lock_gen[compack_trk] == compack_gen);
   assign compack_moving = compack_live && mv_fire_q && (mv_trk_idx_q == compack_trk);
 
   always_comb begin
-    for (int c = 0; c < NumCmp; c++) begin
+    for (int c = 0; c < Completions; c++) begin
       compack_cmp_hit[c] = rsp_trk_compack_valid && cmp_valid_q[c] &&
           (cmp_htag_q[c] == rsp_trk_compack_htag);
       bdone_cmp_hit[c] = snp_trk_bdone_valid && cmp_valid_q[c] &&
@@ -433,7 +450,7 @@ module lhn_trk_lock
   assign rel_cmp_req = cmp_valid_q & cmp_compack_q & ~cmp_bdone_q & ~rel_cmp_oh_q;
 
   lhn_rr_arb #(
-      .Width(NumTrk)
+      .Width(Trackers)
   ) u_rel_trk_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -443,7 +460,7 @@ module lhn_trk_lock
   );
 
   lhn_rr_arb #(
-      .Width(NumTrk)
+      .Width(Trackers)
   ) u_mv_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -453,7 +470,7 @@ module lhn_trk_lock
   );
 
   lhn_rr_arb #(
-      .Width(NumCmp)
+      .Width(Completions)
   ) u_rel_cmp_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -464,7 +481,7 @@ module lhn_trk_lock
 
   always_comb begin
     mv_pick_line = '0;
-    for (int t = 0; t < NumTrk; t++) begin
+    for (int t = 0; t < Trackers; t++) begin
       mv_pick_line = mv_pick_line | ({LaW{mv_grant[t]}} & pool_lock_line[t]);
     end
   end
@@ -484,7 +501,7 @@ module lhn_trk_lock
       mv_line_q <= '0;
     end else begin
       rel_trk_oh_q <= rel_trk_grant;
-      rel_trk_idx_q <= trk_index(rel_trk_grant);
+      rel_trk_idx_q <= trk_index_of(rel_trk_grant);
       rel_trk_fire_q <= |rel_trk_grant;
       rel_cmp_oh_q <= rel_cmp_grant;
       rel_cmp_idx_q <= cmp_index(rel_cmp_grant);
@@ -493,7 +510,7 @@ module lhn_trk_lock
       mv_trk_oh_q <= mv_pick ? mv_grant : '0;
       mv_cmp_oh_q <= mv_pick ? cmp_free_low : '0;
       if (mv_pick) begin
-        mv_trk_idx_q <= trk_index(mv_grant);
+        mv_trk_idx_q <= trk_index_of(mv_grant);
         mv_line_q <= mv_pick_line;
       end
     end
@@ -512,7 +529,7 @@ module lhn_trk_lock
       lk_compack_q <= '0;
       lk_solo_q <= '0;
     end else begin
-      for (int t = 0; t < NumTrk; t++) begin
+      for (int t = 0; t < Trackers; t++) begin
         if (pool_lock_alloc[t]) begin
           lk_compack_q[t]   <= 1'b0;
           lk_way_known_q[t] <= 1'b0;
@@ -538,21 +555,21 @@ module lhn_trk_lock
         end
 
         // a solo tracker is a tail, so its release wakes nobody
-        if (link && (pool_lock_op_trk_d5 == TrkW'(t))) begin
+        if (link && (issue_lock_op_trk_d5 == IdxW'(t))) begin
           lk_valid_q[t] <= !resolve;
           lk_head_q[t] <= !held;
-          lk_tail_q[t] <= (held && !resolve) ? (!pool_lock_op_notice_d5 || link_tail) : 1'b1;
-          lk_next_q[t] <= (held && pool_lock_op_notice_d5) ? link_next : '0;
+          lk_tail_q[t] <= (held && !resolve) ? (!issue_lock_op_notice_d5 || link_tail) : 1'b1;
+          lk_next_q[t] <= (held && issue_lock_op_notice_d5) ? link_next : '0;
           lk_way_known_q[t] <= 1'b0;
           lk_solo_q[t] <= resolve;
         end
 
         if (link && held && !resolve && link_sel[t]) begin
-          lk_next_q[t] <= pool_lock_op_trk_d5;
+          lk_next_q[t] <= issue_lock_op_trk_d5;
           lk_tail_q[t] <= 1'b0;
         end
 
-        if (bi_claim_valid && (pool_lock_bi_trk_d5 == TrkW'(t))) begin
+        if (bi_claim_valid && (pool_lock_spare_trk == IdxW'(t))) begin
           lk_valid_q[t] <= 1'b1;
           lk_head_q[t] <= 1'b1;
           lk_tail_q[t] <= 1'b1;
@@ -560,13 +577,13 @@ module lhn_trk_lock
           lk_way_known_q[t] <= 1'b0;
         end
 
-        if (way_rec && (pool_lock_op_trk_d5 == TrkW'(t))) begin
+        if (way_rec && (issue_lock_op_trk_d5 == IdxW'(t))) begin
           lk_way_known_q[t] <= 1'b1;
           lk_way_q[t] <= dir_trk_way_d5;
           lk_way_line_q[t] <= dir_trk_way_line_d5;
         end
 
-        if (compack_live && !compack_moving && (compack_trk == TrkW'(t))) begin
+        if (compack_live && !compack_moving && (compack_trk == IdxW'(t))) begin
           lk_compack_q[t] <= 1'b1;
         end
       end
@@ -587,13 +604,13 @@ module lhn_trk_lock
       cmp_compack_q <= '0;
       cmp_bdone_q <= '0;
     end else begin
-      for (int c = 0; c < NumCmp; c++) begin
+      for (int c = 0; c < Completions; c++) begin
         if (rel_cmp_oh_q[c]) begin
           cmp_valid_q[c]   <= 1'b0;
           cmp_compack_q[c] <= 1'b0;
         end
 
-        if (way_line_stale[NumTrk+c]) begin
+        if (way_line_stale[Trackers+c]) begin
           cmp_way_line_q[c] <= 1'b0;
         end
 
@@ -605,14 +622,14 @@ module lhn_trk_lock
           cmp_htag_q[c] <= {pool_lock_gen[mv_trk_idx_q], mv_trk_idx_q};
           cmp_way_known_q[c] <= lk_way_known_q[mv_trk_idx_q];
           cmp_way_q[c] <= lk_way_q[mv_trk_idx_q];
-          cmp_way_line_q[c] <= lk_way_line_q[mv_trk_idx_q] && !way_line_stale[mv_trk_idx_q];
+          cmp_way_line_q[c] <= lk_way_line_q[mv_trk_idx_q] && !way_line_stale[EntIdxW'(mv_trk_idx_q)];
           cmp_compack_q[c] <= lk_compack_q[mv_trk_idx_q] || compack_moving ||
               !pool_lock_needs_compack[mv_trk_idx_q];
           cmp_bdone_q[c] <= state_lock_bdone_pend[mv_trk_idx_q] && !bdone_moving;
         end
 
-        if (link && held && !resolve && link_sel[NumTrk+c]) begin
-          cmp_next_q[c] <= pool_lock_op_trk_d5;
+        if (link && held && !resolve && link_sel[Trackers+c]) begin
+          cmp_next_q[c] <= issue_lock_op_trk_d5;
           cmp_tail_q[c] <= 1'b0;
         end
 
@@ -633,7 +650,7 @@ module lhn_trk_lock
       lk_cmp_holds_q <= '0;
     end else begin
       if (rel_cmp_fire_q) begin
-        lk_cmp_holds_q[cmp_htag_q[rel_cmp_idx_q][TrkW-1:0]][cmp_htag_q[rel_cmp_idx_q][TrkW]] <=
+        lk_cmp_holds_q[cmp_htag_q[rel_cmp_idx_q][IdxW-1:0]][cmp_htag_q[rel_cmp_idx_q][IdxW]] <=
             1'b0;
       end
       if (mv_fire_q) begin
@@ -643,7 +660,7 @@ module lhn_trk_lock
   end
 
   always_comb begin
-    for (int t = 0; t < NumTrk; t++) begin
+    for (int t = 0; t < Trackers; t++) begin
       lock_pool_block[t] = lk_cmp_holds_q[t][!pool_lock_gen[t]];
     end
   end

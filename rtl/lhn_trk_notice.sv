@@ -26,20 +26,20 @@ module lhn_trk_notice
     output logic                                  trk_ing_claim_valid,
     output notice_claim_t                         trk_ing_claim,
     input  logic                                  ing_trk_claim_ready,
-    input  logic                                  pool_notice_take_valid,
-    input  logic          [   CoreW-1:0]          pool_notice_take_core,
-    output logic                                  notice_pool_busy_valid,
-    output logic          [   CoreW-1:0]          notice_pool_busy_core,
+    input  logic                                  issue_notice_take_valid,
+    input  logic          [   CoreW-1:0]          ing_notice_take_core,
+    output logic                                  notice_issue_busy_valid,
+    output logic          [   CoreW-1:0]          notice_issue_busy_core,
 
-    // tracked notice, head sampled in d3
-    input  logic [NumTrk-1:0] lock_notice_head_d3,
-    input  logic              pool_notice_op_d3,
-    input  logic [ CoreW-1:0] pool_notice_core_d3,
-    input  logic              pool_notice_wb_d3,
+    // tracked notice, head sampled in d4
+    input  logic [NumTrk-1:0] lock_notice_head_d4,
+    input  logic              issue_notice_op_d4,
+    input  logic [ CoreW-1:0] issue_notice_core_d4,
+    input  logic              issue_notice_wb_d4,
     input  logic [NumTrk-1:0] lock_notice_leave,
-    output logic              notice_lock_ok_d4,
-    output logic              notice_lock_resolve_d4,
-    output logic              notice_lock_judged_d4,
+    output logic              notice_lock_ok_d5,
+    output logic              notice_lock_resolve_d5,
+    output logic              notice_lock_judged_d5,
 
     // effects on the head
     output logic               notice_state_claim_fire,
@@ -47,14 +47,14 @@ module lhn_trk_notice
     output logic [NumPtrs-1:0] notice_state_claim_arrive,
     output logic               notice_state_claim_dec,
     output logic               notice_state_claim_pull,
-    output logic [   TrkW-1:0] notice_state_res_trk_d4,
-    output logic [NumPtrs-1:0] notice_state_res_arrive_d4,
-    output logic               notice_state_res_dec_d4,
-    output logic               notice_state_res_pull_d4,
-    output logic               notice_state_res_park_d4,
-    output ans_e               notice_state_res_answer_d4,
-    output logic [  HtagW-1:0] notice_state_res_htag_d4,
-    output logic [   WdbW-1:0] notice_state_res_slot_d4,
+    output logic [   TrkW-1:0] notice_state_res_trk_d5,
+    output logic [NumPtrs-1:0] notice_state_res_arrive_d5,
+    output logic               notice_state_res_dec_d5,
+    output logic               notice_state_res_pull_d5,
+    output logic               notice_state_res_park_d5,
+    output ans_e               notice_state_res_answer_d5,
+    output logic [  HtagW-1:0] notice_state_res_htag_d5,
+    output logic [   WdbW-1:0] notice_state_res_slot_d5,
     output logic [ NumTrk-1:0] notice_state_hold
 );
 
@@ -106,10 +106,10 @@ module lhn_trk_notice
   logic                         claim_fire;
 
   // tracked notice
-  logic                         res_any_d3;
-  logic          [    TrkW-1:0] res_trk_d3;
-  head_t                        res_pick_d3;
-  verdict_t                     res_verdict_d3;
+  logic                         res_any_d4;
+  logic          [    TrkW-1:0] res_trk_d4;
+  head_t                        res_pick_d4;
+  verdict_t                     res_verdict_d4;
   logic                         res_valid_q;
   logic                         res_judged_q;
   logic          [    TrkW-1:0] res_trk_q;
@@ -224,7 +224,7 @@ module lhn_trk_notice
   always_comb begin
     for (int c = 0; c < NumCores; c++) begin
       scan_line_hit[c] = ing_trk_evq_valid[c] && (ing_trk_evq_line[c] == scan_head_q.line) &&
-          !(pool_notice_take_valid && (pool_notice_take_core == CoreW'(c))) &&
+          !(issue_notice_take_valid && (ing_notice_take_core == CoreW'(c))) &&
           !(claim_valid_q && (claim_q.core == CoreW'(c)));
       scan_verdict[c] = judge(scan_head_q, CoreW'(c), ing_trk_evq_wb[c]);
       scan_match[c] = scan_valid_q && scan_line_hit[c] && scan_verdict[c].take &&
@@ -273,8 +273,8 @@ module lhn_trk_notice
 
   assign trk_ing_claim_valid = claim_valid_q;
   assign trk_ing_claim = claim_q;
-  assign notice_pool_busy_valid = claim_valid_q;
-  assign notice_pool_busy_core = claim_q.core;
+  assign notice_issue_busy_valid = claim_valid_q;
+  assign notice_issue_busy_core = claim_q.core;
 
   assign notice_state_claim_fire = claim_fire;
   assign notice_state_claim_trk = claim_trk_q;
@@ -282,11 +282,11 @@ module lhn_trk_notice
   assign notice_state_claim_dec = claim_verdict_q.dec;
   assign notice_state_claim_pull = claim_verdict_q.pull;
 
-  // tracked notice: head state read in d3, applied at the d4 edge
-  assign res_any_d3 = pool_notice_op_d3 && |(lock_notice_head_d3 & state_notice_open);
-  assign res_trk_d3 = trk_index(lock_notice_head_d3);
-  assign res_pick_d3 = head_of(
-      lock_notice_head_d3,
+  // tracked notice: head state read in d4, applied at the d5 edge
+  assign res_any_d4 = issue_notice_op_d4 && |(lock_notice_head_d4 & state_notice_open);
+  assign res_trk_d4 = trk_index(lock_notice_head_d4);
+  assign res_pick_d4 = head_of(
+      lock_notice_head_d4,
       pool_notice_line,
       pool_notice_gen,
       state_notice_bcast,
@@ -299,7 +299,7 @@ module lhn_trk_notice
       state_notice_await,
       state_notice_slot
   );
-  assign res_verdict_d3 = judge(res_pick_d3, pool_notice_core_d3, pool_notice_wb_d3);
+  assign res_verdict_d4 = judge(res_pick_d4, issue_notice_core_d4, issue_notice_wb_d4);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,30 +310,30 @@ module lhn_trk_notice
       res_htag_q    <= '0;
       res_slot_q    <= '0;
     end else begin
-      res_valid_q  <= res_any_d3 && res_verdict_d3.take;
-      res_judged_q <= res_any_d3;
-      if (res_any_d3) begin
-        res_trk_q     <= res_trk_d3;
-        res_verdict_q <= res_verdict_d3;
-        res_htag_q    <= res_pick_d3.htag;
-        res_slot_q    <= res_pick_d3.slot;
+      res_valid_q  <= res_any_d4 && res_verdict_d4.take;
+      res_judged_q <= res_any_d4;
+      if (res_any_d4) begin
+        res_trk_q     <= res_trk_d4;
+        res_verdict_q <= res_verdict_d4;
+        res_htag_q    <= res_pick_d4.htag;
+        res_slot_q    <= res_pick_d4.slot;
       end
     end
   end
 
   // a head that releases or moves at this edge takes nothing
-  assign notice_lock_ok_d4 = res_valid_q && !lock_notice_leave[res_trk_q];
-  assign notice_lock_resolve_d4 = notice_lock_ok_d4 && res_verdict_q.take;
-  assign notice_lock_judged_d4 = res_judged_q && !lock_notice_leave[res_trk_q];
+  assign notice_lock_ok_d5 = res_valid_q && !lock_notice_leave[res_trk_q];
+  assign notice_lock_resolve_d5 = notice_lock_ok_d5 && res_verdict_q.take;
+  assign notice_lock_judged_d5 = res_judged_q && !lock_notice_leave[res_trk_q];
 
-  assign notice_state_res_trk_d4 = res_trk_q;
-  assign notice_state_res_arrive_d4 = res_verdict_q.arrive;
-  assign notice_state_res_dec_d4 = res_verdict_q.dec;
-  assign notice_state_res_pull_d4 = res_verdict_q.pull;
-  assign notice_state_res_park_d4 = res_verdict_q.park;
-  assign notice_state_res_answer_d4 = res_verdict_q.answer;
-  assign notice_state_res_htag_d4 = res_htag_q;
-  assign notice_state_res_slot_d4 = res_slot_q;
+  assign notice_state_res_trk_d5 = res_trk_q;
+  assign notice_state_res_arrive_d5 = res_verdict_q.arrive;
+  assign notice_state_res_dec_d5 = res_verdict_q.dec;
+  assign notice_state_res_pull_d5 = res_verdict_q.pull;
+  assign notice_state_res_park_d5 = res_verdict_q.park;
+  assign notice_state_res_answer_d5 = res_verdict_q.answer;
+  assign notice_state_res_htag_d5 = res_htag_q;
+  assign notice_state_res_slot_d5 = res_slot_q;
 
   // a head does not finish while a notice it may take is in flight here
   always_comb begin

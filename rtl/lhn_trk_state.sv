@@ -16,11 +16,11 @@ module lhn_trk_state
     output logic [NumTrk-1:0]            state_lock_active,
     output logic [NumTrk-1:0]            state_lock_bdone_pend,
 
-    // dispositions from d5
-    input logic          dir_trk_disp_valid_d5,
-    input dir_trk_disp_t dir_trk_disp_d5,
-    input logic          dir_trk_bi_valid_d5,
-    input dir_trk_disp_t dir_trk_bi_d5,
+    // dispositions from d6
+    input logic          dir_trk_disp_valid_d6,
+    input dir_trk_disp_t dir_trk_disp_d6,
+    input logic          dir_trk_bi_valid_d6,
+    input dir_trk_disp_t dir_trk_bi_d6,
 
     // events
     input logic                 rsp_trk_ack_valid,
@@ -40,22 +40,22 @@ module lhn_trk_state
     input logic     [HtagW-1:0] snp_trk_bdone_htag,
 
     // notices taken by a head
-    input logic               lock_state_notice_d4,
-    input logic               lock_state_resolve_d4,
-    input logic [   TrkW-1:0] pool_state_op_trk_d4,
+    input logic               lock_state_notice_d5,
+    input logic               lock_state_resolve_d5,
+    input logic [   TrkW-1:0] issue_state_op_trk_d5,
     input logic               notice_state_claim_fire,
     input logic [   TrkW-1:0] notice_state_claim_trk,
     input logic [NumPtrs-1:0] notice_state_claim_arrive,
     input logic               notice_state_claim_dec,
     input logic               notice_state_claim_pull,
-    input logic [   TrkW-1:0] notice_state_res_trk_d4,
-    input logic [NumPtrs-1:0] notice_state_res_arrive_d4,
-    input logic               notice_state_res_dec_d4,
-    input logic               notice_state_res_pull_d4,
-    input logic               notice_state_res_park_d4,
-    input ans_e               notice_state_res_answer_d4,
-    input logic [  HtagW-1:0] notice_state_res_htag_d4,
-    input logic [   WdbW-1:0] notice_state_res_slot_d4,
+    input logic [   TrkW-1:0] notice_state_res_trk_d5,
+    input logic [NumPtrs-1:0] notice_state_res_arrive_d5,
+    input logic               notice_state_res_dec_d5,
+    input logic               notice_state_res_pull_d5,
+    input logic               notice_state_res_park_d5,
+    input ans_e               notice_state_res_answer_d5,
+    input logic [  HtagW-1:0] notice_state_res_htag_d5,
+    input logic [   WdbW-1:0] notice_state_res_slot_d5,
     input logic [ NumTrk-1:0] notice_state_hold,
 
     // atomics and i/o operations, sequenced by the home flows
@@ -156,7 +156,7 @@ module lhn_trk_state
   logic          [ NumTrk-1:0]                         bdone_hit;
   logic          [ NumTrk-1:0]                         claim_hit;
   logic          [ NumTrk-1:0]                         head_hit;
-  logic                                                park_ack_in_d4;
+  logic                                                park_ack_in_d5;
   logic          [ NumTrk-1:0]                         park_ack_hit;
   logic          [ NumTrk-1:0][        1:0]            acks_taken;
   logic          [ NumTrk-1:0][   AckW-1:0]            acks_added;
@@ -197,10 +197,10 @@ module lhn_trk_state
 
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
-      record_bi[t] = dir_trk_bi_valid_d5 && (dir_trk_bi_d5.trk == TrkW'(t));
-      record[t] = record_bi[t] || (dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_ACTIVE) &&
-                                   (dir_trk_disp_d5.trk == TrkW'(t)));
-      record_notice[t] = lock_state_resolve_d4 && (pool_state_op_trk_d4 == TrkW'(t));
+      record_bi[t] = dir_trk_bi_valid_d6 && (dir_trk_bi_d6.trk == TrkW'(t));
+      record[t] = record_bi[t] || (dir_trk_disp_valid_d6 && (dir_trk_disp_d6.disp == DISP_ACTIVE) &&
+                                   (dir_trk_disp_d6.trk == TrkW'(t)));
+      record_notice[t] = lock_state_resolve_d5 && (issue_state_op_trk_d5 == TrkW'(t));
       ack_hit[t] = rsp_trk_ack_valid && (rsp_trk_ack.htag[TrkW-1:0] == TrkW'(t));
       for (int i = 0; i < NumPtrs; i++) begin
         ack_evict_hit[t][i] = ack_hit[t] && rsp_trk_ack.evict_pending && inv_valid_q[t][i] &&
@@ -211,9 +211,9 @@ module lhn_trk_state
       bcast_hit[t] = snp_trk_bcast_valid && (snp_trk_bcast_htag == {pool_state_gen[t], TrkW'(t)});
       bdone_hit[t] = snp_trk_bdone_valid && (snp_trk_bdone_htag == {pool_state_gen[t], TrkW'(t)});
       claim_hit[t] = notice_state_claim_fire && (notice_state_claim_trk == TrkW'(t));
-      head_hit[t] = lock_state_notice_d4 && (notice_state_res_trk_d4 == TrkW'(t));
+      head_hit[t] = lock_state_notice_d5 && (notice_state_res_trk_d5 == TrkW'(t));
       acks_taken[t] = 2'(ack_hit[t]) + 2'(claim_hit[t] && notice_state_claim_dec) +
-          2'(head_hit[t] && notice_state_res_dec_d4);
+          2'(head_hit[t] && notice_state_res_dec_d5);
       acks_added[t] = bcast_hit[t] ? snp_trk_bcast_acks : '0;
       park_ack_hit[t] = rsp_trk_ack_valid && rsp_trk_ack.evict_pending &&
           (rsp_trk_ack.htag == answer_htag_q[t]) && (rsp_trk_ack.src == pool_state_core[t]);
@@ -221,9 +221,9 @@ module lhn_trk_state
   end
 
   // a parked notice waits for its sender's ack to the head's named snoop
-  assign park_ack_in_d4 = ((evict_seen_q[notice_state_res_trk_d4] |
-                            ack_evict_hit[notice_state_res_trk_d4]) &
-                           notice_state_res_arrive_d4) != '0;
+  assign park_ack_in_d5 = ((evict_seen_q[notice_state_res_trk_d5] |
+                            ack_evict_hit[notice_state_res_trk_d5]) &
+                           notice_state_res_arrive_d5) != '0;
 
   // A notice can have chained behind a head before the head was active, so it was
   // never resolved there. An evict_pending ack therefore searches the head's chain
@@ -263,7 +263,7 @@ module lhn_trk_state
   // the normal and back-invalidation dispositions can name two trackers in one cycle
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
-      rec_disp[t] = record_bi[t] ? dir_trk_bi_d5 : dir_trk_disp_d5;
+      rec_disp[t] = record_bi[t] ? dir_trk_bi_d6 : dir_trk_disp_d6;
     end
   end
 
@@ -394,11 +394,11 @@ module lhn_trk_state
           mem_wait_q[t] <= 1'b0;
           defer_q[t] <= 1'b0;
           capture_q[t] <= 1'b0;
-          slot_q[t] <= notice_state_res_slot_d4;
-          answer_q[t] <= notice_state_res_answer_d4;
+          slot_q[t] <= notice_state_res_slot_d5;
+          answer_q[t] <= notice_state_res_answer_d5;
           answer_pend_q[t] <= 1'b1;
-          answer_htag_q[t] <= notice_state_res_htag_d4;
-          park_q[t] <= notice_state_res_park_d4 && !park_ack_in_d4;
+          answer_htag_q[t] <= notice_state_res_htag_d5;
+          park_q[t] <= notice_state_res_park_d5 && !park_ack_in_d5;
         end
 
         if (park_q[t] && park_ack_hit[t]) begin
@@ -427,7 +427,7 @@ module lhn_trk_state
 
         if (claim_hit[t] || head_hit[t] || chain_arrive[t]) begin
           arrived_q[t] <= arrived_q[t] | (claim_hit[t] ? notice_state_claim_arrive : '0) |
-              (head_hit[t] ? notice_state_res_arrive_d4 : '0) |
+              (head_hit[t] ? notice_state_res_arrive_d5 : '0) |
               (chain_arrive[t] ? chain_ptr_q : '0);
         end
 
@@ -435,7 +435,7 @@ module lhn_trk_state
           capture_sure_q[t] <= 1'b1;
         end
 
-        if (head_hit[t] && notice_state_res_pull_d4) begin
+        if (head_hit[t] && notice_state_res_pull_d5) begin
           capture_sure_q[t] <= 1'b1;
         end
 

@@ -1427,10 +1427,10 @@ module tb_trk;
       if (ops[k].done_at < 0 && !ops[k].hold && cycle - ops[k].born > OpBound) begin
         $display(
             "dut: valid %0d head %0d lkvalid %0d rq %0d stage %0d %0h finished %0d used %0d %0d free %0d spare %0d",
-            u_dut.trk_valid_q[ops[k].htag[6:0]], u_dut.u_lock.lk_head_q[ops[k].htag[6:0]],
-            u_dut.u_lock.lk_valid_q[ops[k].htag[6:0]], u_dut.trk_reissue_q[ops[k].htag[6:0]],
-            u_dut.stage_valid_q, u_dut.stage_issue_q.trk, u_dut.state_finished[ops[k].htag[6:0]],
-            u_dut.used_core_q, u_dut.used_evict_q, u_dut.free_count_q, u_dut.spare_valid_q);
+            u_dut.u_pool.trk_valid_q[ops[k].htag[6:0]], u_dut.u_lock.lk_head_q[ops[k].htag[6:0]],
+            u_dut.u_lock.lk_valid_q[ops[k].htag[6:0]], u_dut.u_pool.trk_reissue_q[ops[k].htag[6:0]],
+            u_dut.u_issue.stage_valid_q, u_dut.u_issue.stage_issue_q.trk, u_dut.state_finished[ops[k].htag[6:0]],
+            u_dut.u_pool.used_core_q, u_dut.u_pool.used_evict_q, u_dut.u_pool.free_count_q, u_dut.u_pool.spare_valid_q);
         fail($sformatf(
              "op %0d htag %0h line %0d stuck in state %0d",
              k,
@@ -1812,7 +1812,7 @@ module tb_trk;
     for (int w = 0; w < max_cycles && !model_empty(); w++) @(posedge clk);
     if (!model_empty()) fail("traffic did not drain");
     wait_cycles(60);
-    if (u_dut.trk_valid_q != (NumTrk'(1) << u_dut.spare_trk_q)) fail("trackers left after drain");
+    if (u_dut.u_pool.trk_valid_q != (NumTrk'(1) << u_dut.u_pool.spare_trk_q)) fail("trackers left after drain");
     if (u_dut.u_lock.cmp_valid_q != '0) fail("completion entries left after drain");
   endtask
 

@@ -1,0 +1,311 @@
+module lhn_trk_pool
+  import lhn_pkg::*;
+#(
+    parameter int unsigned Trackers = NumTrk,
+    localparam int unsigned IdxW = $clog2(Trackers)
+) (
+    input logic   clk,
+    input logic   rst_n,
+    input quota_t ctrl_trk_quota,
+
+    // class usage
+    output quota_t              trk_ctrl_usage,
+    output logic   [QuotaW-1:0] trk_ing_core_free,
+    output logic   [QuotaW-1:0] pool_walk_used_evict,
+    output logic                pool_issue_core_ok,
+    output logic                pool_issue_evict_ok,
+    output logic                pool_issue_io_ok,
+
+    // allocation in d0
+    input  logic                issue_pool_core,
+    input  logic                issue_pool_evict,
+    input  logic                issue_pool_io,
+    input  cls_e                issue_pool_cls,
+    input  dir_op_e             issue_pool_op,
+    input  logic    [  LaW-1:0] issue_pool_line,
+    input  logic    [CoreW-1:0] issue_pool_core_id,
+    input  logic    [ TxnW-1:0] issue_pool_txn,
+    output logic                pool_issue_alloc_any,
+    output logic    [ IdxW-1:0] pool_issue_alloc_trk,
+    output logic                pool_issue_alloc_gen,
+
+    // re-issue requests
+    input  logic                issue_pool_stage_load,
+    input  logic [Trackers-1:0] issue_pool_stage_grant,
+    input  logic                issue_pool_replay_d6,
+    input  logic [    IdxW-1:0] issue_pool_op_trk_d6,
+    output logic [Trackers-1:0] pool_issue_reissue,
+    output logic [Trackers-1:0] pool_issue_reissue_owned,
+
+    // tracker contents
+    output logic    [Trackers-1:0]            pool_valid,
+    output logic    [Trackers-1:0]            pool_gen,
+    output cls_e    [Trackers-1:0]            pool_cls,
+    output dir_op_e [Trackers-1:0]            pool_op,
+    output logic    [Trackers-1:0][  LaW-1:0] pool_line,
+    output logic    [Trackers-1:0][CoreW-1:0] pool_core,
+    output logic    [Trackers-1:0][ TxnW-1:0] pool_txn,
+    output logic    [Trackers-1:0]            pool_needs_compack,
+    output logic    [Trackers-1:0]            pool_req_valid,
+    output logic    [Trackers-1:0]            pool_alloc,
+
+    // lock events
+    input logic [Trackers-1:0] lock_pool_head,
+    input logic [Trackers-1:0] lock_pool_wake,
+    input logic [Trackers-1:0] lock_pool_block,
+    input logic [Trackers-1:0] lock_pool_free,
+    input logic                lock_pool_rel_valid,
+    input logic [    IdxW-1:0] lock_pool_rel_trk,
+    input logic                lock_pool_move_valid,
+    input logic [    IdxW-1:0] lock_pool_move_trk,
+
+    // back-invalidation spare
+    output logic                trk_dir_bi_avail,
+    output logic    [   IdxW:0] trk_dir_bi_htag,
+    output logic    [ IdxW-1:0] pool_spare_trk,
+    input  logic                dir_trk_bi_claim_d5,
+    input  logic    [  LaW-1:0] dir_trk_bi_line_d5,
+    input  logic                walk_pool_queue,
+    input  dir_op_e             walk_pool_queue_op,
+    input  logic    [CoreW-1:0] walk_pool_queue_core
+);
+
+  localparam int unsigned SumW = QuotaW + 1;
+
+  // tracker pool
+  logic    [Trackers-1:0]            trk_valid_q;
+  logic    [Trackers-1:0]            trk_gen_q;
+  cls_e    [Trackers-1:0]            trk_cls_q;
+  dir_op_e [Trackers-1:0]            trk_op_q;
+  logic    [Trackers-1:0][  LaW-1:0] trk_line_q;
+  logic    [Trackers-1:0][CoreW-1:0] trk_core_q;
+  logic    [Trackers-1:0][ TxnW-1:0] trk_txn_q;
+  logic    [Trackers-1:0]            trk_reissue_q;
+  logic    [Trackers-1:0]            trk_reissue_owned_q;
+  logic    [Trackers-1:0]            trk_alloc;
+
+  // class usage
+  logic    [  QuotaW-1:0]            used_core_q;
+  logic    [  QuotaW-1:0]            used_io_q;
+  logic    [  QuotaW-1:0]            used_evict_q;
+  logic    [  QuotaW-1:0]            free_count_q;
+  logic    [  QuotaW-1:0]            owed_core;
+  logic    [  QuotaW-1:0]            owed_io;
+  logic    [  QuotaW-1:0]            owed_evict;
+  logic    [    SumW-1:0]            owed_not_core;
+  logic    [    SumW-1:0]            owed_not_evict;
+  logic    [    SumW-1:0]            owed_not_io;
+  logic    [  QuotaW-1:0]            core_quota_room;
+  logic    [  QuotaW-1:0]            core_pool_room;
+  logic                              spare_ok;
+
+  // allocation
+  logic                              alloc_now;
+  logic    [Trackers-1:0]            alloc_able;
+  logic    [Trackers-1:0]            alloc_low;
+  logic    [Trackers-1:0]            alloc_able_rev;
+  logic    [Trackers-1:0]            alloc_high_rev;
+  logic    [Trackers-1:0]            alloc_high;
+  logic                              alloc_any;
+  logic    [    IdxW-1:0]            alloc_high_idx;
+
+  // back-invalidation spare
+  logic                              spare_valid_q;
+  logic    [    IdxW-1:0]            spare_trk_q;
+  logic                              spare_fill;
+
+  function automatic logic [QuotaW-1:0] owed(input logic [QuotaW-1:0] used,
+                                             input logic [QuotaW-1:0] reserve);
+    return (used < reserve) ? (reserve - used) : '0;
+  endfunction
+
+  function automatic logic [IdxW-1:0] index_of(input logic [Trackers-1:0] onehot);
+    logic [IdxW-1:0] index;
+    index = '0;
+    for (int i = 0; i < Trackers; i++) begin
+      index = index | ({IdxW{onehot[i]}} & IdxW'(i));
+    end
+    return index;
+  endfunction
+
+  // quotas and reserves
+  assign owed_core = owed(used_core_q, ReserveCore);
+  assign owed_io = owed(used_io_q, ReserveIo);
+  assign owed_evict = owed(used_evict_q, ReserveEvict);
+  assign owed_not_core = SumW'(owed_io) + SumW'(owed_evict);
+  assign owed_not_evict = SumW'(owed_core) + SumW'(owed_io);
+  assign owed_not_io = SumW'(owed_core) + SumW'(owed_evict);
+
+  assign pool_issue_core_ok = (used_core_q < ctrl_trk_quota.core) &&
+      (SumW'(free_count_q) > owed_not_core);
+  assign pool_issue_evict_ok = (used_evict_q < ctrl_trk_quota.evict) &&
+      (SumW'(free_count_q) > owed_not_evict);
+  assign pool_issue_io_ok = (used_io_q < ctrl_trk_quota.io) && (SumW'(free_count_q) > owed_not_io);
+  assign spare_ok = !spare_valid_q &&
+      ((SumW'(used_evict_q) + SumW'(EvictKeepFromBi)) < SumW'(ctrl_trk_quota.evict)) &&
+      (SumW'(free_count_q) > owed_not_evict);
+
+  assign core_quota_room = (used_core_q < ctrl_trk_quota.core) ?
+      (ctrl_trk_quota.core - used_core_q) : '0;
+  assign core_pool_room = (SumW'(free_count_q) > owed_not_core) ?
+      QuotaW'(SumW'(free_count_q) - owed_not_core) : '0;
+  assign trk_ing_core_free = (core_quota_room < core_pool_room) ? core_quota_room : core_pool_room;
+
+  // lowest free index for issue, highest for the spare
+  assign alloc_able = ~trk_valid_q & ~lock_pool_block;
+  assign alloc_any = |alloc_able;
+  assign alloc_low = alloc_able & (~alloc_able + 1'b1);
+  assign alloc_able_rev = {<<{alloc_able}};
+  assign alloc_high_rev = alloc_able_rev & (~alloc_able_rev + 1'b1);
+  assign alloc_high = {<<{alloc_high_rev}};
+  assign alloc_high_idx = index_of(alloc_high);
+  assign alloc_now = issue_pool_core || issue_pool_evict || issue_pool_io;
+  assign spare_fill = spare_ok && alloc_any && !alloc_now;
+
+  assign pool_issue_alloc_any = alloc_any;
+  assign pool_issue_alloc_trk = index_of(alloc_low);
+  assign pool_issue_alloc_gen = |(alloc_low & ~trk_gen_q);
+
+  always_comb begin
+    trk_alloc = '0;
+    if (alloc_now) begin
+      trk_alloc = alloc_low;
+    end else if (spare_fill) begin
+      trk_alloc = alloc_high;
+    end
+  end
+
+  // tracker state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_valid_q <= '0;
+      trk_gen_q <= '0;
+      trk_reissue_q <= '0;
+      trk_reissue_owned_q <= '0;
+    end else begin
+      for (int t = 0; t < Trackers; t++) begin
+        if (lock_pool_free[t]) begin
+          trk_valid_q[t] <= 1'b0;
+        end
+        if (trk_alloc[t]) begin
+          trk_valid_q[t] <= 1'b1;
+          trk_gen_q[t]   <= !trk_gen_q[t];
+        end
+        if (issue_pool_stage_load && issue_pool_stage_grant[t]) begin
+          trk_reissue_q[t] <= 1'b0;
+        end
+        if (issue_pool_replay_d6 && (issue_pool_op_trk_d6 == IdxW'(t))) begin
+          trk_reissue_q[t] <= 1'b1;
+          trk_reissue_owned_q[t] <= lock_pool_head[t];
+        end
+        if (lock_pool_wake[t]) begin
+          trk_reissue_q[t] <= 1'b1;
+          trk_reissue_owned_q[t] <= 1'b1;
+        end
+        // a queued back-invalidation issues to find its line's chain
+        if (walk_pool_queue && (spare_trk_q == IdxW'(t))) begin
+          trk_reissue_q[t] <= 1'b1;
+          trk_reissue_owned_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // tracker contents
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_cls_q  <= {Trackers{CLS_CORE}};
+      trk_op_q   <= {Trackers{OP_READ_SHARED}};
+      trk_line_q <= '0;
+      trk_core_q <= '0;
+      trk_txn_q  <= '0;
+    end else begin
+      for (int t = 0; t < Trackers; t++) begin
+        if (alloc_now && alloc_low[t]) begin
+          trk_cls_q[t]  <= issue_pool_cls;
+          trk_op_q[t]   <= issue_pool_op;
+          trk_line_q[t] <= issue_pool_line;
+          trk_core_q[t] <= issue_pool_core_id;
+          trk_txn_q[t]  <= issue_pool_txn;
+        end else if (spare_fill && alloc_high[t]) begin
+          trk_cls_q[t]  <= CLS_EVICT;
+          trk_op_q[t]   <= OP_BACK_INV;
+          trk_core_q[t] <= '0;
+          trk_txn_q[t]  <= '0;
+        end
+        if ((dir_trk_bi_claim_d5 || walk_pool_queue) && (spare_trk_q == IdxW'(t))) begin
+          trk_line_q[t] <= dir_trk_bi_line_d5;
+        end
+        if (walk_pool_queue && (spare_trk_q == IdxW'(t))) begin
+          trk_op_q[t]   <= walk_pool_queue_op;
+          trk_core_q[t] <= walk_pool_queue_core;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Trackers; t++) begin
+      pool_needs_compack[t] = (trk_cls_q[t] == CLS_CORE) &&
+          ((trk_op_q[t] == OP_READ_SHARED) || (trk_op_q[t] == OP_READ_UNIQUE) ||
+           (trk_op_q[t] == OP_AMO));
+      pool_req_valid[t] = (trk_cls_q[t] == CLS_CORE);
+    end
+  end
+
+  // back-invalidation spare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_valid_q <= 1'b0;
+      spare_trk_q   <= '0;
+    end else if (spare_fill) begin
+      spare_valid_q <= 1'b1;
+      spare_trk_q   <= alloc_high_idx;
+    end else if (dir_trk_bi_claim_d5 || walk_pool_queue) begin
+      spare_valid_q <= 1'b0;
+    end
+  end
+
+  assign trk_dir_bi_avail = spare_valid_q;
+  assign trk_dir_bi_htag  = {trk_gen_q[spare_trk_q], spare_trk_q};
+  assign pool_spare_trk   = spare_trk_q;
+
+  // class usage counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_core_q <= '0;
+      used_io_q <= '0;
+      used_evict_q <= '0;
+      free_count_q <= QuotaW'(Trackers);
+    end else begin
+      used_core_q <= used_core_q + QuotaW'(issue_pool_core) -
+          QuotaW'(lock_pool_rel_valid && (trk_cls_q[lock_pool_rel_trk] == CLS_CORE)) -
+          QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_CORE));
+      used_io_q <= used_io_q + QuotaW'(issue_pool_io) -
+          QuotaW'(lock_pool_rel_valid && (trk_cls_q[lock_pool_rel_trk] == CLS_IO)) -
+          QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_IO));
+      used_evict_q <= used_evict_q + QuotaW'(issue_pool_evict) + QuotaW'(spare_fill) -
+          QuotaW'(lock_pool_rel_valid && (trk_cls_q[lock_pool_rel_trk] == CLS_EVICT)) -
+          QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_EVICT));
+      free_count_q <= free_count_q - QuotaW'(alloc_now) - QuotaW'(spare_fill) +
+          QuotaW'(lock_pool_rel_valid) + QuotaW'(lock_pool_move_valid);
+    end
+  end
+
+  assign trk_ctrl_usage.core = used_core_q;
+  assign trk_ctrl_usage.io = used_io_q;
+  assign trk_ctrl_usage.evict = used_evict_q;
+  assign pool_walk_used_evict = used_evict_q;
+
+  assign pool_valid = trk_valid_q;
+  assign pool_gen = trk_gen_q;
+  assign pool_cls = trk_cls_q;
+  assign pool_op = trk_op_q;
+  assign pool_line = trk_line_q;
+  assign pool_core = trk_core_q;
+  assign pool_txn = trk_txn_q;
+  assign pool_alloc = trk_alloc;
+  assign pool_issue_reissue = trk_reissue_q;
+  assign pool_issue_reissue_owned = trk_reissue_owned_q;
+
+endmodule
