@@ -55,7 +55,7 @@ bind lhn_tracker lhn_tracker_reset_chk u_reset_chk (
     .rst_n         (rst_n),
     .notice_head_d4(notice_head_d4),
     .notice_open   (notice_open),
-    .op_notice_d4  (op_notice_d4_q),
-    .op_valid_d5   (op_valid_d5_q),
+    .op_notice_d4  (u_issue.op_notice_d4_q),
+    .op_valid_d5   (u_issue.op_valid_d5_q),
     .held          (u_lock.held)
 );

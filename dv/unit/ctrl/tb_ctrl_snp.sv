@@ -105,8 +105,8 @@ module tb_ctrl_snp;
   lhn_snoop_issue u_snoop_issue (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .dir_snp_valid_d5      (dir_snp_valid_d5),
-      .dir_snp_disp_d5       (dir_snp_disp_d5),
+      .dir_snp_valid_d6      (dir_snp_valid_d5),
+      .dir_snp_disp_d6       (dir_snp_disp_d5),
       .snp_trk_ready         (snp_trk_ready),
       .bi_snp_valid          (1'b0),
       .bi_snp_disp           ('0),
