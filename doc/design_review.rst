@@ -34,9 +34,8 @@ Ordinary operation
      - Serious
      - A counted broadcast excludes the owner, and only a counted sharer's
        notice lowers the count.
-     - ``top_cnt_cross_owned``, ``top_owner_wb``, ``top_owner_wb_late``
-       (failing), ``shr_enc``, ``shr_snp``, ``trk_notice``,
-       ``msg_owner_notice``
+     - ``top_cnt_cross_owned``, ``top_owner_wb``, ``top_owner_wb_late``,
+       ``shr_enc``, ``shr_snp``, ``trk_notice``, ``msg_owner_notice``
    * - O3
      - A clean E owner evicts and answers a forward "not held", so the
        requester never gets data.
@@ -118,15 +117,16 @@ Limits, errors and mode changes
      - Serious
      - The counted broadcast mask excludes the owner, and the owner is
        recalled with SnpToHome before the atomic unit computes.
-     - ``top_amo_owner_o``, ``top_cnt_cross_owned``, ``top_cnt_backinv``,
-       ``shr_enc``, ``shr_snp``
+     - ``top_amo_owner_o``, ``top_amo_ops_owned``, ``top_amo_states``,
+       ``top_cnt_cross_owned``, ``top_cnt_backinv``, ``shr_enc``, ``shr_snp``
    * - L6
      - A raised I/O quota lets later same-ID writes hold every write buffer
        line while the earlier write waits.
      - Moderate
      - Every class has a reserved share of the write buffer and I/O writes
        take lines in AW order.
-     - ``top_io_same_id``, ``top_io_quota``, ``mem_wdb``, ``io_bridge``
+     - ``top_io_same_id``, ``top_io_quota``, ``top_io_quota_live``,
+       ``mem_wdb``, ``io_bridge``
    * - L7
      - A sweep revisits a set whose retired-way entry is always held by some
        transaction.
@@ -142,7 +142,7 @@ Limits, errors and mode changes
      - Snoop issue takes the mask and the full-ack count from the same flit
        register, and a join waits until no broadcast is in flight.
      - ``shr_snp`` (domain mask changed at random), ``ctrl_snp``,
-       ``msg_full_count``, ``top_reconf_join_full`` (failing)
+       ``msg_full_count``, ``top_reconf_join_full``
 
 Budgets
 -------
@@ -309,7 +309,7 @@ The message-level model changed the rules below while the protocol was specified
      - A notice from a core that a named snoop of the transaction invalidated
        is answered only after that core's ack with ``evict_pending`` has
        arrived.
-     - ``top_owner_wb_late`` (failing), ``trk_notice``, ``msg_await_early``
+     - ``top_owner_wb_late``, ``trk_notice``, ``msg_await_early``
    * - N2
      - An owner evicting while it serves SnpFwdShared acks with
        ``evict_pending``. If that ack is awaited, the transaction waits for a

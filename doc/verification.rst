@@ -250,13 +250,17 @@ the count to zero, which the model then reports as a mismatch of the
 broadcast.
 
 The home may count an absorbed Evict before its answer leaves, and the order
-of that answer and the transaction's Comp, Grant, result, memory read or
-memory write is free. When one of these outputs, or the start of the next
+of that answer and the transaction's Comp, Grant, result, memory read, memory
+write or B response is free. When one of these outputs, or the start of the next
 transaction on the line, finds counted acks still owed, the model therefore
 takes as absorbed every Evict of the line that has reached the home
 unanswered from a core in the broadcast mask that has not acked and is
 neither the requester nor the owner. Its answer is then expected as
 ``RSPO_EVICT_ACK`` at any later time.
+
+A SnpInv carries the ``comp_follows`` of its ReadUnique's answer, which is
+set when the requester gets DAT_READ or DAT_FWD with ``comp_follows``, and
+zero for every other operation. SnpToHome and SnpCopy carry zero.
 
 A named SnpInv of a ReadShared or ReadUnique carries its requester in
 ``req_core`` and ``req_txn``, so a SnpInv that no active transaction explains
@@ -289,7 +293,12 @@ model starts it there.
 
 A memory read names only the tracker, so when a core request and an I/O read
 both wait on a line, the first read of the line is given to one of them as a
-guess and moved when a later output shows the other order. An I/O read holds
+guess and moved when a later output shows the other order. Read data, a
+snoop that names another requester (a ReadUnique or an AMO), a second read of
+the line and the R beats of a waiting I/O read each move it. A request
+answered with ``RSPO_RETRY`` never had a tracker, so a read guessed for it is
+kept aside and given to the waiting operation of the line that needs a memory
+read as soon as only one such operation is left. An I/O read holds
 its line only until its data is in the bridge, so the next request on the line
 can read memory before the I/O read's R beats leave the port. When a second
 read of the line follows a guessed one, or the I/O read's data leaves the port
@@ -303,6 +312,19 @@ taken by it. The notice runs on its own, and the guessed start is undone.
 An AMO or an I/O write owes one memory write of its line. The expected line
 is formed when memory takes the write, from the latest value merged with the
 written bytes, or for an AMO from the global checker's own AMO result.
+
+The model has the following known weaknesses.
+
+- The operation that a memory read belongs to is guessed, as described
+  above, whenever more than one waiting operation of the line needs a read.
+  A read that the home issues for the wrong one of them is not reported
+  while a later output fits either order. The interface chapter states that
+  ARID is the tracker number but does not tie the tracker number to the home
+  tag, so the model does not match reads to requests by ID.
+- The victim check leaves out every line with a request that has arrived but
+  has not been seen to start, because such a request can already hold its
+  line. A victim chosen wrongly among those lines is not reported.
+- ``comp_follows`` is not checked in broadcast flits.
 
 For debugging, ``+trace`` also prints the transfers of the memory and I/O
 ports beside the mesh model's flit trace, and ``+ref_line=<hex line>`` or
@@ -893,6 +915,49 @@ first failure. The atomic tests and the other I/O tests pass.
 The random I/O traffic keeps at most one open burst per line, because the
 reference model matches a snoop to a waiting I/O operation by its line.
 Concurrent same-line I/O operations are tested only in ``top_io_same_id``.
+
+Atomic and I/O checklist
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every item below is checked by the tests named against the reference model
+and the global checker, besides the test's own checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Item
+     - Tests
+   * - AMO to a line held in O by another core
+     - ``top_amo_owner_o``, ``top_amo_ops_owned``
+   * - AMO to a line in every directory state (invalid, ``DST_S``,
+       ``DST_EM``, ``DST_O``) and every mode (pointer, counted, unknown)
+     - ``top_amo_states``
+   * - Every operation at both sizes
+     - ``top_amo_ops``, ``top_amo_ops_owned``
+   * - Misaligned or undefined AMO answered ``RSPO_ERROR`` with no effect
+     - ``top_amo_refused``
+   * - Two same-ID writes, the second to a line with 40 sharers, in order,
+       with every sharer invalidated before B
+     - ``top_io_same_id``
+   * - Partial write to a line held in M
+     - ``top_io_partial``
+   * - Full-line writes
+     - ``top_io_full``
+   * - Reads of M and O lines
+     - ``top_io_read``
+   * - Bursts across line boundaries
+     - ``top_io_partial``, ``top_io_full``, ``top_io_read``,
+       ``top_io_bursts``
+   * - R and B backpressure
+     - ``top_io_backpressure``, ``top_io_resp_hold``
+   * - Every refused burst kind answered SLVERR with no effect
+     - ``top_io_refused``, ``top_io_bursts``
+   * - Random mix of core traffic, AMOs and I/O traffic on fixed seeds
+     - ``top_amo_io_mix_1`` to ``_3`` (known failures)
+   * - Reset with I/O bursts and AMOs in flight, and an access in the first
+       cycle after reset
+     - ``top_io_reset``, ``top_io_reset_held``
 
 Protocol model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

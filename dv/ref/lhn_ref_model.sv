@@ -828,6 +828,33 @@ module lhn_ref_model
     end
   endfunction
 
+  // a retried request never had a tracker, so a read guessed for it belongs to another waiting
+  // operation of the line, and is placed once only one of them can take it
+  function automatic void place_orphan_read(chk_line_t line, chk_data_t data);
+    ref_txn cand;
+    int cands;
+    cand  = null;
+    cands = 0;
+    foreach (pend[i]) begin
+      if (pend[i].line != line || !(pend[i].kind inside {TK_RS, TK_RU, TK_AMO, TK_IOR})) continue;
+      if (pend[i].kind == TK_AMO && pend[i].amo_error) continue;
+      predict(pend[i]);
+      if (!pend[i].exp_ar || pend[i].mem_defer) continue;
+      cands++;
+      if (cand == null) cand = pend[i];
+    end
+    if (cands != 1) begin
+      orphan_ar[line] = data;
+      return;
+    end
+    start(cand);
+    cand.ar_seen   = 1'b1;
+    cand.exp_data  = data;
+    cand.tentative = 1'b0;
+    note(line, {"retried request's read given to ", cand.name()});
+    try_finish(cand);
+  endfunction
+
   function automatic void try_finish(ref_txn t);
     bit open;
     if (t == null || !t.started || !t.finished()) return;
@@ -936,7 +963,14 @@ module lhn_ref_model
     end
   endfunction
 
+  // a SnpInv copies the comp_follows of its ReadUnique's answer, and is zero for every other
+  // operation
   function automatic void take_inv(ref_txn t, snp_flit_t snp);
+    bit cf;
+    cf = t.kind == TK_RU && (t.exp_cf || t.fwd_cf);
+    if (snp.comp_follows != cf)
+      fail($sformatf("%s: SnpInv to %h with comp_follows %0d, expected %0d", t.name(), snp.dest,
+                     snp.comp_follows, cf));
     t.inv_left &= ~snp.dest;
     note_snoop(t, snp);
   endfunction
@@ -1087,6 +1121,7 @@ module lhn_ref_model
         if (t.home_copy || (snp.dest & ~t.home_left) != 0) begin
           fail($sformatf("%s: unexpected SnpToHome to %h", t.name(), snp.dest));
         end
+        if (snp.comp_follows) fail($sformatf("%s: SnpToHome with comp_follows set", t.name()));
         t.home_left &= ~snp.dest;
         t.home_sent |= snp.dest;
         t.snp_slot = snp.slot;
@@ -1096,11 +1131,11 @@ module lhn_ref_model
         t = active_on(snp.line);
 
         // a memory read can start the wrong request on the line, so move the start, with the
-        // read, to the requester that the flit names
+        // read, to the requester that the flit names (a ReadUnique or an AMO)
         if (t != null && t.tentative && is_core_req(t) &&
             (t.core != int'(snp.req_core) || t.txn != snp.req_txn)) begin
           cand = find_req(int'(snp.req_core), snp.req_txn, snp.line);
-          if (cand != null && !cand.started && cand.kind == TK_RU) begin
+          if (cand != null && !cand.started && cand.kind inside {TK_RU, TK_AMO}) begin
             start(cand);
             t = cand;
           end
@@ -1160,6 +1195,7 @@ module lhn_ref_model
         t.tentative = 1'b0;
         if (!t.home_copy || snp.dest != t.home_left)
           fail($sformatf("%s: unexpected SnpCopy to %h", t.name(), snp.dest));
+        if (snp.comp_follows) fail($sformatf("%s: SnpCopy with comp_follows set", t.name()));
         t.home_left &= ~snp.dest;
         t.home_sent |= snp.dest;
         t.snp_slot = snp.slot;
@@ -1227,6 +1263,7 @@ module lhn_ref_model
   function automatic void on_rspo(rspo_flit_t rsp, bit injected);
     ref_txn t;
     int dst;
+    chk_data_t data;
     dst = int'(rsp.dst);
     if (!injected) begin
       if (rsp_credits <= 0) fail("response flit sent without a credit");
@@ -1251,11 +1288,14 @@ module lhn_ref_model
           fail($sformatf("%s: Retry to a core outside the domain", t.name()));
         else begin
           // a memory read guessed for this request belongs to another one on the line
-          if (t.started) begin
-            orphan_ar[t.line] = t.exp_data;
-            undo(t);
-          end
+          if (t.started && t.ar_seen) orphan_ar[t.line] = t.exp_data;
+          if (t.started) undo(t);
           drop_pend(t);
+          if (orphan_ar.exists(t.line)) begin
+            data = orphan_ar[t.line];
+            orphan_ar.delete(t.line);
+            place_orphan_read(t.line, data);
+          end
           owed_grant[dst]++;
         end
       end
@@ -2171,6 +2211,7 @@ module lhn_ref_model
                          resp));
         for (int k = 0; k < io_wr[i].op_count; k++) begin
           t = io_wr[i].ops[k];
+          if (t.started) absorb_unanswered(t);
           if (t.started && !t.acks_in())
             fail($sformatf("%s: BRESP while waiting for%s", t.name(), t.waiting()));
           if (!t.started && dir.exists(t.line))

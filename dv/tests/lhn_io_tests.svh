@@ -666,31 +666,39 @@ endtask
 task automatic test_amo_io_mix();
   line_t base;
   int unsigned cycles;
+  int unsigned lines;
+  int unsigned rate;
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+  if (!$value$plusargs("mix_lines=%d", lines)) lines = 64;
+  if (!$value$plusargs("mix_rate=%d", rate)) rate = 6;
   base = line_t'(42'h3_c000);
   stress_setup();
   io.bready_bp_pct = 30;
   io.rready_bp_pct = 30;
   io.valid_gap_pct = 10;
   start_traffic();
-  random_setup(base, 64, 6);
+  random_setup(base, lines, rate);
   for (int c = 48; c < 56; c++) core_cfg[c].random_on = 1'b0;
-  amo_traffic(48, 8, base, 64, 5);
-  fork
-    io_traffic(1 << 30, 4, 64, 8, base);
-  join_none
+
+  // +mix_no_amo and +mix_no_io leave out one kind of traffic, to compare waits
+  if (!$test$plusargs("mix_no_amo")) amo_traffic(48, 8, base, lines, 5);
+  if (!$test$plusargs("mix_no_io"))
+    fork
+      io_traffic(1 << 30, 4, lines, 8, base);
+    join_none
   repeat (cycles) @(posedge clk);
   io_traffic_on = 1'b0;
   amo_traffic_on = 1'b0;
   stop_random();
   io_wait_idle(40000);
   wait_quiet(40000);
-  expect_lines_latest(base, 64, "end of the mixed traffic");
+  expect_lines_latest(base, lines, "end of the mixed traffic");
   $display("mix: %0d requests, %0d AMOs, %0d I/O writes, %0d I/O reads, %0d read lines checked",
            sum(core_issued), lhn_tb_chk_pkg::gchk_amos, io.writes_done, io.reads_done,
            io.reads_checked);
-  if (lhn_tb_chk_pkg::gchk_amos == 0 || lhn_tb_chk_pkg::gchk_io_writes == 0 ||
-      lhn_tb_chk_pkg::gchk_io_reads == 0)
+  if ((lhn_tb_chk_pkg::gchk_amos == 0 && !$test$plusargs("mix_no_amo")) ||
+      ((lhn_tb_chk_pkg::gchk_io_writes == 0 || lhn_tb_chk_pkg::gchk_io_reads == 0) &&
+       !$test$plusargs("mix_no_io")))
     tb_error("the checker saw no AMO, no I/O line write or no I/O read");
   finish_test(40000);
 endtask
