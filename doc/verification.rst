@@ -223,10 +223,10 @@ still unseen. The victim is compared only with entries whose line has no
 transaction open or waiting to start, because a woken successor or a head
 replayed for a resource holds its line before it is seen at the ports.
 
-A back-invalidation and a request of core 0 with transaction 0 both name
-requester 0/0 in a SnpInv. While the set needs a victim, a SnpInv is taken as
-the request only when its ``comp_follows`` equals the request's own, since the
-flit copies it from the dispatch and a back-invalidation has none.
+A back-invalidation, an I/O operation and a request of core 0 with
+transaction 0 all name requester 0/0 in a SnpInv. A SnpInv is taken as the
+request only when its ``comp_follows`` equals the one the request's answer
+carries.
 
 A counted broadcast expects the entry's count, lowered by one for each Evict
 from a core other than the requester and the owner that the home answers
@@ -908,9 +908,19 @@ I/O port
      -
      - No error, drained, memory holds the latest value of every line that
        no core holds dirty, and AMOs and I/O traffic both occurred.
+   * - ``top_amo_io_wide_1`` to ``_3``
+     - The same mix on 256 lines in 16 directory sets (``+mix_lines=256``),
+       with bursts that cross a 4 KiB page expected to be refused.
+     -
+     - As above.
 
-The mixed tests are listed in ``dv/tests/known_failures.txt`` with their
-first failure. The atomic tests and the other I/O tests pass.
+The 64-line mixed tests are listed in ``dv/tests/known_failures.txt``. Their
+only errors are core requests waiting over 2,000 cycles. Core traffic alone on
+the same lines (``+mix_no_amo +mix_no_io``) waits as long on seeds 1 to 3,
+while the full mix on 256 lines has no such wait, so the waits come from the
+density of requests on four directory sets and not from the atomics or the
+I/O traffic. The atomic tests, the other I/O tests and the 256-line mixed
+tests pass.
 
 The random I/O traffic keeps at most one open burst per line, because the
 reference model matches a snoop to a waiting I/O operation by its line.
@@ -954,7 +964,8 @@ and the global checker, besides the test's own checks.
    * - Every refused burst kind answered SLVERR with no effect
      - ``top_io_refused``, ``top_io_bursts``
    * - Random mix of core traffic, AMOs and I/O traffic on fixed seeds
-     - ``top_amo_io_mix_1`` to ``_3`` (known failures)
+     - ``top_amo_io_wide_1`` to ``_3``, ``top_amo_io_mix_1`` to ``_3``
+       (known failures)
    * - Reset with I/O bursts and AMOs in flight, and an access in the first
        cycle after reset
      - ``top_io_reset``, ``top_io_reset_held``

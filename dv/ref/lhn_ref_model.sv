@@ -1162,11 +1162,9 @@ module lhn_ref_model
           predict(pend[i]);
           if (!covers_inv(pend[i], snp.dest)) continue;
 
-          // a back-invalidation also names core 0 txn 0, and its flit carries no comp_follows,
-          // while a request's SnpInv copies the comp_follows of its own dispatch
-          if ((set_needs_victim(snp.line) || walk_takes(snp.line)) &&
-              snp.comp_follows != (pend[i].exp_cf | pend[i].fwd_cf))
-            continue;
+          // back-invalidations and I/O operations also name core 0 txn 0, and their SnpInv
+          // carries no comp_follows, while a ReadUnique's copies that of its answer
+          if (snp.comp_follows != (pend[i].exp_cf | pend[i].fwd_cf)) continue;
           if (cand == null) cand = pend[i];
         end
         if (cand == null) cand = pending_match(snp);

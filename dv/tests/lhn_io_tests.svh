@@ -1,6 +1,7 @@
 // I/O-coherent AXI4 slave port and the mixed random test, selected by +test=<name>
 
 localparam logic [63:0] IoBase = 64'h8002_0000;
+localparam logic [1:0] IoOkay = 2'b00;
 localparam logic [1:0] IoSlvErr = 2'b10;
 
 // lines of the I/O tests, one directory set apart
@@ -497,6 +498,7 @@ task automatic io_traffic(int bursts, int ids, int lines, int max_open, line_t b
   int handle;
   int id;
   bit busy;
+  logic [1:0] resp;
   logic [63:0] addr;
   io_traffic_on = 1'b1;
   for (int n = 0; n < bursts && io_traffic_on; n++) begin
@@ -524,15 +526,18 @@ task automatic io_traffic(int bursts, int ids, int lines, int max_open, line_t b
       continue;
     end
     id = $urandom_range(ids - 1);
+
+    // a burst that crosses a 4 KiB page is refused
+    resp = int'(addr[11:0]) + 32 * (len + 1) > 4096 ? IoSlvErr : IoOkay;
     case (kind)
-      0, 1, 2, 3: handle = io.axi_wr_start(.id(id), .addr(addr), .len(len));
+      0, 1, 2, 3: handle = io.axi_wr_start(.id(id), .addr(addr), .len(len), .expect_resp(resp));
       4, 5, 6: handle = io.axi_wr_start(.id(id), .addr(addr), .len(len),
-                                        .byte_mask({$urandom, $urandom}));
+                                        .byte_mask({$urandom, $urandom}), .expect_resp(resp));
       7: handle = io.axi_wr_start(.id(id), .addr(addr), .len(len), .size(3),
                                   .expect_resp(IoSlvErr));
       8: handle = io.axi_rd_start(.id(id), .addr(addr + 64'd8), .len(len),
                                   .expect_resp(IoSlvErr));
-      default: handle = io.axi_rd_start(.id(id), .addr(addr), .len(len));
+      default: handle = io.axi_rd_start(.id(id), .addr(addr), .len(len), .expect_resp(resp));
     endcase
     for (int i = 0; i < span; i++) open_lines[base + line_t'(index + i)] = 1'b1;
     handle_line[handle] = base + line_t'(index);

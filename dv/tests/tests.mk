@@ -190,6 +190,17 @@ endef
 
 $(foreach k,1 2 3,$(eval $(call top_amo_io_mix,$(k))))
 
+# the same mix spread over 256 lines in 16 directory sets
+define top_amo_io_wide
+TESTS += top_amo_io_wide_$(1)
+top_amo_io_wide_$(1)_TOP   := tb_top
+top_amo_io_wide_$(1)_BUILD := top
+top_amo_io_wide_$(1)_FILES = $$(TB_FILES)
+top_amo_io_wide_$(1)_ARGS  := +test=amo_io_mix +seed=$(1) +mix_lines=256 +name=top_amo_io_wide_$(1)
+endef
+
+$(foreach k,1 2 3,$(eval $(call top_amo_io_wide,$(k))))
+
 # atomics on recalled data, I/O order, limits, refusals, quotas and reset, leave probes, and the
 # hot set beside the workload mix at 60% load
 $(BUILD)/sim/top/sim: dv/tests/lhn_amo_owned_tests.svh dv/tests/lhn_io_order_tests.svh \
