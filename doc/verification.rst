@@ -920,7 +920,10 @@ the same lines (``+mix_no_amo +mix_no_io``) waits as long on seeds 1 to 3,
 while the full mix on 256 lines has no such wait, so the waits come from the
 density of requests on four directory sets and not from the atomics or the
 I/O traffic. The atomic tests, the other I/O tests and the 256-line mixed
-tests pass.
+tests pass. The mixed test takes ``+mix_lines=<n>`` and
+``+mix_rate=<per mille>`` for its lines and its core request rate (64 and 6
+by default), and ``+mix_no_amo`` and ``+mix_no_io`` leave out the atomics or
+the I/O traffic.
 
 The random I/O traffic keeps at most one open burst per line, because the
 reference model matches a snoop to a waiting I/O operation by its line.
