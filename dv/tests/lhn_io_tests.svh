@@ -1,6 +1,7 @@
 // I/O-coherent AXI4 slave port and the mixed random test, selected by +test=<name>
 
 localparam logic [63:0] IoBase = 64'h8002_0000;
+localparam logic [1:0] IoOkay = 2'b00;
 localparam logic [1:0] IoSlvErr = 2'b10;
 
 // lines of the I/O tests, one directory set apart
@@ -497,6 +498,7 @@ task automatic io_traffic(int bursts, int ids, int lines, int max_open, line_t b
   int handle;
   int id;
   bit busy;
+  logic [1:0] resp;
   logic [63:0] addr;
   io_traffic_on = 1'b1;
   for (int n = 0; n < bursts && io_traffic_on; n++) begin
@@ -524,15 +526,18 @@ task automatic io_traffic(int bursts, int ids, int lines, int max_open, line_t b
       continue;
     end
     id = $urandom_range(ids - 1);
+
+    // a burst that crosses a 4 KiB page is refused
+    resp = int'(addr[11:0]) + 32 * (len + 1) > 4096 ? IoSlvErr : IoOkay;
     case (kind)
-      0, 1, 2, 3: handle = io.axi_wr_start(.id(id), .addr(addr), .len(len));
+      0, 1, 2, 3: handle = io.axi_wr_start(.id(id), .addr(addr), .len(len), .expect_resp(resp));
       4, 5, 6: handle = io.axi_wr_start(.id(id), .addr(addr), .len(len),
-                                        .byte_mask({$urandom, $urandom}));
+                                        .byte_mask({$urandom, $urandom}), .expect_resp(resp));
       7: handle = io.axi_wr_start(.id(id), .addr(addr), .len(len), .size(3),
                                   .expect_resp(IoSlvErr));
       8: handle = io.axi_rd_start(.id(id), .addr(addr + 64'd8), .len(len),
                                   .expect_resp(IoSlvErr));
-      default: handle = io.axi_rd_start(.id(id), .addr(addr), .len(len));
+      default: handle = io.axi_rd_start(.id(id), .addr(addr), .len(len), .expect_resp(resp));
     endcase
     for (int i = 0; i < span; i++) open_lines[base + line_t'(index + i)] = 1'b1;
     handle_line[handle] = base + line_t'(index);
@@ -666,31 +671,39 @@ endtask
 task automatic test_amo_io_mix();
   line_t base;
   int unsigned cycles;
+  int unsigned lines;
+  int unsigned rate;
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+  if (!$value$plusargs("mix_lines=%d", lines)) lines = 64;
+  if (!$value$plusargs("mix_rate=%d", rate)) rate = 6;
   base = line_t'(42'h3_c000);
   stress_setup();
   io.bready_bp_pct = 30;
   io.rready_bp_pct = 30;
   io.valid_gap_pct = 10;
   start_traffic();
-  random_setup(base, 64, 6);
+  random_setup(base, lines, rate);
   for (int c = 48; c < 56; c++) core_cfg[c].random_on = 1'b0;
-  amo_traffic(48, 8, base, 64, 5);
-  fork
-    io_traffic(1 << 30, 4, 64, 8, base);
-  join_none
+
+  // +mix_no_amo and +mix_no_io leave out one kind of traffic, to compare waits
+  if (!$test$plusargs("mix_no_amo")) amo_traffic(48, 8, base, lines, 5);
+  if (!$test$plusargs("mix_no_io"))
+    fork
+      io_traffic(1 << 30, 4, lines, 8, base);
+    join_none
   repeat (cycles) @(posedge clk);
   io_traffic_on = 1'b0;
   amo_traffic_on = 1'b0;
   stop_random();
   io_wait_idle(40000);
   wait_quiet(40000);
-  expect_lines_latest(base, 64, "end of the mixed traffic");
+  expect_lines_latest(base, lines, "end of the mixed traffic");
   $display("mix: %0d requests, %0d AMOs, %0d I/O writes, %0d I/O reads, %0d read lines checked",
            sum(core_issued), lhn_tb_chk_pkg::gchk_amos, io.writes_done, io.reads_done,
            io.reads_checked);
-  if (lhn_tb_chk_pkg::gchk_amos == 0 || lhn_tb_chk_pkg::gchk_io_writes == 0 ||
-      lhn_tb_chk_pkg::gchk_io_reads == 0)
+  if ((lhn_tb_chk_pkg::gchk_amos == 0 && !$test$plusargs("mix_no_amo")) ||
+      ((lhn_tb_chk_pkg::gchk_io_writes == 0 || lhn_tb_chk_pkg::gchk_io_reads == 0) &&
+       !$test$plusargs("mix_no_io")))
     tb_error("the checker saw no AMO, no I/O line write or no I/O read");
   finish_test(40000);
 endtask
