@@ -1292,12 +1292,13 @@ Memory interface
 ----------------
 
 ``lhn_mem_if`` contains the read side ``lhn_mem_rd`` and the write side
-``lhn_mem_wr``. It takes reads from two sources. The D5 read dispatch
-(``dir_mem_rd_valid_d5``) is never refused and keeps its one-cycle path to
-ARVALID. Deferred reads (``trk_mem_rd_valid``, ``trk_mem_rd``) enter a
-two-entry queue, and ``mem_trk_rd_ready`` is asserted while the queue has room
-and the unit is out of reset. The queue head is dispatched in any cycle
-without a D5 read, so a deferred read never delays a D5 read.
+``lhn_mem_wr``. It takes reads from two sources. The pipeline's read
+dispatch, decided in D5 and registered in D6 (``dir_mem_rd_valid_d6``), is
+never refused and keeps its one-cycle path to ARVALID. Deferred reads
+(``trk_mem_rd_valid``, ``trk_mem_rd``) enter a two-entry queue, and
+``mem_trk_rd_ready`` is asserted while the queue has room and the unit is out
+of reset. The queue head is dispatched in any cycle without a pipeline read,
+so a deferred read never delays a pipeline read.
 
 From then on both kinds are handled alike. A read is checked against the
 writes awaiting BRESP and waits for the youngest write to its line. One AR is
@@ -1381,7 +1382,7 @@ reserves in all. Two offers are made in every cycle, each from a flop:
      - Taken by
    * - Pipeline
      - ``mem_dir_wdb_avail[cls]``, ``mem_dir_wdb_slot``
-          - ``dir_mem_wdb_take_d6`` with ``dir_mem_wdb_take_cls_d6`` in the next
+     - ``dir_mem_wdb_take_d6`` with ``dir_mem_wdb_take_cls_d6`` in the next
        cycle
    * - Bridge
      - ``mem_io_wdb_avail``, ``mem_io_wdb_slot``

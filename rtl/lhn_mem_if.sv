@@ -5,10 +5,10 @@ module lhn_mem_if
     input logic rst_n,
 
     // directory pipeline
-    input  logic                          dir_mem_rd_valid_d5,
-    input  mem_rd_disp_t                  dir_mem_rd_d5,
-    input  logic                          dir_mem_wdb_take_d5,
-    input  cls_e                          dir_mem_wdb_take_cls_d5,
+    input  logic                          dir_mem_rd_valid_d6,
+    input  mem_rd_disp_t                  dir_mem_rd_d6,
+    input  logic                          dir_mem_wdb_take_d6,
+    input  cls_e                          dir_mem_wdb_take_cls_d6,
     output logic         [NumClasses-1:0] mem_dir_wdb_avail,
     output logic         [      WdbW-1:0] mem_dir_wdb_slot,
 
@@ -107,8 +107,8 @@ module lhn_mem_if
   lhn_mem_rd u_mem_rd (
       .clk                (clk),
       .rst_n              (rst_n),
-      .dir_mem_rd_valid_d5(dir_mem_rd_valid_d5),
-      .dir_mem_rd_d5      (dir_mem_rd_d5),
+      .dir_mem_rd_valid_d6(dir_mem_rd_valid_d6),
+      .dir_mem_rd_d6      (dir_mem_rd_d6),
       .trk_mem_rd_valid   (trk_mem_rd_valid),
       .trk_mem_rd         (trk_mem_rd),
       .mem_trk_rd_ready   (mem_trk_rd_ready),
@@ -152,8 +152,8 @@ module lhn_mem_if
   lhn_mem_wr u_mem_wr (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
-      .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
+      .dir_mem_wdb_take_d6    (dir_mem_wdb_take_d6),
+      .dir_mem_wdb_take_cls_d6(dir_mem_wdb_take_cls_d6),
       .mem_dir_wdb_avail      (mem_dir_wdb_avail),
       .mem_dir_wdb_slot       (mem_dir_wdb_slot),
       .mem_io_wdb_avail       (mem_io_wdb_avail),

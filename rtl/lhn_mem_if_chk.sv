@@ -4,10 +4,10 @@ module lhn_mem_if_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                          dir_mem_rd_valid_d5,
-    input mem_rd_disp_t                  dir_mem_rd_d5,
-    input logic                          dir_mem_wdb_take_d5,
-    input cls_e                          dir_mem_wdb_take_cls_d5,
+    input logic                          dir_mem_rd_valid_d6,
+    input mem_rd_disp_t                  dir_mem_rd_d6,
+    input logic                          dir_mem_wdb_take_d6,
+    input cls_e                          dir_mem_wdb_take_cls_d6,
     input logic         [NumClasses-1:0] mem_dir_wdb_avail,
     input logic         [      WdbW-1:0] mem_dir_wdb_slot,
     input logic                          rsp_mem_wdb_valid,
@@ -165,8 +165,8 @@ module lhn_mem_if_chk
       if (mem_trk_sent_valid) begin
         rd_active_q[mem_trk_sent_trk] <= 1'b0;
       end
-      if (dir_mem_rd_valid_d5) begin
-        rd_active_q[dir_mem_rd_d5.trk] <= 1'b1;
+      if (dir_mem_rd_valid_d6) begin
+        rd_active_q[dir_mem_rd_d6.trk] <= 1'b1;
       end
       if (defer_fire) begin
         rd_active_q[trk_mem_rd.trk] <= 1'b1;
@@ -177,7 +177,7 @@ module lhn_mem_if_chk
       if (ar_fire) begin
         ar_out_q[TrkW'(hn_mem_arid)] <= 1'b1;
       end
-      if (dir_mem_wdb_take_d5) begin
+      if (dir_mem_wdb_take_d6) begin
         slot_state_q[offer_slot_q] <= SLOT_TAKEN;
       end
       if (io_mem_wdb_take) begin
@@ -200,8 +200,8 @@ module lhn_mem_if_chk
   end
 
   always_ff @(posedge clk) begin
-    if (dir_mem_wdb_take_d5) begin
-      slot_cls_q[offer_slot_q] <= dir_mem_wdb_take_cls_d5;
+    if (dir_mem_wdb_take_d6) begin
+      slot_cls_q[offer_slot_q] <= dir_mem_wdb_take_cls_d6;
     end
     if (io_mem_wdb_take) begin
       slot_cls_q[mem_io_wdb_slot] <= CLS_IO;
@@ -282,14 +282,14 @@ module lhn_mem_if_chk
   // reads
   dispatch_free_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dir_mem_rd_valid_d5 |-> (dir_mem_rd_d5.trk < TrkW'(NumTrk)) && !rd_active_q[dir_mem_rd_d5.trk]);
+    dir_mem_rd_valid_d6 |-> (dir_mem_rd_d6.trk < TrkW'(NumTrk)) && !rd_active_q[dir_mem_rd_d6.trk]);
 
   // deferred reads: accepted while there is room, never in a pipeline dispatch's cycle,
   // and dispatched in the first cycle without one
   defer_free_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     defer_fire |-> (trk_mem_rd.trk < TrkW'(NumTrk)) && !rd_active_q[trk_mem_rd.trk] &&
-        !(dir_mem_rd_valid_d5 && (dir_mem_rd_d5.trk == trk_mem_rd.trk)));
+        !(dir_mem_rd_valid_d6 && (dir_mem_rd_d6.trk == trk_mem_rd.trk)));
 
   defer_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -306,11 +306,11 @@ module lhn_mem_if_chk
 
   defer_after_pipeline_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_defer_pop |-> !dir_mem_rd_valid_d5 && (defer_held_q != '0));
+    rd_defer_pop |-> !dir_mem_rd_valid_d6 && (defer_held_q != '0));
 
   defer_progress_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !dir_mem_rd_valid_d5 && (defer_held_q != '0) |-> rd_defer_pop);
+    !dir_mem_rd_valid_d6 && (defer_held_q != '0) |-> rd_defer_pop);
 
   ar_one_per_trk_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -346,11 +346,11 @@ module lhn_mem_if_chk
 
   take_class_offered_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dir_mem_wdb_take_d5 |-> ((offer_cls_q & (NumClasses'(1) << dir_mem_wdb_take_cls_d5)) != '0));
+    dir_mem_wdb_take_d6 |-> ((offer_cls_q & (NumClasses'(1) << dir_mem_wdb_take_cls_d6)) != '0));
 
   take_spaced_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dir_mem_wdb_take_d5 |=> !dir_mem_wdb_take_d5);
+    dir_mem_wdb_take_d6 |=> !dir_mem_wdb_take_d6);
 
   shares_kept_a :
   assert property (@(posedge clk) disable iff (!rst_n) shared_used <= SlotCountW'(ShareShared));
@@ -378,7 +378,7 @@ module lhn_mem_if_chk
 
   take_offered_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dir_mem_wdb_take_d5 |-> offer_avail_q && (slot_state_q[offer_slot_q] == SLOT_FREE));
+    dir_mem_wdb_take_d6 |-> offer_avail_q && (slot_state_q[offer_slot_q] == SLOT_FREE));
 
   fill_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -430,10 +430,10 @@ endmodule
 bind lhn_mem_if lhn_mem_if_chk u_mem_if_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .dir_mem_rd_valid_d5    (dir_mem_rd_valid_d5),
-    .dir_mem_rd_d5          (dir_mem_rd_d5),
-    .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
-    .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
+    .dir_mem_rd_valid_d6    (dir_mem_rd_valid_d6),
+    .dir_mem_rd_d6          (dir_mem_rd_d6),
+    .dir_mem_wdb_take_d6    (dir_mem_wdb_take_d6),
+    .dir_mem_wdb_take_cls_d6(dir_mem_wdb_take_cls_d6),
     .mem_dir_wdb_avail      (mem_dir_wdb_avail),
     .mem_io_wdb_avail       (mem_io_wdb_avail),
     .mem_io_wdb_slot        (mem_io_wdb_slot),

@@ -5,8 +5,8 @@ module lhn_mem_rd
     input logic rst_n,
 
     // read dispatch from the pipeline, and deferred reads from the trackers
-    input  logic         dir_mem_rd_valid_d5,
-    input  mem_rd_disp_t dir_mem_rd_d5,
+    input  logic         dir_mem_rd_valid_d6,
+    input  mem_rd_disp_t dir_mem_rd_d6,
     input  logic         trk_mem_rd_valid,
     input  mem_rd_disp_t trk_mem_rd,
     output logic         mem_trk_rd_ready,
@@ -204,9 +204,9 @@ module lhn_mem_rd
       .count     (defer_count)
   );
 
-  assign defer_pop  = defer_valid && !dir_mem_rd_valid_d5;
-  assign disp_valid = dir_mem_rd_valid_d5 || defer_valid;
-  assign disp       = dir_mem_rd_valid_d5 ? dir_mem_rd_d5 : defer_head;
+  assign defer_pop  = defer_valid && !dir_mem_rd_valid_d6;
+  assign disp_valid = dir_mem_rd_valid_d6 || defer_valid;
+  assign disp       = dir_mem_rd_valid_d6 ? dir_mem_rd_d6 : defer_head;
 
   // dispatch record
   always_ff @(posedge clk) begin

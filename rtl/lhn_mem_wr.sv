@@ -5,8 +5,8 @@ module lhn_mem_wr
     input logic rst_n,
 
     // line offer to the directory pipeline
-    input  logic                  dir_mem_wdb_take_d5,
-    input  cls_e                  dir_mem_wdb_take_cls_d5,
+    input  logic                  dir_mem_wdb_take_d6,
+    input  cls_e                  dir_mem_wdb_take_cls_d6,
     output logic [NumClasses-1:0] mem_dir_wdb_avail,
     output logic [      WdbW-1:0] mem_dir_wdb_slot,
 
@@ -280,7 +280,7 @@ module lhn_mem_wr
   // The pipeline takes the line offered in the cycle before, so the next
   // directory offer skips it as well as the line being taken now. The bridge
   // takes its offer in the same cycle, and an untaken bridge offer is kept.
-  assign dir_take = dir_mem_wdb_take_d5;
+  assign dir_take = dir_mem_wdb_take_d6;
   assign io_take = io_mem_wdb_take;
   assign take_mask = dir_take ? (NumWdb'(1) << offer_prev_q) : '0;
   assign io_take_mask = io_take ? (NumWdb'(1) << io_slot_q) : '0;
@@ -338,7 +338,7 @@ module lhn_mem_wr
     end
     used_next = used_q;
     if (dir_take) begin
-      used_next[dir_mem_wdb_take_cls_d5] = used_next[dir_mem_wdb_take_cls_d5] + SlotCountW'(1);
+      used_next[dir_mem_wdb_take_cls_d6] = used_next[dir_mem_wdb_take_cls_d6] + SlotCountW'(1);
     end
     if (io_take) begin
       used_next[CLS_IO] = used_next[CLS_IO] + SlotCountW'(1);
@@ -401,7 +401,7 @@ module lhn_mem_wr
       cls_q <= '0;
     end else begin
       if (dir_take) begin
-        cls_q[offer_prev_q] <= dir_mem_wdb_take_cls_d5;
+        cls_q[offer_prev_q] <= dir_mem_wdb_take_cls_d6;
       end
       if (io_take) begin
         cls_q[io_slot_q] <= CLS_IO;

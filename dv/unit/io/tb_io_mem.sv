@@ -246,7 +246,7 @@ module tb_io_mem;
       trk_mem_wr_valid <= 1'b0;
       trk_mem_rd_valid <= 1'b0;
       trk_mem_fetch_valid <= 1'b0;
-      dir_mem_wdb_take_d5 <= 1'b0;
+      dir_mem_wdb_take_d6 <= 1'b0;
       rsp_mem_wdb_valid <= 1'b0;
     end else begin
       if (io_trk_req_valid && trk_io_req_ready) begin
@@ -323,7 +323,7 @@ module tb_io_mem;
         fetches++;
       end
       rsp_mem_wdb_valid   <= 1'b0;
-      dir_mem_wdb_take_d5 <= 1'b0;
+      dir_mem_wdb_take_d6 <= 1'b0;
       if (!trk_mem_fetch_valid && fetch_q.size() > 0) begin
         fetch_step();
       end
@@ -339,10 +339,10 @@ module tb_io_mem;
     data = u_mem.init_value(fetch_q[0].line);
     case (fetch_phase)
       0: begin
-        if (mem_dir_wdb_avail[CLS_IO] && !dir_mem_wdb_take_d5) begin
+        if (mem_dir_wdb_avail[CLS_IO] && !dir_mem_wdb_take_d6) begin
           fetch_slot = mem_dir_wdb_slot;
-          dir_mem_wdb_take_d5 <= 1'b1;
-          dir_mem_wdb_take_cls_d5 <= CLS_IO;
+          dir_mem_wdb_take_d6 <= 1'b1;
+          dir_mem_wdb_take_cls_d6 <= CLS_IO;
           fetch_phase = 2;
         end
       end
@@ -383,10 +383,10 @@ module tb_io_mem;
     mem_lat_min = 5;
     mem_lat_max = 60;
     rst_n = 1'b0;
-    dir_mem_rd_valid_d5 = 1'b0;
-    dir_mem_rd_d5 = '0;
-    dir_mem_wdb_take_d5 = 1'b0;
-    dir_mem_wdb_take_cls_d5 = CLS_IO;
+    dir_mem_rd_valid_d6 = 1'b0;
+    dir_mem_rd_d6 = '0;
+    dir_mem_wdb_take_d6 = 1'b0;
+    dir_mem_wdb_take_cls_d6 = CLS_IO;
     rsp_mem_wdb_valid = 1'b0;
     rsp_mem_wdb_fill = '0;
     trk_mem_wr_valid = 1'b0;

@@ -1,9 +1,9 @@
 logic                          clk;
 logic                          rst_n;
-logic                          dir_mem_rd_valid_d5;
-mem_rd_disp_t                  dir_mem_rd_d5;
-logic                          dir_mem_wdb_take_d5;
-cls_e                          dir_mem_wdb_take_cls_d5;
+logic                          dir_mem_rd_valid_d6;
+mem_rd_disp_t                  dir_mem_rd_d6;
+logic                          dir_mem_wdb_take_d6;
+cls_e                          dir_mem_wdb_take_cls_d6;
 logic         [NumClasses-1:0] mem_dir_wdb_avail;
 logic         [      WdbW-1:0] mem_dir_wdb_slot;
 logic                          rsp_mem_wdb_valid;
@@ -82,10 +82,10 @@ end
 lhn_mem_if u_dut (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .dir_mem_rd_valid_d5    (dir_mem_rd_valid_d5),
-    .dir_mem_rd_d5          (dir_mem_rd_d5),
-    .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
-    .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
+    .dir_mem_rd_valid_d6    (dir_mem_rd_valid_d6),
+    .dir_mem_rd_d6          (dir_mem_rd_d6),
+    .dir_mem_wdb_take_d6    (dir_mem_wdb_take_d6),
+    .dir_mem_wdb_take_cls_d6(dir_mem_wdb_take_cls_d6),
     .mem_dir_wdb_avail      (mem_dir_wdb_avail),
     .mem_io_wdb_avail       (mem_io_wdb_avail),
     .mem_io_wdb_slot        (mem_io_wdb_slot),

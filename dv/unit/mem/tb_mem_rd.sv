@@ -28,7 +28,7 @@ module tb_mem_rd;
   int unsigned  defer_pct;
   int           defer_accepted;
   int           defer_refused;
-  int           defer_with_d5;
+  int           defer_with_d6;
 
   // read data destinations: i/o tags in use map back to their tracker
   bit           dest_mix;
@@ -55,8 +55,8 @@ module tb_mem_rd;
       if (trk_mem_rd_valid && mem_trk_rd_ready) begin
         void'(defer_q.pop_front());
         defer_accepted++;
-        if (dir_mem_rd_valid_d5) begin
-          defer_with_d5++;
+        if (dir_mem_rd_valid_d6) begin
+          defer_with_d6++;
         end
       end
       if (trk_mem_rd_valid && !mem_trk_rd_ready) begin
@@ -132,7 +132,7 @@ module tb_mem_rd;
       dest_count[sb[mem_trk_sent_trk].disp.dest]++;
       completed++;
     end
-    if (rst_n && dir_mem_rd_valid_d5 && disp_cycle < 0) begin
+    if (rst_n && dir_mem_rd_valid_d6 && disp_cycle < 0) begin
       disp_cycle = cycle;
     end
     if (rst_n && hn_mem_arvalid && ar_cycle < 0) begin
@@ -194,8 +194,8 @@ module tb_mem_rd;
     sb[trk].active = 1'b1;
     sb[trk].disp = disp;
     sb[trk].beats = 2'b00;
-    dir_mem_rd_valid_d5 <= 1'b1;
-    dir_mem_rd_d5 <= disp;
+    dir_mem_rd_valid_d6 <= 1'b1;
+    dir_mem_rd_d6 <= disp;
   endtask
 
   function automatic int pick_free();
@@ -237,19 +237,19 @@ module tb_mem_rd;
     defer_pct = 0;
     defer_accepted = 0;
     defer_refused = 0;
-    defer_with_d5 = 0;
+    defer_with_d6 = 0;
     mem_ready_pct = 100;
     mem_lat_min = 20;
     mem_lat_max = 20;
     rst_n = 1'b0;
-    dir_mem_rd_valid_d5 = 1'b0;
-    dir_mem_rd_d5 = '0;
-    dir_mem_wdb_take_d5 = 1'b0;
+    dir_mem_rd_valid_d6 = 1'b0;
+    dir_mem_rd_d6 = '0;
+    dir_mem_wdb_take_d6 = 1'b0;
     rsp_mem_wdb_valid = 1'b0;
     rsp_mem_wdb_fill = '0;
     trk_mem_wr_valid = 1'b0;
     trk_mem_wr_req = '0;
-    dir_mem_wdb_take_cls_d5 = CLS_CORE;
+    dir_mem_wdb_take_cls_d6 = CLS_CORE;
     io_mem_wdb_take = 1'b0;
     io_mem_wdb_fill_valid = 1'b0;
     io_mem_wdb_fill = '0;
@@ -264,7 +264,7 @@ module tb_mem_rd;
     // idle latency: ar one cycle after the dispatch
     dispatch(5);
     @(posedge clk);
-    dir_mem_rd_valid_d5 <= 1'b0;
+    dir_mem_rd_valid_d6 <= 1'b0;
     drain(1);
     if (ar_cycle != disp_cycle + 1) begin
       fail($sformatf("idle ar took %0d cycles", ar_cycle - disp_cycle));
@@ -281,8 +281,8 @@ module tb_mem_rd;
       dispatch(20 + i);
     end
     @(posedge clk);
-    dir_mem_rd_valid_d5 <= 1'b0;
-    if (defer_accepted != 2 || defer_refused == 0 || defer_with_d5 == 0) begin
+    dir_mem_rd_valid_d6 <= 1'b0;
+    if (defer_accepted != 2 || defer_refused == 0 || defer_with_d6 == 0) begin
       fail($sformatf("%0d deferred reads taken behind pipeline reads", defer_accepted));
     end
     drain(1 + 12 + 4);
@@ -299,7 +299,7 @@ module tb_mem_rd;
     issued = 0;
     while (issued < RandomReads) begin
       @(posedge clk);
-      dir_mem_rd_valid_d5 <= 1'b0;
+      dir_mem_rd_valid_d6 <= 1'b0;
       if (($urandom % 100) < 70) begin
         int trk;
         trk = pick_free();
@@ -313,11 +313,11 @@ module tb_mem_rd;
       end
     end
     @(posedge clk);
-    dir_mem_rd_valid_d5 <= 1'b0;
+    dir_mem_rd_valid_d6 <= 1'b0;
     drain(1 + 16 + RandomReads);
     $display("random reads completed: %0d, %0d deferred, %0d taken beside a pipeline read",
-             completed - 17, defer_accepted, defer_with_d5);
-    if (defer_accepted < RandomReads / 5 || defer_with_d5 < 50) begin
+             completed - 17, defer_accepted, defer_with_d6);
+    if (defer_accepted < RandomReads / 5 || defer_with_d6 < 50) begin
       fail("too few deferred reads");
     end
     $display("destinations: %0d mesh, %0d atomic, %0d i/o", dest_count[RD_DEST_MESH],
@@ -336,7 +336,7 @@ module tb_mem_rd;
     start_beats = 0;
     for (longint c = 0; c < 400 + RateWindow; c++) begin
       @(posedge clk);
-      dir_mem_rd_valid_d5 <= 1'b0;
+      dir_mem_rd_valid_d6 <= 1'b0;
       begin
         int trk;
         trk = pick_free();
@@ -351,7 +351,7 @@ module tb_mem_rd;
     end
     rate = real'(beats_out - start_beats) / real'(cycle - start_cycle);
     @(posedge clk);
-    dir_mem_rd_valid_d5 <= 1'b0;
+    dir_mem_rd_valid_d6 <= 1'b0;
     $display("sustained data-out rate: %0.3f beats per cycle", rate);
     if (rate < 0.95) begin
       fail($sformatf("sustained rate %0.3f below 0.95 beats per cycle", rate));

@@ -59,10 +59,10 @@ module tb_mem_wdb;
         slot = mem_dir_wdb_slot;
         ok   = 1'b1;
         @(negedge clk);
-        dir_mem_wdb_take_d5 = 1'b1;
-        dir_mem_wdb_take_cls_d5 = cls;
+        dir_mem_wdb_take_d6 = 1'b1;
+        dir_mem_wdb_take_cls_d6 = cls;
         @(negedge clk);
-        dir_mem_wdb_take_d5 = 1'b0;
+        dir_mem_wdb_take_d6 = 1'b0;
       end
     end
   endtask
@@ -223,10 +223,10 @@ module tb_mem_wdb;
     mem_lat_min = 10;
     mem_lat_max = 10;
     rst_n = 1'b0;
-    dir_mem_rd_valid_d5 = 1'b0;
-    dir_mem_rd_d5 = '0;
-    dir_mem_wdb_take_d5 = 1'b0;
-    dir_mem_wdb_take_cls_d5 = CLS_CORE;
+    dir_mem_rd_valid_d6 = 1'b0;
+    dir_mem_rd_d6 = '0;
+    dir_mem_wdb_take_d6 = 1'b0;
+    dir_mem_wdb_take_cls_d6 = CLS_CORE;
     rsp_mem_wdb_valid = 1'b0;
     rsp_mem_wdb_fill = '0;
     trk_mem_wr_valid = 1'b0;

@@ -133,10 +133,10 @@ module tb_mem_wr;
   // per-cycle engine: slot takes, fills, hand-offs and read dispatches
   always @(posedge clk) begin
     if (!rst_n) begin
-      dir_mem_wdb_take_d5 <= 1'b0;
+      dir_mem_wdb_take_d6 <= 1'b0;
       rsp_mem_wdb_valid <= 1'b0;
       trk_mem_wr_valid <= 1'b0;
-      dir_mem_rd_valid_d5 <= 1'b0;
+      dir_mem_rd_valid_d6 <= 1'b0;
       trk_mem_rd_valid <= 1'b0;
     end else begin
       // deferred reads
@@ -170,15 +170,15 @@ module tb_mem_wr;
       end
 
       // offer checked against slot releases seen at the ports
-      dir_mem_wdb_take_d5 <= 1'b0;
+      dir_mem_wdb_take_d6 <= 1'b0;
       // the pipeline never takes lines in two consecutive cycles
-      if (mem_dir_wdb_avail[CLS_CORE] && !dir_mem_wdb_take_d5) begin
+      if (mem_dir_wdb_avail[CLS_CORE] && !dir_mem_wdb_take_d6) begin
         if (slot_busy[mem_dir_wdb_slot]) begin
           fail($sformatf("slot %0d offered while in use", mem_dir_wdb_slot));
         end
         if (spare_slots.size() + jobs.size() < wr_wants.size() + 2 &&
             ($urandom % 100) < take_pct) begin
-          dir_mem_wdb_take_d5 <= 1'b1;
+          dir_mem_wdb_take_d6 <= 1'b1;
           slot_busy[mem_dir_wdb_slot] = 1'b1;
           slot_strb[mem_dir_wdb_slot] = '0;
           spare_slots.push_back(mem_dir_wdb_slot);
@@ -275,7 +275,7 @@ module tb_mem_wr;
       end
 
       // read dispatch on an unlocked line
-      dir_mem_rd_valid_d5 <= 1'b0;
+      dir_mem_rd_valid_d6 <= 1'b0;
       if (rd_wants.size() > 0 && !is_locked(rd_wants[0]) && !write_ahead(rd_wants[0])) begin
         int trk;
         trk = free_trk();
@@ -286,8 +286,8 @@ module tb_mem_wr;
           if (($urandom % 100) < rd_defer_pct) begin
             defer_q.push_back(disp);
           end else begin
-            dir_mem_rd_valid_d5 <= 1'b1;
-            dir_mem_rd_d5 <= disp;
+            dir_mem_rd_valid_d6 <= 1'b1;
+            dir_mem_rd_d6 <= disp;
           end
         end
       end
@@ -407,15 +407,15 @@ module tb_mem_wr;
     mem_lat_min = 10;
     mem_lat_max = 10;
     rst_n = 1'b0;
-    dir_mem_rd_valid_d5 = 1'b0;
-    dir_mem_rd_d5 = '0;
-    dir_mem_wdb_take_d5 = 1'b0;
+    dir_mem_rd_valid_d6 = 1'b0;
+    dir_mem_rd_d6 = '0;
+    dir_mem_wdb_take_d6 = 1'b0;
     rsp_mem_wdb_valid = 1'b0;
     rsp_mem_wdb_fill = '0;
     trk_mem_wr_valid = 1'b0;
     trk_mem_wr_req = '0;
     out_mem_dat_ready = 1'b1;
-    dir_mem_wdb_take_cls_d5 = CLS_CORE;
+    dir_mem_wdb_take_cls_d6 = CLS_CORE;
     io_mem_wdb_take = 1'b0;
     io_mem_wdb_fill_valid = 1'b0;
     io_mem_wdb_fill = '0;
