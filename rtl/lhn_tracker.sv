@@ -198,12 +198,6 @@ module lhn_tracker
   dir_issue_t                                       stage_issue_q;
   logic                                             stage_load;
   logic       [ NumTrk-1:0]                         reissue_grant;
-  logic       [ NumTrk-1:0]                         reissue_set_busy;
-  logic       [ NumTrk-1:0]                         reissue_clear;
-  logic       [ NumTrk-1:0]                         reissue_head;
-  logic       [ NumTrk-1:0]                         reissue_other;
-  logic                                             reissue_take_head;
-  logic       [        1:0]                         reissue_skip_q;
   dir_issue_t                                       reissue_pick;
 
   // operation shadow, d2 to d6
@@ -535,32 +529,6 @@ module lhn_tracker
     end
   end
 
-  // A staged re-issue waits for its set, and every chain hand-off passes through the one
-  // stage. When the round-robin head's set will not be clear of d2 to d5 in the next cycle,
-  // another re-issue whose set will be is staged instead, at most three times in a row, and
-  // the head keeps its turn.
-  always_comb begin
-    for (int t = 0; t < NumTrk; t++) begin
-      reissue_set_busy[t] = stage_valid_q && (stage_set == la_set(trk_line_q[t]));
-      for (int stage = 1; stage <= 4; stage++) begin
-        reissue_set_busy[t] |= ahead_valid[stage] && (ahead_set[stage] == la_set(trk_line_q[t]));
-      end
-    end
-  end
-
-  assign reissue_clear = trk_reissue_q & ~reissue_set_busy;
-  assign reissue_take_head = ((reissue_head & reissue_clear) != '0) || (reissue_clear == '0) ||
-      (reissue_skip_q == 2'd3);
-  assign reissue_grant = reissue_take_head ? reissue_head : reissue_other;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reissue_skip_q <= '0;
-    end else if (stage_load) begin
-      reissue_skip_q <= reissue_take_head ? 2'd0 : reissue_skip_q + 2'd1;
-    end
-  end
-
   // re-issue staging, one pick ahead of d0
   lhn_rr_arb #(
       .Width(NumTrk)
@@ -568,18 +536,8 @@ module lhn_tracker
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (trk_reissue_q),
-      .advance(stage_load && reissue_take_head),
-      .grant  (reissue_head)
-  );
-
-  lhn_rr_arb #(
-      .Width(NumTrk)
-  ) u_reissue_other_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (reissue_clear),
-      .advance(stage_load && !reissue_take_head),
-      .grant  (reissue_other)
+      .advance(stage_load),
+      .grant  (reissue_grant)
   );
 
   assign stage_load = (|trk_reissue_q) && (!stage_valid_q || pick_stage);
