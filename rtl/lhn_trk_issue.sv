@@ -114,6 +114,16 @@ module lhn_trk_issue
   dir_issue_t                        stage_issue_q;
   logic                              stage_load;
   logic       [NumTrk-1:0]           reissue_grant;
+  logic       [NumTrk-1:0]           reissue_set_busy;
+  logic       [NumTrk-1:0]           reissue_clear;
+  logic       [NumTrk-1:0]           reissue_owned;
+  logic       [NumTrk-1:0]           reissue_head_req;
+  logic       [NumTrk-1:0]           reissue_head;
+  logic       [NumTrk-1:0]           reissue_other;
+  logic                              reissue_owned_first;
+  logic                              reissue_take_head;
+  logic       [       1:0]           reissue_skip_q;
+  logic       [       1:0]           reissue_run_q;
   dir_issue_t [NumTrk-1:0]           reissue_cand;
   dir_issue_t                        reissue_pick;
 
@@ -326,14 +336,59 @@ module lhn_trk_issue
   end
 
 
+  // Every chain hand-off and every replay passes through the one re-issue stage, which waits
+  // there for its set. Woken chain heads go first, because each holds its line's waiters, but
+  // at most three head picks in a row pass over other re-issues. When the head's set will not
+  // be clear of d2 to d5 in the next cycle, a re-issue whose set will be is staged instead, at
+  // most three times in a row, and the head keeps its turn.
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      reissue_set_busy[t] = stage_valid_q && (stage_set == la_set(pool_line[t]));
+      for (int stage = 1; stage <= 4; stage++) begin
+        reissue_set_busy[t] |= ahead_valid[stage] && (ahead_set[stage] == la_set(pool_line[t]));
+      end
+    end
+  end
+
+  assign reissue_clear = pool_issue_reissue & ~reissue_set_busy;
+  assign reissue_owned = pool_issue_reissue & pool_issue_reissue_owned;
+  assign reissue_owned_first = (reissue_owned != '0) && (reissue_run_q != 2'd3);
+  assign reissue_head_req = reissue_owned_first ? reissue_owned : pool_issue_reissue;
+  assign reissue_take_head = ((reissue_head & reissue_clear) != '0) || (reissue_clear == '0) ||
+      (reissue_skip_q == 2'd3);
+  assign reissue_grant = reissue_take_head ? reissue_head : reissue_other;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reissue_skip_q <= '0;
+      reissue_run_q  <= '0;
+    end else if (stage_load) begin
+      reissue_skip_q <= reissue_take_head ? 2'd0 : reissue_skip_q + 2'd1;
+      if (reissue_take_head) begin
+        reissue_run_q <= (reissue_owned_first && (reissue_owned != pool_issue_reissue)) ?
+            reissue_run_q + 2'd1 : 2'd0;
+      end
+    end
+  end
+
   lhn_rr_arb #(
       .Width(NumTrk)
   ) u_reissue_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (pool_issue_reissue),
-      .advance(stage_load),
-      .grant  (reissue_grant)
+      .req    (reissue_head_req),
+      .advance(stage_load && reissue_take_head),
+      .grant  (reissue_head)
+  );
+
+  lhn_rr_arb #(
+      .Width(NumTrk)
+  ) u_reissue_other_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (reissue_clear),
+      .advance(stage_load && !reissue_take_head),
+      .grant  (reissue_other)
   );
 
   assign stage_load = (|pool_issue_reissue) && (!stage_valid_q || pick_stage);
