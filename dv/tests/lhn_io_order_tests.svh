@@ -3,6 +3,7 @@
 // port limits of the interface specification
 localparam int unsigned IoWriteLimit = 16;
 localparam int unsigned IoReadLimit = 8;
+localparam int unsigned IoStreamLines = 64;
 
 // B and R outputs must hold while they wait for their ready
 bit io_hold_check;
@@ -403,6 +404,39 @@ task automatic test_io_quota_live();
   finish_test(40000);
 endtask
 
+// rate of a stream of full-line writes of one ID, then of the same stream spread over four IDs
+task automatic io_stream_pass(int first, int ids, string what);
+  int handles[$];
+  longint start;
+  longint span;
+  longint steady;
+  start = cyc;
+  for (int i = 0; i < IoStreamLines; i++)
+    handles.push_back(io.axi_wr_start(.id(8 + i % ids), .addr(io_addr(first + i)), .len(1)));
+  foreach (handles[i]) io.wait_done(handles[i]);
+  for (int i = ids; i < handles.size(); i++)
+  if (io.done_cycle(handles[i]) < io.done_cycle(handles[i-ids]))
+    tb_error($sformatf("%s: BRESP of write %0d ahead of the write before it in its ID", what, i));
+  span = io.done_cycle(handles[IoStreamLines-1]) - start;
+  steady = io.done_cycle(handles[IoStreamLines-1]) - io.done_cycle(handles[0]);
+  $display("io stream, %s: %0d full-line writes in %0d cycles, %.3f lines per cycle", what,
+           IoStreamLines, span, real'(IoStreamLines) / real'(span));
+  $display("io stream, %s: %.3f lines per cycle from the first B to the last", what,
+           real'(IoStreamLines - 1) / real'(steady));
+  wait_quiet();
+  foreach (handles[i])
+  expect_data(u_mem.read_line(io_line(first + i)), io_merged(init_line(io_line(first + i)),
+                                                            handles[i], io_line(first + i)),
+              $sformatf("%s: memory after write %0d", what, i));
+endtask
+
+task automatic test_io_stream();
+  start_traffic();
+  io_stream_pass(400, 1, "one ID");
+  io_stream_pass(400 + IoStreamLines, 4, "four IDs");
+  finish_test();
+endtask
+
 task automatic run_io_order_test();
   case (test_name)
     "io_pass": begin
@@ -424,6 +458,11 @@ task automatic run_io_order_test();
       claim_test();
       max_cycles = 200000;
       test_io_quota_live();
+    end
+    "io_stream": begin
+      claim_test();
+      max_cycles = 60000;
+      test_io_stream();
     end
     default: ;
   endcase

@@ -188,13 +188,13 @@ top_amo_io_mix_$(1)_FILES = $$(TB_FILES)
 top_amo_io_mix_$(1)_ARGS  := +test=amo_io_mix +seed=$(1) +name=top_amo_io_mix_$(1)
 endef
 
-$(foreach k,1 2 3,$(eval $(call top_amo_io_mix,$(k))))
+$(foreach k,1 2 3 6 8,$(eval $(call top_amo_io_mix,$(k))))
 
 # atomics on recalled data, I/O order, limits, refusals, quotas and reset, leave probes, and the
 # hot set beside the workload mix at 60% load
 $(BUILD)/sim/top/sim: dv/tests/lhn_amo_owned_tests.svh dv/tests/lhn_io_order_tests.svh \
 	dv/tests/lhn_leave_probe_tests.svh dv/tests/lhn_hot_load_tests.svh
 
-$(foreach t,amo_ops_owned io_reset_held io_pass io_resp_hold io_refused io_quota_live \
+$(foreach t,amo_ops_owned io_reset_held io_pass io_resp_hold io_refused io_quota_live io_stream \
 	leave_snoop_queued leave_grant_unused,$(eval $(call top_vhome_test,$(t))))
 $(foreach k,1 2,$(eval $(call top_seeded,hot_load,$(k))))
