@@ -458,3 +458,18 @@ design, and the fixes now in it.
        without taking a place.
      - ``top_leave_grant_unused``, ``ing_leave_unused``,
        ``ing_leave_stale_join``
+   * - T6
+     - Core traffic, atomics and I/O on 64 lines in four directory sets kept
+       25 or more trackers waiting for the one re-issue stage. The stage took
+       the round-robin head whatever its set and then waited for the set, so
+       it staged about one re-issue in 3.3 cycles, and every chain hand-off on
+       a hot line waited 130 to 220 cycles there. Requests waited over 2,000
+       cycles in every seed of the mix.
+     - Serious
+     - Woken chain heads are staged ahead of other re-issues, and a re-issue
+       whose set will be clear in the next cycle is staged when the head's
+       set is not. Either preference passes over the others at most three
+       times in a row. The mix runs about a third more requests, and seeds 1 to
+       8 keep 0 to 6 waits over 2,000 cycles each.
+     - ``top_amo_io_mix_1`` to ``_3``, ``_6`` and ``_8`` (failing except
+       ``_3``), ``top_hot_set``

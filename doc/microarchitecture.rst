@@ -1488,6 +1488,13 @@ hold theirs. Issuing a write before the older writes of its ID hold their
 lines would let it keep a line while an older write waits for one, and two
 IDs could then each hold the line that the other needs.
 
+Because a same-ID write issues only once the write ahead of it holds its line,
+a stream of same-ID writes is limited by that report loop rather than by the
+coherence work. On an idle slice 64 full-line writes of one ID, each to a line
+of its own set, take 776 cycles (0.083 lines per cycle, about 12 cycles a
+line), and the same writes spread over four IDs take 206 cycles (0.31 lines
+per cycle). Both figures are printed by ``make sim T=top_io_stream``.
+
 Reads
 ~~~~~
 
