@@ -19,10 +19,10 @@ module lhn_trk_home
     output logic    [NumTrk-1:0][IoTagW-1:0] home_pool_io_tag,
 
     // dispositions
-    input logic          dir_trk_disp_valid_d5,
+    input logic          dir_trk_disp_valid_d6,
     // only the outcome fields that choose the first phase are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input dir_trk_disp_t dir_trk_disp_d5,
+    input dir_trk_disp_t dir_trk_disp_d6,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // tracker state
@@ -129,8 +129,8 @@ module lhn_trk_home
 
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
-      record[t] = dir_trk_disp_valid_d5 && (dir_trk_disp_d5.disp == DISP_ACTIVE) &&
-          (dir_trk_disp_d5.trk == TrkW'(t));
+      record[t] = dir_trk_disp_valid_d6 && (dir_trk_disp_d6.disp == DISP_ACTIVE) &&
+          (dir_trk_disp_d6.trk == TrkW'(t));
       captured[t] = state_home_acks_done[t] && (state_home_beats[t] == BeatsAll);
       no_data[t] = state_home_acks_done[t] && !state_home_capture_sure[t] &&
           (state_home_beats[t] == '0);
@@ -180,16 +180,16 @@ module lhn_trk_home
           mem_wait_q[t] <= 1'b0;
           unknown_q[t] <= 1'b0;
         end else if (record[t] && home_state_own[t]) begin
-          unknown_q[t]  <= (dir_trk_disp_d5.bcast == BC_FULL);
-          mem_wait_q[t] <= dir_trk_disp_d5.mem_read;
-          if (dir_trk_disp_d5.mem_read) begin
+          unknown_q[t]  <= (dir_trk_disp_d6.bcast == BC_FULL);
+          mem_wait_q[t] <= dir_trk_disp_d6.mem_read;
+          if (dir_trk_disp_d6.mem_read) begin
             phase_q[t] <= is_amo[t] ? PH_AMO : PH_DONE;
-          end else if (is_amo[t] && dir_trk_disp_d5.mem_defer &&
-                       (dir_trk_disp_d5.bcast != BC_FULL)) begin
+          end else if (is_amo[t] && dir_trk_disp_d6.mem_defer &&
+                       (dir_trk_disp_d6.bcast != BC_FULL)) begin
             phase_q[t] <= PH_READ;
           end else if (is_io_write[t]) begin
             phase_q[t] <= PH_READY;
-          end else if (dir_trk_disp_d5.data_capture) begin
+          end else if (dir_trk_disp_d6.data_capture) begin
             phase_q[t] <= PH_CAPTURE;
           end else begin
             phase_q[t] <= PH_DONE;

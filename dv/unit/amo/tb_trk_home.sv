@@ -12,8 +12,8 @@ module tb_trk_home;
   logic          [NumTrk-1:0][  WdbW-1:0] home_pool_slot;
   logic          [NumTrk-1:0]             home_pool_full;
   logic          [NumTrk-1:0][IoTagW-1:0] home_pool_io_tag;
-  logic                                   dir_trk_disp_valid_d5;
-  dir_trk_disp_t                          dir_trk_disp_d5;
+  logic                                   dir_trk_disp_valid_d6;
+  dir_trk_disp_t                          dir_trk_disp_d6;
   logic          [NumTrk-1:0]             state_home_acks_done;
   logic          [NumTrk-1:0][       1:0] state_home_beats;
   logic          [NumTrk-1:0]             state_home_capture_sure;
@@ -53,8 +53,8 @@ module tb_trk_home;
       .home_pool_slot         (home_pool_slot),
       .home_pool_full         (home_pool_full),
       .home_pool_io_tag       (home_pool_io_tag),
-      .dir_trk_disp_valid_d5  (dir_trk_disp_valid_d5),
-      .dir_trk_disp_d5        (dir_trk_disp_d5),
+      .dir_trk_disp_valid_d6  (dir_trk_disp_valid_d6),
+      .dir_trk_disp_d6        (dir_trk_disp_d6),
       .state_home_acks_done   (state_home_acks_done),
       .state_home_beats       (state_home_beats),
       .state_home_capture_sure(state_home_capture_sure),
@@ -253,17 +253,17 @@ module tb_trk_home;
     state_home_beats[t_cur] <= '0;
     state_home_capture_sure[t_cur] <= 1'b0;
     state_home_slot[t_cur] <= WdbW'(slot_cur);
-    dir_trk_disp_valid_d5 <= 1'b1;
-    dir_trk_disp_d5 <= '0;
-    dir_trk_disp_d5.trk <= TrkW'(t_cur);
-    dir_trk_disp_d5.disp <= DISP_ACTIVE;
-    dir_trk_disp_d5.mem_read <= mem_read;
-    dir_trk_disp_d5.mem_defer <= mem_defer;
-    dir_trk_disp_d5.data_capture <= capture || (op == OP_AMO);
-    dir_trk_disp_d5.slot <= WdbW'(slot_cur);
-    dir_trk_disp_d5.bcast <= bcast;
+    dir_trk_disp_valid_d6 <= 1'b1;
+    dir_trk_disp_d6 <= '0;
+    dir_trk_disp_d6.trk <= TrkW'(t_cur);
+    dir_trk_disp_d6.disp <= DISP_ACTIVE;
+    dir_trk_disp_d6.mem_read <= mem_read;
+    dir_trk_disp_d6.mem_defer <= mem_defer;
+    dir_trk_disp_d6.data_capture <= capture || (op == OP_AMO);
+    dir_trk_disp_d6.slot <= WdbW'(slot_cur);
+    dir_trk_disp_d6.bcast <= bcast;
     @(posedge clk);
-    dir_trk_disp_valid_d5 <= 1'b0;
+    dir_trk_disp_valid_d6 <= 1'b0;
 
     // acks and recalled data arrive in either order
     repeat ($urandom_range(6)) @(posedge clk);
@@ -359,8 +359,8 @@ module tb_trk_home;
     pool_home_op = {NumTrk{OP_READ_SHARED}};
     pool_home_io_take = 1'b0;
     pool_home_io_req = '0;
-    dir_trk_disp_valid_d5 = 1'b0;
-    dir_trk_disp_d5 = '0;
+    dir_trk_disp_valid_d6 = 1'b0;
+    dir_trk_disp_d6 = '0;
     state_home_acks_done = '0;
     state_home_beats = '0;
     state_home_capture_sure = '0;
