@@ -1322,12 +1322,13 @@ Memory interface
 ----------------
 
 ``lhn_mem_if`` contains the read side ``lhn_mem_rd`` and the write side
-``lhn_mem_wr``. It takes reads from two sources. The D5 read dispatch
-(``dir_mem_rd_valid_d5``) is never refused and keeps its one-cycle path to
-ARVALID. Deferred reads (``trk_mem_rd_valid``, ``trk_mem_rd``) enter a
-two-entry queue, and ``mem_trk_rd_ready`` is asserted while the queue has room
-and the unit is out of reset. The queue head is dispatched in any cycle
-without a D5 read, so a deferred read never delays a D5 read.
+``lhn_mem_wr``. It takes reads from two sources. The pipeline's read
+dispatch, decided in D5 and registered in D6 (``dir_mem_rd_valid_d6``), is
+never refused and keeps its one-cycle path to ARVALID. Deferred reads
+(``trk_mem_rd_valid``, ``trk_mem_rd``) enter a two-entry queue, and
+``mem_trk_rd_ready`` is asserted while the queue has room and the unit is out
+of reset. The queue head is dispatched in any cycle without a pipeline read,
+so a deferred read never delays a pipeline read.
 
 From then on both kinds are handled alike. A read is checked against the
 writes awaiting BRESP and waits for the youngest write to its line. One AR is
@@ -1411,7 +1412,7 @@ reserves in all. Two offers are made in every cycle, each from a flop:
      - Taken by
    * - Pipeline
      - ``mem_dir_wdb_avail[cls]``, ``mem_dir_wdb_slot``
-          - ``dir_mem_wdb_take_d6`` with ``dir_mem_wdb_take_cls_d6`` in the next
+     - ``dir_mem_wdb_take_d6`` with ``dir_mem_wdb_take_cls_d6`` in the next
        cycle
    * - Bridge
      - ``mem_io_wdb_avail``, ``mem_io_wdb_slot``
@@ -1486,6 +1487,13 @@ ordered. A write that holds its line waits for go only behind writes that
 hold theirs. Issuing a write before the older writes of its ID hold their
 lines would let it keep a line while an older write waits for one, and two
 IDs could then each hold the line that the other needs.
+
+Because a same-ID write issues only once the write ahead of it holds its line,
+a stream of same-ID writes is limited by that report loop rather than by the
+coherence work. On an idle slice 64 full-line writes of one ID, each to a line
+of its own set, take 776 cycles (0.083 lines per cycle, about 12 cycles a
+line), and the same writes spread over four IDs take 206 cycles (0.31 lines
+per cycle). Both figures are printed by ``make sim T=top_io_stream``.
 
 Reads
 ~~~~~
