@@ -235,7 +235,9 @@ Snoop (``snp_flit_t``), home to cores:
      - Line address (physical address bits [47:6]).
    * - ``htag``
      - 8
-     - Home tag, returned in the snoop ack and any data.
+     - Home tag, returned in the snoop ack and any data. Bits [6:0] are the
+       number of the tracker that serves the transaction, and bit 7 tells
+       successive transactions of one tracker apart.
    * - ``req_core``, ``req_txn``
      - 6, 4
      - Requester and its transaction number. Forwarded data goes there.
@@ -369,8 +371,8 @@ AXI4 memory master
 
 The ``hn_mem_*`` and ``mem_hn_*`` ports are an AXI4 master with 48-bit
 addresses, 256-bit data and 7-bit IDs. Every transfer is one 64-byte line, an
-INCR burst of two beats (``AxLEN`` 1, ``AxSIZE`` 5). ARID is the tracker number
-and ``hn_mem_rready`` is held high, so the memory may return read data of
+INCR burst of two beats (``AxLEN`` 1, ``AxSIZE`` 5). ARID is the tracker number,
+bits [6:0] of the transaction's ``htag``, and ``hn_mem_rready`` is held high, so the memory may return read data of
 different IDs in any order and interleaved. AWID is the write data buffer
 slot. WSTRB marks the bytes written into that slot (a partial I/O write
 without an owner leaves the other bytes clear), and the memory must keep the
