@@ -1120,6 +1120,58 @@ gave -215.1 ps from register to register (``occupied_d4`` to
 ``dir_bi_walk_left_d5``), -469.0 ps from register to ``dir_trk_bi_claim_d4``
 and -491.0 ps from ``ctrl_dir_retired_ways`` to the D5 registers.
 
+The units of the directory pipeline and of the ingress were synthesized alone
+in the same way with ``make synth SYN_TOP=<unit>``. A port of
+``lhn_dir_resolve`` is a D4 flop of ``lhn_dir_lookup`` or a D5 flop of its own
+in the connected pipeline, so its input and output budgets of 375 ps are far
+above what the pipeline spends there. Its failing paths alone (-123.3 ps from
+``marker_d4`` to ``victim_shr_d5``, -15.4 ps from ``hit_d4`` to ``entry_d4``)
+are register to register paths inside ``lhn_dir_pipe``, where the worst slack
+is 244.5 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (square micrometres)
+     - Worst slack (ps)
+   * - ``lhn_dir_lookup``
+     - 46,110
+     - 4,017
+     - 5,583
+     - 585.9 (968.6 between registers)
+   * - ``lhn_dir_resolve``
+     - 6,120
+     - 394
+     - 708
+     - -123.3 (158.5 between registers)
+   * - ``lhn_dir_pipe``, 40 macros included
+     - 108,633
+     - 16,437
+     - 124,714
+     - 244.5, between registers
+   * - ``lhn_ing_notice``
+     - 19,963
+     - 3,033
+     - 2,668
+     - 491.7 (759.4 between registers)
+   * - ``lhn_ing_grant_buf``
+     - 21,638
+     - 3,141
+     - 2,850
+     - 882.6 (1,248.4 between registers)
+   * - ``lhn_ingress``
+     - 74,763
+     - 11,310
+     - 9,955
+     - 363.1 (627.7 between registers)
+
+Before the split the same runs gave 108,382 cells, 16,437 flops and 173.1 ps
+for ``lhn_dir_pipe`` and 74,653 cells, 11,310 flops and 297.9 ps for
+``lhn_ingress``.
+
 Back-invalidation engine
 ------------------------
 
