@@ -148,7 +148,7 @@ module lhn_dir_pipe
   dir_row_t                                    post_data_d5;
   logic                                        post_valid_d5;
 
-  // d1 to d4, set hazard, banks, correction and tag compare
+  // d1 to d4, set hazard, bank port choice, correction and tag compare
   lhn_dir_lookup #(
       .HoldersW(HoldersW)
   ) u_lookup (
