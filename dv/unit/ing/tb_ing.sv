@@ -226,6 +226,7 @@ module tb_ing;
   // first access after a reset
   bit                       probe_armed;
   bit                       probe_wait;
+  bit                       probe_blocked;
   longint                   probe_cycle;
   req_flit_t                probe_req;
 
@@ -767,11 +768,16 @@ module tb_ing;
       fail("initial eviction credits late");
     end
 
-    // first access after reset is presented in the next cycle
+    // First access after reset is presented in the next cycle, unless the trackers blocked
+    // its set in its arrival cycle, when it must be held back for a retry.
     if (probe_wait && cycle == probe_cycle + 1) begin
+      bit probe_presented;
       probe_wait = 1'b0;
-      if (!ing_trk_core_valid || ing_trk_core_req.src != probe_req.src ||
-          ing_trk_core_req.txn != probe_req.txn || ing_trk_core_req.addr != probe_req.addr) begin
+      probe_presented = ing_trk_core_valid && ing_trk_core_req.src == probe_req.src &&
+          ing_trk_core_req.txn == probe_req.txn && ing_trk_core_req.addr == probe_req.addr;
+      if (probe_blocked && probe_presented) begin
+        fail("first request after reset presented while its set is blocked");
+      end else if (!probe_blocked && !probe_presented) begin
         fail("first request after reset not presented in the next cycle");
       end
     end
@@ -1203,6 +1209,10 @@ module tb_ing;
     trk_ing_core_free = QuotaW'(free_now);
     drive_mesh(generate_new && init_seen);
     drive_block();
+    // the ingress compares the head with the block registered in the probe's arrival cycle
+    if (probe_wait && cycle == probe_cycle) begin
+      probe_blocked = set_blocked(probe_req.addr, block_valid, block_set);
+    end
     drive_refuse();
     #2;
     trk_ing_core_ready = ing_trk_core_valid && (trackers > busy) && chance(accept_pct) &&
@@ -1324,6 +1334,7 @@ module tb_ing;
     cycle = 0;
     probe_armed = 1'b0;
     probe_wait = 1'b0;
+    probe_blocked = 1'b0;
     trk_ing_core_free = '0;
     trk_ing_evict_ready = 1'b0;
     trk_ing_claim_valid = 1'b0;
