@@ -36,49 +36,56 @@ module lhn_ing_notice
   localparam int unsigned ClaimW = $bits(notice_claim_t);
   localparam int unsigned EvictCountW = $clog2(EvictQueueDepth + 1);
   localparam int unsigned AnswerQueueDepth = 4;
+  localparam int unsigned NumOfferCases = 2;
   localparam int unsigned AnswerCountW = $clog2(AnswerQueueDepth + 1);
   localparam logic [EvictCountW-1:0] EvictCredits = EvictCountW'(EvictQueueDepth);
 
   // eviction queue, one entry per core
-  logic          [    NumCores-1:0]          evq_used_q;
-  logic          [    NumCores-1:0]          evq_open_q;
-  logic          [    NumCores-1:0][LaW-1:0] evq_line_q;
-  logic          [    NumCores-1:0]          evq_wb_q;
-  logic          [    NumCores-1:0]          arrive_onehot;
-  logic          [    NumCores-1:0]          claim_onehot;
-  logic          [    NumCores-1:0]          take_onehot;
-  logic          [    NumCores-1:0]          answer_onehot;
-  logic                                      claim_fire;
-  logic                                      take_fire;
+  logic          [     NumCores-1:0]               evq_used_q;
+  logic          [     NumCores-1:0]               evq_open_q;
+  logic          [     NumCores-1:0][     LaW-1:0] evq_line_q;
+  logic          [     NumCores-1:0]               evq_wb_q;
+  logic          [     NumCores-1:0]               arrive_onehot;
+  logic          [     NumCores-1:0]               claim_onehot;
+  logic          [     NumCores-1:0]               take_onehot;
+  logic          [     NumCores-1:0]               answer_onehot;
+  logic                                            claim_fire;
+  logic                                            take_fire;
 
   // notice offer for issue
-  logic                                      offer_valid_q;
-  logic          [       CoreW-1:0]          offer_core_q;
-  logic          [         LaW-1:0]          offer_line_q;
-  logic                                      offer_wb_q;
-  logic                                      offer_done;
-  logic                                      offer_load;
-  logic          [    NumCores-1:0]          offer_cand;
-  logic          [    NumCores-1:0]          offer_grant;
-  logic                                      offer_grant_any;
-  logic                                      offer_from_flit;
-  logic          [       CoreW-1:0]          offer_core_next;
-  logic          [         LaW-1:0]          offer_line_next;
-  logic                                      offer_wb_next;
+  logic                                            offer_valid_q;
+  logic          [        CoreW-1:0]               offer_core_q;
+  logic          [          LaW-1:0]               offer_line_q;
+  logic                                            offer_wb_q;
+  logic                                            offer_done;
+  logic                                            offer_load;
+  logic          [     NumCores-1:0]               offer_onehot;
+  logic          [     NumCores-1:0]               offer_mask_q;
+  logic          [NumOfferCases-1:0][NumCores-1:0] case_cand;
+  logic          [NumOfferCases-1:0][NumCores-1:0] case_grant;
+  logic          [NumOfferCases-1:0][NumCores-1:0] case_mask_next;
+  logic          [NumOfferCases-1:0]               case_any;
+  logic          [NumOfferCases-1:0][   CoreW-1:0] case_core;
+  logic          [NumOfferCases-1:0][     LaW-1:0] case_line;
+  logic          [NumOfferCases-1:0]               case_wb;
+  logic                                            offer_grant_any;
+  logic          [        CoreW-1:0]               offer_core_next;
+  logic          [          LaW-1:0]               offer_line_next;
+  logic                                            offer_wb_next;
 
   // claimed notices waiting for the response path
-  notice_claim_t                             answer_head;
-  rspo_op_e                                  answer_op;
+  notice_claim_t                                   answer_head;
+  rspo_op_e                                        answer_op;
 
   // link credits
-  logic          [ EvictCountW-1:0]          evict_owed_q;
-  logic                                      evict_credit_send;
-  logic                                      credit_q;
+  logic          [  EvictCountW-1:0]               evict_owed_q;
+  logic                                            evict_credit_send;
+  logic                                            credit_q;
 
   // checker observation points, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                      answer_push_ready;
-  logic          [AnswerCountW-1:0]          answer_count;
+  logic                                            answer_push_ready;
+  logic          [ AnswerCountW-1:0]               answer_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [NumCores-1:0] core_onehot(input logic [CoreW-1:0] core);
@@ -124,35 +131,51 @@ module lhn_ing_notice
   assign offer_done = offer_valid_q && (take_fire ||
       (claim_fire && (trk_ing_claim.core == offer_core_q)));
   assign offer_load = !offer_valid_q || offer_done;
-  assign offer_cand = (evq_open_q & ~take_onehot & ~claim_onehot) | arrive_onehot;
+  assign offer_onehot = core_onehot(offer_core_q);
 
-  lhn_rr_arb #(
-      .Width(NumCores)
-  ) u_offer_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (offer_cand),
-      .advance(offer_load),
-      .grant  (offer_grant)
-  );
-
-  assign offer_grant_any = |offer_grant;
-  assign offer_from_flit = |(offer_grant & arrive_onehot);
-
+  // The next offer is chosen round robin twice, once as if the offered entry stays and once
+  // as if it is taken, because the take arrives late from the tracker's allocation. The take
+  // then only selects between the two results.
   always_comb begin
-    offer_core_next = '0;
-    offer_line_next = '0;
-    offer_wb_next   = 1'b0;
-    for (int core = 0; core < NumCores; core++) begin
-      if (offer_grant[core]) begin
-        offer_core_next = offer_core_next | CoreW'(core);
-        offer_line_next = offer_line_next | evq_line_q[core];
-        offer_wb_next   = offer_wb_next | evq_wb_q[core];
+    for (int taken = 0; taken < NumOfferCases; taken++) begin
+      logic [NumCores-1:0] masked;
+      logic                offer_from_flit;
+      case_cand[taken] = (evq_open_q & ~(taken != 0 ? offer_onehot : '0) & ~claim_onehot) |
+          arrive_onehot;
+      masked = case_cand[taken] & offer_mask_q;
+      case_grant[taken] = (masked != '0) ? (masked & ~(masked - 1'b1)) :
+          (case_cand[taken] & ~(case_cand[taken] - 1'b1));
+      case_any[taken] = |case_grant[taken];
+      case_mask_next[taken] = ~((case_grant[taken] << 1) - 1'b1) & ~case_grant[taken];
+      case_core[taken] = '0;
+      case_line[taken] = '0;
+      case_wb[taken] = 1'b0;
+      for (int core = 0; core < NumCores; core++) begin
+        if (case_grant[taken][core]) begin
+          case_core[taken] = case_core[taken] | CoreW'(core);
+          case_line[taken] = case_line[taken] | evq_line_q[core];
+          case_wb[taken]   = case_wb[taken] | evq_wb_q[core];
+        end
+      end
+      offer_from_flit = |(case_grant[taken] & arrive_onehot);
+      if (offer_from_flit) begin
+        case_line[taken] = notice_line;
+        case_wb[taken]   = notice_wb;
       end
     end
-    if (offer_from_flit) begin
-      offer_line_next = notice_line;
-      offer_wb_next   = notice_wb;
+  end
+
+  assign offer_grant_any = case_any[take_fire];
+  assign offer_core_next = case_core[take_fire];
+  assign offer_line_next = case_line[take_fire];
+  assign offer_wb_next   = case_wb[take_fire];
+
+  // requesters above the last winner go first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_mask_q <= '1;
+    end else if (offer_grant_any && offer_load) begin
+      offer_mask_q <= case_mask_next[take_fire];
     end
   end
 
