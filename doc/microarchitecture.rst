@@ -619,7 +619,10 @@ holds until the entry is taken or claimed, and is then reloaded at the same
 edge with the next open entry in round-robin order: after core k, the lowest
 open core above k, else the lowest open core. The entry claimed or taken in
 that cycle is not a candidate, and a notice arriving in that cycle is, so a
-notice arriving at an idle offer is offered in the next cycle. The offered
+notice arriving at an idle offer is offered in the next cycle. Because the
+take arrives late in the cycle from the tracker unit's allocation, the next
+offer and the round-robin pointer are computed both as if the offer stays and
+as if it is taken, and the take selects one of the two results. The offered
 request has ``op`` (``REQ_EVICT`` or ``REQ_WRITEBACK``), ``src`` and ``addr``
 (line offset zero), and every other field zero. The tracker unit may claim the
 offered entry, and must then not take it in the same cycle. The offer is
