@@ -1156,10 +1156,10 @@ is 244.5 ps.
      - 124,714
      - 244.5, between registers
    * - ``lhn_ing_notice``
-     - 19,963
+     - 24,972
      - 3,033
-     - 2,668
-     - 491.7 (759.4 between registers)
+     - 3,234
+     - 468.3 (736.7 between registers)
    * - ``lhn_ing_grant_buf``
      - 21,638
      - 3,141
@@ -1171,7 +1171,9 @@ is 244.5 ps.
      - 9,955
      - 363.1 (627.7 between registers)
 
-Before the split the same runs gave 108,382 cells, 16,437 flops and 173.1 ps
+The ``lhn_ingress`` row was measured before the notice offer was computed for
+both outcomes of the take, and the ``lhn_ing_notice`` row after. Before the
+split the same runs gave 108,382 cells, 16,437 flops and 173.1 ps
 for ``lhn_dir_pipe`` and 74,653 cells, 11,310 flops and 297.9 ps for
 ``lhn_ingress``.
 
