@@ -6,6 +6,7 @@ module lhn_trk_lock_chk
 #(
     parameter int unsigned Trackers = NumTrk,
     parameter int unsigned Completions = NumCmp,
+    parameter int unsigned JoinW = 32,
     localparam int unsigned IdxW = $clog2(Trackers)
 ) (
     input logic clk,
@@ -35,7 +36,18 @@ module lhn_trk_lock_chk
     input logic          rsp_trk_compack_valid,
     input logic [IdxW:0] rsp_trk_compack_htag,
     input logic          snp_trk_bdone_valid,
-    input logic [IdxW:0] snp_trk_bdone_htag
+    input logic [IdxW:0] snp_trk_bdone_htag,
+
+    // chain joins, wakes and moves
+    input logic                link,
+    input logic                held,
+    input logic                resolve,
+    input logic [    IdxW-1:0] op_trk_d5,
+    input logic                op_notice_d5,
+    input logic [Trackers-1:0] wake,
+    input logic [Trackers-1:0] waiting,
+    input logic                mv_fire,
+    input logic [      IdxW:0] mv_htag
 );
 
   logic dup_head;
@@ -115,6 +127,63 @@ module lhn_trk_lock_chk
   bdone_report_expected :
   assert property (@(posedge clk) disable iff (!rst_n) snp_trk_bdone_valid |-> bdone_known);
 
+  // Wait-chain order: a request is woken only while no request of its line that joined
+  // before it still waits. Joins are numbered over all lines modulo 2**JoinW, so a waiter
+  // is misread only after 2**(JoinW-1) later joins.
+  logic [Trackers-1:0][JoinW-1:0] join_seq_q;
+  logic [Trackers-1:0]            join_notice_q;
+  logic [   JoinW-1:0]            seq_q;
+  logic                           out_of_order;
+  logic                           cmp_dup_tag;
+  logic                           move_dup_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_q <= '0;
+      join_seq_q <= '0;
+      join_notice_q <= '0;
+    end else if (link && held && !resolve) begin
+      seq_q <= seq_q + 1'b1;
+      join_seq_q[op_trk_d5] <= seq_q;
+      join_notice_q[op_trk_d5] <= op_notice_d5;
+    end
+  end
+
+  always_comb begin
+    out_of_order = 1'b0;
+    for (int t = 0; t < Trackers; t++) begin
+      for (int u = 0; u < Trackers; u++) begin
+        if (wake[t] && !join_notice_q[t] && (u != t) && waiting[u] && !wake[u] &&
+            !join_notice_q[u] && (trk_line[u] == trk_line[t]) &&
+            (JoinW'(join_seq_q[u] - join_seq_q[t]) >= JoinW'(2 ** (JoinW - 1)))) begin
+          out_of_order = 1'b1;
+        end
+      end
+    end
+  end
+
+  wait_chain_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_of_order);
+
+  // one completion entry per home tag, and a move names a tag that no entry holds
+  always_comb begin
+    cmp_dup_tag  = 1'b0;
+    move_dup_tag = 1'b0;
+    for (int c = 0; c < Completions; c++) begin
+      if (mv_fire && cmp_valid[c] && (cmp_htag[c] == mv_htag)) begin
+        move_dup_tag = 1'b1;
+      end
+      for (int d = c + 1; d < Completions; d++) begin
+        if (cmp_valid[c] && cmp_valid[d] && (cmp_htag[c] == cmp_htag[d])) begin
+          cmp_dup_tag = 1'b1;
+        end
+      end
+    end
+  end
+
+  cmp_tag_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmp_dup_tag && !move_dup_tag);
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
@@ -144,5 +213,14 @@ bind lhn_trk_lock lhn_trk_lock_chk #(
     .rsp_trk_compack_valid(rsp_trk_compack_valid),
     .rsp_trk_compack_htag (rsp_trk_compack_htag),
     .snp_trk_bdone_valid  (snp_trk_bdone_valid),
-    .snp_trk_bdone_htag   (snp_trk_bdone_htag)
+    .snp_trk_bdone_htag   (snp_trk_bdone_htag),
+    .link                 (link),
+    .held                 (held),
+    .resolve              (resolve),
+    .op_trk_d5            (issue_lock_op_trk_d5),
+    .op_notice_d5         (issue_lock_op_notice_d5),
+    .wake                 (wake),
+    .waiting              (lock_pool_waiting),
+    .mv_fire              (mv_fire_q),
+    .mv_htag              ({pool_lock_gen[mv_trk_idx_q], mv_trk_idx_q})
 );
