@@ -308,6 +308,106 @@ Hold was checked at the slow corner only, with an ideal clock. Layout
 (``make pnr``), routed timing, the fast corner and the reset network were not
 run.
 
+Tracker synthesis
+-----------------
+
+``lhn_tracker`` is synthesized as a shell with eight units, each flat, with
+the flow settings of this chapter: ``lhn_trk_busy``, ``lhn_trk_home``,
+``lhn_trk_issue``, ``lhn_trk_lock``, ``lhn_trk_notice``, ``lhn_trk_pool``,
+``lhn_trk_state`` and ``lhn_trk_walk``. No flow option differs from the other
+units.
+
+The line lock did not map at first because of its logic. The held-line gather
+for the tag rebuild was written as an indexed write into the array of 16 ways
+inside the loop over the 128 lock entries. The front end builds that as a
+chain of 128 multiplexer stages over the whole 496-bit array of way tags,
+209,000 of the 267,000 cells that reached abc, and abc had not finished after
+32 minutes. The gather is now one AND-OR plane per way. The lock reaches abc
+with 205,000 simple gates, 126,000 of them in the held tags, because each of
+the 496 tag bits is an OR over all 128 entries. abc then takes about 16
+minutes of processor time with the flow's speed script, and the rest of the
+run about two. The other one-hot selections of the tracker (the staged
+re-issue, the moving tracker's line, the chain successor and the index
+encoders) are written the same way.
+
+The figures below are from ``make synth SYN_TOP=<unit>``, each unit timed
+alone with the 375 ps port budgets at the slow corner, without wire
+parasitics. The lock figures are from revision ``343cf86``, whose lock has the
+same logic as the split tracker (``9c97a7e``) under the old port names. The
+other units are from ``9c97a7e``. Synthesis time is wall time on a shared,
+overloaded machine, with the processor time of the synthesis step in
+parentheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (square micrometres)
+     - Worst slack alone (ps)
+     - Between registers (ps)
+     - Synthesis time
+   * - ``lhn_trk_lock``
+     - 113,790
+     - 5,648
+     - 13,886
+     - 182.8 (to ``lock_state_resolve_d5``)
+     - 668.3
+     - 18 min (17.4 min)
+   * - ``lhn_trk_pool``
+     - 35,001
+     - 5,988
+     - 4,909
+     - 496.1 (to ``pool_issue_alloc_trk``)
+     - 1,077.6
+     - 7 min (1.4 min)
+   * - ``lhn_trk_home``
+     - 23,912
+     - 2,043
+     - 2,808
+     - 571.4 (to ``trk_io_done_tag``)
+     - 898.0
+     - 13 min (2.0 min)
+   * - ``lhn_trk_issue``
+     - 10,553
+     - 368
+     - 1,244
+     - 493.7 (to ``issue_pool_stage_load``)
+     - 1,045.4
+     - 9 min (1.8 min)
+   * - ``lhn_trk_busy``
+     - 10,445
+     - 1,921
+     - 1,607
+     - 935.8
+     - 1,357.7
+     - 2 min (0.4 min)
+   * - ``lhn_trk_walk``
+     - 8,005
+     - 841
+     - 1,060
+     - 726.1 (to ``trk_dir_walk_room``)
+     - 1,237.9
+     - 4 min (0.7 min)
+   * - ``lhn_trk_notice``
+     - 19,624
+     - 255
+     - 2,384
+     - 599.5 (from ``state_notice_able``)
+     - 892.5
+     - 11 min (4.2 min)
+
+Every unit in the table meets the period alone, and its paths between
+registers have 668 ps of slack or more. The tracker shell was not synthesized
+and the tracker was not timed together on this revision. ``make synth
+SYN_TOP=lhn_tracker`` on ``9c97a7e`` was stopped in the lock's abc, because
+the machine ran about 30 processes on 8 processors and each synthesis got 15
+to 40% of a processor, so the run could not end in the time available. The
+shell holds no state and a few hundred gates (the flags of chained notices),
+so its own paths are the units' ports. ``lhn_trk_state``, which reaches abc with 117,854 cells, was still in
+abc when the figures were taken, so it has no figure here.
+
 Simulation builds
 -----------------
 

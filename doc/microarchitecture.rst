@@ -100,6 +100,66 @@ retired since the retired mask was sampled in D3, when the victim is valid and
 The victim and the slot need are registered in D4, and the availability of the
 spare tracker and of the slot is read in D5.
 
+Tracker unit
+------------
+
+``lhn_tracker`` connects the tracker sub-units below and holds no state of its
+own. Each sub-unit is synthesized alone, and the tracker is assembled from
+their netlists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Contents
+   * - ``lhn_trk_pool``
+     - Tracker registers (valid, generation, class, operation, line, requester,
+       re-issue request), class usage counters, quota and reserve checks,
+       allocation of the lowest free tracker for issue and of the highest for
+       the back-invalidation spare.
+   * - ``lhn_trk_issue``
+     - D0 issue arbitration, the staged re-issue, the issue register, the set
+       window that holds back a re-issue or walk pass, and the operation
+       shadow from D2 to D6.
+   * - ``lhn_trk_lock``
+     - Lock entries, wait chains and completion entries, the D1 search, the
+       D5 lock result, release, move and wake.
+   * - ``lhn_trk_state``
+     - Transaction state from the disposition to completion, answers, memory
+       writes and deferred reads.
+   * - ``lhn_trk_notice``
+     - Notices taken by heads, from the eviction queue and in D4.
+   * - ``lhn_trk_walk``
+     - Accounting of walk passes and queued back-invalidations.
+   * - ``lhn_trk_busy``
+     - Core busy report and completion shadow.
+   * - ``lhn_trk_home``
+     - Phases of atomics and I/O operations.
+
+``lhn_trk_pool`` and ``lhn_trk_lock`` take their sizes as parameters, so that
+a formal proof can use a smaller lock. The block instantiates both with the
+defaults. The index width of a tracker is ``$clog2(Trackers)`` and a home tag
+is one bit wider. The reserves and quotas read by ``lhn_trk_pool`` are package
+values and must fit a smaller pool. The bound checkers ``lhn_trk_pool_chk``
+and ``lhn_trk_lock_chk`` take the same parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Module
+     - Default
+     - Meaning
+   * - ``Trackers``
+     - ``lhn_trk_pool``, ``lhn_trk_lock``
+     - ``NumTrk`` (96)
+     - Number of trackers and of tracker lock entries
+   * - ``Completions``
+     - ``lhn_trk_lock``
+     - ``NumCmp`` (32)
+     - Number of completion entries
+
 Line lock
 ---------
 
@@ -116,6 +176,13 @@ other operations need no correction, because every operation that could claim
 the same line is in the same set and is replayed by the set hazard. In D5
 ``trk_dir_lock_held_d5`` is the OR of the corrected vector, excluding the
 operation's own tracker when ``lock_owned`` is set.
+
+Also in D1 the lock gathers, for the set of the issued operation, the ways
+recorded by its entries (``trk_dir_locked_ways_d2``) and the ways known to
+hold their entries' lines, with those lines' tags (``trk_dir_held_ways_d2``
+and ``trk_dir_held_tags_d2``). Each way is an OR over all 128 entries of the
+entries that name it. At most one entry holds a line in a given way, so the
+OR of the tags selects one tag.
 
 When the lock is held and the operation is not a hazard replay, the tracker
 unit links it into the chain at the edge after D5. A request joins at the
@@ -419,8 +486,8 @@ receive.
 Notices during a transaction
 ----------------------------
 
-The tracker unit (``lhn_tracker`` with ``lhn_trk_state``, ``lhn_trk_lock`` and
-``lhn_trk_notice``) resolves a notice for a line whose head can take it
+The tracker unit (``lhn_trk_notice`` with ``lhn_trk_state`` and
+``lhn_trk_lock``) resolves a notice for a line whose head can take it
 without giving the notice a tracker of its own where possible, either from the
 eviction queue or when the notice reaches D5 with a tracker. Only a head that
 is active and not finished takes notices. A completion entry never does.
@@ -1973,6 +2040,20 @@ and notice logic, beside the handshake and FIFO checks of every unit.
        for a core whose entry is in use.
    * - ``lhn_tracker_chk``
      - The expected ack count never falls below zero. A tracker leaves with
-       every awaited notice in and releases its line only after its delivery
-       report. A claim names a queued notice of its head's line and is held
-       until taken.
+       every awaited notice in. A claim names a queued notice of its head's
+       line and is held until taken.
+   * - ``lhn_trk_lock_chk``
+     - One head per line over trackers and completion entries, every next
+       pointer names a waiting tracker of the same line, and a tracker
+       releases its line only after its delivery report. A CompAck or
+       delivery report names a tracker or completion entry that waits for it.
+       A request is woken only while no request of its line that joined
+       before it still waits, and no two completion entries hold one home
+       tag.
+   * - ``lhn_trk_pool_chk``
+     - The class usage counters and the free count match the pool, a class
+       grows only under its quota, the reserves fit the pool, and the free
+       count offered to the ingress stays within the quota and the pool.
+   * - ``lhn_trk_issue_chk``
+     - An issue is made only while snoop issue has room, and a disposition
+       arrives in D6 exactly for an operation issued six cycles before.
