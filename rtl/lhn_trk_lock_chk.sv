@@ -136,6 +136,8 @@ module lhn_trk_lock_chk
   logic                           out_of_order;
   logic                           cmp_dup_tag;
   logic                           move_dup_tag;
+  logic                           out_of_order_q;
+  logic                           dup_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,8 +164,20 @@ module lhn_trk_lock_chk
     end
   end
 
+  // The two results are registered and checked a cycle late, so that the check reads
+  // the values before the edge whatever order the simulator evaluates the units in.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_order_q <= 1'b0;
+      dup_tag_q <= 1'b0;
+    end else begin
+      out_of_order_q <= out_of_order;
+      dup_tag_q <= cmp_dup_tag || move_dup_tag;
+    end
+  end
+
   wait_chain_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_of_order);
+  assert property (@(posedge clk) disable iff (!rst_n) !out_of_order_q);
 
   // one completion entry per home tag, and a move names a tag that no entry holds
   always_comb begin
@@ -182,7 +196,7 @@ module lhn_trk_lock_chk
   end
 
   cmp_tag_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !cmp_dup_tag && !move_dup_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_tag_q);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
