@@ -32,6 +32,7 @@ module lhn_out_arb_fv
   dat_flit_t  hn_mesh_dat_flit;
   logic       mem_send;
   logic       dat_credit_avail;
+  logic       rsp_credit_avail;
 
   lhn_out_arb u_dut (
       .clk               (clk),
@@ -137,28 +138,32 @@ module lhn_out_arb_fv
     end
   end
 
-  // Flits sent to others while an offer waits. A data offer counts only since the last cycle
-  // without a credit, because a result that waited through such a cycle takes the next turn.
-  logic [1:0] ing_passed_q;
-  logic [1:0] trk_passed_q;
-  logic [1:0] mem_passed_q;
-  logic [1:0] amo_passed_q;
+  // Cycles that an offer waits while its port has a credit, counted since the last cycle
+  // without one. An atomic result also restarts its count while the memory holds a line open
+  // without offering its second beat, because lines are never split.
+  logic [2:0] ing_wait_cycles_q;
+  logic [2:0] trk_wait_cycles_q;
+  logic [2:0] mem_wait_cycles_q;
+  logic [2:0] amo_wait_cycles_q;
+
+  assign rsp_credit_avail = (u_dut.rsp_credit_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_passed_q <= '0;
-      trk_passed_q <= '0;
-      mem_passed_q <= '0;
-      amo_passed_q <= '0;
+      ing_wait_cycles_q <= '0;
+      trk_wait_cycles_q <= '0;
+      mem_wait_cycles_q <= '0;
+      amo_wait_cycles_q <= '0;
     end else begin
-      ing_passed_q <= (ing_out_rsp_valid && !out_ing_rsp_ready) ?
-          ing_passed_q + 2'(out_trk_rsp_ready) : '0;
-      trk_passed_q <= (trk_out_rsp_valid && !out_trk_rsp_ready) ?
-          trk_passed_q + 2'(out_ing_rsp_ready) : '0;
-      mem_passed_q <= (mem_out_dat_valid && !out_mem_dat_ready && dat_credit_avail) ?
-          mem_passed_q + 2'(out_amo_dat_ready) : '0;
-      amo_passed_q <= (amo_out_dat_valid && !out_amo_dat_ready && dat_credit_avail) ?
-          amo_passed_q + 2'(mem_send) : '0;
+      ing_wait_cycles_q <= (ing_out_rsp_valid && !out_ing_rsp_ready && rsp_credit_avail) ?
+          ing_wait_cycles_q + 1'b1 : '0;
+      trk_wait_cycles_q <= (trk_out_rsp_valid && !out_trk_rsp_ready && rsp_credit_avail) ?
+          trk_wait_cycles_q + 1'b1 : '0;
+      mem_wait_cycles_q <= (mem_out_dat_valid && !out_mem_dat_ready && dat_credit_avail) ?
+          mem_wait_cycles_q + 1'b1 : '0;
+      amo_wait_cycles_q <= (amo_out_dat_valid && !out_amo_dat_ready && dat_credit_avail &&
+                            !(u_dut.mid_line_q && !mem_out_dat_valid)) ?
+          amo_wait_cycles_q + 1'b1 : '0;
     end
   end
 
@@ -174,10 +179,10 @@ module lhn_out_arb_fv
 
     // arbitration
     if (rst_n && CheckOrder) begin
-      assert (ing_passed_q <= 2'd1);
-      assert (trk_passed_q <= 2'd1);
-      assert (mem_passed_q <= 2'd1);
-      assert (amo_passed_q <= 2'd2);
+      assert (ing_wait_cycles_q <= 3'd1);
+      assert (trk_wait_cycles_q <= 3'd1);
+      assert (mem_wait_cycles_q <= 3'd1);
+      assert (amo_wait_cycles_q <= 3'd2);
     end
   end
 
