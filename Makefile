@@ -40,11 +40,12 @@ all: lint elab test
 ci:
 	@mkdir -p $(BUILD)
 	@rm -rf $(BUILD)/ci.status $(BUILD)/sim/*/*.status $(BUILD)/protocol $(BUILD)/eqy $(BUILD)/mutants \
-		$(BUILD)/times
+		$(BUILD)/formal $(BUILD)/times
 	$(MAKE) --no-print-directory -k -j $(JOBS) ci-runs > $(BUILD)/ci.log 2>&1; echo $$? > $(BUILD)/ci.status
 	@cat $(BUILD)/ci.log
 	@status=$$(cat $(BUILD)/ci.status); [ "$$status" = 0 ] || status=1; \
 	dv/protocol/run.sh --report $(BUILD)/protocol || status=1; \
+	$(MAKE) --no-print-directory -s formal-report || status=1; \
 	if [ "$(MUTANTS)" = 1 ]; then \
 		$(MAKE) --no-print-directory -s proof-report || status=1; \
 		dv/mutants/run.sh report $(MUTANT_TABLE) $(BUILD)/mutants || status=1; \
@@ -262,9 +263,9 @@ proof-report:
 # everything that continuous integration runs. Make starts every target that it can before it
 # looks again at those whose prerequisites were busy, so the top-level tests have a make of
 # their own, which shares the job limit and starts them as soon as their build is done. The
-# model runs take minutes each and start next.
+# model runs take minutes each and start next, then the formal proofs.
 CI_TOP := $(foreach t,$(TOP_ORDER),$(call status_of,$(t)))
-CI_RUNS := ci-top $(PROTOCOL_ORDER:%=$(BUILD)/protocol/%.status)
+CI_RUNS := ci-top $(PROTOCOL_ORDER:%=$(BUILD)/protocol/%.status) $(FORMAL_CI_RUNS)
 ifeq ($(MUTANTS),1)
 CI_TOP += $(MUTANT_TOP:%=$(BUILD)/mutants/%/result)
 CI_RUNS += $(PROOFS:%=$(BUILD)/eqy/%.status)

@@ -14,16 +14,22 @@ module lhn_bi_engine_chk
     input logic      snp_bi_ready,
 
     // walks
-    input logic       ctrl_bi_walk_valid,
-    input logic       bi_ctrl_walk_ready,
-    input logic       bi_ctrl_walk_done,
-    input logic       bi_trk_walk_valid,
-    input dir_issue_t bi_trk_walk,
-    input logic       trk_bi_walk_ready,
-    input logic       dir_bi_walk_valid_d5,
-    input logic       walk_busy,
-    input logic       walk_revisit_push,
-    input logic       walk_revisit_push_ready
+    input logic                    ctrl_bi_walk_valid,
+    input logic                    bi_ctrl_walk_ready,
+    input logic                    bi_ctrl_walk_done,
+    input logic                    bi_trk_walk_valid,
+    input dir_issue_t              bi_trk_walk,
+    input logic                    trk_bi_walk_ready,
+    input logic                    dir_bi_walk_valid_d5,
+    input logic                    walk_busy,
+    input logic                    walk_revisit_push,
+    input logic                    walk_revisit_push_ready,
+    input logic                    walk_load,
+    input logic                    walk_clear,
+    input logic                    trk_bi_walk_room,
+    input logic       [QuotaW-1:0] trk_bi_walk_held,
+    input logic       [QuotaW-1:0] walk_rsp_limit,
+    input logic                    walk_waiting
 );
 
   // back-invalidations hold eviction-class trackers, so the victim queue has room
@@ -90,27 +96,72 @@ module lhn_bi_engine_chk
       walk_busy
   ) && !walk_busy));
 
+  // pass pacing
+  logic [2:0] since_load_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_load_q <= 3'd4;
+    end else begin
+      since_load_q <= walk_load ? '0 : (since_load_q == 3'd4) ? since_load_q : since_load_q + 1'b1;
+    end
+  end
+
+  walk_pass_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_load |-> since_load_q >= 3'd3);
+
+  walk_pass_paced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_load && !walk_clear |-> trk_bi_walk_room && (trk_bi_walk_held < walk_rsp_limit));
+
+  // a pass that can go, its class free of walk back-invalidations, waits at most for the gap
+  logic [2:0] stall_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_q <= '0;
+    end else begin
+      stall_q <= walk_waiting ? stall_q + 1'b1 : '0;
+    end
+  end
+
+  walk_pass_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) stall_q < 3'd4);
+
+  walk_limit_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (walk_rsp_limit >= QuotaW'(1)) && (walk_rsp_limit <= QuotaW'(14)));
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind lhn_bi_engine lhn_bi_engine_chk u_bi_engine_chk (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .dir_bi_valid_d5        (dir_bi_valid_d5),
-    .victim_push_ready      (victim_push_ready),
-    .dir_bi_snp_d5          (dir_bi_snp_d5),
-    .bi_snp_valid           (bi_snp_valid),
-    .bi_snp_disp            (bi_snp_disp),
-    .snp_bi_ready           (snp_bi_ready),
-    .ctrl_bi_walk_valid     (ctrl_bi_walk_valid),
-    .bi_ctrl_walk_ready     (bi_ctrl_walk_ready),
-    .bi_ctrl_walk_done      (bi_ctrl_walk_done),
-    .bi_trk_walk_valid      (bi_trk_walk_valid),
-    .bi_trk_walk            (bi_trk_walk),
-    .trk_bi_walk_ready      (trk_bi_walk_ready),
-    .dir_bi_walk_valid_d5   (dir_bi_walk_valid_d5),
-    .walk_busy              (u_walk.busy_q),
-    .walk_revisit_push      (u_walk.revisit_push),
-    .walk_revisit_push_ready(u_walk.revisit_push_ready)
+    .clk(clk),
+    .rst_n(rst_n),
+    .dir_bi_valid_d5(dir_bi_valid_d5),
+    .victim_push_ready(victim_push_ready),
+    .dir_bi_snp_d5(dir_bi_snp_d5),
+    .bi_snp_valid(bi_snp_valid),
+    .bi_snp_disp(bi_snp_disp),
+    .snp_bi_ready(snp_bi_ready),
+    .ctrl_bi_walk_valid(ctrl_bi_walk_valid),
+    .bi_ctrl_walk_ready(bi_ctrl_walk_ready),
+    .bi_ctrl_walk_done(bi_ctrl_walk_done),
+    .bi_trk_walk_valid(bi_trk_walk_valid),
+    .bi_trk_walk(bi_trk_walk),
+    .trk_bi_walk_ready(trk_bi_walk_ready),
+    .dir_bi_walk_valid_d5(dir_bi_walk_valid_d5),
+    .walk_busy(u_walk.busy_q),
+    .walk_revisit_push(u_walk.revisit_push),
+    .walk_revisit_push_ready(u_walk.revisit_push_ready),
+    .walk_load(u_walk.issue_new || u_walk.issue_revisit),
+    .walk_clear(u_walk.kind_q == WALK_CLEAR),
+    .trk_bi_walk_room(trk_bi_walk_room),
+    .trk_bi_walk_held(trk_bi_walk_held),
+    .walk_rsp_limit(u_walk.rsp_limit_q),
+    .walk_waiting           (u_walk.busy_q && !(u_walk.issue_new || u_walk.issue_revisit) &&
+        u_walk.pass_free && (trk_bi_walk_held == '0) &&
+        (trk_bi_walk_room || (u_walk.kind_q == WALK_CLEAR)) &&
+        (u_walk.revisit_valid || (!u_walk.visited && (u_walk.open_q < 4'd8))))
 );

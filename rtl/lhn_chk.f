@@ -13,3 +13,5 @@ rtl/lhn_ctrl_seq_chk.sv
 rtl/lhn_amo_chk.sv
 rtl/lhn_trk_home_chk.sv
 rtl/lhn_io_bridge_chk.sv
+rtl/lhn_rr_arb_chk.sv
+rtl/lhn_sharer_enc_chk.sv

@@ -83,7 +83,10 @@ module lhn_mem_if_chk
 
     // buffer line freed after a fetch
     input logic            wr_fetch_release,
-    input logic [WdbW-1:0] wr_fetch_slot
+    input logic [WdbW-1:0] wr_fetch_slot,
+
+    // free lines of the write data buffer
+    input logic [NumWdb-1:0] wr_free
 );
 
   localparam int unsigned ShareReserve = 4;
@@ -425,6 +428,19 @@ module lhn_mem_if_chk
   wr_wout_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) wr_wout_push_valid |-> wr_wout_push_ready);
 
+  // Write data buffer lines: free exactly when the users have handed them back, and one write
+  // address for each live line.
+  for (genvar s = 0; s < NumWdb; s++) begin : g_wdb_line
+    wdb_free_matches_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wr_free[s] == (slot_state_q[s] == SLOT_FREE));
+  end
+
+  aw_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hn_mem_awvalid |-> (slot_state_q[WdbW'(hn_mem_awid)] == SLOT_LIVE) &&
+        !slot_aw_sent_q[WdbW'(hn_mem_awid)]);
+
 endmodule
 
 bind lhn_mem_if lhn_mem_if_chk u_mem_if_chk (
@@ -504,5 +520,6 @@ bind lhn_mem_if lhn_mem_if_chk u_mem_if_chk (
     .wr_wout_push_valid     (u_mem_wr.w_rd_valid_q),
     .wr_wout_push_ready     (u_mem_wr.wout_push_ready),
     .wr_fetch_release       (u_mem_wr.fetch_release),
-    .wr_fetch_slot          (u_mem_wr.fetch_q.slot)
+    .wr_fetch_slot          (u_mem_wr.fetch_q.slot),
+    .wr_free                (u_mem_wr.free_q)
 );

@@ -144,6 +144,44 @@ module lhn_out_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     amo_out_dat_valid && amo_turn_q && !mid_line_q && (dat_credit_q != '0) |-> out_amo_dat_ready);
 
+  // Wait bounds. An offer counts the cycles it waits while its port holds a credit, from the
+  // last cycle without one. An atomic result also restarts while the memory holds a line open
+  // without offering its second beat.
+  logic [2:0] ing_wait_cycles_q;
+  logic [2:0] trk_wait_cycles_q;
+  logic [2:0] mem_wait_cycles_q;
+  logic [2:0] amo_wait_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_wait_cycles_q <= '0;
+      trk_wait_cycles_q <= '0;
+      mem_wait_cycles_q <= '0;
+      amo_wait_cycles_q <= '0;
+    end else begin
+      ing_wait_cycles_q <= (ing_out_rsp_valid && !out_ing_rsp_ready && (rsp_credit_q != '0)) ?
+          ing_wait_cycles_q + 1'b1 : '0;
+      trk_wait_cycles_q <= (trk_out_rsp_valid && !out_trk_rsp_ready && (rsp_credit_q != '0)) ?
+          trk_wait_cycles_q + 1'b1 : '0;
+      mem_wait_cycles_q <= (mem_out_dat_valid && !out_mem_dat_ready && (dat_credit_q != '0)) ?
+          mem_wait_cycles_q + 1'b1 : '0;
+      amo_wait_cycles_q <= (amo_out_dat_valid && !out_amo_dat_ready && (dat_credit_q != '0) &&
+                            !(mid_line_q && !mem_out_dat_valid)) ? amo_wait_cycles_q + 1'b1 : '0;
+    end
+  end
+
+  ing_rsp_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_wait_cycles_q <= 3'd1);
+
+  trk_rsp_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_wait_cycles_q <= 3'd1);
+
+  mem_dat_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_wait_cycles_q <= 3'd1);
+
+  amo_dat_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) amo_wait_cycles_q <= 3'd2);
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 

@@ -266,6 +266,22 @@ module lhn_snoop_issue_chk
       (outstanding_inc[core] && !outstanding_dec[core]) |-> (outstanding_q[core] != '1));
   end
 
+  // snoop credits held, counted from the port alone
+  logic [CreditW:0] credit_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_held_q <= '0;
+    end else begin
+      credit_held_q <= credit_held_q + (CreditW + 1)'(mesh_hn_snp_credit) -
+          (CreditW + 1)'(hn_mesh_snp_valid);
+    end
+  end
+
+  credit_matches_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (CreditW + 1)'(credit_q) + (CreditW + 1)'(hn_mesh_snp_valid) == credit_held_q);
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
