@@ -1547,3 +1547,159 @@ microarchitecture chapter, with the unit's bound checker attached.
        counted back-invalidations holding the eviction class while their
        notices are claimed.
      - O1, O2, P1, N1, L1, S2
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``. Each ``.sby``
+file proves one unit, instantiated by a harness module (``*_fv.sv``) that
+drives every input port. The harness starts the proof in reset and holds reset
+off afterwards, restricts the inputs with assumptions to what the unit's
+neighbours can do, keeps shadow state of the neighbours where a property needs
+it, and states each property as an immediate assertion, the only form that
+Yosys proves. Units keep the package sizes unless a proof names smaller ones
+through the unit's parameters.
+
+Every task of every ``.sby`` file is a make target under the shared job
+limit, and ``make ci`` runs the same targets. The report gives one line per
+run with its engine, kind and depth, read from the configuration that sby
+wrote for the run, and fails on a run that failed, was left undecided (an
+induction that does not close or an engine that gives up), did not elaborate,
+timed out (``FORMAL_TIMEOUT``, 900 s) or left no result. An unbounded proof
+holds in every reachable state. A bounded proof holds for every input sequence
+of its depth from reset and says nothing beyond it.
+
+Each property is also a concurrent assertion in a bound checker, so it is
+checked in every top-level and unit test that builds the checker. Verilator
+does not check ``or``, ``within`` or ``[->N]``, so a bound over time is counted
+by a small counter in the checker and asserted as a plain expression.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 38 14 20
+
+   * - Run
+     - Unit
+     - Property
+     - Kind
+     - Concurrent assertion
+   * - ``rr_arb_w4``, ``rr_arb_w5``
+     - ``lhn_rr_arb``, widths 4 and 5
+     - The grant is one-hot and requested, some request is granted, and a
+       request that stays up is passed over by at most width minus one
+       advancing grants.
+     - unbounded (abc pdr)
+     - ``lhn_rr_arb_chk``: ``grant_requested``, ``grant_one_hot``,
+       ``grant_when_requested``, ``passed_bound``, on every instance
+   * - ``out_arb_credits``
+     - ``lhn_out_arb``
+     - Response and data credits held, plus the flit in the port register,
+       plus the credits the mesh owes, equal the mesh's buffers, for any
+       number of buffers up to 127. No flit leaves without a credit and no
+       credit is lost or counted twice.
+     - unbounded (k-induction, depth 4)
+     - ``lhn_out_arb_chk``: ``rsp_credit_matches_port``,
+       ``dat_credit_matches_port``
+   * - ``out_arb_order``
+     - ``lhn_out_arb``
+     - With a credit available, a waiting response (either source) and a
+       waiting memory beat wait at most one cycle, and an atomic result at
+       most two, counted from the last cycle without a credit. The atomic
+       result also restarts its count while the memory holds a line open
+       without offering its second beat.
+     - unbounded (abc pdr)
+     - ``lhn_out_arb_chk``: ``ing_rsp_wait_bound``, ``trk_rsp_wait_bound``,
+       ``mem_dat_wait_bound``, ``amo_dat_wait_bound``
+   * - ``snoop_issue``
+     - ``lhn_snoop_issue``
+     - Snoop credits are kept as on the outbound ports. A broadcast takes a
+       slot that no broadcast in the mesh holds, a slot is busy exactly while
+       its broadcast is at the port or in the mesh, and the delivery report
+       names the home tag that the broadcast carried.
+     - unbounded (k-induction, depth 3)
+     - ``lhn_snoop_issue_chk``: ``credit_matches_port``,
+       ``bslot_free_at_send``, ``bslot_busy_matches``, ``bdone_report_htag``
+   * - ``sharer_enc``
+     - ``lhn_sharer_enc``
+     - One directory entry is updated by the encoder while a shadow set holds
+       the cores that have the line (six cores). Snoops remove the cores they
+       invalidate, readers and notices add and remove themselves. A pointer
+       entry lists every holder once and its count is the number of holders, a
+       counted entry's count is the holders less the owner, less one, an
+       exclusive entry has one holder, an owned entry names the owner first,
+       and an entry dropped leaves no holder.
+     - unbounded (k-induction, depth 2)
+     - ``lhn_sharer_enc_chk`` (on the pipeline's encoder):
+       ``entry_well_formed``, ``read_shared_count``, ``read_unique_owner``,
+       ``notice_count``, ``read_shared_keeps_owner``
+   * - ``mem_wr``
+     - ``lhn_mem_wr``
+     - A write data buffer line offered is free, the two offers never name one
+       line, a line is free exactly when its user has written, discarded or
+       fetched it out and its write has been answered, and a live line gets one
+       write address.
+     - bounded, depth 10
+     - ``lhn_mem_if_chk``: ``offer_free_a``, ``io_offer_free_a``,
+       ``offers_apart_a``, ``wdb_free_matches_a``, ``aw_once_a``
+   * - ``trk_lock``
+     - ``lhn_trk_lock``, 4 trackers and 2 completion entries
+     - At most one head per line among tracker and completion entries, every
+       next pointer names a waiting tracker of the same line, a request is
+       woken only when no request of its line joined its chain before it,
+       every home tag moved has exactly one completion entry, a completion
+       entry leaves only after its CompAck and delivery report, and a tracker
+       is released only when finished, without a pending report and with its
+       CompAck.
+     - bounded, depth 18
+     - ``lhn_trk_lock_chk``: ``one_head_per_line``, ``chain_link_valid``,
+       ``release_after_bdone``
+   * - ``bi_walk``
+     - ``lhn_bi_walk``
+     - Passes load at least four cycles apart, so requests keep three issue
+       slots in four. A sweep or scan pass starts only with room in the
+       eviction class and below the response-in limit, which stays between 1
+       and 14. A pass that can go, with no walk back-invalidation held, waits
+       at most three cycles.
+     - unbounded (abc pdr)
+     - ``lhn_bi_engine_chk``: ``walk_pass_gap``, ``walk_pass_paced``,
+       ``walk_limit_range``, ``walk_pass_progress``
+
+Every proof was checked against planted faults in a copy of the source (a
+round-robin mask that keeps the winner, a missing turn for atomic results, a
+broadcast slot freed on the wrong index, wrong counts and owner states in the
+encoder's updates, a notice-order link for requests, a missing search
+correction and a completion entry picked twice in the lock, a shortened pass
+gap and a missing response-in limit in the walk, a lost discard release in the
+buffer), and each fault makes its run fail.
+
+Assumptions and limits
+~~~~~~~~~~~~~~~~~~~~~~
+
+* The credit proofs let the mesh return a credit only for a buffer it holds.
+  The snoop issue proof takes dispatches with a named forward opcode, and a
+  delivery report only for a slot whose broadcast is in the mesh.
+* The wait bound of a memory beat holds only while credits come without gaps.
+  A stream of atomic results can pass a waiting memory beat once in every
+  cycle without a credit, so memory data has no bound of its own while the
+  mesh returns credits one at a time.
+* The sharer encoder proof allows the operations the protocol chapter allows:
+  a reader has no copy, an Evict comes from a holder that is not a dirty
+  owner, a WriteBack from the owner, and a notice from a core that no longer
+  holds the line only while the entry is in pointer mode. Unknown entries and
+  unknown-tag markers are not modelled. The concurrent assertions check the
+  same counts per update from the entry alone, so they cannot see a reader
+  that already holds a counted line.
+* ``mem_wr`` runs at the package size of 32 lines, because ``lhn_mem_wr`` has
+  no size parameter. At depth 10 no state with nearly every line held is
+  reached, and a planted fault that lets the directory offer the line kept by
+  the bridge survives. Lines differ in two address bits only.
+* ``trk_lock`` models the pool, the pipeline set hazard, dispositions and
+  replays, CompAcks and delivery reports, with two lines of one set.
+  Back-invalidation claims are tied off. Depth 18 covers an allocation, a
+  pass through the pipeline, a chain, a release and the next wake, and the
+  solver time grows steeply beyond it.
+* The tracker pool (``lhn_trk_pool``) has no proof. Its reserves need at
+  least 18 trackers, and at 32 trackers neither induction nor a bounded run of
+  its usage counts against the trackers held finished within five minutes.
+  The usage and free counts are checked in simulation only, by
+  ``lhn_trk_pool_chk``.

@@ -1,19 +1,19 @@
 module lhn_bi_walk_fv
   import lhn_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                ctrl_bi_walk_valid,
-    input walk_cmd_t           ctrl_bi_walk,
-    input logic                trk_bi_walk_ready,
-    input logic                dir_bi_walk_valid_d5,
-    input logic                dir_bi_walk_replay_d5,
-    input logic [    SetW-1:0] dir_bi_walk_set_d5,
-    input logic [      WayW:0] dir_bi_walk_left_d5,
-    input logic                trk_bi_walk_room,
-    input logic [  QuotaW-1:0] trk_bi_walk_held,
-    input logic                trk_bi_walk_busy,
-    input logic                mesh_hn_rsp_valid
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   ctrl_bi_walk_valid,
+    input walk_cmd_t              ctrl_bi_walk,
+    input logic                   trk_bi_walk_ready,
+    input logic                   dir_bi_walk_valid_d5,
+    input logic                   dir_bi_walk_replay_d5,
+    input logic      [  SetW-1:0] dir_bi_walk_set_d5,
+    input logic      [    WayW:0] dir_bi_walk_left_d5,
+    input logic                   trk_bi_walk_room,
+    input logic      [QuotaW-1:0] trk_bi_walk_held,
+    input logic                   trk_bi_walk_busy,
+    input logic                   mesh_hn_rsp_valid
 );
 
   localparam int unsigned PassGap = 4;

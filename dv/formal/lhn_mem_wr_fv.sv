@@ -1,57 +1,57 @@
 module lhn_mem_wr_fv
   import lhn_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        dir_mem_wdb_take_d5,
-    input cls_e                        dir_mem_wdb_take_cls_d5,
-    input logic                        io_mem_wdb_take,
-    input logic                        rsp_mem_wdb_valid,
-    input wdb_fill_t                   rsp_mem_wdb_fill,
-    input logic                        io_mem_wdb_fill_valid,
-    input wdb_fill_t                   io_mem_wdb_fill,
-    input logic                        amo_mem_wdb_fill_valid,
-    input wdb_fill_t                   amo_mem_wdb_fill,
-    input logic                        trk_mem_wr_valid,
-    input mem_wr_req_t                 trk_mem_wr_req,
-    input logic                        trk_mem_fetch_valid,
-    input mem_fetch_t                  trk_mem_fetch,
-    input logic        [      LaW-1:0] rd_wr_hazard_line,
-    input logic                        mem_hn_awready,
-    input logic                        mem_hn_wready,
-    input logic                        mem_hn_bvalid,
-    input logic        [   MemIdW-1:0] mem_hn_bid,
-    input logic        [          1:0] mem_hn_bresp
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     dir_mem_wdb_take_d5,
+    input cls_e                     dir_mem_wdb_take_cls_d5,
+    input logic                     io_mem_wdb_take,
+    input logic                     rsp_mem_wdb_valid,
+    input wdb_fill_t                rsp_mem_wdb_fill,
+    input logic                     io_mem_wdb_fill_valid,
+    input wdb_fill_t                io_mem_wdb_fill,
+    input logic                     amo_mem_wdb_fill_valid,
+    input wdb_fill_t                amo_mem_wdb_fill,
+    input logic                     trk_mem_wr_valid,
+    input mem_wr_req_t              trk_mem_wr_req,
+    input logic                     trk_mem_fetch_valid,
+    input mem_fetch_t               trk_mem_fetch,
+    input logic        [   LaW-1:0] rd_wr_hazard_line,
+    input logic                     mem_hn_awready,
+    input logic                     mem_hn_wready,
+    input logic                     mem_hn_bvalid,
+    input logic        [MemIdW-1:0] mem_hn_bid,
+    input logic        [       1:0] mem_hn_bresp
 );
 
-  logic [NumClasses-1:0] mem_dir_wdb_avail;
-  logic [      WdbW-1:0] mem_dir_wdb_slot;
-  logic                  mem_io_wdb_avail;
-  logic [      WdbW-1:0] mem_io_wdb_slot;
-  logic                  mem_io_wdb_fill_ready;
-  logic                  mem_trk_wr_ready;
-  logic                  mem_trk_fetch_ready;
-  logic                  wr_rd_fetch_valid;
-  rd_dest_e              wr_rd_fetch_dest;
-  logic [      TrkW-1:0] wr_rd_fetch_trk;
-  logic [    IoTagW-1:0] wr_rd_fetch_io_tag;
-  logic                  wr_rd_fetch_beat;
-  logic [     BeatW-1:0] wr_rd_fetch_data;
-  logic                  wr_rd_hazard_hit;
-  logic [      WdbW-1:0] wr_rd_hazard_slot;
-  logic                  wr_rd_bresp_valid;
-  logic [      WdbW-1:0] wr_rd_bresp_slot;
-  logic                  hn_mem_awvalid;
-  logic [    MemIdW-1:0] hn_mem_awid;
-  logic [  AxiAddrW-1:0] hn_mem_awaddr;
-  logic [           7:0] hn_mem_awlen;
-  logic [           2:0] hn_mem_awsize;
-  logic [           1:0] hn_mem_awburst;
-  logic                  hn_mem_wvalid;
-  logic [  AxiDataW-1:0] hn_mem_wdata;
-  logic [  AxiStrbW-1:0] hn_mem_wstrb;
-  logic                  hn_mem_wlast;
-  logic                  hn_mem_bready;
+  logic     [NumClasses-1:0] mem_dir_wdb_avail;
+  logic     [      WdbW-1:0] mem_dir_wdb_slot;
+  logic                      mem_io_wdb_avail;
+  logic     [      WdbW-1:0] mem_io_wdb_slot;
+  logic                      mem_io_wdb_fill_ready;
+  logic                      mem_trk_wr_ready;
+  logic                      mem_trk_fetch_ready;
+  logic                      wr_rd_fetch_valid;
+  rd_dest_e                  wr_rd_fetch_dest;
+  logic     [      TrkW-1:0] wr_rd_fetch_trk;
+  logic     [    IoTagW-1:0] wr_rd_fetch_io_tag;
+  logic                      wr_rd_fetch_beat;
+  logic     [     BeatW-1:0] wr_rd_fetch_data;
+  logic                      wr_rd_hazard_hit;
+  logic     [      WdbW-1:0] wr_rd_hazard_slot;
+  logic                      wr_rd_bresp_valid;
+  logic     [      WdbW-1:0] wr_rd_bresp_slot;
+  logic                      hn_mem_awvalid;
+  logic     [    MemIdW-1:0] hn_mem_awid;
+  logic     [  AxiAddrW-1:0] hn_mem_awaddr;
+  logic     [           7:0] hn_mem_awlen;
+  logic     [           2:0] hn_mem_awsize;
+  logic     [           1:0] hn_mem_awburst;
+  logic                      hn_mem_wvalid;
+  logic     [  AxiDataW-1:0] hn_mem_wdata;
+  logic     [  AxiStrbW-1:0] hn_mem_wstrb;
+  logic                      hn_mem_wlast;
+  logic                      hn_mem_bready;
 
   lhn_mem_wr u_dut (
       .clk                    (clk),

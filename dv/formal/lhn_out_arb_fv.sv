@@ -4,20 +4,20 @@ module lhn_out_arb_fv
     parameter bit CheckCredits = 1'b1,
     parameter bit CheckOrder   = 1'b1
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         ing_out_rsp_valid,
-    input rspo_flit_t   ing_out_rsp_flit,
-    input logic         trk_out_rsp_valid,
-    input rspo_flit_t   trk_out_rsp_flit,
-    input logic         mesh_hn_rsp_credit,
-    input logic         mem_out_dat_valid,
-    input dat_flit_t    mem_out_dat_flit,
-    input logic         amo_out_dat_valid,
-    input dat_flit_t    amo_out_dat_flit,
-    input logic         mesh_hn_dat_credit,
-    input logic [CreditW-1:0] rsp_credits,
-    input logic [CreditW-1:0] dat_credits
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     ing_out_rsp_valid,
+    input rspo_flit_t               ing_out_rsp_flit,
+    input logic                     trk_out_rsp_valid,
+    input rspo_flit_t               trk_out_rsp_flit,
+    input logic                     mesh_hn_rsp_credit,
+    input logic                     mem_out_dat_valid,
+    input dat_flit_t                mem_out_dat_flit,
+    input logic                     amo_out_dat_valid,
+    input dat_flit_t                amo_out_dat_flit,
+    input logic                     mesh_hn_dat_credit,
+    input logic       [CreditW-1:0] rsp_credits,
+    input logic       [CreditW-1:0] dat_credits
 );
 
   localparam int unsigned HeldW = CreditW + 1;
@@ -104,11 +104,11 @@ module lhn_out_arb_fv
 
   // Sources hold an offer until it is taken, and memory data comes as two beats in order. The
   // flit contents are left free, because no property reads them.
-  logic       ing_wait_q;
-  logic       trk_wait_q;
-  logic       mem_wait_q;
-  logic       amo_wait_q;
-  logic       mem_beat_q;
+  logic ing_wait_q;
+  logic trk_wait_q;
+  logic mem_wait_q;
+  logic amo_wait_q;
+  logic mem_beat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

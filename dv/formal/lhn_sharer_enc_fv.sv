@@ -13,31 +13,31 @@ module lhn_sharer_enc_fv
   localparam int unsigned PopW = $clog2(Cores + 1);
 
   // one directory entry, and the cores that hold its line
-  logic                valid_q;
-  dir_shr_t            entry_q;
-  logic [NumCores-1:0] holders_q;
-  logic                owner_valid_q;
-  logic [   CoreW-1:0] owner_q;
+  logic                                   valid_q;
+  dir_shr_t                               entry_q;
+  logic         [NumCores-1:0]            holders_q;
+  logic                                   owner_valid_q;
+  logic         [   CoreW-1:0]            owner_q;
 
-  logic                                  entry_write;
-  logic                                  entry_keep;
-  logic                                  alloc;
-  dir_shr_t                              shr_next;
-  logic                                  snp_valid;
-  snp_disp_t                             snp;
-  logic                                  mem_read;
-  logic                                  mem_defer;
-  mem_rd_disp_t                          mem_rd;
-  logic         [   AckW-1:0]            acks;
-  logic                                  need_slot;
-  ans_e                                  answer;
-  grant_e                                state;
-  logic                                  comp_follows;
-  bcast_e                                bcast;
-  logic                                  owner_valid;
-  logic         [  CoreW-1:0]            owner;
-  logic         [NumPtrs-1:0]            inv_valid;
-  logic         [NumPtrs-1:0][CoreW-1:0] inv_core;
+  logic                                   entry_write;
+  logic                                   entry_keep;
+  logic                                   alloc;
+  dir_shr_t                               shr_next;
+  logic                                   snp_valid;
+  snp_disp_t                              snp;
+  logic                                   mem_read;
+  logic                                   mem_defer;
+  mem_rd_disp_t                           mem_rd;
+  logic         [    AckW-1:0]            acks;
+  logic                                   need_slot;
+  ans_e                                   answer;
+  grant_e                                 state;
+  logic                                   comp_follows;
+  bcast_e                                 bcast;
+  logic                                   owner_valid;
+  logic         [   CoreW-1:0]            owner;
+  logic         [ NumPtrs-1:0]            inv_valid;
+  logic         [ NumPtrs-1:0][CoreW-1:0] inv_core;
 
   lhn_sharer_enc u_dut (
       .issue       (issue),
@@ -78,13 +78,13 @@ module lhn_sharer_enc_fv
   end
 
   // entry decode
-  logic               pointer;
-  logic               counted;
-  logic               owned;
-  logic               req_holds;
-  logic               req_owns;
-  logic [   PopW-1:0] held;
-  logic [NumPtrs-1:0] listed;
+  logic                pointer;
+  logic                counted;
+  logic                owned;
+  logic                req_holds;
+  logic                req_owns;
+  logic [    PopW-1:0] held;
+  logic [ NumPtrs-1:0] listed;
   logic [NumCores-1:0] listed_mask;
 
   assign pointer = valid_q && (entry_q.mode == MODE_POINTER);
@@ -176,8 +176,8 @@ module lhn_sharer_enc_fv
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q   <= 1'b0;
-      entry_q   <= '0;
+      valid_q <= 1'b0;
+      entry_q <= '0;
       holders_q <= '0;
       owner_valid_q <= 1'b0;
       owner_q <= '0;

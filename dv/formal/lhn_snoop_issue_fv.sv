@@ -1,21 +1,21 @@
 module lhn_snoop_issue_fv
   import lhn_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                dir_snp_valid_d5,
-    input snp_disp_t           dir_snp_disp_d5,
-    input logic                bi_snp_valid,
-    input snp_disp_t           bi_snp_disp,
-    input logic [NumCores-1:0] ctrl_snp_domain_mask,
-    input logic                ctrl_snp_bcast_hold,
-    input logic                rsp_snp_ack_valid,
-    input logic [   CoreW-1:0] rsp_snp_ack_src,
-    input logic [   HtagW-1:0] rsp_snp_ack_htag,
-    input logic                rsp_snp_bdone_valid,
-    input logic [  BslotW-1:0] rsp_snp_bdone_slot,
-    input logic                mesh_hn_snp_credit,
-    input logic [ CreditW-1:0] snp_credits
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     dir_snp_valid_d5,
+    input snp_disp_t                dir_snp_disp_d5,
+    input logic                     bi_snp_valid,
+    input snp_disp_t                bi_snp_disp,
+    input logic      [NumCores-1:0] ctrl_snp_domain_mask,
+    input logic                     ctrl_snp_bcast_hold,
+    input logic                     rsp_snp_ack_valid,
+    input logic      [   CoreW-1:0] rsp_snp_ack_src,
+    input logic      [   HtagW-1:0] rsp_snp_ack_htag,
+    input logic                     rsp_snp_bdone_valid,
+    input logic      [  BslotW-1:0] rsp_snp_bdone_slot,
+    input logic                     mesh_hn_snp_credit,
+    input logic      [ CreditW-1:0] snp_credits
 );
 
   localparam int unsigned HeldW = CreditW + 1;
@@ -24,18 +24,18 @@ module lhn_snoop_issue_fv
     return (op == SNP_BCAST_COUNTED) || (op == SNP_BCAST_FULL);
   endfunction
 
-  logic                snp_trk_ready;
-  logic                snp_bi_ready;
-  logic                snp_ctrl_bcast_idle;
-  logic [NumCores-1:0] snp_ctrl_bcast_pending;
-  logic [NumCores-1:0] snp_ctrl_named_pending;
-  logic                snp_trk_bcast_valid;
-  logic [   HtagW-1:0] snp_trk_bcast_htag;
-  logic [    AckW-1:0] snp_trk_bcast_acks;
-  logic                snp_trk_bdone_valid;
-  logic [   HtagW-1:0] snp_trk_bdone_htag;
-  logic                hn_mesh_snp_valid;
-  snp_flit_t           hn_mesh_snp_flit;
+  logic                     snp_trk_ready;
+  logic                     snp_bi_ready;
+  logic                     snp_ctrl_bcast_idle;
+  logic      [NumCores-1:0] snp_ctrl_bcast_pending;
+  logic      [NumCores-1:0] snp_ctrl_named_pending;
+  logic                     snp_trk_bcast_valid;
+  logic      [   HtagW-1:0] snp_trk_bcast_htag;
+  logic      [    AckW-1:0] snp_trk_bcast_acks;
+  logic                     snp_trk_bdone_valid;
+  logic      [   HtagW-1:0] snp_trk_bdone_htag;
+  logic                     hn_mesh_snp_valid;
+  snp_flit_t                hn_mesh_snp_flit;
 
   lhn_snoop_issue u_dut (
       .clk                   (clk),

@@ -12,28 +12,28 @@ module lhn_trk_lock_fv
     input logic rst_n,
 
     // choices of the surroundings
-    input logic [IdxW-1:0] alloc_pick,
-    input logic               alloc_valid,
-    input logic [  LineIdW-1:0] alloc_line,
-    input logic               alloc_notice,
-    input logic               alloc_compack,
-    input logic [IdxW-1:0] issue_pick,
-    input logic               issue_valid,
-    input logic [IdxW-1:0] finish_pick,
-    input logic               finish_valid,
-    input logic               port_hazard_d1,
-    input logic               replay_d6,
-    input logic               bdone_start,
-    input logic               notice_ok_d5,
-    input logic               notice_resolve_d5,
-    input logic               notice_judged_d5,
-    input logic [ SetW-1:0]   way_set_d5,
-    input logic [ WayW-1:0]   way_d5,
-    input logic               way_line_d5,
-    input logic               compack_valid,
-    input logic [HtagIdxW-1:0]   compack_htag,
-    input logic               bdone_valid,
-    input logic [HtagIdxW-1:0]   bdone_htag
+    input logic [    IdxW-1:0] alloc_pick,
+    input logic                alloc_valid,
+    input logic [ LineIdW-1:0] alloc_line,
+    input logic                alloc_notice,
+    input logic                alloc_compack,
+    input logic [    IdxW-1:0] issue_pick,
+    input logic                issue_valid,
+    input logic [    IdxW-1:0] finish_pick,
+    input logic                finish_valid,
+    input logic                port_hazard_d1,
+    input logic                replay_d6,
+    input logic                bdone_start,
+    input logic                notice_ok_d5,
+    input logic                notice_resolve_d5,
+    input logic                notice_judged_d5,
+    input logic [    SetW-1:0] way_set_d5,
+    input logic [    WayW-1:0] way_d5,
+    input logic                way_line_d5,
+    input logic                compack_valid,
+    input logic [HtagIdxW-1:0] compack_htag,
+    input logic                bdone_valid,
+    input logic [HtagIdxW-1:0] bdone_htag
 );
 
   localparam int unsigned NumTags = 2 * Trackers;
@@ -51,135 +51,135 @@ module lhn_trk_lock_fv
   end
 
   // lock ports
-  logic                         hazard_d1;
-  logic                         hazard_d5;
-  logic [Trackers-1:0]            pool_lock_valid;
-  logic [Trackers-1:0]            pool_lock_gen;
-  logic [Trackers-1:0][  LaW-1:0] pool_lock_line;
-  logic [Trackers-1:0]            pool_lock_alloc;
-  logic [Trackers-1:0]            state_lock_finished;
-  logic [Trackers-1:0]            state_lock_active;
-  logic [Trackers-1:0]            pool_lock_needs_compack;
-  logic [Trackers-1:0]            state_lock_bdone_pend;
-  logic                         issue_valid_d1;
-  logic [  IdxW-1:0]            issue_trk_d1;
-  logic [   LaW-1:0]            issue_line_d1;
-  logic                         issue_owned_d1;
-  logic [DirWays-1:0]           locked_ways_d2;
-  logic [DirWays-1:0]           held_ways_d2;
-  logic [DirWays-1:0][TagW-1:0] held_tags_d2;
-  logic                         op_valid_d5;
-  logic [  IdxW-1:0]            op_trk_d5;
-  logic                         op_owned_d5;
-  logic                         op_notice_d5;
-  logic                         lock_held_d5;
-  logic [Trackers-1:0]            notice_head_d4;
-  logic [Trackers-1:0]            notice_leave;
-  logic                         lock_replay_d5;
-  logic                         lock_notice_d5;
-  logic                         lock_resolve_d5;
-  logic [Trackers-1:0]            lock_head;
-  logic [Trackers-1:0]            lock_wake;
-  logic [Trackers-1:0]            lock_block;
-  logic [Trackers-1:0]            lock_waiting;
-  logic                         lock_rel_valid;
-  logic [  IdxW-1:0]            lock_rel_trk;
-  logic                         lock_move_valid;
-  logic [  IdxW-1:0]            lock_move_trk;
-  logic [Trackers-1:0]            lock_free;
-  logic                         lock_cmp_rel_valid;
-  logic [HtagIdxW-1:0]          lock_cmp_rel_htag;
+  logic                          hazard_d1;
+  logic                          hazard_d5;
+  logic [Trackers-1:0]           pool_lock_valid;
+  logic [Trackers-1:0]           pool_lock_gen;
+  logic [Trackers-1:0][ LaW-1:0] pool_lock_line;
+  logic [Trackers-1:0]           pool_lock_alloc;
+  logic [Trackers-1:0]           state_lock_finished;
+  logic [Trackers-1:0]           state_lock_active;
+  logic [Trackers-1:0]           pool_lock_needs_compack;
+  logic [Trackers-1:0]           state_lock_bdone_pend;
+  logic                          issue_valid_d1;
+  logic [    IdxW-1:0]           issue_trk_d1;
+  logic [     LaW-1:0]           issue_line_d1;
+  logic                          issue_owned_d1;
+  logic [ DirWays-1:0]           locked_ways_d2;
+  logic [ DirWays-1:0]           held_ways_d2;
+  logic [ DirWays-1:0][TagW-1:0] held_tags_d2;
+  logic                          op_valid_d5;
+  logic [    IdxW-1:0]           op_trk_d5;
+  logic                          op_owned_d5;
+  logic                          op_notice_d5;
+  logic                          lock_held_d5;
+  logic [Trackers-1:0]           notice_head_d4;
+  logic [Trackers-1:0]           notice_leave;
+  logic                          lock_replay_d5;
+  logic                          lock_notice_d5;
+  logic                          lock_resolve_d5;
+  logic [Trackers-1:0]           lock_head;
+  logic [Trackers-1:0]           lock_wake;
+  logic [Trackers-1:0]           lock_block;
+  logic [Trackers-1:0]           lock_waiting;
+  logic                          lock_rel_valid;
+  logic [    IdxW-1:0]           lock_rel_trk;
+  logic                          lock_move_valid;
+  logic [    IdxW-1:0]           lock_move_trk;
+  logic [Trackers-1:0]           lock_free;
+  logic                          lock_cmp_rel_valid;
+  logic [HtagIdxW-1:0]           lock_cmp_rel_htag;
 
   lhn_trk_lock #(
       .Trackers   (Trackers),
       .Completions(Completions)
   ) u_dut (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .pool_lock_valid         (pool_lock_valid),
-      .pool_lock_gen           (pool_lock_gen),
-      .pool_lock_line          (pool_lock_line),
-      .pool_lock_alloc         (pool_lock_alloc),
-      .state_lock_finished     (state_lock_finished),
-      .state_lock_active       (state_lock_active),
-      .pool_lock_needs_compack (pool_lock_needs_compack),
-      .state_lock_bdone_pend   (state_lock_bdone_pend),
-      .issue_lock_valid_d1(issue_valid_d1),
-      .issue_lock_trk_d1     (issue_trk_d1),
-      .issue_lock_line_d1    (issue_line_d1),
-      .issue_lock_owned_d1   (issue_owned_d1),
-      .trk_dir_locked_ways_d2  (locked_ways_d2),
-      .trk_dir_held_ways_d2    (held_ways_d2),
-      .trk_dir_held_tags_d2    (held_tags_d2),
-      .issue_lock_op_valid_d5  (op_valid_d5),
-      .issue_lock_op_trk_d5    (op_trk_d5),
-      .issue_lock_op_owned_d5  (op_owned_d5),
-      .issue_lock_op_notice_d5 (op_notice_d5),
-      .dir_trk_hazard_d5       (hazard_d5),
-      .trk_dir_lock_held_d5    (lock_held_d5),
-      .dir_trk_bi_claim_d5     (1'b0),
-      .pool_lock_spare_trk     ('0),
-      .lock_notice_head_d4     (notice_head_d4),
-      .lock_notice_leave       (notice_leave),
-      .notice_lock_ok_d5       (notice_ok_d5),
-      .notice_lock_resolve_d5  (notice_resolve_d5),
-      .notice_lock_judged_d5   (notice_judged_d5),
-      .lock_issue_replay_d5    (lock_replay_d5),
-      .lock_state_notice_d5    (lock_notice_d5),
-      .lock_state_resolve_d5   (lock_resolve_d5),
-      .dir_trk_way_set_d5      (way_set_d5),
-      .dir_trk_way_d5          (way_d5),
-      .dir_trk_way_line_d5     (way_line_d5),
-      .rsp_trk_compack_valid   (compack_valid),
-      .rsp_trk_compack_htag    (compack_htag),
-      .snp_trk_bdone_valid     (bdone_valid),
-      .snp_trk_bdone_htag      (bdone_htag),
-      .lock_pool_head          (lock_head),
-      .lock_pool_wake          (lock_wake),
-      .lock_pool_block         (lock_block),
-      .lock_pool_waiting       (lock_waiting),
-      .lock_pool_rel_valid     (lock_rel_valid),
-      .lock_pool_rel_trk       (lock_rel_trk),
-      .lock_pool_move_valid    (lock_move_valid),
-      .lock_pool_move_trk      (lock_move_trk),
-      .lock_pool_free          (lock_free),
-      .lock_pool_cmp_rel_valid (lock_cmp_rel_valid),
-      .lock_pool_cmp_rel_htag  (lock_cmp_rel_htag)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .pool_lock_valid        (pool_lock_valid),
+      .pool_lock_gen          (pool_lock_gen),
+      .pool_lock_line         (pool_lock_line),
+      .pool_lock_alloc        (pool_lock_alloc),
+      .state_lock_finished    (state_lock_finished),
+      .state_lock_active      (state_lock_active),
+      .pool_lock_needs_compack(pool_lock_needs_compack),
+      .state_lock_bdone_pend  (state_lock_bdone_pend),
+      .issue_lock_valid_d1    (issue_valid_d1),
+      .issue_lock_trk_d1      (issue_trk_d1),
+      .issue_lock_line_d1     (issue_line_d1),
+      .issue_lock_owned_d1    (issue_owned_d1),
+      .trk_dir_locked_ways_d2 (locked_ways_d2),
+      .trk_dir_held_ways_d2   (held_ways_d2),
+      .trk_dir_held_tags_d2   (held_tags_d2),
+      .issue_lock_op_valid_d5 (op_valid_d5),
+      .issue_lock_op_trk_d5   (op_trk_d5),
+      .issue_lock_op_owned_d5 (op_owned_d5),
+      .issue_lock_op_notice_d5(op_notice_d5),
+      .dir_trk_hazard_d5      (hazard_d5),
+      .trk_dir_lock_held_d5   (lock_held_d5),
+      .dir_trk_bi_claim_d5    (1'b0),
+      .pool_lock_spare_trk    ('0),
+      .lock_notice_head_d4    (notice_head_d4),
+      .lock_notice_leave      (notice_leave),
+      .notice_lock_ok_d5      (notice_ok_d5),
+      .notice_lock_resolve_d5 (notice_resolve_d5),
+      .notice_lock_judged_d5  (notice_judged_d5),
+      .lock_issue_replay_d5   (lock_replay_d5),
+      .lock_state_notice_d5   (lock_notice_d5),
+      .lock_state_resolve_d5  (lock_resolve_d5),
+      .dir_trk_way_set_d5     (way_set_d5),
+      .dir_trk_way_d5         (way_d5),
+      .dir_trk_way_line_d5    (way_line_d5),
+      .rsp_trk_compack_valid  (compack_valid),
+      .rsp_trk_compack_htag   (compack_htag),
+      .snp_trk_bdone_valid    (bdone_valid),
+      .snp_trk_bdone_htag     (bdone_htag),
+      .lock_pool_head         (lock_head),
+      .lock_pool_wake         (lock_wake),
+      .lock_pool_block        (lock_block),
+      .lock_pool_waiting      (lock_waiting),
+      .lock_pool_rel_valid    (lock_rel_valid),
+      .lock_pool_rel_trk      (lock_rel_trk),
+      .lock_pool_move_valid   (lock_move_valid),
+      .lock_pool_move_trk     (lock_move_trk),
+      .lock_pool_free         (lock_free),
+      .lock_pool_cmp_rel_valid(lock_cmp_rel_valid),
+      .lock_pool_cmp_rel_htag (lock_cmp_rel_htag)
   );
 
   // Tracker pool of the surroundings, with Lines lines in one set. A tracker issues once
   // allocated, again when woken or replayed, and only after its previous pass has left d6. An
   // active head finishes at any time.
-  logic [Trackers-1:0]            valid_q;
-  logic [Trackers-1:0]            gen_q;
+  logic [Trackers-1:0]              valid_q;
+  logic [Trackers-1:0]              gen_q;
   logic [Trackers-1:0][LineIdW-1:0] line_q;
-  logic [Trackers-1:0]            notice_q;
-  logic [Trackers-1:0]            compack_q;
-  logic [Trackers-1:0]            reissue_q;
-  logic [Trackers-1:0]            reissue_owned_q;
-  logic [Trackers-1:0]            in_flight_q;
-  logic [Trackers-1:0]            active_q;
-  logic [Trackers-1:0]            finished_q;
-  logic [Trackers-1:0]            bdone_pend_q;
-  logic [Trackers-1:0]            compack_in_q;
-  logic [           5:2]        op_valid_q;
-  logic [5:2][IdxW-1:0]         op_trk_q;
-  logic [           5:2]        op_owned_q;
-  logic [           5:2]        op_hazard_q;
+  logic [Trackers-1:0]              notice_q;
+  logic [Trackers-1:0]              compack_q;
+  logic [Trackers-1:0]              reissue_q;
+  logic [Trackers-1:0]              reissue_owned_q;
+  logic [Trackers-1:0]              in_flight_q;
+  logic [Trackers-1:0]              active_q;
+  logic [Trackers-1:0]              finished_q;
+  logic [Trackers-1:0]              bdone_pend_q;
+  logic [Trackers-1:0]              compack_in_q;
+  logic [         5:2]              op_valid_q;
+  logic [         5:2][   IdxW-1:0] op_trk_q;
+  logic [         5:2]              op_owned_q;
+  logic [         5:2]              op_hazard_q;
 
-  logic                         d6_valid_q;
-  logic [  IdxW-1:0]            d6_trk_q;
-  logic                         d6_active_q;
-  logic                         d6_replay_q;
-  logic [  IdxW-1:0]            alloc_trk;
-  logic [  IdxW-1:0]            issue_trk;
-  logic [  IdxW-1:0]            finish_trk;
-  logic                         alloc_fire;
-  logic                         commit_d5;
-  logic                         goes_active_d5;
+  logic                             d6_valid_q;
+  logic [    IdxW-1:0]              d6_trk_q;
+  logic                             d6_active_q;
+  logic                             d6_replay_q;
+  logic [    IdxW-1:0]              alloc_trk;
+  logic [    IdxW-1:0]              issue_trk;
+  logic [    IdxW-1:0]              finish_trk;
+  logic                             alloc_fire;
+  logic                             commit_d5;
+  logic                             goes_active_d5;
 
-  assign alloc_trk = IdxW'(alloc_pick);
-  assign issue_trk = IdxW'(issue_pick);
+  assign alloc_trk  = IdxW'(alloc_pick);
+  assign issue_trk  = IdxW'(issue_pick);
   assign finish_trk = IdxW'(finish_pick);
   assign alloc_fire = alloc_valid && !valid_q[alloc_trk] && !lock_block[alloc_trk];
 
@@ -271,7 +271,7 @@ module lhn_trk_lock_fv
         end
         if (issue_valid_d1 && (issue_trk_d1 == IdxW'(t))) begin
           in_flight_q[t] <= 1'b1;
-          reissue_q[t] <= 1'b0;
+          reissue_q[t]   <= 1'b0;
         end
         if (d6_valid_q && (d6_trk_q == IdxW'(t))) begin
           in_flight_q[t] <= 1'b0;
@@ -291,7 +291,7 @@ module lhn_trk_lock_fv
         end
         if (finish_valid && (finish_trk == IdxW'(t)) && active_q[t] && !finished_q[t] &&
             !in_flight_q[t] && !reissue_q[t]) begin
-          finished_q[t] <= 1'b1;
+          finished_q[t]   <= 1'b1;
           bdone_pend_q[t] <= bdone_start;
         end
         if (bdone_valid && (bdone_htag == {gen_q[t], IdxW'(t)})) begin
@@ -318,9 +318,9 @@ module lhn_trk_lock_fv
   end
 
   // home tags that completion entries hold, with their messages
-  logic [NumTags-1:0] in_cmp_q;
-  logic [NumTags-1:0] tag_compack_q;
-  logic [NumTags-1:0] tag_bdone_q;
+  logic [ NumTags-1:0] in_cmp_q;
+  logic [ NumTags-1:0] tag_compack_q;
+  logic [ NumTags-1:0] tag_bdone_q;
   logic [HtagIdxW-1:0] move_tag;
 
   assign move_tag = {gen_q[lock_move_trk], lock_move_trk};
@@ -359,7 +359,7 @@ module lhn_trk_lock_fv
 
   always_comb begin
     compack_awaited = 1'b0;
-    bdone_awaited = 1'b0;
+    bdone_awaited   = 1'b0;
     for (int t = 0; t < Trackers; t++) begin
       if ((compack_htag == {gen_q[t], IdxW'(t)}) && valid_q[t] && compack_q[t] &&
           !compack_in_q[t] && active_q[t]) begin
@@ -388,12 +388,11 @@ module lhn_trk_lock_fv
   end
 
   // join order of waiting requests
-  logic [SeqW-1:0]              seq_q;
-  logic [Trackers-1:0][SeqW-1:0]  join_seq_q;
-  logic                         join_d5;
+  logic [    SeqW-1:0]           seq_q;
+  logic [Trackers-1:0][SeqW-1:0] join_seq_q;
+  logic                          join_d5;
 
-  assign join_d5 = commit_d5 && !op_owned_d5 && lock_held_d5 && !lock_replay_d5 &&
-      !op_notice_d5;
+  assign join_d5 = commit_d5 && !op_owned_d5 && lock_held_d5 && !lock_replay_d5 && !op_notice_d5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
