@@ -99,10 +99,12 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
 
+// An operation that replays for a set hazard read a row that an operation ahead of it may
+// still change, so its encoding is left unchecked.
 bind lhn_dir_pipe lhn_sharer_enc_chk u_sharer_enc_chk (
     .clk        (clk),
     .rst_n      (rst_n),
-    .valid      (valid_d4),
+    .valid      (valid_d4 && !hazard_d4),
     .issue      (enc_issue_d4),
     .hit        (enc_hit_d4),
     .shr        (enc_shr_d4),
