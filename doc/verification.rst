@@ -1688,7 +1688,9 @@ Assumptions and limits
   holds the line only while the entry is in pointer mode. Unknown entries and
   unknown-tag markers are not modelled. The concurrent assertions check the
   same counts per update from the entry alone, so they cannot see a reader
-  that already holds a counted line.
+  that already holds a counted line. They skip an operation that replays for
+  a set hazard, because its row can be stale (in ``top_mix_1`` such a row
+  named the requester as the counted owner).
 * ``mem_wr`` runs at the package size of 32 lines, because ``lhn_mem_wr`` has
   no size parameter. At depth 10 no state with nearly every line held is
   reached, and a planted fault that lets the directory offer the line kept by
