@@ -1652,7 +1652,7 @@ by a small counter in the checker and asserted as a plain expression.
        CompAck.
      - bounded, depth 18
      - ``lhn_trk_lock_chk``: ``one_head_per_line``, ``chain_link_valid``,
-       ``release_after_bdone``
+       ``wait_chain_order``, ``cmp_tag_once``, ``release_after_bdone``
    * - ``bi_walk``
      - ``lhn_bi_walk``
      - Passes load at least four cycles apart, so requests keep three issue
