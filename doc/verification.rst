@@ -1567,7 +1567,9 @@ wrote for the run, and fails on a run that failed, was left undecided (an
 induction that does not close or an engine that gives up), did not elaborate,
 timed out (``FORMAL_TIMEOUT``, 900 s) or left no result. An unbounded proof
 holds in every reachable state. A bounded proof holds for every input sequence
-of its depth from reset and says nothing beyond it.
+of its depth from reset and says nothing beyond it. ``make formal JOBS=4``
+takes about 90 s of wall clock on a shared eight-core machine, most of it in
+``mem_wr`` and ``trk_lock``.
 
 Each property is also a concurrent assertion in a bound checker, so it is
 checked in every top-level and unit test that builds the checker. Verilator
