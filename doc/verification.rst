@@ -1672,7 +1672,13 @@ broadcast slot freed on the wrong index, wrong counts and owner states in the
 encoder's updates, a notice-order link for requests, a missing search
 correction and a completion entry picked twice in the lock, a shortened pass
 gap and a missing response-in limit in the walk, a lost discard release in the
-buffer), and each fault makes its run fail.
+buffer), and each fault makes its run fail. In simulation, planted faults made
+``passed_bound`` (``shr_snp`` with the checker added), ``credit_matches_port``
+(``shr_snp``), ``walk_pass_gap`` and ``walk_pass_paced`` (``shr_bi``) and
+``wdb_free_matches_a`` (``mem_wdb``) fire. For the wait bounds of
+``lhn_out_arb_chk``, ``walk_pass_progress`` and ``aw_once_a`` the faults tried
+were stopped first by a testbench check or by an older assertion, so these
+have not been seen to fire.
 
 Assumptions and limits
 ~~~~~~~~~~~~~~~~~~~~~~
