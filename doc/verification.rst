@@ -1568,7 +1568,7 @@ induction that does not close or an engine that gives up), did not elaborate,
 timed out (``FORMAL_TIMEOUT``, 900 s) or left no result. An unbounded proof
 holds in every reachable state. A bounded proof holds for every input sequence
 of its depth from reset and says nothing beyond it. ``make formal JOBS=4``
-takes about 90 s of wall clock on a shared eight-core machine, most of it in
+took 42 s and 87 s of wall clock in two runs on a shared eight-core machine, most of it in
 ``mem_wr`` and ``trk_lock``.
 
 Each property is also a concurrent assertion in a bound checker, so it is
