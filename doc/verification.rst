@@ -1568,8 +1568,8 @@ induction that does not close or an engine that gives up), did not elaborate,
 timed out (``FORMAL_TIMEOUT``, 900 s) or left no result. An unbounded proof
 holds in every reachable state. A bounded proof holds for every input sequence
 of its depth from reset and says nothing beyond it. ``make formal JOBS=4``
-took 42 s and 87 s of wall clock in two runs on a shared eight-core machine, most of it in
-``mem_wr`` and ``trk_lock``.
+took 42 s and 87 s of wall clock in two runs on a shared eight-core machine,
+most of it in ``mem_wr`` and ``trk_lock``.
 
 Each property is also a concurrent assertion in a bound checker, so it is
 checked in every top-level and unit test that builds the checker. Verilator
