@@ -6,9 +6,9 @@ module lhn_bi_engine_chk
 (
     input logic      clk,
     input logic      rst_n,
-    input logic      dir_bi_valid_d5,
+    input logic      dir_bi_valid_d6,
     input logic      victim_push_ready,
-    input snp_disp_t dir_bi_snp_d5,
+    input snp_disp_t dir_bi_snp_d6,
     input logic      bi_snp_valid,
     input snp_disp_t bi_snp_disp,
     input logic      snp_bi_ready,
@@ -29,27 +29,30 @@ module lhn_bi_engine_chk
     input logic                    trk_bi_walk_room,
     input logic       [QuotaW-1:0] trk_bi_walk_held,
     input logic       [QuotaW-1:0] walk_rsp_limit,
-    input logic                    walk_waiting
+    input logic                    walk_pass_free,
+    input logic                    walk_revisit_valid,
+    input logic                    walk_visited,
+    input logic       [       3:0] walk_open
 );
 
   // back-invalidations hold eviction-class trackers, so the victim queue has room
   victim_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) dir_bi_valid_d5 |-> victim_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) dir_bi_valid_d6 |-> victim_push_ready);
 
   victim_dispatch_has_target :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dir_bi_valid_d5 |-> (dir_bi_snp_d5.fwd_valid || (dir_bi_snp_d5.inv_mask != '0) ||
-                         (dir_bi_snp_d5.bcast != BC_NONE)));
+    dir_bi_valid_d6 |-> (dir_bi_snp_d6.fwd_valid || (dir_bi_snp_d6.inv_mask != '0) ||
+                         (dir_bi_snp_d6.bcast != BC_NONE)));
 
   // a victim's named snoop is always SnpToHome to its owner, which its broadcast leaves out
   victim_named_to_home :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dir_bi_valid_d5 && dir_bi_snp_d5.fwd_valid) |-> (dir_bi_snp_d5.fwd_op == SNP_TO_HOME));
+    (dir_bi_valid_d6 && dir_bi_snp_d6.fwd_valid) |-> (dir_bi_snp_d6.fwd_op == SNP_TO_HOME));
 
   victim_bcast_excludes_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dir_bi_valid_d5 && (dir_bi_snp_d5.bcast != BC_NONE) && dir_bi_snp_d5.fwd_valid) |->
-      (dir_bi_snp_d5.bcast_excl_valid && (dir_bi_snp_d5.bcast_excl == dir_bi_snp_d5.fwd_core)));
+    (dir_bi_valid_d6 && (dir_bi_snp_d6.bcast != BC_NONE) && dir_bi_snp_d6.fwd_valid) |->
+      (dir_bi_snp_d6.bcast_excl_valid && (dir_bi_snp_d6.bcast_excl == dir_bi_snp_d6.fwd_core)));
 
   // offer held until taken
   offer_held_valid :
@@ -116,6 +119,11 @@ module lhn_bi_engine_chk
 
   // a pass that can go, its class free of walk back-invalidations, waits at most for the gap
   logic [2:0] stall_q;
+  logic       walk_waiting;
+
+  assign walk_waiting = walk_busy && !walk_load && walk_pass_free && (trk_bi_walk_held == '0) &&
+      (trk_bi_walk_room || walk_clear) &&
+      (walk_revisit_valid || (!walk_visited && (walk_open < 4'd8)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,31 +145,31 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind lhn_bi_engine lhn_bi_engine_chk u_bi_engine_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .dir_bi_valid_d5(dir_bi_valid_d5),
-    .victim_push_ready(victim_push_ready),
-    .dir_bi_snp_d5(dir_bi_snp_d5),
-    .bi_snp_valid(bi_snp_valid),
-    .bi_snp_disp(bi_snp_disp),
-    .snp_bi_ready(snp_bi_ready),
-    .ctrl_bi_walk_valid(ctrl_bi_walk_valid),
-    .bi_ctrl_walk_ready(bi_ctrl_walk_ready),
-    .bi_ctrl_walk_done(bi_ctrl_walk_done),
-    .bi_trk_walk_valid(bi_trk_walk_valid),
-    .bi_trk_walk(bi_trk_walk),
-    .trk_bi_walk_ready(trk_bi_walk_ready),
-    .dir_bi_walk_valid_d5(dir_bi_walk_valid_d5),
-    .walk_busy(u_walk.busy_q),
-    .walk_revisit_push(u_walk.revisit_push),
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .dir_bi_valid_d6        (dir_bi_valid_d6),
+    .victim_push_ready      (victim_push_ready),
+    .dir_bi_snp_d6          (dir_bi_snp_d6),
+    .bi_snp_valid           (bi_snp_valid),
+    .bi_snp_disp            (bi_snp_disp),
+    .snp_bi_ready           (snp_bi_ready),
+    .ctrl_bi_walk_valid     (ctrl_bi_walk_valid),
+    .bi_ctrl_walk_ready     (bi_ctrl_walk_ready),
+    .bi_ctrl_walk_done      (bi_ctrl_walk_done),
+    .bi_trk_walk_valid      (bi_trk_walk_valid),
+    .bi_trk_walk            (bi_trk_walk),
+    .trk_bi_walk_ready      (trk_bi_walk_ready),
+    .dir_bi_walk_valid_d5   (dir_bi_walk_valid_d5),
+    .walk_busy              (u_walk.busy_q),
+    .walk_revisit_push      (u_walk.revisit_push),
     .walk_revisit_push_ready(u_walk.revisit_push_ready),
-    .walk_load(u_walk.issue_new || u_walk.issue_revisit),
-    .walk_clear(u_walk.kind_q == WALK_CLEAR),
-    .trk_bi_walk_room(trk_bi_walk_room),
-    .trk_bi_walk_held(trk_bi_walk_held),
-    .walk_rsp_limit(u_walk.rsp_limit_q),
-    .walk_waiting           (u_walk.busy_q && !(u_walk.issue_new || u_walk.issue_revisit) &&
-        u_walk.pass_free && (trk_bi_walk_held == '0) &&
-        (trk_bi_walk_room || (u_walk.kind_q == WALK_CLEAR)) &&
-        (u_walk.revisit_valid || (!u_walk.visited && (u_walk.open_q < 4'd8))))
+    .walk_load              (u_walk.issue_new || u_walk.issue_revisit),
+    .walk_clear             (u_walk.kind_q == WALK_CLEAR),
+    .trk_bi_walk_room       (trk_bi_walk_room),
+    .trk_bi_walk_held       (trk_bi_walk_held),
+    .walk_rsp_limit         (u_walk.rsp_limit_q),
+    .walk_pass_free         (u_walk.pass_free),
+    .walk_revisit_valid     (u_walk.revisit_valid),
+    .walk_visited           (u_walk.visited),
+    .walk_open              (u_walk.open_q)
 );

@@ -101,7 +101,7 @@ endmodule
 
 // An operation that replays for a set hazard read a row that an operation ahead of it may
 // still change, so its encoding is left unchecked.
-bind lhn_dir_pipe lhn_sharer_enc_chk u_sharer_enc_chk (
+bind lhn_dir_resolve lhn_sharer_enc_chk u_sharer_enc_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .valid      (valid_d4 && !hazard_d4),
