@@ -3,8 +3,8 @@ module lhn_snoop_issue_fv
 (
     input logic                     clk,
     input logic                     rst_n,
-    input logic                     dir_snp_valid_d5,
-    input snp_disp_t                dir_snp_disp_d5,
+    input logic                     dir_snp_valid_d6,
+    input snp_disp_t                dir_snp_disp_d6,
     input logic                     bi_snp_valid,
     input snp_disp_t                bi_snp_disp,
     input logic      [NumCores-1:0] ctrl_snp_domain_mask,
@@ -40,8 +40,8 @@ module lhn_snoop_issue_fv
   lhn_snoop_issue u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .dir_snp_valid_d5      (dir_snp_valid_d5),
-      .dir_snp_disp_d5       (dir_snp_disp_d5),
+      .dir_snp_valid_d6      (dir_snp_valid_d6),
+      .dir_snp_disp_d6       (dir_snp_disp_d6),
       .snp_trk_ready         (snp_trk_ready),
       .bi_snp_valid          (bi_snp_valid),
       .bi_snp_disp           (bi_snp_disp),
@@ -152,7 +152,7 @@ module lhn_snoop_issue_fv
     if (rst_n) begin
       assume (!mesh_hn_snp_credit || (owed_q != '0));
       assume (!rsp_snp_bdone_valid || slot_out_q[rsp_snp_bdone_slot]);
-      assume (!dir_snp_valid_d5 || !is_bcast_op(dir_snp_disp_d5.fwd_op));
+      assume (!dir_snp_valid_d6 || !is_bcast_op(dir_snp_disp_d6.fwd_op));
       assume (!bi_snp_valid || !is_bcast_op(bi_snp_disp.fwd_op));
     end
   end
