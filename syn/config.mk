@@ -32,3 +32,6 @@ export ADDER_MAP_FILE =
 export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.55
+
+# slack at each corner and open nets, read by syn/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(LHN_ROOT)/syn/pnr_corners.tcl

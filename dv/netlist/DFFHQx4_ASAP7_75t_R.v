@@ -1,0 +1,12 @@
+// Verilator build only, in place of the PDK's UDP model
+module DFFHQx4_ASAP7_75t_R (
+    output reg  Q,
+    input  wire D,
+    input  wire CLK
+);
+
+  always @(posedge CLK) begin
+    Q <= D;
+  end
+
+endmodule

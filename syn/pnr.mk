@@ -1,0 +1,85 @@
+# Layout and netlist simulation, outside continuous integration. None of these targets is a
+# prerequisite of ci or test.
+
+.PHONY: pnr pnr-report netlist-sim netlist-reset
+
+# layout, one unit at a time, smallest first
+PNR_UNITS ?= lhn_rsp_collect lhn_out_arb lhn_ctrl lhn_amo lhn_trk_busy lhn_bi_engine \
+	lhn_io_bridge lhn_trk_home lhn_snoop_issue
+PNR_WORK ?= $(abspath $(BUILD))/pnr
+PNR_CORES ?= 4
+
+pnr:
+	@mkdir -p $(PNR_WORK)
+	@for unit in $(PNR_UNITS); do \
+		echo "layout of $$unit, log in $(PNR_WORK)/$$unit.log"; \
+		PNR_WORK=$(PNR_WORK) PNR_CORES=$(PNR_CORES) nice -n 10 syn/pnr.sh $$unit \
+			> $(PNR_WORK)/$$unit.log 2>&1 || echo "layout of $$unit stopped, see its log"; \
+	done
+	syn/pnr_report.py $(PNR_WORK) $(PNR_UNITS)
+
+pnr-report:
+	syn/pnr_report.py $(PNR_WORK) $(PNR_UNITS)
+
+# The netlists are those of make synth. The file list is rewritten only when a netlist changes,
+# so that the simulations are built again only then.
+SYN_WORK ?= $(abspath $(BUILD))/syn
+NETLIST_DIR := $(BUILD)/netlist
+ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_MACROS := dv/netlist/fakeram7_256x256.v dv/netlist/fakeregfile_128x64.v \
+	dv/netlist/fakeregfile_64x64.v
+
+$(NETLIST_DIR)/netlists.f: FORCE
+	@mkdir -p $(@D)
+	@SYN_WORK=$(SYN_WORK) dv/netlist/netlists.sh lhn_top > $@.new
+	@sha1sum $$(cat $@.new) > $@.sum.new
+	@if cmp -s $@.sum.new $@.sum && [ -f $@ ]; then rm $@.new $@.sum.new; \
+	else mv $@.new $@; mv $@.sum.new $@.sum; fi
+
+# Top-level testbench on the netlist. Bound checkers and the directory backdoor look inside
+# the design, so the checkers are left out and the backdoor and pipeline probes are replaced:
+# a backdoor access is a testbench error, and the probes of the sweep tests read zero.
+NETLIST_TB = $(filter-out $(shell sed -e 's/\#.*//' $(RTL_LIST) $(CHK_LIST)) dv/tb/tb_top.sv,$(TB_FILES))
+
+$(NETLIST_DIR)/tb/lhn_tb_dir_backdoor.svh: dv/tb/lhn_tb_dir_backdoor.svh
+	@mkdir -p $(@D)
+	sed -e "s/^\( *[0-9]*:\) return u_dut\..*/\1 begin tb_error(\"no directory backdoor on a netlist\"); return '0; end/" \
+		-e 's/^\( *[0-9]*:\) u_dut\..*/\1 tb_error("no directory backdoor on a netlist");/' $< > $@
+
+$(NETLIST_DIR)/tests/lhn_walk_tests.svh: dv/tests/lhn_walk_tests.svh
+	@mkdir -p $(@D)
+	sed -e "s/u_dut\.u_dir_pipe\.[a-z0-9_]*/1'b0/g" $< > $@
+
+$(NETLIST_DIR)/tb_top.sv: dv/tb/tb_top.sv $(NETLIST_DIR)/tb/lhn_tb_dir_backdoor.svh \
+		$(NETLIST_DIR)/tests/lhn_walk_tests.svh
+	cp $< $@
+	! grep -n 'u_dut\.' $@ $(NETLIST_DIR)/tb/*.svh $(NETLIST_DIR)/tests/*.svh
+
+$(NETLIST_DIR)/vsim/sim: $(NETLIST_DIR)/netlists.f $(NETLIST_DIR)/tb_top.sv $(NETLIST_TB) \
+		$(NETLIST_MACROS) dv/netlist/DFFASRHQNx1_ASAP7_75t_R.v dv/netlist/DFFHQx4_ASAP7_75t_R.v
+	@mkdir -p $(@D)
+	nice -n 10 $(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module tb_top -Mdir $(@D) -o sim \
+		rtl/lhn_pkg.sv $(NETLIST_MACROS) dv/netlist/DFFASRHQNx1_ASAP7_75t_R.v \
+		dv/netlist/DFFHQx4_ASAP7_75t_R.v $(ASAP7_CELLS)/asap7sc7p5t_AO_RVT_TT_201020.v \
+		$(ASAP7_CELLS)/asap7sc7p5t_OA_RVT_TT_201020.v $(ASAP7_CELLS)/asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+		$(ASAP7_CELLS)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v -F $(NETLIST_DIR)/netlists.f \
+		$(NETLIST_TB) $(NETLIST_DIR)/tb_top.sv > $(@D)/build.log 2>&1 || \
+		{ tail -40 $(@D)/build.log; exit 1; }
+
+netlist-sim: $(NETLIST_DIR)/vsim/sim
+	cd $(<D) && timeout $(TEST_TIMEOUT) ./sim +test=smoke +name=netlist_top_smoke \
+		+verilator+rand+reset+2 +verilator+seed+$(SEEDS) > top_smoke.log 2>&1; \
+		rc=$$?; tail -5 top_smoke.log; [ $$rc = 0 ] && grep -q '^RESULT netlist_top_smoke PASS' top_smoke.log
+
+# reset from an unknown state in Icarus, with the PDK's own cell models
+$(NETLIST_DIR)/reset/sim.vvp: $(NETLIST_DIR)/netlists.f dv/netlist/tb_netlist_reset.sv \
+		$(NETLIST_MACROS)
+	@mkdir -p $(@D)
+	iverilog -g2012 -Irtl -s tb_netlist_reset -o $@ rtl/lhn_pkg.sv dv/netlist/tb_netlist_reset.sv \
+		$(NETLIST_MACROS) $(ASAP7_CELLS)/asap7sc7p5t_*.v -c $(NETLIST_DIR)/netlists.f \
+		> $(@D)/build.log 2>&1 || { grep -v 'sorry: ifnone' $(@D)/build.log | tail -40; exit 1; }
+
+netlist-reset: $(NETLIST_DIR)/reset/sim.vvp
+	cd $(<D) && timeout $(TEST_TIMEOUT) vvp -n sim.vvp > reset.log 2>&1; rc=$$?; tail -20 reset.log; \
+		[ $$rc = 0 ] && grep -q '^RESULT netlist_reset PASS' reset.log

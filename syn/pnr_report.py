@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+"""Prints the figures of each layout under a flow work directory and fails on a missing
+report or section, an unparsed line or a missed figure.
+
+usage: syn/pnr_report.py work_dir unit...
+"""
+import json
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    try:
+        with open(path) as file:
+            return file.read()
+    except OSError as error:
+        raise ReportError(f"missing report {path}") from error
+
+
+def metrics(path):
+    try:
+        return json.loads(read(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"unparsed {path}: {error}") from error
+
+
+def metric(values, key, path):
+    if key not in values:
+        raise ReportError(f"missing {key} in {path}")
+    return float(values[key])
+
+
+def corners(path):
+    slack = {}
+    nets = None
+    for line in read(path).splitlines():
+        match = re.fullmatch(r"corner (\w+) setup (-?[\d.]+) hold (-?[\d.]+)", line)
+        if match:
+            slack[match[1]] = (float(match[2]), float(match[3]))
+            continue
+        match = re.fullmatch(r"nets (\d+) unrouted (\d+)", line)
+        if match:
+            nets = (int(match[1]), int(match[2]))
+            continue
+        raise ReportError(f"unparsed line in {path}: {line}")
+    for corner in CORNERS:
+        if corner not in slack:
+            raise ReportError(f"missing corner {corner} in {path}")
+    if nets is None:
+        raise ReportError(f"missing net count in {path}")
+    return slack, nets
+
+
+def size(path):
+    for line in read(path).splitlines():
+        if line.startswith("defines "):
+            return "reduced" if "LHN_LAYOUT_REDUCED" in line else "full"
+    raise ReportError(f"missing defines in {path}")
+
+
+def figures(work, unit):
+    logs = f"{work}/logs/asap7/{unit}/base"
+    reports = f"{work}/reports/asap7/{unit}/base"
+    final = metrics(f"{logs}/6_report.json")
+    route = metrics(f"{logs}/5_2_route.json")
+    slack, (nets, unrouted) = corners(f"{reports}/6_corners.rpt")
+    row = {
+        "unit": unit,
+        "size": size(f"{work}/{unit}/source.txt"),
+        "cells": int(metric(final, "finish__design__instance__count__stdcell", logs)),
+        "macros": int(metric(final, "finish__design__instance__count__macros", logs)),
+        "area": metric(final, "finish__design__instance__area", logs),
+        "die": metric(final, "finish__design__die__area", logs),
+        "nets": nets,
+        "unrouted": unrouted,
+        "drc": int(metric(route, "detailedroute__route__drc_errors", logs)),
+    }
+    for corner in CORNERS:
+        row[f"setup_{corner}"], row[f"hold_{corner}"] = slack[corner]
+    met = row["unrouted"] == 0 and row["drc"] == 0
+    met = met and all(row[f"{check}_{corner}"] >= 0 for check in ("setup", "hold") for corner in CORNERS)
+    row["verdict"] = "MET" if met else "FAILED"
+    return row
+
+
+def main():
+    if len(sys.argv) < 3:
+        print(__doc__.strip().splitlines()[-1], file=sys.stderr)
+        return 2
+    work = sys.argv[1]
+    status = 0
+    print(f"{'unit':18} {'size':7} {'cells':>7} {'macros':>6} {'area um2':>10} {'die um2':>10} "
+          f"{'unrouted':>8} {'drc':>5} {'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8}  verdict")
+    for unit in sys.argv[2:]:
+        try:
+            row = figures(work, unit)
+        except ReportError as error:
+            print(f"{unit:18} FAILED {error}")
+            status = 1
+            continue
+        print(f"{unit:18} {row['size']:7} {row['cells']:7d} {row['macros']:6d} {row['area']:10.1f} "
+              f"{row['die']:10.1f} {row['unrouted']:8d} {row['drc']:5d} {row['setup_WC']:9.1f} "
+              f"{row['hold_WC']:8.1f} {row['setup_BC']:9.1f} {row['hold_BC']:8.1f}  {row['verdict']}")
+        if row["verdict"] != "MET":
+            status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
