@@ -304,9 +304,234 @@ load multiplexers, adds 907 square micrometres in 9,691 cells, so the buffer
 takes about 2,040 square micrometres, 22% of ``lhn_ingress`` and 4% of the
 logic area of the design without the tracker (macros left out).
 
-Hold was checked at the slow corner only, with an ideal clock. Layout
-(``make pnr``), routed timing, the fast corner and the reset network were not
-run.
+Hold was checked at the slow corner only, with an ideal clock. Routed timing
+at both corners, with the reset network buffered, is given under Layout for
+the units that were laid out.
+
+Layout
+------
+
+``make pnr`` lays out the units named in ``PNR_UNITS`` one after another
+through the whole flow (synthesis, floorplan, placement, clock tree, routing
+and the final report), with the same ``syn/config.mk`` and
+``syn/constraints.sdc`` as synthesis. ``syn/pnr.sh <unit>`` lays out one unit,
+and the flow's own make rules redo only the steps whose inputs changed. Build
+products go to ``build/pnr``, or to ``PNR_WORK`` where it is set, with the
+revision and the defines of each run in ``<unit>/source.txt``.
+
+A unit is laid out alone, so the port budgets of the constraints apply to its
+own ports. The block is laid out unit by unit because the full design is about
+400,000 cells, and a flat layout of 60,000 cells already takes 18 GB on ASAP7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORE_UTILIZATION``
+     - 40
+     - Room for the hold buffers on the outputs.
+   * - ``PLACE_DENSITY``
+     - 0.55
+     -
+   * - ``MACRO_PLACE_HALO``
+     - 2 2 (micrometres)
+     - The macros of the RAM wrappers (``fakeram7_256x256`` and the register
+       files) are placed by the flow.
+   * - Corners
+     - WC and BC, each with the macro Liberty files
+     - Setup and hold are signed off at both.
+   * - Hold repair limit
+     - 100% of the instances (``syn/pnr_repair.tcl``, before clock tree
+       synthesis and global routing)
+     - See below.
+
+Every output must hold for 94 ps after the clock edge (the -94 ps minimum
+output delay), and a flop drives an output port in about 64 ps at the fast
+corner. Nearly every output bit therefore gets hold buffers, and a unit with
+wide outputs (``lhn_amo``) needs more than the 20% of added instances that the
+repairer allows by default. The limit is raised rather than the budget. The
+buffers are counted in the cell figures below, which is why a laid-out unit
+has more cells than its synthesized netlist.
+
+After the final extraction, ``syn/pnr_corners.tcl`` writes the worst setup and
+hold slack of each corner and the number of signal nets that have two or more
+pins and no wire to ``6_corners.rpt``. ``syn/pnr_report.py`` then reads the
+flow's reports of each unit (``6_report.json``, ``5_2_route.json``, the final
+netlist and constraints, and ``6_corners.rpt``) and prints one line per
+layout. It fails on a missing report or section or a line it cannot read. A
+layout meets its figures when every net is routed, the detailed router leaves
+no DRC violation, every port bit other than ``clk`` has both a minimum and a
+maximum delay in the final constraints, and the setup and hold slack at WC and
+BC are not negative. ``make pnr-report`` prints the table again without
+running the flow.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Each unit below was laid out at full size on the revision of this chapter
+(revision ``4267b66`` RTL) with ``make pnr PNR_UNITS=<unit>``. Cells are
+standard cells after layout, fill cells left out. Area is the area of the
+placed instances, macros included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells
+     - Area (square micrometres)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Target
+   * - ``lhn_rsp_collect``
+     - full
+     - 1,916
+     - 239.9
+     - 920.4
+     - 12.3
+     - 1,196.7
+     - 26.1
+     - 0
+     - ``make pnr PNR_UNITS=lhn_rsp_collect``
+   * - ``lhn_ctrl``
+     - full
+     - 3,784
+     - 434.1
+     - 300.9
+     - 6.3
+     - 745.1
+     - 31.7
+     - 0
+     - ``make pnr PNR_UNITS=lhn_ctrl``
+
+Both layouts have every net routed and every port bit with a minimum and a
+maximum delay, and meet their figures. Their global routing ran before the
+hold repair limit was raised for that step. Neither reached the default limit
+there, so the setting does not change them, but ``make pnr`` will route them
+again because the flow counts the setting file as an input of global routing.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Reason
+   * - ``lhn_out_arb``
+     - 1,871
+     - Laid out once with the figures met, then global routing was run again
+       with the raised hold repair limit, and the new run did not finish.
+   * - ``lhn_amo``
+     - 8,857
+     - Started, not finished.
+   * - ``lhn_bi_engine``
+     - 14,127
+     - Not run. At about 30,000 cells an hour on a shared machine the time
+       was not there.
+   * - ``lhn_trk_busy``
+     - 10,445
+     - Not run, for the same reason.
+   * - ``lhn_io_bridge``
+     - 18,887
+     - Not run, for the same reason.
+   * - ``lhn_trk_home``
+     - 24,627
+     - Not run, for the same reason.
+   * - ``lhn_snoop_issue``
+     - 25,242
+     - Not run, for the same reason.
+   * - ``lhn_dir_pipe``
+     - 109,568
+     - Above 40,000 cells. Its sub-units have not been synthesized alone, and
+       the package has no reduced sizes for layout yet.
+   * - ``lhn_mem_if``
+     - 132,337
+     - Above 40,000 cells, as for ``lhn_dir_pipe``. Its read and write paths
+       (``lhn_mem_rd``, ``lhn_mem_wr``) are the candidate sub-units.
+   * - ``lhn_ingress``
+     - 68,966
+     - Above 40,000 cells, as for ``lhn_dir_pipe``.
+   * - ``lhn_tracker``
+     - not synthesized whole
+     - Laid out as its units, of which ``lhn_trk_busy`` and ``lhn_trk_home``
+       are listed above. ``lhn_trk_lock``, ``lhn_trk_notice``,
+       ``lhn_trk_state`` and ``lhn_trk_walk`` have no cell count yet.
+   * - ``lhn_rst_sync``
+     - a few cells
+     - The reset synchronizer is timed inside the units' layouts only through
+       their ``rst_n`` port budgets. It is not laid out alone.
+
+``PNR_UNITS`` lists by default the nine units under 40,000 cells, smallest
+first. A unit above the limit is added once it is split into sub-units under
+the limit or sized down for layout.
+
+Netlist simulation
+------------------
+
+Two targets simulate the synthesized netlist of ``lhn_top`` that ``make
+synth`` leaves in ``build/syn`` (or in ``SYN_WORK``). ``dv/netlist/netlists.sh``
+walks the hierarchy as ``syn/synth.sh`` does and lists the shells of
+``lhn_top`` and ``lhn_tracker`` and the netlist of every unit, and fails if
+one is missing. Both targets are built again only when a netlist changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Simulator
+     - Test
+     - Passes when
+   * - ``make netlist-sim``
+     - Verilator
+     - ``top_smoke`` on the top-level testbench
+     - the test prints its pass line
+   * - ``make netlist-reset``
+     - Icarus
+     - ``dv/netlist/tb_netlist_reset.sv``
+     - every control output is known in the last reset cycle and in each of
+       the 200 cycles after reset
+
+The PDK gives its macros timing and layout views only, so ``dv/netlist`` holds
+a simulation model of each macro that the RAM wrappers instantiate under
+``LHN_ASAP7`` (``fakeram7_256x256``, ``fakeregfile_128x64`` and
+``fakeregfile_64x64``). Each follows the behaviour of its wrapper's generic
+model: registered read data held until the next read, a write that leaves the
+read port alone on the one-port macro, and the old contents for a register
+file row read at the edge that writes it. An unknown enable or address
+destroys the contents, so that an unknown control reaching a macro shows up.
+The standard cells are the PDK's own Verilog models. Verilator takes no UDP,
+so its build replaces the two flops that synthesis uses
+(``DFFASRHQNx1_ASAP7_75t_R`` and ``DFFHQx4_ASAP7_75t_R``) with models in
+``dv/netlist``, while Icarus reads the PDK's flop models unchanged.
+
+The top-level testbench is built on the netlist without the bound checkers,
+which look at signals inside the units. The directory backdoor and the sweep
+tests' probes of the directory pipeline look inside the design as well, so
+the netlist build compiles copies of those two files in which a backdoor
+access is a testbench error and each probe reads zero. Tests that use either
+are not run on the netlist.
+
+The reset test drives every input to its idle value (valid low, ready high,
+data zero), leaves every flop and macro row unknown, holds ``rst_n`` low for
+16 cycles and then checks every valid, ready and credit output, the AXI and
+APB handshake outputs (``pready`` and ``pslverr`` included) and ``hn_irq``.
+Data, address and ``last`` outputs are not checked, because a receiver
+ignores them while their valid is low.
+
+Neither target has yet run on a complete netlist of ``lhn_top``, because the
+tracker's units were still in synthesis. The Verilator build was proved on a
+mixed design, the top-level testbench with the netlists of ``lhn_ctrl``,
+``lhn_out_arb``, ``lhn_rsp_collect``, ``lhn_amo``, ``lhn_bi_engine`` and
+``lhn_io_bridge`` from ``make synth``, the RTL of the other units under
+``LHN_ASAP7`` and the macro and flop models of ``dv/netlist``. ``top_smoke``
+passed on it.
 
 Simulation builds
 -----------------

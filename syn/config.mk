@@ -33,5 +33,8 @@ export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.55
 
-# slack at each corner and open nets, read by syn/pnr_report.py
+# layout hooks: hold buffers past the default limit, and the slack at each corner with the open
+# nets for syn/pnr_report.py
+export PRE_CTS_TCL = $(LHN_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LHN_ROOT)/syn/pnr_repair.tcl
 export POST_FINAL_REPORT_TCL = $(LHN_ROOT)/syn/pnr_corners.tcl

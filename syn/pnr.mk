@@ -58,7 +58,7 @@ $(NETLIST_DIR)/tb_top.sv: dv/tb/tb_top.sv $(NETLIST_DIR)/tb/lhn_tb_dir_backdoor.
 $(NETLIST_DIR)/vsim/sim: $(NETLIST_DIR)/netlists.f $(NETLIST_DIR)/tb_top.sv $(NETLIST_TB) \
 		$(NETLIST_MACROS) dv/netlist/DFFASRHQNx1_ASAP7_75t_R.v dv/netlist/DFFHQx4_ASAP7_75t_R.v
 	@mkdir -p $(@D)
-	nice -n 10 $(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+	nice -n 10 $(VERILATOR) -I$(NETLIST_DIR) $(VFLAGS) -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
 		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module tb_top -Mdir $(@D) -o sim \
 		rtl/lhn_pkg.sv $(NETLIST_MACROS) dv/netlist/DFFASRHQNx1_ASAP7_75t_R.v \
 		dv/netlist/DFFHQx4_ASAP7_75t_R.v $(ASAP7_CELLS)/asap7sc7p5t_AO_RVT_TT_201020.v \

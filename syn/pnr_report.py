@@ -57,6 +57,36 @@ def corners(path):
     return slack, nets
 
 
+def port_bits(path, module):
+    """Port bits of the final netlist, by direction, the clock left out."""
+    bits = {"input": set(), "output": set()}
+    for match in re.finditer(r"^ *(input|output) +(?:\[(\d+):(\d+)\] +)?(\w+);", read(path), re.M):
+        direction, high, low, name = match.groups()
+        if high is None:
+            bits[direction].add(name)
+        else:
+            for index in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
+                bits[direction].add(f"{name}[{index}]")
+    if not bits["input"] or not bits["output"]:
+        raise ReportError(f"no ports of {module} in {path}")
+    bits["input"].discard("clk")
+    return bits
+
+
+def uncovered(netlist, sdc, module):
+    """Port bits that lack a minimum or a maximum delay in the final constraints."""
+    bits = port_bits(netlist, module)
+    delays = {"input": {"-min": set(), "-max": set()}, "output": {"-min": set(), "-max": set()}}
+    for match in re.finditer(r"^set_(input|output)_delay \S+ -clock \[get_clocks \{clk\}\] (-min|-max) "
+                             r"-add_delay \[get_ports \{([^}]+)\}\]$", read(sdc), re.M):
+        delays[match[1]][match[2]].add(match[3])
+    missing = []
+    for direction in ("input", "output"):
+        for bound in ("-min", "-max"):
+            missing += sorted(bits[direction] - delays[direction][bound])
+    return sum(len(b) for b in bits.values()), missing
+
+
 def size(path):
     for line in read(path).splitlines():
         if line.startswith("defines "):
@@ -70,6 +100,8 @@ def figures(work, unit):
     final = metrics(f"{logs}/6_report.json")
     route = metrics(f"{logs}/5_2_route.json")
     slack, (nets, unrouted) = corners(f"{reports}/6_corners.rpt")
+    results = f"{work}/results/asap7/{unit}/base"
+    ports, missing = uncovered(f"{results}/6_final.v", f"{results}/6_final.sdc", unit)
     row = {
         "unit": unit,
         "size": size(f"{work}/{unit}/source.txt"),
@@ -77,13 +109,17 @@ def figures(work, unit):
         "macros": int(metric(final, "finish__design__instance__count__macros", logs)),
         "area": metric(final, "finish__design__instance__area", logs),
         "die": metric(final, "finish__design__die__area", logs),
+        "ports": ports,
+        "missing": len(missing),
         "nets": nets,
         "unrouted": unrouted,
         "drc": int(metric(route, "detailedroute__route__drc_errors", logs)),
     }
     for corner in CORNERS:
         row[f"setup_{corner}"], row[f"hold_{corner}"] = slack[corner]
-    met = row["unrouted"] == 0 and row["drc"] == 0
+    if missing:
+        print(f"{unit}: ports without a minimum and a maximum delay: {' '.join(missing[:10])}")
+    met = row["unrouted"] == 0 and row["drc"] == 0 and not missing
     met = met and all(row[f"{check}_{corner}"] >= 0 for check in ("setup", "hold") for corner in CORNERS)
     row["verdict"] = "MET" if met else "FAILED"
     return row
@@ -96,7 +132,7 @@ def main():
     work = sys.argv[1]
     status = 0
     print(f"{'unit':18} {'size':7} {'cells':>7} {'macros':>6} {'area um2':>10} {'die um2':>10} "
-          f"{'unrouted':>8} {'drc':>5} {'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8}  verdict")
+          f"{'ports':>6} {'undelayed':>9} {'unrouted':>8} {'drc':>5} {'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8}  verdict")
     for unit in sys.argv[2:]:
         try:
             row = figures(work, unit)
@@ -105,7 +141,7 @@ def main():
             status = 1
             continue
         print(f"{unit:18} {row['size']:7} {row['cells']:7d} {row['macros']:6d} {row['area']:10.1f} "
-              f"{row['die']:10.1f} {row['unrouted']:8d} {row['drc']:5d} {row['setup_WC']:9.1f} "
+              f"{row['die']:10.1f} {row['ports']:6d} {row['missing']:9d} {row['unrouted']:8d} {row['drc']:5d} {row['setup_WC']:9.1f} "
               f"{row['hold_WC']:8.1f} {row['setup_BC']:9.1f} {row['hold_BC']:8.1f}  {row['verdict']}")
         if row["verdict"] != "MET":
             status = 1

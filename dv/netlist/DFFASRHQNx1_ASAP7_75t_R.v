@@ -1,5 +1,5 @@
-// Verilator takes no UDP, so the PDK's flop models are replaced by these in the Verilator build.
-// Icarus reads the PDK's own models.
+// The PDK models its flops with UDPs, which Verilator does not take, so its build reads this
+// model instead. Icarus reads the PDK model.
 module DFFASRHQNx1_ASAP7_75t_R (
     output reg  QN,
     input  wire D,

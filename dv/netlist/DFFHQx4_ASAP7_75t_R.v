@@ -1,4 +1,4 @@
-// Verilator build only, in place of the PDK's UDP model
+// model for the Verilator build, in place of the PDK UDP model
 module DFFHQx4_ASAP7_75t_R (
     output reg  Q,
     input  wire D,
