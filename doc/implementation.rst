@@ -348,12 +348,14 @@ own ports. The block is laid out unit by unit because the full design is about
      - See below.
 
 Every output must hold for 94 ps after the clock edge (the -94 ps minimum
-output delay), and a flop drives an output port in about 64 ps at the fast
-corner. Nearly every output bit therefore gets hold buffers, and a unit with
-wide outputs (``lhn_amo``) needs more than the 20% of added instances that the
-repairer allows by default. The limit is raised rather than the budget. The
-buffers are counted in the cell figures below, which is why a laid-out unit
-has more cells than its synthesized netlist.
+output delay), and a flop drives an output port through its port buffer in
+about 64 ps at the fast corner. Every output driven straight from a flop
+therefore gets hold buffers. ``lhn_amo`` has 763 such endpoints, mostly its
+write-data outputs and the write-data pins of its register files, and needs
+more than the 20% of added instances that the repairer allows by default. The
+limit is raised rather than the budget. Port and hold buffers are counted in
+the cell figures below, which is why a laid-out unit has more cells than its
+synthesized netlist.
 
 After the final extraction, ``syn/pnr_corners.tcl`` writes the worst setup and
 hold slack of each corner and the number of signal nets that have two or more
@@ -464,9 +466,9 @@ Units not laid out
        are listed above. ``lhn_trk_lock``, ``lhn_trk_notice``,
        ``lhn_trk_state`` and ``lhn_trk_walk`` have no cell count yet.
    * - ``lhn_rst_sync``
-     - a few cells
-     - The reset synchronizer is timed inside the units' layouts only through
-       their ``rst_n`` port budgets. It is not laid out alone.
+     - two flops
+     - Not laid out alone. Its output is the ``rst_n`` input of the other
+       units, whose layouts see it through the port budgets.
 
 ``PNR_UNITS`` lists by default the nine units under 40,000 cells, smallest
 first. A unit above the limit is added once it is split into sub-units under
