@@ -372,8 +372,9 @@ running the flow.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each unit below was laid out at full size on the revision of this chapter
-(revision ``4267b66`` RTL) with ``make pnr PNR_UNITS=<unit>``. Cells are
+Each unit below was laid out at full size from the RTL of revision
+``4267b66`` by ``syn/pnr.sh``, the step that ``make pnr`` runs for each unit,
+and its figures were printed by ``make pnr-report``. Cells are
 standard cells after layout, fill cells left out. Area is the area of the
 placed instances, macros included.
 
@@ -400,6 +401,16 @@ placed instances, macros included.
      - 26.1
      - 0
      - ``make pnr PNR_UNITS=lhn_rsp_collect``
+   * - ``lhn_out_arb``
+     - full
+     - 3,187
+     - 367.7
+     - 928.5
+     - 6.1
+     - 1,034.9
+     - 32.3
+     - 0
+     - ``make pnr PNR_UNITS=lhn_out_arb``
    * - ``lhn_ctrl``
      - full
      - 3,784
@@ -411,11 +422,12 @@ placed instances, macros included.
      - 0
      - ``make pnr PNR_UNITS=lhn_ctrl``
 
-Both layouts have every net routed and every port bit with a minimum and a
-maximum delay, and meet their figures. Their global routing ran before the
-hold repair limit was raised for that step. Neither reached the default limit
-there, so the setting does not change them, but ``make pnr`` will route them
-again because the flow counts the setting file as an input of global routing.
+Every layout above has every net routed and every port bit with a minimum
+and a maximum delay, and meets its figures. The global routing of
+``lhn_rsp_collect`` and ``lhn_ctrl`` ran before the hold repair limit was
+raised for that step. Neither reached the default limit there, so the setting
+does not change them, but ``make pnr`` will route them again because the flow
+counts the setting file as an input of global routing.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -426,13 +438,11 @@ Units not laid out
    * - Unit
      - Synthesized cells
      - Reason
-   * - ``lhn_out_arb``
-     - 1,871
-     - Laid out once with the figures met, then global routing was run again
-       with the raised hold repair limit, and the new run did not finish.
    * - ``lhn_amo``
      - 8,857
-     - Started, not finished.
+     - Started and through clock tree synthesis and global routing (13,524
+       instances with the hold buffers), but detailed routing had not
+       finished in the time available.
    * - ``lhn_bi_engine``
      - 14,127
      - Not run. At about 30,000 cells an hour on a shared machine the time
@@ -520,20 +530,42 @@ the netlist build compiles copies of those two files in which a backdoor
 access is a testbench error and each probe reads zero. Tests that use either
 are not run on the netlist.
 
-The reset test drives every input to its idle value (valid low, ready high,
-data zero), leaves every flop and macro row unknown, holds ``rst_n`` low for
-16 cycles and then checks every valid, ready and credit output, the AXI and
-APB handshake outputs (``pready`` and ``pslverr`` included) and ``hn_irq``.
+The reset test first checks that the control outputs are unknown before
+``rst_n`` falls, so that a simulator that starts flops at zero cannot pass
+it. It then drives every input to its idle value (valid low, ready high,
+data zero), holds ``rst_n`` low for 16 cycles and checks every valid, ready
+and credit output, the AXI and APB handshake outputs (``pready`` and
+``pslverr`` included) and ``hn_irq``.
 Data, address and ``last`` outputs are not checked, because a receiver
 ignores them while their valid is low.
 
-Neither target has yet run on a complete netlist of ``lhn_top``, because the
-tracker's units were still in synthesis. The Verilator build was proved on a
-mixed design, the top-level testbench with the netlists of ``lhn_ctrl``,
-``lhn_out_arb``, ``lhn_rsp_collect``, ``lhn_amo``, ``lhn_bi_engine`` and
-``lhn_io_bridge`` from ``make synth``, the RTL of the other units under
-``LHN_ASAP7`` and the macro and flop models of ``dv/netlist``. ``top_smoke``
-passed on it.
+Both targets were run on the netlists of ``make synth`` of revision
+``fa12b3b`` with a local change to ``lhn_trk_lock`` (108 MB of Verilog, the
+whole of ``lhn_top``), with ``SYN_WORK`` pointing at that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make netlist-reset``
+     - Passed. Every control output was unknown before reset, and all 20
+       control output bits were known in the last reset cycle and in each of
+       the 200 cycles after it.
+   * - ``make netlist-sim``
+     - Not finished. Verilator read and elaborated the netlist and the
+       testbench without an error, but was stopped after 10 minutes of
+       processor time at 7 GB, before any C++ was written, for lack of time
+       on a shared machine.
+
+The Verilator build was first proved on a mixed design: the top-level
+testbench with the netlists of ``lhn_ctrl``, ``lhn_out_arb``,
+``lhn_rsp_collect``, ``lhn_amo``, ``lhn_bi_engine`` and ``lhn_io_bridge``, the
+RTL of the other units under ``LHN_ASAP7``, and the macro and flop models of
+``dv/netlist``. ``top_smoke`` passed on it. With a copy of the
+``fakeram7_256x256`` model that reads the neighbouring row, the same build
+failed ``top_smoke`` with 48 testbench errors, the first at the unique read
+from an owner.
 
 Simulation builds
 -----------------

@@ -300,7 +300,14 @@ module tb_netlist_reset
     errors = 0;
     checked = 0;
     rst_n = 1'b1;
-    #0.5 rst_n = 1'b0;
+
+    // the check below means nothing unless the netlist starts unknown
+    #0.25;
+    if (!$isunknown(control_outputs())) begin
+      errors++;
+      $display("control outputs known before reset: %b", control_outputs());
+    end
+    #0.25 rst_n = 1'b0;
     repeat (ResetCycles) @(negedge clk);
     check("last cycle of reset");
     rst_n = 1'b1;
@@ -312,8 +319,7 @@ module tb_netlist_reset
       $display("RESULT netlist_reset PASS, %0d control output bits known for %0d cycles",
                $bits(control_outputs()), checked);
     end else begin
-      $display("RESULT netlist_reset FAIL, %0d of %0d cycles with an unknown control output",
-               errors, checked);
+      $display("RESULT netlist_reset FAIL, %0d errors in %0d checked cycles", errors, checked);
     end
     $finish;
   end
