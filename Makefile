@@ -2,6 +2,8 @@ BUILD ?= build
 SEEDS ?= 1
 JOBS ?= 2
 MUTANTS ?= 1
+# make ci builds every test with coverage and reports it
+CI_COVERAGE ?= 1
 VERILATOR ?= verilator
 # a debug build may use SIM_OPT=-O0, which compiles about twice as fast and runs up to six
 # times slower
@@ -39,9 +41,10 @@ all: lint elab test
 # job limit, then every result
 ci:
 	@mkdir -p $(BUILD)
-	@rm -rf $(BUILD)/ci.status $(BUILD)/sim/*/*.status $(BUILD)/protocol $(BUILD)/eqy $(BUILD)/mutants \
-		$(BUILD)/times
-	$(MAKE) --no-print-directory -k -j $(JOBS) ci-runs > $(BUILD)/ci.log 2>&1; echo $$? > $(BUILD)/ci.status
+	@rm -rf $(BUILD)/ci.status $(BUILD)/sim/*/*.status $(BUILD)/sim/*/*.dat $(BUILD)/protocol $(BUILD)/eqy \
+		$(BUILD)/mutants $(BUILD)/times $(COV_DIR)
+	$(if $(filter 1,$(CI_COVERAGE)),COVERAGE=1) $(MAKE) --no-print-directory -k -j $(JOBS) ci-runs \
+		> $(BUILD)/ci.log 2>&1; echo $$? > $(BUILD)/ci.status
 	@cat $(BUILD)/ci.log
 	@status=$$(cat $(BUILD)/ci.status); [ "$$status" = 0 ] || status=1; \
 	dv/protocol/run.sh --report $(BUILD)/protocol || status=1; \
@@ -50,6 +53,11 @@ ci:
 		dv/mutants/run.sh report $(MUTANT_TABLE) $(BUILD)/mutants || status=1; \
 	else \
 		echo "mutants and their proofs not run (MUTANTS=0)"; \
+	fi; \
+	if [ "$(CI_COVERAGE)" = 1 ]; then \
+		$(MAKE) --no-print-directory -s coverage-report || status=1; \
+	else \
+		echo "coverage not measured (CI_COVERAGE=0)"; \
 	fi; \
 	$(MAKE) --no-print-directory -s ci-times; \
 	dv/run_tests.sh $(BUILD) $(TESTS) || status=1; \
@@ -106,10 +114,11 @@ $(RUNTIME)/%-$(RUNTIME_KEY)/stamp:
 	@touch $@
 
 define sim_build
-$(BUILD)/sim/$(1)/sim: $$($(2)_FILES) Makefile | $$(call runtime_dir,$$(call sim_opt,$(1)))/stamp
+$(BUILD)/sim/$(1)/sim: $$($(2)_FILES) Makefile $$(call cov_flag_file,$(1)) | \
+		$$(call runtime_dir,$$(call sim_opt,$(1)))/stamp
 	@mkdir -p $$(@D) $$(TIMES)
 	@cp $$(RUNTIME_OBJS:%=$$(call runtime_dir,$$(call sim_opt,$(1)))/%) $$(@D)/
-	$$(call timed,build_$(1)) $$(VERILATOR) $$(VFLAGS) -CFLAGS $$(call sim_opt,$(1)) \
+	$$(call timed,build_$(1)) $$(VERILATOR) $$(VFLAGS) $$(COV_VFLAGS) -CFLAGS $$(call sim_opt,$(1)) \
 		-MAKEFLAGS "$$(RUNTIME_OBJS:%=-o %)" --top-module $$($(2)_TOP) \
 		-Mdir $$(@D) -o sim $$($(2)_FILES) > $$(@D)/build.log 2>&1 || \
 		{ tail -40 $$(@D)/build.log; echo "RESULT $(2) FAIL build"; exit 1; }
@@ -125,10 +134,10 @@ split_o0 = grep -l '^VlCoroutine [A-Za-z0-9_]*___eval_initial__' *.cpp | sed 's/
 		print $$0 ": $$(VK_PCH_H).slow.gch" }' > split_opt.mk
 
 define split_build
-$(BUILD)/sim/$(1)/sim: $$($(2)_FILES) Makefile | $$(call runtime_dir,-O0)/stamp
+$(BUILD)/sim/$(1)/sim: $$($(2)_FILES) Makefile $$(call cov_flag_file,$(1)) | $$(call runtime_dir,-O0)/stamp
 	@mkdir -p $$(@D) $$(TIMES)
 	@cp $$(RUNTIME_OBJS:%=$$(call runtime_dir,-O0)/%) $$(@D)/
-	$$(call timed,build_$(1)) $$(VERILATOR) $$(filter-out --binary,$$(VFLAGS)) --cc --exe --main \
+	$$(call timed,build_$(1)) $$(VERILATOR) $$(filter-out --binary,$$(VFLAGS)) $$(COV_VFLAGS) --cc --exe --main \
 		--output-groups 0 --top-module $$($(2)_TOP) -Mdir $$(@D) -o sim $$($(2)_FILES) \
 		> $$(@D)/build.log 2>&1 || \
 		{ tail -40 $$(@D)/build.log; echo "RESULT $(2) FAIL build"; exit 1; }
@@ -143,9 +152,9 @@ $(foreach d,$(SIM_DIRS),$(eval $(call $(if $(filter $(SPLIT_OPT_BUILDS),$(d)),sp
 # one test run beside its build, its log and status (0 for a pass) in the build directory
 define sim_run
 $(BUILD)/sim/$(call build_of,$(1))/$(1).status: $(BUILD)/sim/$(call build_of,$(1))/sim FORCE
-	@mkdir -p $$(TIMES) && cd $$(@D) && $$(call timed,test_$(1)) timeout $(TEST_TIMEOUT) \
+	@mkdir -p $$(TIMES) && cd $$(@D) && rm -f $(1).dat && $$(call timed,test_$(1)) timeout $(TEST_TIMEOUT) \
 		./sim $$($(1)_ARGS) +verilator+rand+reset+2 \
-		+verilator+seed+$(SEEDS) > $(1).log 2>&1; rc=$$$$?; \
+		+verilator+seed+$(SEEDS) $(call cov_args,$(1)) > $(1).log 2>&1; rc=$$$$?; \
 		[ $$$$rc -eq 124 ] && echo "time-out after $(TEST_TIMEOUT) s" >> $(1).log; \
 		[ $$$$rc -ne 124 ] && grep -q "^RESULT $(1) PASS" $(1).log; echo $$$$? > $(1).status
 endef
@@ -227,7 +236,7 @@ mutant-runs: $(MUTANT_ORDER:%=$(BUILD)/mutants/%/result)
 
 $(BUILD)/mutants/%/result: FORCE | $(call runtime_dir,-O0)/stamp
 	@mkdir -p $(TIMES)
-	@RUNTIME=$(RUNTIME) MUTANT_JOBS=$(if $(filter $*,$(MUTANT_TOP)),$(JOBS),1) \
+	@RUNTIME=$(RUNTIME) MUTANT_JOBS=$(if $(filter $*,$(MUTANT_TOP)),$(JOBS),1) COVERAGE=0 \
 		$(call timed,mutant_$*) dv/mutants/run.sh run $(MUTANT_TABLE) $(BUILD)/mutants $*
 
 # formal runs for surviving mutants, one sby file each, every run must end in its expected status

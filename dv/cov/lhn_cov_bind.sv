@@ -1,0 +1,2 @@
+bind lhn_top lhn_cov_port u_cov_port (.*);
+bind lhn_dir_pipe lhn_cov_dir u_cov_dir (.*);
