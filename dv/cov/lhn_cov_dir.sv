@@ -4,20 +4,20 @@
 module lhn_cov_dir
   import lhn_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  valid_d4,
-    input logic                                  hazard_d4,
-    input logic                                  pass_d4,
-    input dir_issue_t                            enc_issue_d4,
-    input logic                                  enc_hit_d4,
-    input dir_shr_t                              enc_shr_d4,
-    input dir_shr_t                              op_shr_next_d4,
-    input logic                                  op_entry_keep_d4,
-    input logic       [DirWays-1:0]              tag_corr_d4,
-    input logic       [DirWays-1:0]              shr_corr_d4,
-    input logic       [DirWays-1:0]              tag_bad_d4,
-    input logic       [DirWays-1:0]              shr_bad_d4,
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    valid_d4,
+    input logic                                    hazard_d4,
+    input logic                                    pass_d4,
+    input dir_issue_t                              enc_issue_d4,
+    input logic                                    enc_hit_d4,
+    input dir_shr_t                                enc_shr_d4,
+    input dir_shr_t                                op_shr_next_d4,
+    input logic                                    op_entry_keep_d4,
+    input logic       [DirWays-1:0]                tag_corr_d4,
+    input logic       [DirWays-1:0]                shr_corr_d4,
+    input logic       [DirWays-1:0]                tag_bad_d4,
+    input logic       [DirWays-1:0]                shr_bad_d4,
     input logic       [DirWays-1:0][TagCheckW-1:0] tag_syn_d4,
     input logic       [DirWays-1:0][ShrCheckW-1:0] shr_syn_d4
 );
@@ -43,9 +43,7 @@ module lhn_cov_dir
   // directory mode of a hit against the operation
   covergroup cg_mode_op;
     cp_mode: coverpoint mode {
-      bins pointer = {MODE_POINTER};
-      bins counted = {MODE_COUNTED};
-      bins unknown = {MODE_UNKNOWN};
+      bins pointer = {MODE_POINTER}; bins counted = {MODE_COUNTED}; bins unknown = {MODE_UNKNOWN};
     }
     cp_op: coverpoint op {
       bins read_shared = {OP_READ_SHARED};
@@ -62,37 +60,24 @@ module lhn_cov_dir
 
   // a counted entry that a notice leaves with no more sharers than pointers
   covergroup cg_fallback;
-    cp_op: coverpoint op {
-      bins evict = {OP_EVICT};
-      bins writeback = {OP_WRITEBACK};
-    }
+    cp_op: coverpoint op {bins evict = {OP_EVICT}; bins writeback = {OP_WRITEBACK};}
   endgroup
 
   // back-invalidation of a hit entry, with or without requests waiting on its set
   covergroup cg_back_inv;
     cp_mode: coverpoint mode {
-      bins pointer = {MODE_POINTER};
-      bins counted = {MODE_COUNTED};
-      bins unknown = {MODE_UNKNOWN};
+      bins pointer = {MODE_POINTER}; bins counted = {MODE_COUNTED}; bins unknown = {MODE_UNKNOWN};
     }
-    cp_waiters: coverpoint waiters {
-      bins none = {0};
-      bins some = {[1:$]};
-    }
+    cp_waiters: coverpoint waiters {bins none = {0}; bins some = {[1 : $]};}
     mode_x_waiters: cross cp_mode, cp_waiters;
   endgroup
 
   // error kind on each codeword of an entry
   covergroup cg_ecc;
     cp_kind: coverpoint ecc_kind {
-      bins data_bit = {ECC_DATA_BIT};
-      bins check_bit = {ECC_CHECK_BIT};
-      bins double = {ECC_DOUBLE};
+      bins data_bit = {ECC_DATA_BIT}; bins check_bit = {ECC_CHECK_BIT}; bins double = {ECC_DOUBLE};
     }
-    cp_word: coverpoint ecc_word {
-      bins tag = {WORD_TAG};
-      bins sharer = {WORD_SHR};
-    }
+    cp_word: coverpoint ecc_word {bins tag = {WORD_TAG}; bins sharer = {WORD_SHR};}
     kind_x_word: cross cp_kind, cp_word;
   endgroup
 

@@ -88,22 +88,23 @@ module lhn_cov_port
     int                  acks;
   } bcast_rec_t;
 
-  amo_op_e     amo_op;
-  amo_size_e   amo_size;
-  holder_e       amo_hold;
-  burst_kind_e burst_kind;
-  logic        burst_write;
-  logic        same_id;
-  int          sharers;
-  reconf_e     reconf_op;
-  logic        busy;
-  cross_e      cross_kind;
-  snp_op_e     cross_form;
-  leave_e      leave_kind;
+  amo_op_e                    amo_op;
+  amo_size_e                  amo_size;
+  holder_e                    amo_hold;
+  burst_kind_e                burst_kind;
+  logic                       burst_write;
+  logic                       same_id;
+  int                         sharers;
+  reconf_e                    reconf_op;
+  logic                       busy;
+  cross_e                     cross_kind;
+  snp_op_e                    cross_form;
+  leave_e                     leave_kind;
 
-  bcast_rec_t          bcasts    [logic [LaW-1:0]];
-  logic [NumCores-1:0] at_home   [logic [LaW-1:0]];
-  int                  io_writes [1<<IoIdW];
+  bcast_rec_t                 bcasts      [logic      [  LaW-1:0]];
+  logic        [NumCores-1:0] at_home     [logic      [  LaW-1:0]];
+  logic        [     LaW-1:0] bcast_line  [logic      [HtagW-1:0]];
+  int                         io_writes   [1<<IoIdW];
 
   covergroup cg_amo;
     cp_op: coverpoint amo_op {
@@ -118,10 +119,7 @@ module lhn_cov_port
       bins maxu = {AMO_MAXU};
       bins cas = {AMO_CAS};
     }
-    cp_size: coverpoint amo_size {
-      bins word = {AMO_SIZE_W};
-      bins double = {AMO_SIZE_D};
-    }
+    cp_size: coverpoint amo_size {bins word = {AMO_SIZE_W}; bins double = {AMO_SIZE_D};}
     op_x_size: cross cp_op, cp_size;
     cp_hold: coverpoint amo_hold {
       bins uncached = {HOLD_NONE};
@@ -142,24 +140,18 @@ module lhn_cov_port
       bins too_long = {BURST_LONG};
       bins cross_4k = {BURST_4K};
     }
-    cp_dir: coverpoint burst_write {
-      bins read = {1'b0};
-      bins write = {1'b1};
-    }
+    cp_dir: coverpoint burst_write {bins read = {1'b0}; bins write = {1'b1};}
     kind_x_dir: cross cp_kind, cp_dir;
   endgroup
 
   // a write burst behind an unanswered one of its ID, against the sharers of its first line
   covergroup cg_io_same_id;
-    cp_same_id: coverpoint same_id {
-      bins first = {1'b0};
-      bins behind = {1'b1};
-    }
+    cp_same_id: coverpoint same_id {bins first = {1'b0}; bins behind = {1'b1};}
     cp_sharers: coverpoint sharers {
       bins none = {0};
-      bins pointers = {[1:4]};
-      bins counted = {[5:39]};
-      bins forty = {[40:$]};
+      bins pointers = {[1 : 4]};
+      bins counted = {[5 : 39]};
+      bins forty = {[40 : $]};
     }
     same_id_x_sharers: cross cp_same_id, cp_sharers;
   endgroup
@@ -173,10 +165,7 @@ module lhn_cov_port
       bins quota_io = {RECONF_QUOTA_IO};
       bins quota_evict = {RECONF_QUOTA_EVICT};
     }
-    cp_traffic: coverpoint busy {
-      bins idle = {1'b0};
-      bins busy = {1'b1};
-    }
+    cp_traffic: coverpoint busy {bins idle = {1'b0}; bins busy = {1'b1};}
     op_x_traffic: cross cp_op, cp_traffic;
   endgroup
 
@@ -189,16 +178,14 @@ module lhn_cov_port
       bins after_acks = {CROSS_AFTER_ACKS};
     }
     cp_form: coverpoint cross_form {
-      bins counted = {SNP_BCAST_COUNTED};
-      bins full = {SNP_BCAST_FULL};
+      bins counted = {SNP_BCAST_COUNTED}; bins full = {SNP_BCAST_FULL};
     }
     kind_x_form: cross cp_kind, cp_form;
   endgroup
 
   covergroup cg_leave;
     cp_kind: coverpoint leave_kind {
-      bins leave_over_bcast = {LEAVE_OVER_BCAST};
-      bins bcast_during_leave = {BCAST_DURING_LEAVE};
+      bins leave_over_bcast = {LEAVE_OVER_BCAST}; bins bcast_during_leave = {BCAST_DURING_LEAVE};
     }
   endgroup
 
@@ -242,6 +229,7 @@ module lhn_cov_port
   always @(posedge clk) begin
     if (!rst_n) begin
       bcasts.delete();
+      bcast_line.delete();
       at_home.delete();
       foreach (io_writes[id]) io_writes[id] = 0;
     end else begin
@@ -268,8 +256,9 @@ module lhn_cov_port
           bcasts[line].crossing[mesh_hn_req_flit.src] = 1'b0;
         end
       end
-      if (hn_mesh_rsp_valid && at_home.exists(hn_mesh_rsp_flit.line) &&
-          (hn_mesh_rsp_flit.op == RSPO_EVICT_ACK || hn_mesh_rsp_flit.op == RSPO_WB_DONE))
+      if (hn_mesh_rsp_valid && at_home.exists(
+              hn_mesh_rsp_flit.line
+          ) && (hn_mesh_rsp_flit.op inside {RSPO_EVICT_ACK, RSPO_WB_PULL, RSPO_WB_DONE}))
         at_home[hn_mesh_rsp_flit.line][hn_mesh_rsp_flit.dst] = 1'b0;
 
       // broadcasts, their acks and the notices in flight or waiting at the home
@@ -287,6 +276,7 @@ module lhn_cov_port
             $countones(hn_mesh_snp_flit.dest & domain_mask & ~rec.crossing & ~waiting);
         rec.acks = 0;
         bcasts[line] = rec;
+        bcast_line[rec.htag] = line;
         if (waiting != 0) begin
           cross_form = hn_mesh_snp_flit.op;
           cross_kind = CROSS_NOTICE_FIRST;
@@ -298,9 +288,10 @@ module lhn_cov_port
           leave_cg.sample();
         end
       end
-      if (mesh_hn_rsp_valid && mesh_hn_rsp_flit.op == RSPI_SNP_ACK)
-        foreach (bcasts[line])
-        if (bcasts[line].htag == mesh_hn_rsp_flit.htag) bcasts[line].acks++;
+      if (mesh_hn_rsp_valid && mesh_hn_rsp_flit.op == RSPI_SNP_ACK && bcast_line.exists(
+              mesh_hn_rsp_flit.htag
+          ) && bcasts[bcast_line[mesh_hn_rsp_flit.htag]].htag == mesh_hn_rsp_flit.htag)
+        bcasts[bcast_line[mesh_hn_rsp_flit.htag]].acks++;
 
       // i/o bursts, and a write behind an earlier one of its ID
       if (io_hn_awvalid && hn_io_awready) begin
