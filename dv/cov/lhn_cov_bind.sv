@@ -1,2 +1,3 @@
 bind lhn_top lhn_cov_port u_cov_port (.*);
-bind lhn_dir_pipe lhn_cov_dir u_cov_dir (.*);
+bind lhn_dir_pipe lhn_cov_dir_op u_cov_dir_op (.*);
+bind lhn_dir_pipe lhn_cov_dir_ecc u_cov_dir_ecc (.*);

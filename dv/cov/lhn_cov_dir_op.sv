@@ -1,44 +1,23 @@
 // sampled state is kept in clocked processes, so blocking assignments are intended
 /* verilator lint_off BLKSEQ */
-// cover points on the directory pipeline, bound into lhn_dir_pipe of the top-level testbench
-module lhn_cov_dir
+module lhn_cov_dir_op
   import lhn_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    valid_d4,
-    input logic                                    hazard_d4,
-    input logic                                    pass_d4,
-    input dir_issue_t                              enc_issue_d4,
-    input logic                                    enc_hit_d4,
-    input dir_shr_t                                enc_shr_d4,
-    input dir_shr_t                                op_shr_next_d4,
-    input logic                                    op_entry_keep_d4,
-    input logic       [DirWays-1:0]                tag_corr_d4,
-    input logic       [DirWays-1:0]                shr_corr_d4,
-    input logic       [DirWays-1:0]                tag_bad_d4,
-    input logic       [DirWays-1:0]                shr_bad_d4,
-    input logic       [DirWays-1:0][TagCheckW-1:0] tag_syn_d4,
-    input logic       [DirWays-1:0][ShrCheckW-1:0] shr_syn_d4
+    input logic       clk,
+    input logic       rst_n,
+    input logic       valid_d4,
+    input logic       hazard_d4,
+    input logic       pass_d4,
+    input dir_issue_t enc_issue_d4,
+    input logic       enc_hit_d4,
+    input dir_shr_t   enc_shr_d4,
+    input dir_shr_t   op_shr_next_d4,
+    input logic       op_entry_keep_d4
 );
 
-  typedef enum int {
-    ECC_DATA_BIT,
-    ECC_CHECK_BIT,
-    ECC_DOUBLE
-  } ecc_kind_e;
-
-  typedef enum int {
-    WORD_TAG,
-    WORD_SHR
-  } ecc_word_e;
-
-  logic      lookup_d4;
   dir_mode_e mode;
   dir_op_e   op;
   int        waiters;
-  ecc_kind_e ecc_kind;
-  ecc_word_e ecc_word;
 
   // directory mode of a hit against the operation
   covergroup cg_mode_op;
@@ -72,19 +51,9 @@ module lhn_cov_dir
     mode_x_waiters: cross cp_mode, cp_waiters;
   endgroup
 
-  // error kind on each codeword of an entry
-  covergroup cg_ecc;
-    cp_kind: coverpoint ecc_kind {
-      bins data_bit = {ECC_DATA_BIT}; bins check_bit = {ECC_CHECK_BIT}; bins double = {ECC_DOUBLE};
-    }
-    cp_word: coverpoint ecc_word {bins tag = {WORD_TAG}; bins sharer = {WORD_SHR};}
-    kind_x_word: cross cp_kind, cp_word;
-  endgroup
-
   cg_mode_op  mode_op_cg = new();
   cg_fallback fallback_cg = new();
   cg_back_inv back_inv_cg = new();
-  cg_ecc      ecc_cg = new();
 
   function automatic int waits_on(lhn_tb_chk_pkg::ref_txn txn, logic [LaW-1:0] line);
     if (txn.line == line || la_set(txn.line) != la_set(line)) return 0;
@@ -101,15 +70,8 @@ module lhn_cov_dir
     return count;
   endfunction
 
-  function automatic ecc_kind_e kind_of(logic bad, logic [7:0] syndrome);
-    if (bad) return ECC_DOUBLE;
-    return ($countones(syndrome) == 1) ? ECC_CHECK_BIT : ECC_DATA_BIT;
-  endfunction
-
-  assign lookup_d4 = rst_n && valid_d4 && !hazard_d4;
-
   always @(posedge clk) begin
-    if (lookup_d4 && !pass_d4 && enc_hit_d4) begin
+    if (rst_n && valid_d4 && !hazard_d4 && !pass_d4 && enc_hit_d4) begin
       mode = enc_shr_d4.mode;
       op   = enc_issue_d4.op;
       mode_op_cg.sample();
@@ -119,21 +81,6 @@ module lhn_cov_dir
       if (enc_issue_d4.op == OP_BACK_INV) begin
         waiters = set_waiters(enc_issue_d4.line);
         back_inv_cg.sample();
-      end
-    end
-
-    if (lookup_d4) begin
-      for (int way = 0; way < DirWays; way++) begin
-        if (tag_corr_d4[way] || tag_bad_d4[way]) begin
-          ecc_word = WORD_TAG;
-          ecc_kind = kind_of(tag_bad_d4[way], 8'(tag_syn_d4[way]));
-          ecc_cg.sample();
-        end
-        if (shr_corr_d4[way] || shr_bad_d4[way]) begin
-          ecc_word = WORD_SHR;
-          ecc_kind = kind_of(shr_bad_d4[way], 8'(shr_syn_d4[way]));
-          ecc_cg.sample();
-        end
       end
     end
   end
