@@ -8,7 +8,8 @@ COV_DIR = $(BUILD)/cov
 # builds with and without coverage share one runtime.
 ifeq ($(COVERAGE),1)
 COV_VFLAGS := $(COVERAGE_FLAGS)
-TB_FILES += dv/cov/lhn_cov_dir_op.sv dv/cov/lhn_cov_dir_ecc.sv dv/cov/lhn_cov_port.sv \
+TB_FILES += dv/cov/lhn_cov_dir_op.sv dv/cov/lhn_cov_dir_ecc.sv dv/cov/lhn_cov_dir_victim.sv \
+	dv/cov/lhn_cov_port.sv \
 	dv/cov/lhn_cov_bind.sv
 endif
 

@@ -40,9 +40,11 @@ def read_waivers(path):
 
 
 def main():
-    if len(sys.argv) != 4:
-        sys.exit("usage: report.py merged.dat rtl-list waivers")
-    data_path, list_path, waiver_path = sys.argv[1:]
+    args = [a for a in sys.argv[1:] if a != "--missed"]
+    missed = "--missed" in sys.argv
+    if len(args) != 3:
+        sys.exit("usage: report.py [--missed] merged.dat rtl-list waivers")
+    data_path, list_path, waiver_path = args
     excluded, shortfalls, unhit_reasons = read_waivers(waiver_path)
     with open(list_path) as handle:
         units = [l.split("#")[0].strip() for l in handle]
@@ -114,6 +116,11 @@ def main():
                 status = 1
         print(f"{unit:32} {row[0]:>6}/{row[1]:<6} {line_pct:6.1f} {row[2]:>6}/{row[3]:<6} "
               f"{branch_pct:6.1f}{note}")
+        if missed:
+            for line in sorted(l for l, c in lines.items() if not c):
+                print(f"  missed line {line}")
+            for point in sorted(p for p, c in branches.items() if not c):
+                print(f"  missed branch {point[0]} ({point[2]})")
     line_pct, branch_pct = percent(totals[0], totals[1]), percent(totals[2], totals[3])
     print(f"{'total':32} {totals[0]:>6}/{totals[1]:<6} {line_pct:6.1f} "
           f"{totals[2]:>6}/{totals[3]:<6} {branch_pct:6.1f}")
