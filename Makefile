@@ -37,8 +37,8 @@ timed = /usr/bin/time -f '%e %U %S' -o $(TIMES)/$(1).time
 
 all: lint elab test
 
-# builds, tests, model runs, mutants and proofs as targets of one make, so that they share one
-# job limit, then every result
+# builds with coverage, tests, model runs, mutants and proofs as targets of one make, so that
+# they share one job limit, then every result and the coverage report
 ci:
 	@mkdir -p $(BUILD)
 	@rm -rf $(BUILD)/ci.status $(BUILD)/sim/*/*.status $(BUILD)/sim/*/*.dat $(BUILD)/protocol $(BUILD)/eqy \
