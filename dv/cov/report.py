@@ -135,7 +135,7 @@ def main():
         print("FAIL no cover-point bins in the data")
         status = 1
     for name in sorted(bins):
-        note = ""
+        note = "  listed as unhit but hit" if bins[name] and name in unhit_reasons else ""
         if bins[name] == 0:
             if name in unhit_reasons:
                 note = f"  unhit: {unhit_reasons[name]}"
