@@ -198,3 +198,12 @@ $(BUILD)/sim/top/sim: dv/tests/lhn_amo_owned_tests.svh dv/tests/lhn_io_order_tes
 $(foreach t,amo_ops_owned io_reset_held io_pass io_resp_hold io_refused io_quota_live \
 	leave_snoop_queued leave_grant_unused,$(eval $(call top_vhome_test,$(t))))
 $(foreach k,1 2,$(eval $(call top_seeded,hot_load,$(k))))
+
+# cover-point bins that no other test reaches
+$(BUILD)/sim/top/sim: dv/tests/lhn_cov_tests.svh
+
+TESTS += top_cov_sweep_modes
+top_cov_sweep_modes_TOP   := tb_top
+top_cov_sweep_modes_BUILD := top
+top_cov_sweep_modes_FILES = $(TB_FILES)
+top_cov_sweep_modes_ARGS  := +test=cov_sweep_modes +name=top_cov_sweep_modes
