@@ -1547,3 +1547,1018 @@ microarchitecture chapter, with the unit's bound checker attached.
        counted back-invalidations holding the eviction class while their
        notices are claimed.
      - O1, O2, P1, N1, L1, S2
+
+Coverage
+--------
+
+Coverage is measured with Verilator's own counters. ``make coverage`` builds
+every unit and top-level testbench with ``--coverage-line`` and
+``--coverage-user``, runs every test, and each test writes its own data file
+beside its log (``+verilator+coverage+file+<test>.dat``). The files are merged
+with ``verilator_coverage`` and ``dv/cov/report.py`` reads the merged file. A
+failing test stops without writing data, so a known failure contributes none.
+``make ci`` builds its tests with coverage on and ends with the same report
+(``make coverage-report``), so one run of the suite serves both the results
+and the coverage.
+
+Line and branch coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only the files of ``rtl/lhn.f`` are counted. Bound checkers, testbenches and
+models are left out. A point counts as hit when any instance of its module
+hits it, over every test of the suite. A line is a source line inside a
+procedural block (``always_ff``, ``always_comb``, a function). A branch is an
+``if``, ``else if`` or ``else`` arm, a ``case`` item, or either arm of a
+conditional operator, also in a continuous assignment. Other continuous
+assignments and constant functions evaluated during elaboration carry no
+points in Verilator, so a file of instances and plain assignments
+(``lhn_top.sv``, ``lhn_mem_if.sv``) has nothing to count.
+
+The target is 90% of the lines and 90% of the branches, in every unit (RTL
+file) and in total. The report fails when the total or a unit is below the
+target, unless the unit is listed as a known shortfall, when a test other
+than a known failure left no data, when a listed file has procedural code
+but no points, or when a line of the data cannot be parsed. Exclusions,
+shortfalls and the reasons for unhit bins are kept in ``dv/cov/waivers.txt``.
+
+Results
+~~~~~~~
+
+The figures below were measured with ``make coverage`` on this build. Of the
+182 tests of that run, 178 passed and wrote their data, the three known
+failures (``top_amo_io_mix_1`` to ``_3``) wrote none, and
+``ing_blocked_reset`` failed in the coverage build only (see below), so
+neither it nor the known failures contribute. ``top_cov_sweep_modes``, added
+after that run, passed and its data is included. Every unit and the total
+meet the target, and no unit is a known shortfall.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``rtl/lhn_pkg.sv``
+     - 17 of 17 (100.0%)
+     - 2 of 2 (100.0%)
+   * - ``rtl/lhn_rst_sync.sv``
+     - 1 of 1 (100.0%)
+     - 2 of 2 (100.0%)
+   * - ``rtl/lhn_fifo.sv``
+     - 4 of 4 (100.0%)
+     - 13 of 14 (92.9%)
+   * - ``rtl/lhn_rr_arb.sv``
+     - 3 of 3 (100.0%)
+     - 4 of 4 (100.0%)
+   * - ``rtl/lhn_ram_sp.sv``
+     - 2 of 2 (100.0%)
+     - 4 of 4 (100.0%)
+   * - ``rtl/lhn_ram_1r1w.sv``
+     - 2 of 2 (100.0%)
+     - 4 of 4 (100.0%)
+   * - ``rtl/lhn_secded_enc.sv``
+     - 4 of 4 (100.0%)
+     - 0 of 0 (100.0%)
+   * - ``rtl/lhn_secded_dec.sv``
+     - 5 of 5 (100.0%)
+     - 0 of 0 (100.0%)
+   * - ``rtl/lhn_dir_ecc.sv``
+     - 5 of 5 (100.0%)
+     - 4 of 4 (100.0%)
+   * - ``rtl/lhn_dir_ecc_log.sv``
+     - 11 of 11 (100.0%)
+     - 12 of 12 (100.0%)
+   * - ``rtl/lhn_dir_bank.sv``
+     - 13 of 13 (100.0%)
+     - 12 of 12 (100.0%)
+   * - ``rtl/lhn_dir_victim.sv``
+     - 16 of 16 (100.0%)
+     - 10 of 10 (100.0%)
+   * - ``rtl/lhn_bi_walk_match.sv``
+     - 15 of 15 (100.0%)
+     - 8 of 8 (100.0%)
+   * - ``rtl/lhn_sharer_enc.sv``
+     - 183 of 183 (100.0%)
+     - 65 of 66 (98.5%)
+   * - ``rtl/lhn_dir_row.sv``
+     - 11 of 11 (100.0%)
+     - 8 of 8 (100.0%)
+   * - ``rtl/lhn_dir_disp.sv``
+     - 47 of 47 (100.0%)
+     - 26 of 26 (100.0%)
+   * - ``rtl/lhn_dir_pipe.sv``
+     - 59 of 62 (95.2%)
+     - 54 of 57 (94.7%)
+   * - ``rtl/lhn_bi_walk.sv``
+     - 30 of 30 (100.0%)
+     - 30 of 30 (100.0%)
+   * - ``rtl/lhn_bi_engine.sv``
+     - 5 of 5 (100.0%)
+     - 8 of 8 (100.0%)
+   * - ``rtl/lhn_snoop_issue.sv``
+     - 96 of 98 (98.0%)
+     - 55 of 56 (98.2%)
+   * - ``rtl/lhn_ingress.sv``
+     - 128 of 128 (100.0%)
+     - 69 of 69 (100.0%)
+   * - ``rtl/lhn_out_arb.sv``
+     - 11 of 11 (100.0%)
+     - 24 of 24 (100.0%)
+   * - ``rtl/lhn_amo.sv``
+     - 52 of 52 (100.0%)
+     - 48 of 49 (98.0%)
+   * - ``rtl/lhn_trk_notice.sv``
+     - 51 of 51 (100.0%)
+     - 28 of 28 (100.0%)
+   * - ``rtl/lhn_trk_lock.sv``
+     - 63 of 63 (100.0%)
+     - 86 of 86 (100.0%)
+   * - ``rtl/lhn_trk_home.sv``
+     - 80 of 82 (97.6%)
+     - 66 of 67 (98.5%)
+   * - ``rtl/lhn_trk_state.sv``
+     - 72 of 77 (93.5%)
+     - 66 of 71 (93.0%)
+   * - ``rtl/lhn_trk_walk.sv``
+     - 17 of 17 (100.0%)
+     - 20 of 20 (100.0%)
+   * - ``rtl/lhn_trk_busy.sv``
+     - 14 of 14 (100.0%)
+     - 12 of 12 (100.0%)
+   * - ``rtl/lhn_tracker.sv``
+     - 80 of 80 (100.0%)
+     - 75 of 75 (100.0%)
+   * - ``rtl/lhn_rsp_collect.sv``
+     - 3 of 3 (100.0%)
+     - 10 of 10 (100.0%)
+   * - ``rtl/lhn_mem_rd.sv``
+     - 38 of 38 (100.0%)
+     - 53 of 53 (100.0%)
+   * - ``rtl/lhn_mem_wr.sv``
+     - 63 of 63 (100.0%)
+     - 95 of 96 (99.0%)
+   * - ``rtl/lhn_mem_if.sv``
+     - none
+     - none
+   * - ``rtl/lhn_ctrl_seq.sv``
+     - 62 of 62 (100.0%)
+     - 56 of 56 (100.0%)
+   * - ``rtl/lhn_ctrl.sv``
+     - 79 of 79 (100.0%)
+     - 61 of 61 (100.0%)
+   * - ``rtl/lhn_io_wr.sv``
+     - 33 of 33 (100.0%)
+     - 68 of 68 (100.0%)
+   * - ``rtl/lhn_io_rd.sv``
+     - 35 of 35 (100.0%)
+     - 50 of 50 (100.0%)
+   * - ``rtl/lhn_io_bridge.sv``
+     - 5 of 5 (100.0%)
+     - 8 of 8 (100.0%)
+   * - ``rtl/lhn_top.sv``
+     - none
+     - none
+   * - Total
+     - 1,415 of 1,427 (99.2%)
+     - 1,216 of 1,230 (98.9%)
+
+``ing_blocked_reset`` passes in a build without coverage and fails in the
+coverage build of the same source, at every ``+verilator+seed`` and with
+``+verilator+rand+reset+0``: the first request after the reset is not seen
+at the tracker port in the next cycle (cycle 6,230). Instrumentation changes
+the order in which Verilator evaluates processes within a time step, so the
+testbench check or the design depends on that order, which is not yet
+traced. Until it is, ``make ci`` reports this test as failed.
+
+Exclusions
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - File
+     - Lines
+     - Reason
+   * - ``rtl/lhn_secded_enc.sv``
+     - 13 to 25
+     - Constant function that builds the column table of the code. It is
+       evaluated during elaboration only, so no test can reach its lines.
+   * - ``rtl/lhn_secded_dec.sv``
+     - 17 to 29
+     - As above, the decoder's copy of the column table.
+
+An exclusion names lines, so an edit above it must move it too.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups in four modules (``dv/cov``) that the
+top-level build binds into the design when coverage is on:
+``lhn_cov_port`` into ``lhn_top``, ``lhn_cov_dir_op`` and
+``lhn_cov_dir_ecc`` into ``lhn_dir_pipe``, and ``lhn_cov_dir_victim`` into
+``lhn_dir_disp``. Most are sampled at the ports of the slice, against the
+cache states of the global checker and the transactions of the reference
+model. The directory mode, the codeword errors and the victims are internal
+events and are sampled on named signals of the pipeline. Verilator's ``get_coverage()`` returns 0 and ignores
+``binsof``, so every bin is read from the data file, where a bin is named
+``<covergroup>.<coverpoint or cross>.<bin>``. Crosses are plain, so a cross
+bin that cannot occur appears in the data and is given a reason below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_mode_op``
+     - A D4 lookup that hits an entry, neither stalled nor a walk pass
+       (``valid_d4``, ``hazard_d4``, ``pass_d4``, ``enc_hit_d4``).
+     - Directory mode of the entry (pointer, counted, unknown) crossed with
+       the operation given to the sharer encoder (ReadShared, ReadUnique,
+       AMO, Evict, WriteBack, I/O read, I/O write, back-invalidation).
+   * - ``cg_fallback``
+     - The same lookup, when a counted entry is kept and returns to pointer
+       mode.
+     - The operation that left the count at zero (Evict, WriteBack).
+   * - ``cg_back_inv``
+     - The same lookup, for a back-invalidation pass of a way sweep or a
+       domain scan.
+     - Mode of the entry crossed with the requests to other lines of its set
+       that the reference model holds unfinished (none, some).
+   * - ``cg_victim``
+     - A D5 pass that claims a conflict victim for back-invalidation
+       (``active_d5`` and ``needs_bi_d5`` of ``lhn_dir_disp``).
+     - Mode of the victim crossed with the unfinished requests to other
+       lines of its set, the allocating miss among them (one, several).
+   * - ``cg_ecc``
+     - A D4 lookup, for each way whose tag or sharer word was corrected or
+       found uncorrectable.
+     - Error kind (a single data bit, a single check bit, a double error,
+       told apart by the weight of the syndrome) crossed with the codeword
+       (tag, sharer).
+   * - ``cg_notice_cross``
+     - An Evict or WriteBack at the request port from a core that a
+       broadcast of its line reached while the notice was in flight, and a
+       broadcast that leaves while a notice of one of its destinations waits
+       at the home.
+     - Order of the notice (at the home first, before the first ack of the
+       other holders, between their acks, after their last ack) crossed with
+       the broadcast form (counted, full-ack). The other holders are the
+       cores in S (counted) or the domain mask (full-ack) less the crossing
+       notices, as the global checker holds them when the broadcast leaves.
+   * - ``cg_leave``
+     - An APB write of ``DOMAIN_CTL`` with ``OP_LEAVE``, and a broadcast at
+       the snoop port while the reference model holds a leave open.
+     - A leave written while the reference model holds a broadcast to that
+       core unacked and undelivered, and a broadcast that reaches the
+       leaving core during the leave.
+   * - ``cg_amo``
+     - An AMO at the request port.
+     - Every operation crossed with both sizes, and the cache states of the
+       line in the global checker (no holder, S, E or M, O).
+   * - ``cg_io_burst``
+     - An AW or AR handshake at the I/O port.
+     - Kind of burst (one line, several lines, and each refused kind in the
+       order of the interface chapter's rules: FIXED, WRAP, narrow,
+       unaligned, longer than ``IoMaxLen``, 4 KiB crossing) crossed with read
+       and write.
+   * - ``cg_io_same_id``
+     - An AW handshake.
+     - A write behind an unanswered write of its ID or not, crossed with the
+       holders of its first line (none, 1 to 4, 5 to 39, 40 or more).
+   * - ``cg_reconf``
+     - An APB write of ``DOMAIN_CTL``, ``WAY_RETIRE`` or ``TRK_QUOTA``.
+     - Operation (join, leave, way retirement, quota of each class) crossed
+       with the traffic (the reference model holds no transaction open, or
+       some).
+
+Cover-point results
+~~~~~~~~~~~~~~~~~~~
+
+The tables give every bin with its hits over the suite. ``cg_victim`` was
+added after the run of the whole suite, and its figures come from the tests
+run again with it: ``top_cnt_backinv``, ``top_hot_set``, ``top_hot_set_2``,
+``top_ecc_random_1``, ``top_ecc_random_2``, ``top_ecc_uncorr_shr``,
+``top_ecc_uncorr_tag``, ``top_ref_conflict_sharers``,
+``top_ref_conflict_dirty``, ``top_reconf_retire_traffic``, ``top_mix_1``
+and ``top_cov_sweep_modes``. A bin marked open is a test still to be written,
+run or traced.
+
+``top_cov_sweep_modes`` was written for the back-invalidation of counted and
+unknown entries by a sweep. It builds a line with six counted sharers and a
+line with five sharers whose entry is then marked unknown through the
+directory backdoor, retires the ways of both entries at once and waits for
+``SWEPT``. It fails unless a counted broadcast and a full-ack broadcast, each
+to the domain mask, leave for the two lines, both ways end empty and every
+sharer ends in I, and unless a ReadShared and a ReadUnique of the two lines
+afterwards are granted E. The test passes, but ``cg_back_inv`` does not see
+these passes, so its counted and unknown bins stay open.
+
+``cg_amo``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 12 43
+
+   * - Bin
+     - Hits
+     - Reason when unhit
+   * - ``cp_hold.exclusive``
+     - 33
+     -
+   * - ``cp_hold.owned``
+     - 24
+     -
+   * - ``cp_hold.shared``
+     - 4
+     -
+   * - ``cp_hold.uncached``
+     - 117
+     -
+   * - ``cp_op.add``
+     - 32
+     -
+   * - ``cp_op.bit_and``
+     - 11
+     -
+   * - ``cp_op.bit_or``
+     - 7
+     -
+   * - ``cp_op.bit_xor``
+     - 10
+     -
+   * - ``cp_op.cas``
+     - 16
+     -
+   * - ``cp_op.max``
+     - 13
+     -
+   * - ``cp_op.maxu``
+     - 18
+     -
+   * - ``cp_op.min``
+     - 15
+     -
+   * - ``cp_op.minu``
+     - 12
+     -
+   * - ``cp_op.swap``
+     - 41
+     -
+   * - ``cp_size.double``
+     - 121
+     -
+   * - ``cp_size.word``
+     - 57
+     -
+   * - ``op_x_size.add_x_double``
+     - 26
+     -
+   * - ``op_x_size.add_x_word``
+     - 6
+     -
+   * - ``op_x_size.bit_and_x_double``
+     - 7
+     -
+   * - ``op_x_size.bit_and_x_word``
+     - 4
+     -
+   * - ``op_x_size.bit_or_x_double``
+     - 4
+     -
+   * - ``op_x_size.bit_or_x_word``
+     - 3
+     -
+   * - ``op_x_size.bit_xor_x_double``
+     - 7
+     -
+   * - ``op_x_size.bit_xor_x_word``
+     - 3
+     -
+   * - ``op_x_size.cas_x_double``
+     - 8
+     -
+   * - ``op_x_size.cas_x_word``
+     - 8
+     -
+   * - ``op_x_size.max_x_double``
+     - 8
+     -
+   * - ``op_x_size.max_x_word``
+     - 5
+     -
+   * - ``op_x_size.maxu_x_double``
+     - 12
+     -
+   * - ``op_x_size.maxu_x_word``
+     - 6
+     -
+   * - ``op_x_size.min_x_double``
+     - 6
+     -
+   * - ``op_x_size.min_x_word``
+     - 9
+     -
+   * - ``op_x_size.minu_x_double``
+     - 4
+     -
+   * - ``op_x_size.minu_x_word``
+     - 8
+     -
+   * - ``op_x_size.swap_x_double``
+     - 37
+     -
+   * - ``op_x_size.swap_x_word``
+     - 4
+     -
+
+``cg_back_inv``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 12 43
+
+   * - Bin
+     - Hits
+     - Reason when unhit
+   * - ``cp_mode.counted``
+     - 0
+     - open, top_cov_sweep_modes sweeps a counted entry and sees its counted broadcast at the snoop port, but this point does not see the pass, for a reason not yet traced, so its sampling must move
+   * - ``cp_mode.pointer``
+     - 21
+     -
+   * - ``cp_mode.unknown``
+     - 0
+     - open, top_cov_sweep_modes sweeps an unknown entry and sees its full-ack broadcast at the snoop port, but this point does not see the pass, for a reason not yet traced, so its sampling must move
+   * - ``cp_waiters.none``
+     - 15
+     -
+   * - ``cp_waiters.some``
+     - 6
+     -
+   * - ``mode_x_waiters.counted_x_none``
+     - 0
+     - open, as cg_back_inv.cp_mode.counted
+   * - ``mode_x_waiters.counted_x_some``
+     - 0
+     - open, as cg_back_inv.cp_mode.counted
+   * - ``mode_x_waiters.pointer_x_none``
+     - 15
+     -
+   * - ``mode_x_waiters.pointer_x_some``
+     - 6
+     -
+   * - ``mode_x_waiters.unknown_x_none``
+     - 0
+     - open, as cg_back_inv.cp_mode.unknown
+   * - ``mode_x_waiters.unknown_x_some``
+     - 0
+     - open, as cg_back_inv.cp_mode.unknown
+
+``cg_ecc``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 12 43
+
+   * - Bin
+     - Hits
+     - Reason when unhit
+   * - ``cp_kind.check_bit``
+     - 18
+     -
+   * - ``cp_kind.data_bit``
+     - 67
+     -
+   * - ``cp_kind.double``
+     - 13
+     -
+   * - ``cp_word.sharer``
+     - 53
+     -
+   * - ``cp_word.tag``
+     - 45
+     -
+   * - ``kind_x_word.check_bit_x_sharer``
+     - 9
+     -
+   * - ``kind_x_word.check_bit_x_tag``
+     - 9
+     -
+   * - ``kind_x_word.data_bit_x_sharer``
+     - 33
+     -
+   * - ``kind_x_word.data_bit_x_tag``
+     - 34
+     -
+   * - ``kind_x_word.double_x_sharer``
+     - 11
+     -
+   * - ``kind_x_word.double_x_tag``
+     - 2
+     -
+
+``cg_fallback``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 12 43
+
+   * - Bin
+     - Hits
+     - Reason when unhit
+   * - ``cp_op.evict``
+     - 9
+     -
+   * - ``cp_op.writeback``
+     - 0
+     - a WriteBack comes from the owner, which a counted entry keeps in pointer 0 outside the count, so a WriteBack never brings the count to zero
+
+``cg_io_burst``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 12 43
+
+   * - Bin
+     - Hits
+     - Reason when unhit
+   * - ``cp_dir.read``
+     - 320
+     -
+   * - ``cp_dir.write``
+     - 291
+     -
+   * - ``cp_kind.cross_4k``
+     - 6
+     -
+   * - ``cp_kind.fixed``
+     - 12
+     -
+   * - ``cp_kind.lines``
+     - 78
+     -
+   * - ``cp_kind.narrow``
+     - 81
+     -
+   * - ``cp_kind.one_line``
+     - 337
+     -
+   * - ``cp_kind.too_long``
+     - 32
+     -
+   * - ``cp_kind.unaligned``
+     - 43
+     -
+   * - ``cp_kind.wrap``
+     - 22
+     -
+   * - ``kind_x_dir.cross_4k_x_read``
+     - 3
+     -
+   * - ``kind_x_dir.cross_4k_x_write``
+     - 3
+     -
+   * - ``kind_x_dir.fixed_x_read``
+     - 6
+     -
+   * - ``kind_x_dir.fixed_x_write``
+     - 6
+     -
+   * - ``kind_x_dir.lines_x_read``
+     - 49
+     -
+   * - ``kind_x_dir.lines_x_write``
+     - 29
+     -
+   * - ``kind_x_dir.narrow_x_read``
+     - 31
+     -
+   * - ``kind_x_dir.narrow_x_write``
+     - 50
+     -
+   * - ``kind_x_dir.one_line_x_read``
+     - 177
+     -
+   * - ``kind_x_dir.one_line_x_write``
+     - 160
+     -
+   * - ``kind_x_dir.too_long_x_read``
+     - 16
+     -
+   * - ``kind_x_dir.too_long_x_write``
+     - 16
+     -
+   * - ``kind_x_dir.unaligned_x_read``
+     - 27
+     -
+   * - ``kind_x_dir.unaligned_x_write``
+     - 16
+     -
+   * - ``kind_x_dir.wrap_x_read``
+     - 11
+     -
+   * - ``kind_x_dir.wrap_x_write``
+     - 11
+     -
+
+``cg_io_same_id``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 12 43
+
+   * - Bin
+     - Hits
+     - Reason when unhit
+   * - ``cp_same_id.behind``
+     - 147
+     -
+   * - ``cp_same_id.first``
+     - 144
+     -
+   * - ``cp_sharers.counted``
+     - 35
+     -
+   * - ``cp_sharers.forty``
+     - 1
+     -
+   * - ``cp_sharers.none``
+     - 169
+     -
+   * - ``cp_sharers.pointers``
+     - 86
+     -
+   * - ``same_id_x_sharers.behind_x_counted``
+     - 30
+     -
+   * - ``same_id_x_sharers.behind_x_forty``
+     - 1
+     -
+   * - ``same_id_x_sharers.behind_x_none``
+     - 84
+     -
+   * - ``same_id_x_sharers.behind_x_pointers``
+     - 32
+     -
+   * - ``same_id_x_sharers.first_x_counted``
+     - 5
+     -
+   * - ``same_id_x_sharers.first_x_forty``
+     - 0
+     - the corner case is the second write of an ID to a line with 40 sharers (behind_x_forty), and no test makes such a line the first write of its ID
+   * - ``same_id_x_sharers.first_x_none``
+     - 85
+     -
+   * - ``same_id_x_sharers.first_x_pointers``
+     - 54
+     -
+
+``cg_leave``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 12 43
+
+   * - Bin
+     - Hits
+     - Reason when unhit
+   * - ``cp_kind.bcast_during_leave``
+     - 137
+     -
+   * - ``cp_kind.leave_over_bcast``
+     - 1
+     -
+
+``cg_mode_op``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 12 43
+
+   * - Bin
+     - Hits
+     - Reason when unhit
+   * - ``cp_mode.counted``
+     - 69,330
+     -
+   * - ``cp_mode.pointer``
+     - 585,805
+     -
+   * - ``cp_mode.unknown``
+     - 485
+     -
+   * - ``cp_op.amo``
+     - 55
+     -
+   * - ``cp_op.back_inv``
+     - 21
+     -
+   * - ``cp_op.evict``
+     - 115,855
+     -
+   * - ``cp_op.io_read``
+     - 61
+     -
+   * - ``cp_op.io_write``
+     - 55
+     -
+   * - ``cp_op.read_shared``
+     - 355,539
+     -
+   * - ``cp_op.read_unique``
+     - 108,548
+     -
+   * - ``cp_op.writeback``
+     - 75,486
+     -
+   * - ``mode_x_op.counted_x_amo``
+     - 14
+     -
+   * - ``mode_x_op.counted_x_back_inv``
+     - 0
+     - open, as cg_back_inv.cp_mode.counted
+   * - ``mode_x_op.counted_x_evict``
+     - 18,091
+     -
+   * - ``mode_x_op.counted_x_io_read``
+     - 2
+     -
+   * - ``mode_x_op.counted_x_io_write``
+     - 6
+     -
+   * - ``mode_x_op.counted_x_read_shared``
+     - 41,449
+     -
+   * - ``mode_x_op.counted_x_read_unique``
+     - 7,951
+     -
+   * - ``mode_x_op.counted_x_writeback``
+     - 1,817
+     -
+   * - ``mode_x_op.pointer_x_amo``
+     - 39
+     -
+   * - ``mode_x_op.pointer_x_back_inv``
+     - 21
+     -
+   * - ``mode_x_op.pointer_x_evict``
+     - 97,671
+     -
+   * - ``mode_x_op.pointer_x_io_read``
+     - 58
+     -
+   * - ``mode_x_op.pointer_x_io_write``
+     - 47
+     -
+   * - ``mode_x_op.pointer_x_read_shared``
+     - 313,766
+     -
+   * - ``mode_x_op.pointer_x_read_unique``
+     - 100,554
+     -
+   * - ``mode_x_op.pointer_x_writeback``
+     - 73,649
+     -
+   * - ``mode_x_op.unknown_x_amo``
+     - 2
+     -
+   * - ``mode_x_op.unknown_x_back_inv``
+     - 0
+     - open, as cg_back_inv.cp_mode.unknown
+   * - ``mode_x_op.unknown_x_evict``
+     - 93
+     -
+   * - ``mode_x_op.unknown_x_io_read``
+     - 1
+     -
+   * - ``mode_x_op.unknown_x_io_write``
+     - 2
+     -
+   * - ``mode_x_op.unknown_x_read_shared``
+     - 324
+     -
+   * - ``mode_x_op.unknown_x_read_unique``
+     - 43
+     -
+   * - ``mode_x_op.unknown_x_writeback``
+     - 20
+     -
+
+``cg_notice_cross``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 12 43
+
+   * - Bin
+     - Hits
+     - Reason when unhit
+   * - ``cp_form.counted``
+     - 164
+     -
+   * - ``cp_form.full``
+     - 7
+     -
+   * - ``cp_kind.after_acks``
+     - 4
+     -
+   * - ``cp_kind.before_acks``
+     - 43
+     -
+   * - ``cp_kind.during_acks``
+     - 10
+     -
+   * - ``cp_kind.notice_first``
+     - 114
+     -
+   * - ``kind_x_form.after_acks_x_counted``
+     - 2
+     -
+   * - ``kind_x_form.after_acks_x_full``
+     - 2
+     -
+   * - ``kind_x_form.before_acks_x_counted``
+     - 41
+     -
+   * - ``kind_x_form.before_acks_x_full``
+     - 2
+     -
+   * - ``kind_x_form.during_acks_x_counted``
+     - 9
+     -
+   * - ``kind_x_form.during_acks_x_full``
+     - 1
+     -
+   * - ``kind_x_form.notice_first_x_counted``
+     - 112
+     -
+   * - ``kind_x_form.notice_first_x_full``
+     - 2
+     -
+
+``cg_reconf``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 12 43
+
+   * - Bin
+     - Hits
+     - Reason when unhit
+   * - ``cp_op.core_join``
+     - 12
+     -
+   * - ``cp_op.core_leave``
+     - 19
+     -
+   * - ``cp_op.quota_core``
+     - 11
+     -
+   * - ``cp_op.quota_evict``
+     - 9
+     -
+   * - ``cp_op.quota_io``
+     - 8
+     -
+   * - ``cp_op.retire``
+     - 27
+     -
+   * - ``cp_traffic.busy``
+     - 39
+     -
+   * - ``cp_traffic.idle``
+     - 47
+     -
+   * - ``op_x_traffic.core_join_x_busy``
+     - 5
+     -
+   * - ``op_x_traffic.core_join_x_idle``
+     - 7
+     -
+   * - ``op_x_traffic.core_leave_x_busy``
+     - 10
+     -
+   * - ``op_x_traffic.core_leave_x_idle``
+     - 9
+     -
+   * - ``op_x_traffic.quota_core_x_busy``
+     - 5
+     -
+   * - ``op_x_traffic.quota_core_x_idle``
+     - 6
+     -
+   * - ``op_x_traffic.quota_evict_x_busy``
+     - 6
+     -
+   * - ``op_x_traffic.quota_evict_x_idle``
+     - 3
+     -
+   * - ``op_x_traffic.quota_io_x_busy``
+     - 2
+     -
+   * - ``op_x_traffic.quota_io_x_idle``
+     - 6
+     -
+   * - ``op_x_traffic.retire_x_busy``
+     - 11
+     -
+   * - ``op_x_traffic.retire_x_idle``
+     - 16
+     -
+
+``cg_victim``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 12 43
+
+   * - Bin
+     - Hits
+     - Reason when unhit
+   * - ``cp_mode.counted``
+     - 1
+     -
+   * - ``cp_mode.pointer``
+     - 733
+     -
+   * - ``cp_mode.unknown``
+     - 0
+     - open, of the tests run since the point was added none evicts an unknown entry by conflict, and the rest of the suite has not yet run with it
+   * - ``cp_waiters.one``
+     - 4
+     -
+   * - ``cp_waiters.several``
+     - 730
+     -
+   * - ``mode_x_waiters.counted_x_one``
+     - 0
+     - open, the one counted conflict victim of the tests run since the point was added had several requests waiting on its set
+   * - ``mode_x_waiters.counted_x_several``
+     - 1
+     -
+   * - ``mode_x_waiters.pointer_x_one``
+     - 4
+     -
+   * - ``mode_x_waiters.pointer_x_several``
+     - 729
+     -
+   * - ``mode_x_waiters.unknown_x_one``
+     - 0
+     - open, as cg_victim.cp_mode.unknown
+   * - ``mode_x_waiters.unknown_x_several``
+     - 0
+     - open, as cg_victim.cp_mode.unknown
+
+
+Run time
+~~~~~~~~
+
+Coverage costs compile time and almost no run time. The figures below are
+processor seconds on this machine, the coverage build made with the flags
+and bound modules of ``make coverage`` and the other from the same source
+without them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Target
+     - Without coverage
+     - With coverage
+     - Change
+   * - Top-level build (Verilator and C++)
+     - 327
+     - 488
+     - +49%
+   * - ``ing_tb`` build
+     - 47
+     - 73
+     - +55%
+   * - ``dir_pipe`` build
+     - 33
+     - 44
+     - +35%
+   * - ``trk`` build
+     - 106
+     - 128
+     - +20%
+   * - ``top_random_1``
+     - 17.9
+     - 18.4
+     - +2%
+
+Merging the data of the suite and writing the report take a few seconds. In
+the run of ``make coverage`` the unit and top-level builds took 1,292
+processor-seconds, of which about 350 are due to coverage at the ratios
+above, and a change of 2% in the test runs adds about 2 of the 120
+processor-minutes of ``make ci`` (see the implementation chapter on the run
+time of continuous integration). Building the tests of ``make ci`` with
+coverage therefore adds an estimated 8 processor-minutes, and about two
+minutes of wall-clock time, because the top-level build, which the longest
+tests wait for, takes half as long again. Mutant builds stay without
+coverage. The estimate is derived from the figures above, not from a run of
+``make ci`` with coverage on.
