@@ -14,10 +14,14 @@ rtl/lhn_bi_walk_match.sv
 rtl/lhn_sharer_enc.sv
 rtl/lhn_dir_row.sv
 rtl/lhn_dir_disp.sv
+rtl/lhn_dir_lookup.sv
+rtl/lhn_dir_resolve.sv
 rtl/lhn_dir_pipe.sv
 rtl/lhn_bi_walk.sv
 rtl/lhn_bi_engine.sv
 rtl/lhn_snoop_issue.sv
+rtl/lhn_ing_notice.sv
+rtl/lhn_ing_grant_buf.sv
 rtl/lhn_ingress.sv
 rtl/lhn_out_arb.sv
 rtl/lhn_amo.sv
@@ -27,6 +31,8 @@ rtl/lhn_trk_home.sv
 rtl/lhn_trk_state.sv
 rtl/lhn_trk_walk.sv
 rtl/lhn_trk_busy.sv
+rtl/lhn_trk_pool.sv
+rtl/lhn_trk_issue.sv
 rtl/lhn_tracker.sv
 rtl/lhn_rsp_collect.sv
 rtl/lhn_mem_rd.sv
