@@ -1584,7 +1584,11 @@ shortfalls and the reasons for unhit bins are kept in ``dv/cov/waivers.txt``.
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage`` on this build. Of the
+The figures below were measured with ``make coverage`` on the build before
+the ingress, directory pipeline and tracker were split into their present
+units, so the new units (``lhn_ing_notice``, ``lhn_ing_grant_buf``,
+``lhn_dir_lookup``, ``lhn_dir_resolve``, ``lhn_trk_pool``, ``lhn_trk_issue``)
+have no figures of their own yet. Of the
 182 tests of that run, 178 passed and wrote their data, the three known
 failures (``top_amo_io_mix_1`` to ``_3``) wrote none, and
 ``ing_blocked_reset`` failed in the coverage build only (see below), so
@@ -1725,11 +1729,11 @@ meet the target, and no unit is a known shortfall.
 
 ``ing_blocked_reset`` passes in a build without coverage and fails in the
 coverage build of the same source, at every ``+verilator+seed`` and with
-``+verilator+rand+reset+0``: the first request after the reset is not seen
-at the tracker port in the next cycle (cycle 6,230). Instrumentation changes
-the order in which Verilator evaluates processes within a time step, so the
-testbench check or the design depends on that order, which is not yet
-traced. Until it is, ``make ci`` reports this test as failed.
+``+verilator+rand+reset+0``, because the first request after the reset is
+not seen at the tracker port in the next cycle (cycle 6,230). The cause is in
+the testbench: its check ignored that a request whose set is blocked when it
+arrives is held back, as the ingress must do. Until the corrected check is in
+this build, ``make ci`` reports this test as failed.
 
 Exclusions
 ~~~~~~~~~~
@@ -1756,9 +1760,9 @@ Cover points
 
 The cover points are covergroups in four modules (``dv/cov``) that the
 top-level build binds into the design when coverage is on:
-``lhn_cov_port`` into ``lhn_top``, ``lhn_cov_dir_op`` and
-``lhn_cov_dir_ecc`` into ``lhn_dir_pipe``, and ``lhn_cov_dir_victim`` into
-``lhn_dir_disp``. Most are sampled at the ports of the slice, against the
+``lhn_cov_port`` into ``lhn_top``, ``lhn_cov_dir_op`` into
+``lhn_dir_resolve``, ``lhn_cov_dir_ecc`` into ``lhn_dir_pipe``, and
+``lhn_cov_dir_victim`` into ``lhn_dir_disp``. Most are sampled at the ports of the slice, against the
 cache states of the global checker and the transactions of the reference
 model. The directory mode, the codeword errors and the victims are internal
 events and are sampled on named signals of the pipeline. Verilator's ``get_coverage()`` returns 0 and ignores

@@ -1,4 +1,4 @@
 bind lhn_top lhn_cov_port u_cov_port (.*);
-bind lhn_dir_pipe lhn_cov_dir_op u_cov_dir_op (.*);
+bind lhn_dir_resolve lhn_cov_dir_op u_cov_dir_op (.*);
 bind lhn_dir_pipe lhn_cov_dir_ecc u_cov_dir_ecc (.*);
 bind lhn_dir_disp lhn_cov_dir_victim u_cov_dir_victim (.*);
