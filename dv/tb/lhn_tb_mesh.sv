@@ -26,6 +26,9 @@ module lhn_tb_mesh
     output logic             mesh_hn_dat_credit
 );
 
+  // edges after rst_n rises before the slice leaves its synchronized reset
+  localparam int ResetSyncEdges = 2;
+
   // credits held toward the home
   int          core_credits;
   int          evict_credits;
@@ -39,6 +42,8 @@ module lhn_tb_mesh
   int          snp_in_mesh;
   int          rsp_in_mesh;
   int          dat_in_mesh;
+  int          out_granted;
+  int          edges_out_of_reset;
 
   bit          trace;
   longint      first_credit_cycle;
@@ -96,6 +101,29 @@ module lhn_tb_mesh
     bcast_left[bcast_next] = copies;
     bcast_next++;
     for (int c = 0; c < NumCores; c++) if (flit.dest[c]) deliver(m, c);
+  endfunction
+
+  // credits and broadcast slots not back at their reset value, empty when none
+  function automatic string leftovers();
+    string text;
+    text = "";
+    if (core_credits != int'(CoreQueueDepth))
+      text = {text, $sformatf(" CORE credits %0d of %0d", core_credits, CoreQueueDepth)};
+    if (evict_credits != int'(EvictQueueDepth))
+      text = {text, $sformatf(" EVICT credits %0d of %0d", evict_credits, EvictQueueDepth)};
+    if (rsp_credits != int'(RspInCredits))
+      text = {text, $sformatf(" response-in credits %0d of %0d", rsp_credits, RspInCredits)};
+    if (dat_credits != int'(DatInCredits))
+      text = {text, $sformatf(" data-in credits %0d of %0d", dat_credits, DatInCredits)};
+    if (snp_initial != 0 || rsp_initial != 0 || dat_initial != 0)
+      text = {text, $sformatf(" initial credits not given: snoop %0d, response %0d, data %0d",
+                              snp_initial, rsp_initial, dat_initial)};
+    if (snp_in_mesh != 0 || rsp_in_mesh != 0 || dat_in_mesh != 0)
+      text = {text, $sformatf(" outbound credits held by the mesh: snoop %0d, response %0d, data %0d",
+                              snp_in_mesh, rsp_in_mesh, dat_in_mesh)};
+    foreach (bslot_busy[i])
+    if (bslot_busy[i]) text = {text, $sformatf(" broadcast slot %0d without a delivery report", i)};
+    return text;
   endfunction
 
   // with the slice idle every request credit is back with the mesh
@@ -216,6 +244,7 @@ module lhn_tb_mesh
       evict_credits = 0;
       rsp_credits = 0;
       dat_credits = 0;
+      out_granted = int'(mesh_cfg.out_credits);
       snp_initial = int'(mesh_cfg.out_credits);
       rsp_initial = int'(mesh_cfg.out_credits);
       dat_initial = int'(mesh_cfg.out_credits);
@@ -224,8 +253,10 @@ module lhn_tb_mesh
       dat_in_mesh = 0;
       first_credit_cycle = -1;
       reset_end_cycle = -1;
+      edges_out_of_reset = 0;
     end else begin
       if (reset_end_cycle < 0) reset_end_cycle = cyc;
+      if (edges_out_of_reset < ResetSyncEdges) edges_out_of_reset++;
       lhn_tb_chk_pkg::ref_mesh_held = hold_rules.size() != 0;
 
       // credits from the home
@@ -267,33 +298,36 @@ module lhn_tb_mesh
         deliver(m, int'(hn_mesh_dat_flit.dst));
       end
 
-      // credit returns, initial ones first
+      // Credit returns, initial ones first. A pulse sampled while the slice is still held by its
+      // reset synchronizer would be lost, so none is driven before the slice's first free edge.
       mesh_hn_snp_credit <= 1'b0;
       mesh_hn_rsp_credit <= 1'b0;
       mesh_hn_dat_credit <= 1'b0;
-      if (snp_initial > 0) begin
-        snp_initial--;
-        mesh_hn_snp_credit <= 1'b1;
-      end else if (snp_credit_owed > 0 && credit_now()) begin
-        snp_credit_owed--;
-        snp_in_mesh--;
-        mesh_hn_snp_credit <= 1'b1;
-      end
-      if (rsp_initial > 0) begin
-        rsp_initial--;
-        mesh_hn_rsp_credit <= 1'b1;
-      end else if (rsp_credit_owed > 0 && credit_now()) begin
-        rsp_credit_owed--;
-        rsp_in_mesh--;
-        mesh_hn_rsp_credit <= 1'b1;
-      end
-      if (dat_initial > 0) begin
-        dat_initial--;
-        mesh_hn_dat_credit <= 1'b1;
-      end else if (dat_credit_owed > 0 && credit_now()) begin
-        dat_credit_owed--;
-        dat_in_mesh--;
-        mesh_hn_dat_credit <= 1'b1;
+      if (edges_out_of_reset == ResetSyncEdges) begin
+        if (snp_initial > 0) begin
+          snp_initial--;
+          mesh_hn_snp_credit <= 1'b1;
+        end else if (snp_credit_owed > 0 && credit_now()) begin
+          snp_credit_owed--;
+          snp_in_mesh--;
+          mesh_hn_snp_credit <= 1'b1;
+        end
+        if (rsp_initial > 0) begin
+          rsp_initial--;
+          mesh_hn_rsp_credit <= 1'b1;
+        end else if (rsp_credit_owed > 0 && credit_now()) begin
+          rsp_credit_owed--;
+          rsp_in_mesh--;
+          mesh_hn_rsp_credit <= 1'b1;
+        end
+        if (dat_initial > 0) begin
+          dat_initial--;
+          mesh_hn_dat_credit <= 1'b1;
+        end else if (dat_credit_owed > 0 && credit_now()) begin
+          dat_credit_owed--;
+          dat_in_mesh--;
+          mesh_hn_dat_credit <= 1'b1;
+        end
       end
 
       // flits to the home
