@@ -642,6 +642,40 @@ accepted and answered, and change no entry. If the core still holds a line
 when the leave is written, the outcome is undefined, because a counted entry
 that counts the core would wait for an ack that never comes.
 
+A core-class request of the leaving core that is allocated a tracker before
+``ctrl_ing_refuse`` rises is served, and the leave finishes only after its
+tracker and completion entry have finished. On an idle slice a request that
+is valid at ``mesh_hn_req_flit`` in cycle a is allocated in cycle a+1. It is
+therefore served when the leave is written in cycle a+1 or later, and answered
+with ``RSPO_ERROR`` when the leave is written in cycle a or earlier.
+
+Leave quiet window
+~~~~~~~~~~~~~~~~~~
+
+The sequencer learns that the leaving core has no transaction left from two
+reports on the query core, ``ing_ctrl_core_busy`` from the ingress and
+``trk_ctrl_core_busy`` from the trackers. It ignores them for three cycles
+after the query core changes and then waits for four consecutive cycles in
+which both are low (the quiet window). The window is correct only if a request
+can never hide from both reports for four cycles. The block must therefore
+meet the following bound for every core-class request (ReadShared,
+ReadUnique or AMO) of the query core.
+
+* The request is shown by at least one report from the second cycle after it
+  is valid at ``mesh_hn_req_flit`` until its tracker finishes, or until it
+  leaves the ingress without a tracker (answered with ``RSPO_ERROR``, or its
+  grant cancelled by the refusal).
+* A request presented to the trackers in cycle h is shown in cycle h+1 (held
+  by the ingress at the start of h) and in cycle h+2 (held by a tracker at the
+  start of h+1), so the hand-off from the ingress to a tracker leaves no gap.
+* Any run of cycles in which the request exists and neither report is high
+  is shorter than the window, that is, at most three cycles.
+
+The first two rules describe the design, in which the run is zero cycles. The
+third is the margin that the window needs and holds even where a report lags
+by a different number of cycles than the other. The bound checker
+``lhn_quiet_chk`` asserts all three at the port arrival and at the hand-off.
+
 A join takes effect for requests in the cycle in which the core's mask bit is
 set. Until then every core-class request from the core is answered with
 ``RSPO_ERROR``, so software starts the core only after ``DONE`` reads 1.

@@ -13,3 +13,4 @@ rtl/lhn_ctrl_seq_chk.sv
 rtl/lhn_amo_chk.sv
 rtl/lhn_trk_home_chk.sv
 rtl/lhn_io_bridge_chk.sv
+rtl/lhn_quiet_chk.sv
