@@ -130,7 +130,12 @@ is therefore cleared at the following falling edge.
 
 The mesh returns ``mesh_cfg.out_credits`` credits per outbound channel after
 reset and one credit per accepted flit, held back at random with
-``mesh_cfg.credit_bp_pct``. It counts the credits that the home returns and
+``mesh_cfg.credit_bp_pct``. The first credit is driven on the second rising
+edge after ``rst_n`` rises, so that the slice samples it on its first edge out
+of the synchronized reset. A pulse driven one edge earlier reaches the slice
+while it is still held in reset and is lost, as the interface chapter
+requires, which left an idle slice with 15 of 16 credits on every outbound
+channel. It counts the credits that the home returns and
 flags more than ``CoreQueueDepth``, ``EvictQueueDepth`` (64),
 ``RspInCredits`` or ``DatInCredits``. Every flit that the slice sends is
 counted by channel and opcode, and every broadcast is logged with its send
@@ -355,6 +360,102 @@ match, on the bytes it carries, the value that was latest when its address was
 accepted or any later one. The checker keeps the last 16 values of every line,
 and drops none younger than 20,000 cycles.
 
+End-of-test check
+-----------------
+
+Every top-level test ends in ``finish_test``, which stops the random traffic,
+waits until the cores, the mesh and the memory model are idle and closes the
+reference model. When no error has been counted it then checks that every
+credit counter and every pool is back at its reset value, and fails the test
+with ``end state not at reset value`` and a list of what is left otherwise.
+Credits return one per cycle and the mesh may hold them back at random, so
+the state has 2,000 cycles to settle before the check fails.
+
+The mesh side is read from the mesh model (``u_mesh.leftovers()``). The slice
+side is read through the references below, which are the only ones into the
+design's internals and are kept together in ``slice_leftovers()`` in
+``tb_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - Item
+     - Reference
+     - Idle value
+   * - CORE and EVICT request credits
+     - mesh model, ``core_credits``, ``evict_credits``
+     - ``CoreQueueDepth``, ``EvictQueueDepth``
+   * - Response-in and data-in credits
+     - mesh model, ``rsp_credits``, ``dat_credits``
+     - ``RspInCredits``, ``DatInCredits``
+   * - Snoop, response-out and data-out credits, mesh side
+     - mesh model, initial credits not yet given and flits not yet credited
+     - 0
+   * - Snoop credits, slice side
+     - ``u_snoop_issue.credit_q``
+     - the credits the mesh gave after reset
+   * - Response-out and data-out credits, slice side
+     - ``u_out_arb.rsp_credit_q``, ``u_out_arb.dat_credit_q``
+     - the credits the mesh gave after reset
+   * - Trackers
+     - ``u_tracker.trk_valid_q``
+     - only the eviction-class spare (``spare_valid_q``, ``spare_trk_q``)
+   * - Completion entries
+     - ``u_tracker.u_lock.cmp_valid_q``
+     - 0
+   * - Granted-request buffer
+     - ``u_ingress.grant_buf_count_q``
+     - 0
+   * - Write data buffer lines and writes awaiting BRESP
+     - ``u_mem_if.u_mem_wr.free_q``, ``live_q``
+     - all free, none
+   * - Read data buffer, read output queue and reads waiting behind a write
+     - ``u_mem_if.u_mem_rd.spill_count``, ``out_count``, ``wait_valid_q``
+     - 0
+   * - Broadcast slots
+     - ``u_snoop_issue.bslot_busy_q``, and the mesh model's slots
+     - 0
+   * - I/O write and read operations, I/O read bursts
+     - ``u_io_bridge.u_io_wr.op_valid_q``, ``u_io_rd.op_busy_q``,
+       ``u_io_rd.valid_q``
+     - 0
+
+A test that fails before it reaches ``finish_test`` is not checked, because
+its traffic has not drained.
+
+Leave quiet window
+------------------
+
+The leave sequencer takes four consecutive low samples of
+``ing_ctrl_core_busy`` and ``trk_ctrl_core_busy`` as proof that the leaving
+core has no transaction left. The bound that this needs is stated under Leave
+quiet window in the register chapter. ``lhn_quiet_chk``, bound to ``lhn_top``,
+asserts it for the query core at two points of a request's way from the port
+to a tracker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Assertion
+     - Rule
+   * - ``arrival_seen``
+     - A core-class request valid at ``mesh_hn_req_flit`` in cycle a is shown
+       by one report in cycle a+2.
+   * - ``handoff_seen``
+     - A request taken by the trackers (``ing_trk_core_valid`` and
+       ``trk_ing_core_ready``) in cycle h is shown in cycles h+1 and h+2.
+   * - ``quiet_run_bound``
+     - A run of low cycles that starts at one of these points ends within
+       three cycles.
+
+Each point counts only when the report of that cycle describes the request's
+core, and a change of query core ends a run. The checker does not see a
+request while it waits in the ingress between these points, nor the move
+from a tracker into a completion entry. Those are covered by the ingress's own
+shadow of its busy report (``lhn_ingress_chk``) and by the tracker unit.
+
 Hooks and tasks for tests
 -------------------------
 
@@ -431,6 +532,9 @@ Hooks and tasks for tests
    * - ``u_mesh.check_credits_idle()``
      - With the slice idle, flag any request credit not back with the mesh
        (``CoreQueueDepth`` CORE and ``EvictQueueDepth`` EVICT credits).
+   * - ``u_mesh.leftovers()``, ``slice_leftovers()``, ``check_end_state(limit)``
+     - The credits and pools of the end-of-test check that are not at their
+       reset value, empty when none, and the check itself.
    * - ``bcasts_of(line)``, ``bcast_log``
      - Broadcasts of a line so far, and every broadcast flit with its send
        cycle and the cycle of its delivery report (-1 while pending).
@@ -1191,6 +1295,27 @@ model knows, and checks the read values of ``DOMAIN_MASK_LO``,
        held again, sixteen other cores get at least as many grants as the
        four cores did, every request completes, and the four cores are
        refused.
+   * - ``top_leave_transit``
+     - Core 44 leaves and joins once, so that the query core stays 44. Then,
+       fifteen times, its ReadShared of a line in set 0 is held on the mesh
+       and released so that it arrives at the port between 3 cycles after
+       and 30 cycles before the leave's write, and the core joins again.
+       Finally its resend waits in the granted-request buffer, with the core
+       quota at its reserve of 8 and the core trackers held by forwards
+       waiting at core 10, when the leave is written.
+     - A leave while the core's last request is on the mesh, at the port, at
+       issue, in D1 to D6 or active, or in the granted-request buffer
+     - Every leave reads ``DONE``. A request that arrived at least one cycle
+       before the write is served and any later one is answered
+       ``RSPO_ERROR``, as is the buffered resend. After ``DONE`` the core
+       holds no line and no entry names it. ``lhn_quiet_chk`` holds
+       throughout.
+   * - ``top_leave_transit_new``
+     - The same fifteen offsets, each with a core that has not left before
+       (45 to 59), so that every leave changes the query core.
+     - The same, with the three cycles in which the sequencer ignores the
+       reports
+     - As ``top_leave_transit``.
 
 Load
 ~~~~

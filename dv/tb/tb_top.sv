@@ -578,13 +578,85 @@ module tb_top;
     end
   endtask
 
-  // drain, let the checkers close, and print the one result line
+  // Pools and credit counters inside the slice that must be back at their reset value once
+  // the slice is idle. These are the only references into the design's internals.
+  function automatic string slice_leftovers();
+    string text;
+    logic [NumTrk-1:0] trackers;
+    text = "";
+
+    // outbound link credits, as the mesh granted them at reset
+    if (int'(u_dut.u_snoop_issue.credit_q) != u_mesh.out_granted)
+      text = {text, $sformatf(" snoop credits %0d of %0d", u_dut.u_snoop_issue.credit_q,
+                              u_mesh.out_granted)};
+    if (int'(u_dut.u_out_arb.rsp_credit_q) != u_mesh.out_granted)
+      text = {text, $sformatf(" response-out credits %0d of %0d", u_dut.u_out_arb.rsp_credit_q,
+                              u_mesh.out_granted)};
+    if (int'(u_dut.u_out_arb.dat_credit_q) != u_mesh.out_granted)
+      text = {text, $sformatf(" data-out credits %0d of %0d", u_dut.u_out_arb.dat_credit_q,
+                              u_mesh.out_granted)};
+
+    // pools, less the spare tracker that the eviction class keeps for back-invalidations
+    trackers = u_dut.u_tracker.trk_valid_q;
+    if (u_dut.u_tracker.spare_valid_q) trackers[u_dut.u_tracker.spare_trk_q] = 1'b0;
+    if (trackers != '0) text = {text, $sformatf(" trackers %h", trackers)};
+    if (u_dut.u_tracker.u_lock.cmp_valid_q != '0)
+      text = {text, $sformatf(" completion entries %h", u_dut.u_tracker.u_lock.cmp_valid_q)};
+    if (u_dut.u_ingress.grant_buf_count_q != '0)
+      text = {text, $sformatf(" granted-request buffer %0d", u_dut.u_ingress.grant_buf_count_q)};
+    if (u_dut.u_mem_if.u_mem_wr.free_q != '1)
+      text = {text, $sformatf(" write data buffer lines %h", ~u_dut.u_mem_if.u_mem_wr.free_q)};
+    if (u_dut.u_mem_if.u_mem_wr.live_q != '0)
+      text = {text, $sformatf(" writes awaiting BRESP %h", u_dut.u_mem_if.u_mem_wr.live_q)};
+    if (u_dut.u_mem_if.u_mem_rd.spill_count != '0 || u_dut.u_mem_if.u_mem_rd.out_count != '0)
+      text = {text, $sformatf(" read data buffer %0d, output queue %0d",
+                              u_dut.u_mem_if.u_mem_rd.spill_count,
+                              u_dut.u_mem_if.u_mem_rd.out_count)};
+    if (u_dut.u_mem_if.u_mem_rd.wait_valid_q != '0)
+      text = {text, $sformatf(" reads behind a write %h", u_dut.u_mem_if.u_mem_rd.wait_valid_q)};
+    if (u_dut.u_snoop_issue.bslot_busy_q != '0)
+      text = {text, $sformatf(" broadcast slots %h", u_dut.u_snoop_issue.bslot_busy_q)};
+    if (u_dut.u_io_bridge.u_io_wr.op_valid_q != '0)
+      text = {text, $sformatf(" I/O write operations %h", u_dut.u_io_bridge.u_io_wr.op_valid_q)};
+    if (u_dut.u_io_bridge.u_io_rd.op_busy_q != '0)
+      text = {text, $sformatf(" I/O read operations %h", u_dut.u_io_bridge.u_io_rd.op_busy_q)};
+    if (u_dut.u_io_bridge.u_io_rd.valid_q != '0)
+      text = {text, $sformatf(" I/O read bursts %h", u_dut.u_io_bridge.u_io_rd.valid_q)};
+    return text;
+  endfunction
+
+  function automatic string end_leftovers();
+    string slice;
+    string mesh;
+    slice = slice_leftovers();
+    mesh  = u_mesh.leftovers();
+    if (slice == "" && mesh == "") return "";
+    return {slice == "" ? "" : {" slice:", slice}, mesh == "" ? "" : {" mesh:", mesh}};
+  endfunction
+
+  // Credits come back one per cycle and can be held back at random by the mesh, so the state
+  // is given some cycles to settle before it counts as left over.
+  task automatic check_end_state(int limit = 2000);
+    int n;
+    n = 0;
+    while (end_leftovers() != "" && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (end_leftovers() != "") begin
+      $display("[%0d] end state:%s", cyc, end_leftovers());
+      fail_test("end state not at reset value");
+    end
+  endtask
+
+  // drain, let the checkers close, check the end state and print the one result line
   task automatic finish_test(int drain_limit = 20000);
     stop_random();
     wait_quiet(drain_limit);
     lhn_tb_chk_pkg::ref_final();
     if (errors() != 0) fail_test($sformatf("%0d errors", errors()));
-    else pass_test();
+    check_end_state();
+    pass_test();
   endtask
 
   // cycle watchdog and early stop on errors
@@ -615,6 +687,9 @@ module tb_top;
   // atomic and I/O tests, dispatched apart from the other top tests
   `include "tests/lhn_amo_tests.svh"
   `include "tests/lhn_io_tests.svh"
+
+  // leaves against a request in transit from the port to a tracker
+  `include "tests/lhn_leave_transit_tests.svh"
 
   initial begin
     @(posedge clk);

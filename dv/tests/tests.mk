@@ -198,3 +198,8 @@ $(BUILD)/sim/top/sim: dv/tests/lhn_amo_owned_tests.svh dv/tests/lhn_io_order_tes
 $(foreach t,amo_ops_owned io_reset_held io_pass io_resp_hold io_refused io_quota_live \
 	leave_snoop_queued leave_grant_unused,$(eval $(call top_vhome_test,$(t))))
 $(foreach k,1 2,$(eval $(call top_seeded,hot_load,$(k))))
+
+# leaves written while the leaving core's last request is between the port and a tracker
+$(BUILD)/sim/top/sim: dv/tests/lhn_leave_transit_tests.svh
+
+$(foreach t,leave_transit leave_transit_new,$(eval $(call top_vhome_test,$(t))))
