@@ -424,6 +424,30 @@ design's internals and are kept together in ``slice_leftovers()`` in
 A test that fails before it reaches ``finish_test`` is not checked, because
 its traffic has not drained.
 
+Before the mesh model's credit timing was corrected (see Mesh model), the
+check failed ``top_smoke`` with 15 of 16 snoop, response-out and data-out
+credits held by the slice, and it reported the eviction-class spare as a
+tracker left valid until the spare was excluded. Every top-level test was then
+run once on one build with the check in place, each test on its own fixed
+seed as ``make sim`` runs it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Tests
+     - Result
+   * - 128 of the 133 top-level tests, ``top_leave_transit`` and
+       ``top_leave_transit_new`` included
+     - Pass, with the end state at its reset value
+   * - ``top_amo_io_mix_1`` to ``_3``
+     - Fail before the check, as listed in the known failures
+   * - ``top_hot_line_4``, ``top_ecc_random_1``
+     - Fail before the check on their own expected values, after the
+       corrected credit timing changed their traffic (known failures)
+
+No test failed at the new check.
+
 Leave quiet window
 ------------------
 

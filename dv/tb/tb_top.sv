@@ -646,6 +646,8 @@ module tb_top;
     if (end_leftovers() != "") begin
       $display("[%0d] end state:%s", cyc, end_leftovers());
       fail_test("end state not at reset value");
+    end else begin
+      $display("end state: credits and pools at their reset value after %0d cycles", n);
     end
   endtask
 
