@@ -662,9 +662,9 @@ meet the following bound for every core-class request (ReadShared,
 ReadUnique or AMO) of the query core.
 
 * The request is shown by at least one report from the second cycle after it
-  is valid at ``mesh_hn_req_flit`` until its tracker finishes, or until it
-  leaves the ingress without a tracker (answered with ``RSPO_ERROR``, or its
-  grant cancelled by the refusal).
+  is valid at ``mesh_hn_req_flit`` until its tracker and completion entry
+  have finished, or until it leaves the ingress without a tracker (answered
+  with ``RSPO_ERROR``, or its grant cancelled by the refusal).
 * A request presented to the trackers in cycle h is shown in cycle h+1 (held
   by the ingress at the start of h) and in cycle h+2 (held by a tracker at the
   start of h+1), so the hand-off from the ingress to a tracker leaves no gap.
@@ -672,9 +672,9 @@ ReadUnique or AMO) of the query core.
   is shorter than the window, that is, at most three cycles.
 
 The first two rules describe the design, in which the run is zero cycles. The
-third is the margin that the window needs and holds even where a report lags
-by a different number of cycles than the other. The bound checker
-``lhn_quiet_chk`` asserts all three at the port arrival and at the hand-off.
+third is the margin that the window needs, which would still hold if the two
+reports lagged by different amounts. The bound checker ``lhn_quiet_chk``
+asserts all three at the port arrival and at the hand-off.
 
 A join takes effect for requests in the cycle in which the core's mask bit is
 set. Until then every core-class request from the core is answered with
