@@ -399,13 +399,13 @@ design's internals and are kept together in ``slice_leftovers()`` in
      - ``u_out_arb.rsp_credit_q``, ``u_out_arb.dat_credit_q``
      - the credits the mesh gave after reset
    * - Trackers
-     - ``u_tracker.trk_valid_q``
+     - ``u_tracker.u_pool.trk_valid_q``
      - only the eviction-class spare (``spare_valid_q``, ``spare_trk_q``)
    * - Completion entries
      - ``u_tracker.u_lock.cmp_valid_q``
      - 0
    * - Granted-request buffer
-     - ``u_ingress.grant_buf_count_q``
+     - ``u_ingress.u_grant_buf.count_q``
      - 0
    * - Write data buffer lines and writes awaiting BRESP
      - ``u_mem_if.u_mem_wr.free_q``, ``live_q``
@@ -479,6 +479,13 @@ core, and a change of query core ends a run. The checker does not see a
 request while it waits in the ingress between these points, nor the move
 from a tracker into a completion entry. Those are covered by the ingress's own
 shadow of its busy report (``lhn_ingress_chk``) and by the tracker unit.
+
+In a copy of the source with the tracker report reduced to completion entries
+(``lhn_trk_busy.sv``, one line), ``top_leave_transit`` fails on
+``handoff_seen`` and ``quiet_run_bound`` as well as on ``lhn_tracker_chk``.
+Its port-level checks alone did not fail, so the test depends on the checker
+for this fault. In a copy with the ingress report held low, ``lhn_ingress_chk``
+stops the test first.
 
 Hooks and tasks for tests
 -------------------------

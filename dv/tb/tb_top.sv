@@ -597,13 +597,14 @@ module tb_top;
                               u_mesh.out_granted)};
 
     // pools, less the spare tracker that the eviction class keeps for back-invalidations
-    trackers = u_dut.u_tracker.trk_valid_q;
-    if (u_dut.u_tracker.spare_valid_q) trackers[u_dut.u_tracker.spare_trk_q] = 1'b0;
+    trackers = u_dut.u_tracker.u_pool.trk_valid_q;
+    if (u_dut.u_tracker.u_pool.spare_valid_q)
+      trackers[u_dut.u_tracker.u_pool.spare_trk_q] = 1'b0;
     if (trackers != '0) text = {text, $sformatf(" trackers %h", trackers)};
     if (u_dut.u_tracker.u_lock.cmp_valid_q != '0)
       text = {text, $sformatf(" completion entries %h", u_dut.u_tracker.u_lock.cmp_valid_q)};
-    if (u_dut.u_ingress.grant_buf_count_q != '0)
-      text = {text, $sformatf(" granted-request buffer %0d", u_dut.u_ingress.grant_buf_count_q)};
+    if (u_dut.u_ingress.u_grant_buf.count_q != '0)
+      text = {text, $sformatf(" granted-request buffer %0d", u_dut.u_ingress.u_grant_buf.count_q)};
     if (u_dut.u_mem_if.u_mem_wr.free_q != '1)
       text = {text, $sformatf(" write data buffer lines %h", ~u_dut.u_mem_if.u_mem_wr.free_q)};
     if (u_dut.u_mem_if.u_mem_wr.live_q != '0)
