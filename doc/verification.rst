@@ -446,7 +446,10 @@ seed as ``make sim`` runs it.
      - Fail before the check on their own expected values, after the
        corrected credit timing changed their traffic (known failures)
 
-No test failed at the new check.
+No test failed at the new check. After the tracker, ingress and directory
+pipeline were split into their current units, ``top_smoke``, both
+``top_leave_transit`` tests, ``top_hot_line_4`` and ``top_ecc_random_1`` were
+run again with the same results. The other tests were not run again.
 
 Leave quiet window
 ------------------
