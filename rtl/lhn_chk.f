@@ -22,3 +22,4 @@ rtl/lhn_trk_home_chk.sv
 rtl/lhn_io_bridge_chk.sv
 rtl/lhn_rr_arb_chk.sv
 rtl/lhn_sharer_enc_chk.sv
+rtl/lhn_quiet_chk.sv

@@ -218,3 +218,8 @@ top_cov_sweep_modes_TOP   := tb_top
 top_cov_sweep_modes_BUILD := top
 top_cov_sweep_modes_FILES = $(TB_FILES)
 top_cov_sweep_modes_ARGS  := +test=cov_sweep_modes +name=top_cov_sweep_modes
+
+# leaves written while the leaving core's last request is between the port and a tracker
+$(BUILD)/sim/top/sim: dv/tests/lhn_leave_transit_tests.svh
+
+$(foreach t,leave_transit leave_transit_new,$(eval $(call top_vhome_test,$(t))))
