@@ -183,7 +183,7 @@ Budgets
      - The first count placed five stages in four cycles and reached the port
        in c8.
      - Moderate
-          - Allocation and issue share c1, and the path reaches the port in c7
+     - Allocation and issue share c1, and the path reaches the port in c7
        with output registers. The register added in D4 (C3) moves it to c8.
      - ``top_idle_latency``
    * - B5

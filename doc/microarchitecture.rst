@@ -69,7 +69,7 @@ because the set hazard and the bank port choice in D1 depend on them.
      - D3
      - SECDED correction and repair of 32 codewords, tag compare, victim
        weights and the marker flag.
-      * - c5
+   * - c5
      - D4
      - Hit select, victim choice, walk pass choice and sharer encoding, all
        registered for D5. Notice judged by the head of the line.
@@ -1120,7 +1120,7 @@ injection is the only row that may carry a codeword that is not clean.
      - directory pipeline
      - trackers
      - 1
-          - With the D5 lock result: its way holds the operation's line, or is
+     - With the D5 lock result: its way holds the operation's line, or is
        invalid, after the pass.
    * - ``dir_ctrl_ecc_valid``, ``dir_ctrl_ecc``
      - directory pipeline
@@ -1268,7 +1268,7 @@ Walks
    * - ``WALK_SWEEP``
      - ``OP_SWEEP``
      - Visits all 2048 sets. Back-invalidates every valid entry in a way that
-                     is retired when the pass is in D3, where the mask is sampled, so a way
+       is retired when the pass is in D3, where the mask is sampled, so a way
        re-enabled during the sweep is left alone in the sets visited after it.
    * - ``WALK_SCAN``
      - ``OP_SCAN``
@@ -1277,7 +1277,7 @@ Walks
        counted entry. Unknown entries and counted sharers are not matched.
    * - ``WALK_CLEAR``
      - ``OP_MARK_CLEAR``
-          - One pass on ``set``. What the pass changes in D5 belongs to the
+     - One pass on ``set``. What the pass changes in D5 belongs to the
        directory error handling. The walker repeats a replayed pass.
 
 ``bi_ctrl_walk_ready`` is high while no walk runs, and a walk is taken in the
@@ -1320,7 +1320,7 @@ line is free if the way has an owner.
    :header-rows: 1
    :widths: 22 78
 
-      * - Chosen way
+   * - Chosen way
      - D5 and D6
    * - Unlocked
      - Handled as a conflict victim. The spare claims the line in D5

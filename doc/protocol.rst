@@ -529,10 +529,10 @@ Directory contents are reduced to one version bit per set. Every active operatio
      - Condition
    * - stale directory read
      - assertion
-          - An operation in D5 that the set hazard did not replay has read the latest version of its set.
+     - An operation in D5 that the set hazard did not replay has read the latest version of its set.
    * - posted write lost
      - assertion
-          - A row write leaves D5 only into an empty slot.
+     - A row write leaves D5 only into an empty slot.
    * - chained behind a freed or reused entry
      - assertion
      - A chained operation's corrected search vector names only live entries that hold its line, and the operation links behind one of them.
@@ -547,7 +547,7 @@ Directory contents are reduced to one version bit per set. Every active operatio
      - The successor of every entry that is not a tail is a chained tracker of the same line.
    * - the bank holds the latest row of every set
      - invariant
-          - The posted slot holds the latest version of the set that it holds, and the macros hold it for every other set.
+     - The posted slot holds the latest version of the set that it holds, and the macros hold it for every other set.
    * - every tracker in the pipeline is in exactly one stage
      - invariant
      - The tracker states agree with the stage registers.
@@ -565,7 +565,7 @@ Rumur checks liveness as reachability and assumes no fairness, so the liveness p
      - Expected
      - States
      - Time
-      * - pipe_two_lines
+   * - pipe_two_lines
      - two sets of two lines in two ways, no liveness
      - pass
      - 4,989,699

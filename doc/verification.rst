@@ -1494,7 +1494,6 @@ of the same run.
      - Saturation of cores 24 to 63 alone, then 60% load of the workload mix
        on them without and with cores 0 to 23 hammering one directory set as
        in ``top_hot_set``, on seeds 1 and 2.
-     - Hot set, hot line
      - No wait over 2,000 cycles in either 60% phase, some retries with the
        hot set, and the other cores' accepted rate at least 80% of the rate
        without the hot set. The 80% is the rate that the requirements set
