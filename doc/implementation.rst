@@ -399,21 +399,20 @@ parentheses.
      - 11 min (4.2 min)
    * - ``lhn_trk_state``
      - 102,598
-     -
+     - 8,560
      - 12,919
-     - not timed
-     -
+     - 339.9 (to ``state_home_rd_take``)
+     - 574.3
      - 19 min (12.9 min)
 
-Every unit timed meets the period alone, and its paths between registers
-have 668 ps of slack or more. The tracker shell was not synthesized
+Every unit meets the period alone, and its paths between registers have
+574 ps of slack or more. The tracker shell was not synthesized
 and the tracker was not timed together on this revision. ``make synth
 SYN_TOP=lhn_tracker`` on ``9c97a7e`` was stopped in the lock's abc, because
 the machine ran about 30 processes on 8 processors and each synthesis got 15
 to 40% of a processor, so the run could not end in the time available. The
 shell holds no state and a few hundred gates (the flags of chained notices),
-so its own paths are the units' ports. ``lhn_trk_state`` was synthesized, but its timing run had not ended
-when the figures were taken, so it has no slack or flop count here.
+so its own paths are the units' ports.
 
 Simulation builds
 -----------------
