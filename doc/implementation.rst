@@ -100,74 +100,52 @@ Results
 -------
 
 The figures below were taken at the slow corner (WC), without wire parasitics
-and with high-fanout nets not yet buffered, on revision ``cd831d9`` (its RTL,
-with the scripts of this chapter). ``make synth`` did not finish. Every unit
-of ``lhn_top`` except ``lhn_tracker`` was synthesized by it, and so were
-``lhn_trk_busy`` and ``lhn_trk_home``, but ``lhn_trk_lock`` was still in abc
-after 32 minutes of processor time on an overloaded machine, and
-``lhn_trk_notice``, ``lhn_trk_state``, ``lhn_trk_walk`` and the tracker shell
-had not started when the run was stopped.
-The unit netlists and a shell of ``lhn_top`` made the same way were therefore
-timed with ``syn/timing.tcl`` and ``lhn_tracker`` left as a black box, so no
-path that starts or ends in the tracker is in the figures.
+and with high-fanout nets not yet buffered. ``make synth`` ran to the end on
+revision ``fa12b3b`` with the line lock of ``343cf86`` (the and-or planes by
+way that let ``lhn_trk_lock`` map), so every unit of ``lhn_top``, the tracker
+and all of its units included, was synthesized and the netlists were timed
+connected. The run was stopped once, while the old lock was still in abc, and started
+again with the new lock file. The units already synthesized were kept, and
+the run's ``source.txt`` names the changed file.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Value
-   * - Worst setup slack, data paths, tracker left out
-     - -249.6 ps (``u_ctrl`` to ``u_dir_pipe``, stage D4 to D5)
-   * - Failing endpoints, tracker left out
-     - 1,753, all in ``lhn_dir_pipe``
-   * - Worst hold slack, tracker left out
+   * - Worst setup slack, data paths
+     - -617.7 ps (``u_ingress`` through ``u_tracker`` back to ``u_ingress``)
+   * - Failing endpoints
+     - 222
+   * - Worst hold slack
      - 2.2 ps
-   * - Cells, macros included, tracker left out
-     - 384,239
-   * - Flops, tracker left out
-     - 58,698
+   * - Cells, macros included
+     - 714,855
+   * - Flops
+     - 85,728
    * - Macros
      - 40 ``fakeram7_256x256``, 13 ``fakeregfile_128x64``, 12 ``fakeregfile_64x64``
-   * - Area, tracker left out
-     - 167,463 square micrometres, of which the macros take 116,405
 
-Every failing endpoint is a register of ``lhn_dir_pipe``, and the worst path
-to each of them starts at the retired-way register of ``lhn_ctrl``. The worst
-reaches the pipeline's input at 134 ps,
-passes about 1,100 ps of victim choice in D4 and a 300 ps carry chain into
-``dir_bi_walk_left_d5``, and arrives at 2,107 ps against 1,858 ps required.
-The same cone started at ``occupied_d4`` fails by 215 ps. These paths are the
-D4 stage, which the present revision splits with a register (D4 ends in
-flops after hit select, victim choice and sharer encoding, D5 applies the lock
-result, D6 registers the dispatch) and whose retired-way mask is sampled in D3.
-``make synth SYN_TOP=lhn_dir_pipe`` on the split pipeline (revision
-``fa535b2``, before the set-hazard change of four lines), timed alone with the
-375 ps port budgets, gives the figures below against the same run on
-``cd831d9``. The connected design has not been timed again since the split.
+Every failing path starts at the granted-request buffer count of
+``lhn_ingress`` and makes a round trip through the tracker in one cycle. About
+880 ps pass in the ingress while it selects and presents a request, about
+500 ps in the tracker while it compares the presented request's set against a
+held set and fans the answer out, and about 1,000 ps back in the ingress,
+where the answer steers the eviction-notice offer and its round-robin mask
+(``u_offer_arb.mask_q``, -617.7 ps). The same start fails by 278.9 ps to the
+tracker's notice claim registers and by 19.8 ps to the I/O bridge's write
+requests.
 
-.. list-table::
-   :header-rows: 1
+The present revision computes the next notice offer both as if the tracker
+takes the current one and as if it does not, and the tracker's answer only
+selects between the two (``lhn_ing_notice``). Timed alone, this brings the
+latest arrival from the tracker's answer to the offer registers from 1,466 ps
+to 995 ps. The forward half of the path and the tracker's compare are
+unchanged, so the loop is not closed by this change alone, and the connected
+design has not been timed since.
 
-   * - ``lhn_dir_pipe`` alone
-     - ``cd831d9``
-     - Split pipeline
-   * - Register to register
-     - -215.1 ps (``occupied_d4`` to ``dir_bi_walk_left_d5``)
-     - 232.5 ps (``locked_d4`` to ``victim_shr_d5``)
-   * - Register to output
-     - -469.0 ps (to ``dir_trk_bi_claim_d4``)
-     - 801.3 ps (``pass_d5`` to ``dir_ctrl_inject_done``)
-   * - Input to register
-     - -491.0 ps (from ``ctrl_dir_retired_ways``)
-     - 605.2 ps
-   * - Input to output
-     - -744.8 ps
-     - 606.6 ps
-   * - Area
-     - 124,605 square micrometres
-     - 124,684 square micrometres
-
-The worst path between each pair of units, tracker left out, is given below.
+The worst path between each pair of units that appears among the 2,000 worst
+endpoints of each path group is given below.
 
 .. list-table::
    :header-rows: 1
@@ -175,27 +153,24 @@ The worst path between each pair of units, tracker left out, is given below.
    * - From
      - To
      - Slack (ps)
-   * - ``u_ctrl``
-     - ``u_dir_pipe``
-     - -249.6
-   * - ``u_io_bridge``
-     - ``u_mem_if``
-     - 165.6
+   * - ``u_ingress``
+     - ``u_ingress`` (through ``u_tracker``)
+     - -617.7
+   * - ``u_ingress``
+     - ``u_tracker``
+     - -278.9
+   * - ``u_ingress``
+     - ``u_io_bridge``
+     - -19.8
+   * - ``u_tracker``
+     - ``u_tracker``
+     - 7.6
    * - inputs
      - ``u_mem_if``
-     - 236.0
+     - 194.2
    * - inputs
      - ``u_ingress``
-     - 286.1
-   * - ``u_bi_engine``
-     - ``u_ctrl``
-     - 430.4
-   * - ``u_bi_engine``
-     - ``u_snoop_issue``
-     - 449.2
-   * - ``u_bi_engine``
-     - ``u_bi_engine``
-     - 493.4
+     - 297.9
    * - inputs
      - outputs (``hn_apb_pslverr``)
      - 528.6
@@ -203,7 +178,17 @@ The worst path between each pair of units, tracker left out, is given below.
      - outputs
      - 932.8
 
-Each unit was also timed alone, with the port budgets of
+Wires are not in these figures. The pairs with less than a tenth of the
+period (188 ps) in hand, which layout will test first, are the three failing
+pairs above and ``u_tracker`` to ``u_tracker`` (7.6 ps, from the operation's
+tracker number in D5 to the ack counts of ``lhn_trk_state``). The input paths
+to ``u_mem_if`` and ``u_ingress`` follow with 194.2 ps and 297.9 ps.
+
+The directory pipeline's D4 path, which failed by 249.6 ps in the connected
+run of ``cd831d9`` (tracker left out), no longer appears among the failing
+paths after the D4 register split.
+
+Each unit was also timed alone on ``cd831d9``, with the port budgets of
 ``syn/constraints.sdc`` on its own ports (``syn/synth.sh <unit>``). A unit
 alone sees 375 ps of input and output delay on every port, which is
 pessimistic for a port driven by another unit's register and optimistic for a
