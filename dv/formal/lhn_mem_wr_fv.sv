@@ -3,8 +3,8 @@ module lhn_mem_wr_fv
 (
     input logic                     clk,
     input logic                     rst_n,
-    input logic                     dir_mem_wdb_take_d5,
-    input cls_e                     dir_mem_wdb_take_cls_d5,
+    input logic                     dir_mem_wdb_take_d6,
+    input cls_e                     dir_mem_wdb_take_cls_d6,
     input logic                     io_mem_wdb_take,
     input logic                     rsp_mem_wdb_valid,
     input wdb_fill_t                rsp_mem_wdb_fill,
@@ -56,8 +56,8 @@ module lhn_mem_wr_fv
   lhn_mem_wr u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .dir_mem_wdb_take_d5    (dir_mem_wdb_take_d5),
-      .dir_mem_wdb_take_cls_d5(dir_mem_wdb_take_cls_d5),
+      .dir_mem_wdb_take_d6    (dir_mem_wdb_take_d6),
+      .dir_mem_wdb_take_cls_d6(dir_mem_wdb_take_cls_d6),
       .mem_dir_wdb_avail      (mem_dir_wdb_avail),
       .mem_dir_wdb_slot       (mem_dir_wdb_slot),
       .mem_io_wdb_avail       (mem_io_wdb_avail),
@@ -150,8 +150,8 @@ module lhn_mem_wr_fv
     end else begin
       offer_cls_q  <= mem_dir_wdb_avail;
       offer_slot_q <= mem_dir_wdb_slot;
-      dir_take_q   <= dir_mem_wdb_take_d5;
-      if (dir_mem_wdb_take_d5) begin
+      dir_take_q   <= dir_mem_wdb_take_d6;
+      if (dir_mem_wdb_take_d6) begin
         slot_state_q[offer_slot_q] <= SLOT_TAKEN;
       end
       if (io_mem_wdb_take) begin
@@ -183,9 +183,9 @@ module lhn_mem_wr_fv
   always_comb begin
     if (rst_n) begin
       assume (!io_mem_wdb_take || mem_io_wdb_avail);
-      assume (!dir_mem_wdb_take_d5 ||
-              ((offer_cls_q & (NumClasses'(1) << dir_mem_wdb_take_cls_d5)) != '0));
-      assume (!(dir_mem_wdb_take_d5 && dir_take_q));
+      assume (!dir_mem_wdb_take_d6 ||
+              ((offer_cls_q & (NumClasses'(1) << dir_mem_wdb_take_cls_d6)) != '0));
+      assume (!(dir_mem_wdb_take_d6 && dir_take_q));
       assume (!trk_mem_wr_valid || ((slot_state_q[trk_mem_wr_req.slot] == SLOT_TAKEN) &&
                                     !slot_fetching_q[trk_mem_wr_req.slot]));
       assume (!trk_mem_fetch_valid || ((slot_state_q[trk_mem_fetch.slot] == SLOT_TAKEN) &&
