@@ -93,32 +93,41 @@ units, `doc/verification.rst` the testbench and the test plan, and
 | `make protocol` | rumur model checks of the protocol in `dv/protocol/` |
 | `make test` | Every unit and top-level test; the last line reads `N passed, N failed` |
 | `make sim T=<test>` | One test, for example `top_read_bw`; the tests are declared in `dv/tests/tests.mk`, `dv/ref/ref_tests.mk` and `dv/unit/*/unit.mk` |
-| `make ci` | Lint, elaboration, every test, the protocol models, the mutants and their proofs as targets of one make under one job limit; this is what `.ci/run` calls |
-| `make ci MUTANTS=0` | As `make ci`, without the mutants and their proofs |
+| `make coverage` | Every test built with line, branch and cover-point coverage, merged and reported per unit and bin bin by bin (`doc/verification.rst`) |
+| `make formal` | SymbiYosys proofs of the arbiters, the output arbiter, snoop issue, the sharer encoder, the back-invalidation walker, the write buffer and the line lock at small sizes |
+| `make ci` | Lint, elaboration, every test built with coverage, the protocol models, the formal proofs, the mutants and their proofs as targets of one make under one job limit, then the coverage report; this is what `.ci/run` calls |
+| `make ci MUTANTS=0 CI_COVERAGE=0` | As `make ci`, without the mutants and their proofs and without coverage |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` applied to a copy of the source and run against its test (`doc/implementation.rst`) |
 | `make sim T=<test> SIM_OPT=-O0 BUILD=build/debug` | One test on a debug build in its own directory, which compiles several times faster and runs slower |
-| `make synth` | ASAP7 synthesis and slow-corner timing of `lhn_top` (`doc/implementation.rst`) |
+| `make synth` | ASAP7 synthesis of every unit and slow-corner timing of the connected netlists of `lhn_top` (`doc/implementation.rst`) |
+| `make pnr` | Layout of the units named in `PNR_UNITS` through the OpenROAD flow, with the figures of each at both corners (`make pnr-report` prints them again) |
+| `make netlist-sim`, `make netlist-reset` | `top_smoke` on the synthesized netlist in Verilator, and the netlist leaving reset with every control output known in Icarus |
 
 ## Results
 
-Figures were measured on this build with the make target named, in the
-clean-clone run of `.ci/run` unless the row says otherwise. Synthesis is run
-outside continuous integration.
+Figures were measured with the make target named, in the clean-clone run of
+`.ci/run` on revision `7f200cb` unless the row says otherwise. Synthesis and
+layout are run outside continuous integration.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Idle latency, request accepted to first snoop or ARVALID | 8 cycles or fewer | 8 cycles (read miss and snoop) | `make sim T=top_idle_latency` |
 | Read bandwidth on the data-out channel, 64 cores, 120-cycle memory | 0.45 lines per cycle or more | 0.471 lines per cycle (1,799 retries in the run) | `make sim T=top_read_bw` |
-| Workload mix, seed 2: reads, writes, mean sharers seen by writes, broadcast fraction of writes | 2/3, 1/3, 4, 0.1, each within a tenth | 0.683, 0.317, 4.00, 0.100, with 648 counted and 54 full-ack broadcasts | `make sim T=top_mix_2` |
-| Accepted request rate with a way sweep at 60% load, against the undisturbed run on the same seed | 80% or more, no request over 2,000 cycles | 99.9% (0.2377 against 0.2379 requests per cycle, sweep of 8,256 cycles), longest wait 380 cycles | `make sim T=top_load_sweep` |
-| Accepted request rate with a core leaving the domain at 60% load, against the undisturbed run | 80% or more, no request over 2,000 cycles | 99.9% (0.2377 against 0.2379 requests per cycle, leave of 8,500 cycles), longest wait 470 cycles | `make sim T=top_load_leave` |
-| Saturation and 60% load, mix of the load tests, seed 1 | load is defined against the saturation rate | saturation 0.3963 accepted requests per cycle, 60% load 0.2377 offered and 0.2379 accepted, longest wait 548 cycles | `make sim T=top_load_undisturbed` |
-| One set hammered by 24 cores beside the workload mix at 60% load on the other 40 | no request over 2,000 cycles, other cores at 80% or more of their rate | other cores at 100.1% of their rate on seeds 1 and 2, longest wait 1,509 and 1,729 cycles (hot cores) | `make sim T=top_hot_load_1` |
+| Workload mix, seed 2: reads, writes, mean sharers seen by writes, broadcast fraction of writes | 2/3, 1/3, 4, 0.1, each within a tenth | 0.683, 0.317, 4.00, 0.100, with 628 counted and 54 full-ack broadcasts | `make sim T=top_mix_2` |
+| Accepted request rate with a way sweep at 60% load, against the undisturbed run on the same seed | 80% or more, no request over 2,000 cycles | 100.0% (0.2293 against 0.2294 requests per cycle, sweep of 8,250 cycles), longest wait 484 cycles | `make sim T=top_load_sweep` |
+| Accepted request rate with a core leaving the domain at 60% load, against the undisturbed run | 80% or more, no request over 2,000 cycles | 100.0% (0.2293 against 0.2294 requests per cycle, leave of 8,501 cycles), longest wait 438 cycles | `make sim T=top_load_leave` |
+| Saturation and 60% load, mix of the load tests, seed 1 | load is defined against the saturation rate | saturation 0.3823 accepted requests per cycle, 60% load 0.2293 offered and 0.2294 accepted, longest wait 646 cycles | `make sim T=top_load_undisturbed` |
+| One set hammered by 24 cores beside the workload mix at 60% load on the other 40 | no request over 2,000 cycles, other cores at 80% or more of their rate | other cores at 100.0% and 100.1% of their rate on seeds 1 and 2, longest wait 1,477 and 1,568 cycles (hot cores) | `make sim T=top_hot_load_1` |
+| Same-ID full-line I/O writes, 64 in a row | none stated | 0.082 lines per cycle with one ID, 0.311 with four IDs | `make sim T=top_io_stream` |
+| Line and branch coverage of the RTL over the suite | 90% or more, per unit and in total | 99.3% of lines and 99.0% of branches, every unit at 93.0% or more, three exclusions (`doc/verification.rst`) | `make coverage` |
+| Cover points of the test plan | every bin hit, or a reason listed | 172 of 182 bins hit, the other 10 listed with reasons, 8 of them open | `make coverage` |
+| Formal proofs, 9 runs | every run proved | 7 unbounded, `trk_lock` bounded at depth 18 and `mem_wr` at depth 10 (`doc/verification.rst`) | `make formal` |
 | Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_leave_join` 876,040 states and `pipe_two_lines` 4,989,699 states | `make protocol` |
-| Mutants, 35 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 30 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
-| Worst setup slack of the full design, slow corner, no wires | 0 ps or more | not measured: the tracker's synthesis did not finish (`lhn_trk_lock` still in abc after 32 minutes of processor time). The other units of `cd831d9`, timed together with the tracker left out, gave −249.6 ps, all on the D4 path that this build splits (`doc/implementation.rst`) | `make synth` |
-| Worst slack of the split directory pipeline alone, slow corner, no wires, 375 ps port budgets | 0 ps or more | +232.5 ps between flops, +801.3 ps to outputs, on `fa535b2` before the set-hazard change (−215.1 ps and −469.0 ps on `cd831d9`) | `make synth SYN_TOP=lhn_dir_pipe` |
-| Worst setup slack of other units alone, same conditions, on `cd831d9` | 0 ps or more | `lhn_ctrl` +528 ps, `lhn_snoop_issue` +409 ps, `lhn_ingress` +286 ps, `lhn_mem_if` +446 ps, `lhn_io_bridge` +687 ps, `lhn_amo` +671 ps, `lhn_trk_home` +607 ps, others above +900 ps | `make synth SYN_TOP=<unit>` |
+| Mutants, 33 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 28 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
+| Continuous integration, clean clone, eight jobs | half an hour | 14.8 minutes, 5,907 s of processor time in its targets, 186 passed, 0 failed, 5 known failures run | `bash .ci/run` |
+| Worst setup slack of the full design, slow corner, no wires | 0 ps or more | −617.7 ps, 222 failing endpoints, hold +2.2 ps, 714,855 cells, every unit timed, on `fa12b3b` with the line lock of `343cf86`. Every failing path is one round trip from the ingress through the tracker and back (`doc/implementation.rst`). A miss | `make synth` |
+| Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect`, `lhn_out_arb` and `lhn_ctrl` laid out at full size and met every figure (worst setup +300.9 ps WC, worst hold +6.1 ps WC). The other units were not laid out (`doc/implementation.rst`) | `make pnr` |
+| Synthesized netlist out of reset, Icarus, from X | every control output known | every valid, ready, credit, interrupt and handshake output known in the last reset cycle and the 200 cycles after it, on the netlist of `fa12b3b` with the lock of `343cf86` | `make netlist-reset` |
 
 The model runs and their known-bad variants (each of which must find its named
 error) are described in `doc/protocol.rst`. The load definition and the phases
@@ -129,58 +138,68 @@ of the load tests are given in `doc/verification.rst`.
 `dv/tests/known_failures.txt` lists the tests below, which run in `make test`
 but do not fail it.
 
-- `top_amo_io_mix_1` to `_3`. The random mix of core traffic, atomics and
-  I/O uses only four directory sets, and core requests wait over 2,000 cycles
-  from cycle 3,136 to 7,808 depending on the seed. On seeds 1 and 2 the
-  reference model then reports a BRESP while an I/O write still waits for a
-  counted ack, and I/O read data before the home served the read. Neither
-  report has been traced to the design or the model. The directed atomic and
-  I/O tests pass.
+- `top_amo_io_mix_1`, `_2`, `_3`, `_6` and `_8`. The random mix of core
+  traffic, atomics and I/O on 64 lines has two or three requests per seed
+  waiting over 2,000 cycles, with no reference-model error. The 64 lines fall
+  in four directory sets, so the set hazard holds the pipeline near one pass
+  per set every five cycles, and hot lines are handed on one transaction at a
+  time. Core traffic alone on these lines waits as long, and the same mix on
+  256 lines (`top_amo_io_wide_1` to `_3`) passes. No specified bound covers
+  this load, and the design was not changed to meet it.
 
 The following limits of this build are known.
 
-- The full design has not been timed. The bottom-up synthesis of `make synth`
-  did not finish the tracker, so no path into, out of or inside
-  `lhn_tracker` has been timed, and the connected figure above predates the
-  D4 split. Layout (`make pnr`), coverage and formal proofs of the protocol
-  properties are not run.
-- The idle latency is 8 cycles, at its limit, because the D4 split added a
-  pipeline stage.
-- `lhn_tracker.sv` (1,082 lines), `lhn_ingress.sv` (816) and
-  `lhn_dir_pipe.sv` (786) are past the size at which a module is split.
+- The full design misses timing by 617.7 ps on a round trip from the ingress
+  through the tracker and back in one cycle. The notice offer of this build
+  no longer waits for the tracker's answer before its round robin (about
+  470 ps off that path when timed alone), but the connected design has not
+  been timed since that change.
+- Layout (`make pnr`) has been run on three small units only. The other units,
+  and the four above 40,000 cells (`lhn_dir_pipe`, `lhn_mem_if`,
+  `lhn_ingress` and `lhn_tracker`, to be laid out as their sub-units or at
+  reduced sizes), have not been laid out. `make netlist-sim` read and
+  elaborated the full netlist but was stopped before it compiled; `top_smoke`
+  passed on a build that mixes six unit netlists with the RTL.
+- The idle latency is 8 cycles, at its limit.
+- `lhn_mem_wr.sv` (712 lines) is past the size at which a module is split,
+  and `lhn_trk_lock.sv` (679 lines), `lhn_tracker.sv` (658 lines, connections
+  only) and `lhn_trk_state.sv` (607 lines) are near it.
 - Same-ID I/O writes are passed to the home one at a time, each once the one
-  ahead holds its line. A stream of writes with one ID is estimated at one
-  line in about 10 cycles from the latency chain; this was not measured.
-  Writes with different IDs are not affected.
+  ahead holds its line, which gives 0.082 lines per cycle for a stream of one
+  ID. Writes with different IDs are not affected.
+- The output arbiter lets a stream of atomic results pass a waiting memory
+  read beat in every cycle that has no response credit, so memory read data
+  has no wait bound while the mesh returns credits one at a time. The formal
+  wait bound counts from the last cycle without a credit.
+- The tracker pool has no formal proof (its reserves need at least 18
+  trackers, and no run at 32 finished in five minutes), and the write-buffer
+  proof is bounded at depth 10, at which a planted fault (the directory
+  offering the line the bridge keeps) survives. Both are checked in
+  simulation by their bound checkers.
+- Eight cover-point bins are open: back-invalidation of an unknown entry by a
+  sweep is seen at the snoop port but not by its cover point, no test evicts
+  an unknown entry by conflict, and no test of this build has a holder of an
+  unknown entry send its notice before the full-ack broadcast leaves.
 - A granted resend that is still on the mesh when its core leaves and joins
   again, and the core has been granted again meanwhile, uses the new grant,
   and the core's real resend is answered `RSPO_ERROR`. The join sequence in
   `doc/registers.rst` has software make sure the core has no request
   outstanding, which excludes this.
-- An idle slice was seen to hold 15 response-channel credits rather than the
-  16 that the mesh model grants. The mesh model may return credits while the
-  slice is still in its synchronized reset. This was not checked.
-- A hot line with about 45 ReadUniques queued is served one hand-off at a
-  time, about 68 cycles each when the response-in channel is saturated, so
-  such a pile-up can exceed 2,000 cycles. `top_hot_line_1` and `_4`, which
-  produce one by steering writes, pass on this build.
 - The reference model guesses which request a memory read belongs to and
-  undoes wrong guesses. Its victim check leaves out lines with a request that
-  has arrived but has not been seen to start, and it does not check the
-  `comp_follows` field of a SnpInv.
+  undoes wrong guesses, although the specification now ties the read's ARID
+  to the home tag. Its victim check leaves out lines with a request that has
+  arrived but has not been seen to start, and broadcast snoops' `comp_follows`
+  is not checked.
 - The random directory-pipeline test (`dir_pipe`) injects errors through the
   RAM model rather than through the injection port, which the top-level ECC
   tests drive.
 - The equivalence proofs of mutants m21, m24 and m25 check that the changed
   reset value is never read before it is overwritten, over a list of readers
   taken from the source by hand. Mutant m34 is waived as equivalent on a
-  written argument, without a formal proof.
-- `.ci/run` took 16.0 minutes on a clean clone with eight jobs and an empty
-  `HOME`, against the ten-minute aim, while a synthesis run shared the
-  machine at low priority (120 minutes of processor time, 7,198 s of it in
-  the timed targets): 179 tests passed, 0 failed, 3 known failures run, every
-  model run and mutant as expected. The mutant of the reset synchronizer
-  (its own top-level build), the top-level build and `pipe_two_lines` are the
-  largest parts.
+  written argument, without a formal proof. Rows m05 and m11 left the mutant
+  table because the tracker split removed their lines.
+- The end-of-test check of credits and pools reads internal signals of the
+  slice through a list in `tb_top.sv`, so a renamed instance breaks the
+  testbench build until the list follows.
 - A design assertion stops the simulation without a `RESULT` line. The run
   still counts as failed.
