@@ -459,19 +459,16 @@ seed as ``make sim`` runs it.
 
    * - Tests
      - Result
-   * - 128 of the 133 top-level tests, ``top_leave_transit`` and
+   * - Every top-level test except the five below, ``top_leave_transit`` and
        ``top_leave_transit_new`` included
      - Pass, with the end state at its reset value
-   * - ``top_amo_io_mix_1`` to ``_3``
+   * - ``top_amo_io_mix_1``, ``_2``, ``_3``, ``_6`` and ``_8``
      - Fail before the check, as listed in the known failures
-   * - ``top_hot_line_4``, ``top_ecc_random_1``
-     - Fail before the check on their own expected values, after the
-       corrected credit timing changed their traffic (known failures)
 
-No test failed at the new check. After the tracker, ingress and directory
-pipeline were split into their current units, ``top_smoke``, both
-``top_leave_transit`` tests, ``top_hot_line_4`` and ``top_ecc_random_1`` were
-run again with the same results. The other tests were not run again.
+No test failed at the new check in the clean-clone run of ``.ci/run`` on
+revision ``7f200cb``. ``top_hot_line_4`` and ``top_ecc_random_1``, which
+failed on their own expected values on an earlier build of the corrected
+credit timing, passed in that run.
 
 Leave quiet window
 ------------------
@@ -673,9 +670,8 @@ that a test makes on top of these.
 
 A test that fails and is not yet expected to pass is listed with its reason in
 ``dv/tests/known_failures.txt``. It still runs, but does not fail the suite.
-On the current build the list holds the mixed AMO and I/O tests, the two
-hot-set seeds, the two seeds of ``top_hot_load`` and ``top_leave_grant_unused``,
-each with its first failure.
+On the current build the list holds the five seeds of the mixed AMO and I/O
+test on 64 lines, each with its first failure.
 
 Ordering races
 ~~~~~~~~~~~~~~
@@ -1105,8 +1101,8 @@ and the global checker, besides the test's own checks.
    * - Every refused burst kind answered SLVERR with no effect
      - ``top_io_refused``, ``top_io_bursts``
    * - Random mix of core traffic, AMOs and I/O traffic on fixed seeds
-     - ``top_amo_io_wide_1`` to ``_3``, ``top_amo_io_mix_1`` to ``_3``
-       (known failures)
+     - ``top_amo_io_wide_1`` to ``_3``, ``top_amo_io_mix_1``, ``_2``, ``_3``,
+       ``_6`` and ``_8`` (known failures)
    * - Reset with I/O bursts and AMOs in flight, and an access in the first
        cycle after reset
      - ``top_io_reset``, ``top_io_reset_held``
