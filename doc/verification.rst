@@ -1975,7 +1975,8 @@ procedural block (``always_ff``, ``always_comb``, a function). A branch is an
 conditional operator, also in a continuous assignment. Other continuous
 assignments and constant functions evaluated during elaboration carry no
 points in Verilator, so a file of instances and plain assignments
-(``lhn_top.sv``, ``lhn_mem_if.sv``) has nothing to count.
+(``lhn_dir_pipe.sv``, ``lhn_mem_if.sv``, ``lhn_top.sv``) has nothing to
+count.
 
 The target is 90% of the lines and 90% of the branches, in every unit (RTL
 file) and in total. The report fails when the total or a unit is below the
@@ -1987,17 +1988,12 @@ shortfalls and the reasons for unhit bins are kept in ``dv/cov/waivers.txt``.
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage`` on the build before
-the ingress, directory pipeline and tracker were split into their present
-units, so the new units (``lhn_ing_notice``, ``lhn_ing_grant_buf``,
-``lhn_dir_lookup``, ``lhn_dir_resolve``, ``lhn_trk_pool``, ``lhn_trk_issue``)
-have no figures of their own yet. Of the
-182 tests of that run, 178 passed and wrote their data, the three known
-failures (``top_amo_io_mix_1`` to ``_3``) wrote none, and
-``ing_blocked_reset`` failed in the coverage build only (see below), so
-neither it nor the known failures contribute. ``top_cov_sweep_modes``, added
-after that run, passed and its data is included. Every unit and the total
-meet the target, and no unit is a known shortfall.
+The figures below come from the clean-clone run of ``.ci/run`` on revision
+7f200cb, with the coverage built into the tests of ``make ci``, and the report
+was read with the present ``dv/cov/waivers.txt``. In that run 186 tests
+passed and wrote their data, and the five known failures
+(``top_amo_io_mix_1``, ``_2``, ``_3``, ``_6`` and ``_8``) wrote none. Every
+unit and the total meet the target, and no unit is a known shortfall.
 
 .. list-table::
    :header-rows: 1
@@ -2054,9 +2050,15 @@ meet the target, and no unit is a known shortfall.
    * - ``rtl/lhn_dir_disp.sv``
      - 47 of 47 (100.0%)
      - 26 of 26 (100.0%)
+   * - ``rtl/lhn_dir_lookup.sv``
+     - 24 of 25 (96.0%)
+     - 28 of 29 (96.6%)
+   * - ``rtl/lhn_dir_resolve.sv``
+     - 35 of 35 (100.0%)
+     - 26 of 26 (100.0%)
    * - ``rtl/lhn_dir_pipe.sv``
-     - 59 of 62 (95.2%)
-     - 54 of 57 (94.7%)
+     - no procedural code
+     - no procedural code
    * - ``rtl/lhn_bi_walk.sv``
      - 30 of 30 (100.0%)
      - 30 of 30 (100.0%)
@@ -2066,9 +2068,15 @@ meet the target, and no unit is a known shortfall.
    * - ``rtl/lhn_snoop_issue.sv``
      - 96 of 98 (98.0%)
      - 55 of 56 (98.2%)
+   * - ``rtl/lhn_ing_notice.sv``
+     - 48 of 48 (100.0%)
+     - 33 of 33 (100.0%)
+   * - ``rtl/lhn_ing_grant_buf.sv``
+     - 30 of 30 (100.0%)
+     - 6 of 6 (100.0%)
    * - ``rtl/lhn_ingress.sv``
-     - 128 of 128 (100.0%)
-     - 69 of 69 (100.0%)
+     - 66 of 66 (100.0%)
+     - 36 of 36 (100.0%)
    * - ``rtl/lhn_out_arb.sv``
      - 11 of 11 (100.0%)
      - 24 of 24 (100.0%)
@@ -2079,8 +2087,8 @@ meet the target, and no unit is a known shortfall.
      - 51 of 51 (100.0%)
      - 28 of 28 (100.0%)
    * - ``rtl/lhn_trk_lock.sv``
-     - 63 of 63 (100.0%)
-     - 86 of 86 (100.0%)
+     - 87 of 87 (100.0%)
+     - 74 of 74 (100.0%)
    * - ``rtl/lhn_trk_home.sv``
      - 80 of 82 (97.6%)
      - 66 of 67 (98.5%)
@@ -2093,9 +2101,15 @@ meet the target, and no unit is a known shortfall.
    * - ``rtl/lhn_trk_busy.sv``
      - 14 of 14 (100.0%)
      - 12 of 12 (100.0%)
+   * - ``rtl/lhn_trk_pool.sv``
+     - 34 of 34 (100.0%)
+     - 36 of 36 (100.0%)
+   * - ``rtl/lhn_trk_issue.sv``
+     - 72 of 72 (100.0%)
+     - 49 of 49 (100.0%)
    * - ``rtl/lhn_tracker.sv``
-     - 80 of 80 (100.0%)
-     - 75 of 75 (100.0%)
+     - 5 of 5 (100.0%)
+     - 0 of 0 (100.0%)
    * - ``rtl/lhn_rsp_collect.sv``
      - 3 of 3 (100.0%)
      - 10 of 10 (100.0%)
@@ -2106,8 +2120,8 @@ meet the target, and no unit is a known shortfall.
      - 63 of 63 (100.0%)
      - 95 of 96 (99.0%)
    * - ``rtl/lhn_mem_if.sv``
-     - none
-     - none
+     - no procedural code
+     - no procedural code
    * - ``rtl/lhn_ctrl_seq.sv``
      - 62 of 62 (100.0%)
      - 56 of 56 (100.0%)
@@ -2124,19 +2138,11 @@ meet the target, and no unit is a known shortfall.
      - 5 of 5 (100.0%)
      - 8 of 8 (100.0%)
    * - ``rtl/lhn_top.sv``
-     - none
-     - none
+     - no procedural code
+     - no procedural code
    * - Total
-     - 1,415 of 1,427 (99.2%)
-     - 1,216 of 1,230 (98.9%)
-
-``ing_blocked_reset`` passes in a build without coverage and fails in the
-coverage build of the same source, at every ``+verilator+seed`` and with
-``+verilator+rand+reset+0``, because the first request after the reset is
-not seen at the tracker port in the next cycle (cycle 6,230). The cause is in
-the testbench: its check ignored that a request whose set is blocked when it
-arrives is held back, as the ingress must do. Until the corrected check is in
-this build, ``make ci`` reports this test as failed.
+     - 1,486 of 1,496 (99.3%)
+     - 1,220 of 1,232 (99.0%)
 
 Exclusions
 ~~~~~~~~~~
@@ -2155,6 +2161,12 @@ Exclusions
    * - ``rtl/lhn_secded_dec.sv``
      - 17 to 29
      - As above, the decoder's copy of the column table.
+   * - ``rtl/lhn_dir_lookup.sv``
+     - 79 to 81
+     - Case arms of the victim-weight function. Verilator folds them into one
+       expression without counters of their own. The function line counts
+       every call, one for every way of every pass, and passes meet entries of
+       all three modes (``cg_mode_op``).
 
 An exclusion names lines, so an edit above it must move it too.
 
@@ -2245,14 +2257,8 @@ bin that cannot occur appears in the data and is given a reason below.
 Cover-point results
 ~~~~~~~~~~~~~~~~~~~
 
-The tables give every bin with its hits over the suite. ``cg_victim`` was
-added after the run of the whole suite, and its figures come from the tests
-run again with it: ``top_cnt_backinv``, ``top_hot_set``, ``top_hot_set_2``,
-``top_ecc_random_1``, ``top_ecc_random_2``, ``top_ecc_uncorr_shr``,
-``top_ecc_uncorr_tag``, ``top_ref_conflict_sharers``,
-``top_ref_conflict_dirty``, ``top_reconf_retire_traffic``, ``top_mix_1``
-and ``top_cov_sweep_modes``. A bin marked open is a test still to be written,
-run or traced.
+The tables give every bin with its hits over the suite. Of the 182 bins, 172
+are hit. A bin marked open is a test still to be written, run or traced.
 
 ``top_cov_sweep_modes`` was written for the back-invalidation of counted and
 unknown entries by a sweep. It builds a line with six counted sharers and a
@@ -2261,8 +2267,9 @@ directory backdoor, retires the ways of both entries at once and waits for
 ``SWEPT``. It fails unless a counted broadcast and a full-ack broadcast, each
 to the domain mask, leave for the two lines, both ways end empty and every
 sharer ends in I, and unless a ReadShared and a ReadUnique of the two lines
-afterwards are granted E. The test passes, but ``cg_back_inv`` does not see
-these passes, so its counted and unknown bins stay open.
+afterwards are granted E. The test passes. The counted bins of
+``cg_back_inv`` are hit, but the point does not see the pass of the unknown
+entry, so its unknown bins stay open.
 
 ``cg_amo``
 
@@ -2274,112 +2281,112 @@ these passes, so its counted and unknown bins stay open.
      - Hits
      - Reason when unhit
    * - ``cp_hold.exclusive``
-     - 33
+     - 444
      -
    * - ``cp_hold.owned``
-     - 24
+     - 290
      -
    * - ``cp_hold.shared``
-     - 4
+     - 170
      -
    * - ``cp_hold.uncached``
-     - 117
+     - 877
      -
    * - ``cp_op.add``
-     - 32
+     - 184
      -
    * - ``cp_op.bit_and``
-     - 11
+     - 152
      -
    * - ``cp_op.bit_or``
-     - 7
+     - 156
      -
    * - ``cp_op.bit_xor``
-     - 10
+     - 165
      -
    * - ``cp_op.cas``
-     - 16
+     - 182
      -
    * - ``cp_op.max``
-     - 13
+     - 184
      -
    * - ``cp_op.maxu``
-     - 18
+     - 195
      -
    * - ``cp_op.min``
-     - 15
+     - 154
      -
    * - ``cp_op.minu``
-     - 12
+     - 169
      -
    * - ``cp_op.swap``
-     - 41
+     - 207
      -
    * - ``cp_size.double``
-     - 121
+     - 928
      -
    * - ``cp_size.word``
-     - 57
+     - 853
      -
    * - ``op_x_size.add_x_double``
-     - 26
+     - 108
      -
    * - ``op_x_size.add_x_word``
-     - 6
+     - 76
      -
    * - ``op_x_size.bit_and_x_double``
-     - 7
+     - 73
      -
    * - ``op_x_size.bit_and_x_word``
-     - 4
+     - 79
      -
    * - ``op_x_size.bit_or_x_double``
-     - 4
+     - 77
      -
    * - ``op_x_size.bit_or_x_word``
-     - 3
+     - 79
      -
    * - ``op_x_size.bit_xor_x_double``
-     - 7
+     - 76
      -
    * - ``op_x_size.bit_xor_x_word``
-     - 3
+     - 89
      -
    * - ``op_x_size.cas_x_double``
-     - 8
+     - 84
      -
    * - ``op_x_size.cas_x_word``
-     - 8
+     - 98
      -
    * - ``op_x_size.max_x_double``
-     - 8
+     - 87
      -
    * - ``op_x_size.max_x_word``
-     - 5
+     - 97
      -
    * - ``op_x_size.maxu_x_double``
-     - 12
+     - 101
      -
    * - ``op_x_size.maxu_x_word``
-     - 6
+     - 94
      -
    * - ``op_x_size.min_x_double``
-     - 6
+     - 75
      -
    * - ``op_x_size.min_x_word``
-     - 9
+     - 79
      -
    * - ``op_x_size.minu_x_double``
-     - 4
+     - 95
      -
    * - ``op_x_size.minu_x_word``
-     - 8
+     - 74
      -
    * - ``op_x_size.swap_x_double``
-     - 37
+     - 129
      -
    * - ``op_x_size.swap_x_word``
-     - 4
+     - 78
      -
 
 ``cg_back_inv``
@@ -2392,31 +2399,31 @@ these passes, so its counted and unknown bins stay open.
      - Hits
      - Reason when unhit
    * - ``cp_mode.counted``
-     - 0
-     - open, top_cov_sweep_modes sweeps a counted entry and sees its counted broadcast at the snoop port, but this point does not see the pass, for a reason not yet traced, so its sampling must move
+     - 4
+     -
    * - ``cp_mode.pointer``
-     - 21
+     - 19
      -
    * - ``cp_mode.unknown``
      - 0
      - open, top_cov_sweep_modes sweeps an unknown entry and sees its full-ack broadcast at the snoop port, but this point does not see the pass, for a reason not yet traced, so its sampling must move
    * - ``cp_waiters.none``
-     - 15
+     - 21
      -
    * - ``cp_waiters.some``
-     - 6
+     - 2
      -
    * - ``mode_x_waiters.counted_x_none``
-     - 0
-     - open, as cg_back_inv.cp_mode.counted
+     - 3
+     -
    * - ``mode_x_waiters.counted_x_some``
-     - 0
-     - open, as cg_back_inv.cp_mode.counted
+     - 1
+     -
    * - ``mode_x_waiters.pointer_x_none``
-     - 15
+     - 18
      -
    * - ``mode_x_waiters.pointer_x_some``
-     - 6
+     - 1
      -
    * - ``mode_x_waiters.unknown_x_none``
      - 0
@@ -2435,31 +2442,31 @@ these passes, so its counted and unknown bins stay open.
      - Hits
      - Reason when unhit
    * - ``cp_kind.check_bit``
-     - 18
+     - 11
      -
    * - ``cp_kind.data_bit``
-     - 67
+     - 68
      -
    * - ``cp_kind.double``
      - 13
      -
    * - ``cp_word.sharer``
-     - 53
+     - 57
      -
    * - ``cp_word.tag``
-     - 45
+     - 35
      -
    * - ``kind_x_word.check_bit_x_sharer``
      - 9
      -
    * - ``kind_x_word.check_bit_x_tag``
-     - 9
+     - 2
      -
    * - ``kind_x_word.data_bit_x_sharer``
-     - 33
+     - 37
      -
    * - ``kind_x_word.data_bit_x_tag``
-     - 34
+     - 31
      -
    * - ``kind_x_word.double_x_sharer``
      - 11
@@ -2478,7 +2485,7 @@ these passes, so its counted and unknown bins stay open.
      - Hits
      - Reason when unhit
    * - ``cp_op.evict``
-     - 9
+     - 20
      -
    * - ``cp_op.writeback``
      - 0
@@ -2494,40 +2501,40 @@ these passes, so its counted and unknown bins stay open.
      - Hits
      - Reason when unhit
    * - ``cp_dir.read``
-     - 320
+     - 3,043
      -
    * - ``cp_dir.write``
-     - 291
+     - 2,200
      -
    * - ``cp_kind.cross_4k``
-     - 6
+     - 16
      -
    * - ``cp_kind.fixed``
      - 12
      -
    * - ``cp_kind.lines``
-     - 78
+     - 472
      -
    * - ``cp_kind.narrow``
-     - 81
+     - 278
      -
    * - ``cp_kind.one_line``
-     - 337
+     - 4,147
      -
    * - ``cp_kind.too_long``
      - 32
      -
    * - ``cp_kind.unaligned``
-     - 43
+     - 264
      -
    * - ``cp_kind.wrap``
      - 22
      -
    * - ``kind_x_dir.cross_4k_x_read``
-     - 3
+     - 7
      -
    * - ``kind_x_dir.cross_4k_x_write``
-     - 3
+     - 9
      -
    * - ``kind_x_dir.fixed_x_read``
      - 6
@@ -2536,22 +2543,22 @@ these passes, so its counted and unknown bins stay open.
      - 6
      -
    * - ``kind_x_dir.lines_x_read``
-     - 49
+     - 255
      -
    * - ``kind_x_dir.lines_x_write``
-     - 29
+     - 217
      -
    * - ``kind_x_dir.narrow_x_read``
      - 31
      -
    * - ``kind_x_dir.narrow_x_write``
-     - 50
+     - 247
      -
    * - ``kind_x_dir.one_line_x_read``
-     - 177
+     - 2,469
      -
    * - ``kind_x_dir.one_line_x_write``
-     - 160
+     - 1,678
      -
    * - ``kind_x_dir.too_long_x_read``
      - 16
@@ -2560,7 +2567,7 @@ these passes, so its counted and unknown bins stay open.
      - 16
      -
    * - ``kind_x_dir.unaligned_x_read``
-     - 27
+     - 248
      -
    * - ``kind_x_dir.unaligned_x_write``
      - 16
@@ -2582,22 +2589,22 @@ these passes, so its counted and unknown bins stay open.
      - Hits
      - Reason when unhit
    * - ``cp_same_id.behind``
-     - 147
+     - 830
      -
    * - ``cp_same_id.first``
-     - 144
+     - 1,370
      -
    * - ``cp_sharers.counted``
-     - 35
+     - 36
      -
    * - ``cp_sharers.forty``
      - 1
      -
    * - ``cp_sharers.none``
-     - 169
+     - 1,140
      -
    * - ``cp_sharers.pointers``
-     - 86
+     - 1,023
      -
    * - ``same_id_x_sharers.behind_x_counted``
      - 30
@@ -2606,22 +2613,22 @@ these passes, so its counted and unknown bins stay open.
      - 1
      -
    * - ``same_id_x_sharers.behind_x_none``
-     - 84
+     - 463
      -
    * - ``same_id_x_sharers.behind_x_pointers``
-     - 32
+     - 336
      -
    * - ``same_id_x_sharers.first_x_counted``
-     - 5
+     - 6
      -
    * - ``same_id_x_sharers.first_x_forty``
      - 0
      - the corner case is the second write of an ID to a line with 40 sharers (behind_x_forty), and no test makes such a line the first write of its ID
    * - ``same_id_x_sharers.first_x_none``
-     - 85
+     - 677
      -
    * - ``same_id_x_sharers.first_x_pointers``
-     - 54
+     - 687
      -
 
 ``cg_leave``
@@ -2634,7 +2641,7 @@ these passes, so its counted and unknown bins stay open.
      - Hits
      - Reason when unhit
    * - ``cp_kind.bcast_during_leave``
-     - 137
+     - 99
      -
    * - ``cp_kind.leave_over_bcast``
      - 1
@@ -2650,85 +2657,85 @@ these passes, so its counted and unknown bins stay open.
      - Hits
      - Reason when unhit
    * - ``cp_mode.counted``
-     - 69,330
+     - 70,069
      -
    * - ``cp_mode.pointer``
-     - 585,805
+     - 614,361
      -
    * - ``cp_mode.unknown``
-     - 485
+     - 488
      -
    * - ``cp_op.amo``
-     - 55
+     - 1,291
      -
    * - ``cp_op.back_inv``
-     - 21
+     - 23
      -
    * - ``cp_op.evict``
-     - 115,855
+     - 123,565
      -
    * - ``cp_op.io_read``
-     - 61
+     - 2,445
      -
    * - ``cp_op.io_write``
-     - 55
+     - 1,540
      -
    * - ``cp_op.read_shared``
-     - 355,539
+     - 362,639
      -
    * - ``cp_op.read_unique``
-     - 108,548
+     - 112,395
      -
    * - ``cp_op.writeback``
-     - 75,486
+     - 81,020
      -
    * - ``mode_x_op.counted_x_amo``
-     - 14
+     - 18
      -
    * - ``mode_x_op.counted_x_back_inv``
-     - 0
-     - open, as cg_back_inv.cp_mode.counted
+     - 4
+     -
    * - ``mode_x_op.counted_x_evict``
-     - 18,091
+     - 18,779
      -
    * - ``mode_x_op.counted_x_io_read``
-     - 2
+     - 20
      -
    * - ``mode_x_op.counted_x_io_write``
-     - 6
+     - 16
      -
    * - ``mode_x_op.counted_x_read_shared``
-     - 41,449
+     - 41,613
      -
    * - ``mode_x_op.counted_x_read_unique``
-     - 7,951
+     - 7,792
      -
    * - ``mode_x_op.counted_x_writeback``
-     - 1,817
+     - 1,827
      -
    * - ``mode_x_op.pointer_x_amo``
-     - 39
+     - 1,271
      -
    * - ``mode_x_op.pointer_x_back_inv``
-     - 21
+     - 19
      -
    * - ``mode_x_op.pointer_x_evict``
-     - 97,671
+     - 104,688
      -
    * - ``mode_x_op.pointer_x_io_read``
-     - 58
+     - 2,424
      -
    * - ``mode_x_op.pointer_x_io_write``
-     - 47
+     - 1,522
      -
    * - ``mode_x_op.pointer_x_read_shared``
-     - 313,766
+     - 320,704
      -
    * - ``mode_x_op.pointer_x_read_unique``
-     - 100,554
+     - 104,558
      -
    * - ``mode_x_op.pointer_x_writeback``
-     - 73,649
+     - 79,175
      -
    * - ``mode_x_op.unknown_x_amo``
      - 2
@@ -2737,7 +2744,7 @@ these passes, so its counted and unknown bins stay open.
      - 0
      - open, as cg_back_inv.cp_mode.unknown
    * - ``mode_x_op.unknown_x_evict``
-     - 93
+     - 98
      -
    * - ``mode_x_op.unknown_x_io_read``
      - 1
@@ -2746,13 +2753,13 @@ these passes, so its counted and unknown bins stay open.
      - 2
      -
    * - ``mode_x_op.unknown_x_read_shared``
-     - 324
+     - 322
      -
    * - ``mode_x_op.unknown_x_read_unique``
-     - 43
+     - 45
      -
    * - ``mode_x_op.unknown_x_writeback``
-     - 20
+     - 18
      -
 
 ``cg_notice_cross``
@@ -2765,22 +2772,22 @@ these passes, so its counted and unknown bins stay open.
      - Hits
      - Reason when unhit
    * - ``cp_form.counted``
-     - 164
+     - 128
      -
    * - ``cp_form.full``
-     - 7
+     - 8
      -
    * - ``cp_kind.after_acks``
      - 4
      -
    * - ``cp_kind.before_acks``
-     - 43
+     - 37
      -
    * - ``cp_kind.during_acks``
      - 10
      -
    * - ``cp_kind.notice_first``
-     - 114
+     - 85
      -
    * - ``kind_x_form.after_acks_x_counted``
      - 2
@@ -2789,23 +2796,23 @@ these passes, so its counted and unknown bins stay open.
      - 2
      -
    * - ``kind_x_form.before_acks_x_counted``
-     - 41
+     - 34
      -
    * - ``kind_x_form.before_acks_x_full``
-     - 2
+     - 3
      -
    * - ``kind_x_form.during_acks_x_counted``
-     - 9
+     - 7
      -
    * - ``kind_x_form.during_acks_x_full``
-     - 1
+     - 3
      -
    * - ``kind_x_form.notice_first_x_counted``
-     - 112
+     - 85
      -
    * - ``kind_x_form.notice_first_x_full``
-     - 2
-     -
+     - 0
+     - open, no test of this build has a holder of an unknown entry send its notice before the full-ack broadcast leaves; the mix traffic hit the bin before the mesh model returned its first credit one edge later
 
 ``cg_reconf``
 
@@ -2817,49 +2824,49 @@ these passes, so its counted and unknown bins stay open.
      - Hits
      - Reason when unhit
    * - ``cp_op.core_join``
-     - 12
+     - 27
      -
    * - ``cp_op.core_leave``
-     - 19
+     - 50
      -
    * - ``cp_op.quota_core``
-     - 11
+     - 15
      -
    * - ``cp_op.quota_evict``
-     - 9
+     - 7
      -
    * - ``cp_op.quota_io``
      - 8
      -
    * - ``cp_op.retire``
-     - 27
+     - 29
      -
    * - ``cp_traffic.busy``
-     - 39
+     - 64
      -
    * - ``cp_traffic.idle``
-     - 47
+     - 72
      -
    * - ``op_x_traffic.core_join_x_busy``
-     - 5
+     - 4
      -
    * - ``op_x_traffic.core_join_x_idle``
-     - 7
+     - 23
      -
    * - ``op_x_traffic.core_leave_x_busy``
-     - 10
+     - 34
      -
    * - ``op_x_traffic.core_leave_x_idle``
-     - 9
+     - 16
      -
    * - ``op_x_traffic.quota_core_x_busy``
-     - 5
+     - 7
      -
    * - ``op_x_traffic.quota_core_x_idle``
-     - 6
+     - 8
      -
    * - ``op_x_traffic.quota_evict_x_busy``
-     - 6
+     - 4
      -
    * - ``op_x_traffic.quota_evict_x_idle``
      - 3
@@ -2871,7 +2878,7 @@ these passes, so its counted and unknown bins stay open.
      - 6
      -
    * - ``op_x_traffic.retire_x_busy``
-     - 11
+     - 13
      -
    * - ``op_x_traffic.retire_x_idle``
      - 16
@@ -2887,31 +2894,31 @@ these passes, so its counted and unknown bins stay open.
      - Hits
      - Reason when unhit
    * - ``cp_mode.counted``
-     - 1
+     - 3
      -
    * - ``cp_mode.pointer``
-     - 733
+     - 2,731
      -
    * - ``cp_mode.unknown``
      - 0
-     - open, of the tests run since the point was added none evicts an unknown entry by conflict, and the rest of the suite has not yet run with it
+     - open, no test of the suite evicts an unknown entry by conflict
    * - ``cp_waiters.one``
-     - 4
+     - 490
      -
    * - ``cp_waiters.several``
-     - 730
+     - 2,244
      -
    * - ``mode_x_waiters.counted_x_one``
-     - 0
-     - open, the one counted conflict victim of the tests run since the point was added had several requests waiting on its set
-   * - ``mode_x_waiters.counted_x_several``
      - 1
      -
+   * - ``mode_x_waiters.counted_x_several``
+     - 2
+     -
    * - ``mode_x_waiters.pointer_x_one``
-     - 4
+     - 489
      -
    * - ``mode_x_waiters.pointer_x_several``
-     - 729
+     - 2,242
      -
    * - ``mode_x_waiters.unknown_x_one``
      - 0
@@ -2919,7 +2926,6 @@ these passes, so its counted and unknown bins stay open.
    * - ``mode_x_waiters.unknown_x_several``
      - 0
      - open, as cg_victim.cp_mode.unknown
-
 
 Run time
 ~~~~~~~~
