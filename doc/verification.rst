@@ -2969,5 +2969,7 @@ time of continuous integration). Building the tests of ``make ci`` with
 coverage therefore adds an estimated 8 processor-minutes, and about two
 minutes of wall-clock time, because the top-level build, which the longest
 tests wait for, takes half as long again. Mutant builds stay without
-coverage. The estimate is derived from the figures above, not from a run of
-``make ci`` with coverage on.
+coverage. The estimate is derived from the figures above. The clean-clone
+run of ``.ci/run`` on revision ``7f200cb``, the first with coverage built into
+its tests, took 14.8 minutes and 5,907 processor-seconds in its timed targets
+on eight jobs, with a synthesis run sharing the machine.
