@@ -106,7 +106,7 @@ units, `doc/verification.rst` the testbench and the test plan, and
 ## Results
 
 Figures were measured with the make target named, in the clean-clone run of
-`.ci/run` on revision `7f200cb` unless the row says otherwise. Synthesis and
+`.ci/run` on revision `e01e955` unless the row says otherwise. Synthesis and
 layout are run outside continuous integration.
 
 | Figure | Target | Measured | Make target |
@@ -124,7 +124,7 @@ layout are run outside continuous integration.
 | Formal proofs, 9 runs | every run proved | 7 unbounded, `trk_lock` bounded at depth 18 and `mem_wr` at depth 10 (`doc/verification.rst`) | `make formal` |
 | Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_leave_join` 876,040 states and `pipe_two_lines` 4,989,699 states | `make protocol` |
 | Mutants, 33 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 28 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
-| Continuous integration, clean clone, eight jobs | half an hour | 14.8 minutes, 5,907 s of processor time in its targets, 186 passed, 0 failed, 5 known failures run | `bash .ci/run` |
+| Continuous integration, clean clone, eight jobs | half an hour | 16.2 minutes while a synthesis run shared the machine, 5,506 s of processor time in its targets, 186 passed, 0 failed, 5 known failures run, every model run, proof and mutant as expected | `bash .ci/run` |
 | Worst setup slack of the full design, slow corner, no wires | 0 ps or more | −617.7 ps, 222 failing endpoints, hold +2.2 ps, 714,855 cells, every unit timed, on `fa12b3b` with the line lock of `343cf86`. Every failing path is one round trip from the ingress through the tracker and back (`doc/implementation.rst`). A miss | `make synth` |
 | Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect`, `lhn_out_arb` and `lhn_ctrl` laid out at full size and met every figure (worst setup +300.9 ps WC, worst hold +6.1 ps WC). The other units were not laid out (`doc/implementation.rst`) | `make pnr` |
 | Synthesized netlist out of reset, Icarus, from X | every control output known | every valid, ready, credit, interrupt and handshake output known in the last reset cycle and the 200 cycles after it, on the netlist of `fa12b3b` with the lock of `343cf86` | `make netlist-reset` |
