@@ -1031,8 +1031,8 @@ coverage report passed. The largest targets are given below.
      - 107 s
      - 64 s
    * - Formal runs of m21, m24, m25
-     - 84 to 90 s each
-     - 98 to 112 s each
+     - 84 s each
+     - 98 to 110 s each
 
 The aim of half an hour is met. The run is bound by its total processor time
 rather than by one chain: 5,506 s over eight jobs is 11.5 minutes. About 72 s
