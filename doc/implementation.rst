@@ -406,9 +406,23 @@ placed instances, macros included.
      - 31.7
      - 0
      - ``make pnr PNR_UNITS=lhn_ctrl``
+   * - ``lhn_amo``
+     - full
+     - 13,519, 5 macros
+     - 2,857.7
+     - 420.8
+     - 32.0
+     - 1,021.4
+     - -16.0
+     - 0
+     - ``make pnr PNR_UNITS=lhn_amo``
 
 Every layout above has every net routed and every port bit with a minimum
-and a maximum delay, and meets its figures. The global routing of
+and a maximum delay. The first three meet their figures. ``lhn_amo`` fails
+hold at the fast corner by 16.0 ps. Hold is repaired at the slow corner,
+where it passes with 32.0 ps in hand, and the fast corner is only reported,
+so the repair must also see the fast corner before the unit can be signed
+off. The failing path has not been traced. The global routing of
 ``lhn_rsp_collect`` and ``lhn_ctrl`` ran before the hold repair limit was
 raised for that step. Neither reached the default limit there, so the setting
 does not change them, but ``make pnr`` will route them again because the flow
@@ -423,11 +437,6 @@ Units not laid out
    * - Unit
      - Synthesized cells
      - Reason
-   * - ``lhn_amo``
-     - 8,857
-     - Started and through clock tree synthesis and global routing (13,524
-       instances with the hold buffers), but detailed routing had not
-       finished in the time available.
    * - ``lhn_bi_engine``
      - 14,127
      - Not run. At about 30,000 cells an hour on a shared machine the time
@@ -458,8 +467,10 @@ Units not laid out
    * - ``lhn_tracker``
      - not synthesized whole
      - Laid out as its units, of which ``lhn_trk_busy`` and ``lhn_trk_home``
-       are listed above. ``lhn_trk_lock``, ``lhn_trk_notice``,
-       ``lhn_trk_state`` and ``lhn_trk_walk`` have no cell count yet.
+       are listed above. ``lhn_trk_lock`` (113,790 cells) and ``lhn_trk_state``
+       (102,598) are above the limit, ``lhn_trk_pool`` (35,001),
+       ``lhn_trk_notice`` (19,624), ``lhn_trk_issue`` (10,553) and
+       ``lhn_trk_walk`` (8,005) are under it and were not run.
    * - ``lhn_rst_sync``
      - two flops
      - Not laid out alone. Its output is the ``rst_n`` input of the other

@@ -126,7 +126,7 @@ layout are run outside continuous integration.
 | Mutants, 33 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 28 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
 | Continuous integration, clean clone, eight jobs | half an hour | 16.2 minutes while a synthesis run shared the machine, 5,506 s of processor time in its targets, 186 passed, 0 failed, 5 known failures run, every model run, proof and mutant as expected | `bash .ci/run` |
 | Worst setup slack of the full design, slow corner, no wires | 0 ps or more | −617.7 ps, 222 failing endpoints, hold +2.2 ps, 714,855 cells, every unit timed, on `fa12b3b` with the line lock of `343cf86`. Every failing path is one round trip from the ingress through the tracker and back (`doc/implementation.rst`). A miss | `make synth` |
-| Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect`, `lhn_out_arb` and `lhn_ctrl` laid out at full size and met every figure (worst setup +300.9 ps WC, worst hold +6.1 ps WC). The other units were not laid out (`doc/implementation.rst`) | `make pnr` |
+| Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect`, `lhn_out_arb` and `lhn_ctrl` laid out at full size and met every figure (worst setup +300.9 ps WC, worst hold +6.1 ps WC). `lhn_amo` laid out at full size fails hold at BC by 16.0 ps. The other units were not laid out (`doc/implementation.rst`). RTL of `4267b66`, unchanged since in these units | `make pnr` |
 | Synthesized netlist out of reset, Icarus, from X | every control output known | every valid, ready, credit, interrupt and handshake output known in the last reset cycle and the 200 cycles after it, on the netlist of `fa12b3b` with the lock of `343cf86` | `make netlist-reset` |
 
 The model runs and their known-bad variants (each of which must find its named
@@ -154,7 +154,9 @@ The following limits of this build are known.
   no longer waits for the tracker's answer before its round robin (about
   470 ps off that path when timed alone), but the connected design has not
   been timed since that change.
-- Layout (`make pnr`) has been run on three small units only. The other units,
+- Layout (`make pnr`) has been run on four small units only, and `lhn_amo`
+  fails hold at the fast corner by 16.0 ps, because the flow repairs hold at
+  the slow corner only. The other units,
   and the four above 40,000 cells (`lhn_dir_pipe`, `lhn_mem_if`,
   `lhn_ingress` and `lhn_tracker`, to be laid out as their sub-units or at
   reduced sizes), have not been laid out. `make netlist-sim` read and
