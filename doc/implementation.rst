@@ -419,10 +419,8 @@ placed instances, macros included.
 
 Every layout above has every net routed and every port bit with a minimum
 and a maximum delay. The first three meet their figures. ``lhn_amo`` fails
-hold at the fast corner by 16.0 ps. Hold is repaired at the slow corner,
-where it passes with 32.0 ps in hand, and the fast corner is only reported,
-so the repair must also see the fast corner before the unit can be signed
-off. The failing path has not been traced. The global routing of
+hold at the fast corner by 16.0 ps, while hold at the slow corner has
+32.0 ps in hand. The failing path has not been traced. The global routing of
 ``lhn_rsp_collect`` and ``lhn_ctrl`` ran before the hold repair limit was
 raised for that step. Neither reached the default limit there, so the setting
 does not change them, but ``make pnr`` will route them again because the flow

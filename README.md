@@ -155,8 +155,8 @@ The following limits of this build are known.
   470 ps off that path when timed alone), but the connected design has not
   been timed since that change.
 - Layout (`make pnr`) has been run on four small units only, and `lhn_amo`
-  fails hold at the fast corner by 16.0 ps, because the flow repairs hold at
-  the slow corner only. The other units,
+  fails hold at the fast corner by 16.0 ps. The failing path has not been
+  traced. The other units,
   and the four above 40,000 cells (`lhn_dir_pipe`, `lhn_mem_if`,
   `lhn_ingress` and `lhn_tracker`, to be laid out as their sub-units or at
   reduced sizes), have not been laid out. `make netlist-sim` read and
