@@ -101,51 +101,67 @@ Results
 
 The figures below were taken at the slow corner (WC), without wire parasitics
 and with high-fanout nets not yet buffered. ``make synth`` ran to the end on
-revision ``fa12b3b`` with the line lock of ``343cf86`` (the and-or planes by
-way that let ``lhn_trk_lock`` map), so every unit of ``lhn_top``, the tracker
-and all of its units included, was synthesized and the netlists were timed
-connected. The run was stopped once, while the old lock was still in abc, and started
-again with the new lock file. The units already synthesized were kept, and
-the run's ``source.txt`` names the changed file.
+revision ``677bae2``, whose RTL is that of this build, so every unit of
+``lhn_top``, the tracker and all of its units included, was synthesized and
+the netlists were timed connected. The tracker units were started by hand in
+parallel with the same flow command and configuration, and the script then
+found them up to date.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
+     - ``677bae2`` (this build)
+     - ``fa12b3b`` with the lock of ``343cf86``
    * - Worst setup slack, data paths
+     - -452.7 ps (``u_ingress`` to ``u_tracker``)
      - -617.7 ps (``u_ingress`` through ``u_tracker`` back to ``u_ingress``)
    * - Failing endpoints
+     - 2,000 or more (every one examined)
      - 222
+   * - Total negative slack
+     - -1,923,428 ps
+     - -76,880 ps
    * - Worst hold slack
      - 2.2 ps
+     - 2.2 ps
    * - Cells, macros included
+     - 732,829
      - 714,855
    * - Flops
+     - 85,828
      - 85,728
    * - Macros
-     - 40 ``fakeram7_256x256``, 13 ``fakeregfile_128x64``, 12 ``fakeregfile_64x64``
+     - 40 ``fakeram7_256x256``, 13 ``fakeregfile_128x64``,
+       12 ``fakeregfile_64x64``
+     - the same
 
-Every failing path starts at the granted-request buffer count of
-``lhn_ingress`` and makes a round trip through the tracker in one cycle. About
-880 ps pass in the ingress while it selects and presents a request, about
-500 ps in the tracker while it compares the presented request's set against a
-held set and fans the answer out, and about 1,000 ps back in the ingress,
-where the answer steers the eviction-notice offer and its round-robin mask
-(``u_offer_arb.mask_q``, -617.7 ps). The same start fails by 278.9 ps to the
-tracker's notice claim registers and by 19.8 ps to the I/O bridge's write
-requests.
+The first run, on ``fa12b3b`` with the and-or lock, failed on one round trip
+in a cycle. About 880 ps passed in the ingress while it selected and
+presented a request from the granted-request buffer, about 500 ps in the
+tracker's compare of the presented request against a held set, and about
+1,000 ps back in the ingress, where the answer steered the eviction-notice
+offer and its round-robin mask (-617.7 ps). The same start also failed by
+278.9 ps to the tracker's notice claim registers and by 19.8 ps to the I/O
+bridge.
 
-The present revision computes the next notice offer both as if the tracker
-takes the current one and as if it does not, and the tracker's answer only
-selects between the two (``lhn_ing_notice``). Timed alone, this brings the
-latest arrival from the tracker's answer to the offer registers from 1,466 ps
-to 995 ps. The forward half of the path and the tracker's compare are
-unchanged, so the loop is not closed by this change alone, and the connected
-design has not been timed since.
+This build computes the next notice offer both as if the tracker takes the
+current one and as if it does not, and the tracker's answer only selects
+between the two (``lhn_ing_notice``). The return half is gone from the
+failing paths. What remains is the forward path from the granted-request
+buffer to a tracker's state in one cycle: about 830 ps in the ingress to the
+presented request, about 680 ps in ``lhn_trk_issue`` (issue choice among the
+sources), about 480 ps in ``lhn_trk_pool`` (allocation) and about 230 ps in
+``lhn_trk_home`` and ``lhn_trk_state``, where the new transaction's phase and
+ack count are written. Every one of the 2,000 worst endpoints is on this
+path, so the report lists no other failing pair of units. Closing it needs a
+register between the presented request and the allocation, and the cycle it
+adds on the way to the first snoop or memory request must be taken out
+elsewhere, because the idle latency is at its limit of 8 cycles. This has not
+been done.
 
 The worst path between each pair of units that appears among the 2,000 worst
-endpoints of each path group is given below.
+endpoints of each path group in the run of this build is given below.
 
 .. list-table::
    :header-rows: 1
@@ -154,23 +170,14 @@ endpoints of each path group is given below.
      - To
      - Slack (ps)
    * - ``u_ingress``
-     - ``u_ingress`` (through ``u_tracker``)
-     - -617.7
-   * - ``u_ingress``
      - ``u_tracker``
-     - -278.9
-   * - ``u_ingress``
-     - ``u_io_bridge``
-     - -19.8
-   * - ``u_tracker``
-     - ``u_tracker``
-     - 7.6
+     - -452.7
    * - inputs
      - ``u_mem_if``
      - 194.2
    * - inputs
      - ``u_ingress``
-     - 297.9
+     - 221.8
    * - inputs
      - outputs (``hn_apb_pslverr``)
      - 528.6
@@ -178,11 +185,14 @@ endpoints of each path group is given below.
      - outputs
      - 932.8
 
-Wires are not in these figures. The pairs with less than a tenth of the
-period (188 ps) in hand, which layout will test first, are the three failing
-pairs above and ``u_tracker`` to ``u_tracker`` (7.6 ps, from the operation's
-tracker number in D5 to the ack counts of ``lhn_trk_state``). The input paths
-to ``u_mem_if`` and ``u_ingress`` follow with 194.2 ps and 297.9 ps.
+Wires are not in these figures. Because the failing endpoints fill the list,
+pairs with a small positive margin cannot be read from this run. In the first
+run, with fewer failing endpoints, the pairs with less than a tenth of the
+period (188 ps) in hand were the failing ones and ``u_tracker`` to
+``u_tracker`` (7.6 ps, from the operation's tracker number in D5 to the ack
+counts of ``lhn_trk_state``). These, the input paths to ``u_mem_if``
+(194.2 ps) and ``u_ingress`` (221.8 ps) are the paths that layout will test
+first.
 
 The directory pipeline's D4 path, which failed by 249.6 ps in the connected
 run of ``cd831d9`` (tracker left out), no longer appears among the failing

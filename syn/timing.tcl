@@ -52,8 +52,9 @@ foreach reg $registers {
 }
 set data_setup 1e9
 set failing 0
+set path_limit 2000
 set worst_by_units [dict create]
-foreach path [find_timing_paths -path_delay max -from $data_starts -group_path_count 2000 -endpoint_path_count 1] {
+foreach path [find_timing_paths -path_delay max -from $data_starts -group_path_count $path_limit -endpoint_path_count 1] {
   set start [get_full_name [get_property $path startpoint]]
   set end [get_full_name [get_property $path endpoint]]
   set slack [get_property $path slack]
@@ -98,8 +99,10 @@ foreach macro [lsort [dict keys $macros]] {
 }
 
 set setup [worst_slack -max]
-puts [format "RESULT DATA setup %.1f ps, %d endpoints failing, excluding the reset synchronizer" \
-  $data_setup $failing]
+# the count stops at the number of endpoints examined
+set failing_text [expr {$failing >= $path_limit ? "$path_limit or more" : $failing}]
+puts [format "RESULT DATA setup %.1f ps, %s endpoints failing, excluding the reset synchronizer" \
+  $data_setup $failing_text]
 set hold [worst_slack -min]
 set verdict [expr {$data_setup < 0 || $hold < 0 ? "VIOLATED" : "MET"}]
 puts [format "RESULT TIMING setup %.1f ps hold %.1f ps %s" $setup $hold $verdict]

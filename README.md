@@ -125,7 +125,7 @@ layout are run outside continuous integration.
 | Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_leave_join` 876,040 states and `pipe_two_lines` 4,989,699 states | `make protocol` |
 | Mutants, 33 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 28 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
 | Continuous integration, clean clone, eight jobs | half an hour | 16.2 minutes while a synthesis run shared the machine, 5,506 s of processor time in its targets, 186 passed, 0 failed, 5 known failures run, every model run, proof and mutant as expected | `bash .ci/run` |
-| Worst setup slack of the full design, slow corner, no wires | 0 ps or more | −617.7 ps, 222 failing endpoints, hold +2.2 ps, 714,855 cells, every unit timed, on `fa12b3b` with the line lock of `343cf86`. Every failing path is one round trip from the ingress through the tracker and back (`doc/implementation.rst`). A miss | `make synth` |
+| Worst setup slack of the full design, slow corner, no wires | 0 ps or more | −452.7 ps on `677bae2` (the RTL of this build), 2,000 or more failing endpoints, hold +2.2 ps, 732,829 cells, every unit timed. Every failing path runs from the ingress's granted-request buffer to a tracker's state in one cycle. −617.7 ps on `fa12b3b` with the new lock before the notice-offer change (`doc/implementation.rst`). A miss after two attempts | `make synth` |
 | Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect`, `lhn_out_arb` and `lhn_ctrl` laid out at full size and met every figure (worst setup +300.9 ps WC, worst hold +6.1 ps WC). `lhn_amo` laid out at full size fails hold at BC by 16.0 ps. The other units were not laid out (`doc/implementation.rst`). RTL of `4267b66`, unchanged since in these units | `make pnr` |
 | Synthesized netlist out of reset, Icarus, from X | every control output known | every valid, ready, credit, interrupt and handshake output known in the last reset cycle and the 200 cycles after it, on the netlist of `fa12b3b` with the lock of `343cf86` | `make netlist-reset` |
 
@@ -149,11 +149,12 @@ but do not fail it.
 
 The following limits of this build are known.
 
-- The full design misses timing by 617.7 ps on a round trip from the ingress
-  through the tracker and back in one cycle. The notice offer of this build
-  no longer waits for the tracker's answer before its round robin (about
-  470 ps off that path when timed alone), but the connected design has not
-  been timed since that change.
+- The full design misses timing by 452.7 ps at the slow corner before wires.
+  Every failing path runs from the ingress's granted-request buffer through
+  the presented request, the tracker's issue choice and allocation to the new
+  transaction's state in one cycle. Closing it needs a register on that path,
+  with the cycle paid back elsewhere because the idle latency is at its limit
+  of 8 cycles.
 - Layout (`make pnr`) has been run on four small units only, and `lhn_amo`
   fails hold at the fast corner by 16.0 ps. The failing path has not been
   traced. The other units,
