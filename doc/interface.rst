@@ -244,7 +244,9 @@ Snoop (``snp_flit_t``), home to cores:
    * - ``comp_follows``
      - 1
      - Copied into forwarded data. The requester must also wait for
-       ``RSPO_COMP``.
+       ``RSPO_COMP``. Every snoop of one transaction carries the same value,
+       broadcast forms included, and it is 1 exactly when the requester is
+       sent ``RSPO_COMP``.
    * - ``slot``
      - 5
      - Write data buffer slot for data sent to the home.
