@@ -388,6 +388,19 @@ fault found while the units were designed.
      - ``dir_pipe``, ``dir_pipe_bank``, ``trk_lock`` (release in D1 to D4),
        ``top_idle_latency``, ``pipe_two_lines``, ``pipe_no_correction``,
        ``pipe_no_port_rule``
+   * - C5
+     - The output arbiter let a waiting atomic result take the next line
+       boundary, and a result counted as waiting in every cycle without a
+       data credit. With results offered back to back and the mesh returning
+       one data credit at a time, every credit went to a result and a read
+       beat waited as long as the results kept coming (8,000 cycles and 2,015
+       results with no line sent in ``out_amo_starve``).
+     - Moderate
+     - A result that is sent while a read beat waits at a line boundary
+       leaves the next boundary to that line, so results and lines alternate.
+       A read beat waits at most one cycle with a credit and an atomic result
+       at most two, counted from the first offer.
+     - ``out_amo_starve``, ``out_amo``, ``out_arb_order``
 
 Findings of the top-level tests
 -------------------------------

@@ -1649,6 +1649,31 @@ offered, and a result that has waited one cycle takes the next line boundary,
 during which ``out_mem_dat_ready`` is low. ``out_mem_dat_ready`` depends on
 flops only.
 
+A result that is sent while a read beat waits at a line boundary leaves the
+next boundary to that line (``mem_owed_q``), and no result takes the turn
+until the line has started. Results and lines therefore alternate when both
+are offered, however the mesh returns credits. Each offer has the wait bound
+below, counted in the cycles in which its channel holds a credit, from the
+cycle it is first offered. Cycles without a credit pause the count. The
+result's count also pauses while the memory interface holds a line open
+without offering its second beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offer
+     - Cycles with a credit before it is taken, at most
+   * - Ingress or tracker response
+     - 1
+   * - Read data beat
+     - 1 (at most one result goes ahead of it)
+   * - Atomic result beat
+     - 2 (the two beats of one line)
+
+The bounds are asserted in ``lhn_out_arb_chk`` and proved by the
+``out_arb`` formal run. ``make sim T=out_amo_starve`` streams results back to
+back while the mesh returns one data credit at a time.
+
 Atomic unit
 -----------
 

@@ -55,6 +55,7 @@ module lhn_out_arb
   logic                       amo_send;
   logic                       mid_line_q;
   logic                       amo_turn_q;
+  logic                       mem_owed_q;
   logic                       dat_valid_q;
   dat_flit_t                  dat_flit_q;
 
@@ -108,7 +109,10 @@ module lhn_out_arb
   // Ready depends on flops alone, so the memory interface can choose between
   // cut-through and its buffer without a path back from this valid. An atomic
   // result goes between lines, never between the two beats of one, and takes
-  // the next line boundary once it has waited.
+  // the next line boundary once it has waited. A line that a result passed is
+  // owed the boundary after it, and no result takes the turn until the line has
+  // started, so a stream of results cannot hold read data back while credits
+  // return one at a time.
   assign dat_credit_avail = (dat_credit_q != '0);
   assign out_mem_dat_ready = dat_credit_avail && !(amo_turn_q && !mid_line_q);
   assign mem_send = mem_out_dat_valid && out_mem_dat_ready;
@@ -121,11 +125,13 @@ module lhn_out_arb
     if (!rst_n) begin
       mid_line_q <= 1'b0;
       amo_turn_q <= 1'b0;
+      mem_owed_q <= 1'b0;
     end else begin
       if (mem_send) begin
         mid_line_q <= !mem_out_dat_flit.beat;
       end
-      amo_turn_q <= amo_out_dat_valid && !amo_send;
+      amo_turn_q <= amo_out_dat_valid && !amo_send && !(mem_owed_q && !mem_send);
+      mem_owed_q <= amo_send ? mem_out_dat_valid : mem_owed_q && !mem_send;
     end
   end
 

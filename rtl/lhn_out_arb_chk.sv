@@ -145,12 +145,24 @@ module lhn_out_arb_chk
     amo_out_dat_valid && amo_turn_q && !mid_line_q && (dat_credit_q != '0) |-> out_amo_dat_ready);
 
   // Wait bounds. An offer counts the cycles it waits while its port holds a credit, from the
-  // last cycle without one. An atomic result also restarts while the memory holds a line open
-  // without offering its second beat.
+  // cycle it is first offered, so cycles without a credit pause the count and never restart
+  // it. An atomic result also pauses while the memory holds a line open without offering its
+  // second beat.
   logic [2:0] ing_wait_cycles_q;
   logic [2:0] trk_wait_cycles_q;
   logic [2:0] mem_wait_cycles_q;
   logic [2:0] amo_wait_cycles_q;
+  logic       ing_waits;
+  logic       trk_waits;
+  logic       mem_waits;
+  logic       amo_waits;
+  logic       mem_line_open;
+
+  assign ing_waits = ing_out_rsp_valid && !out_ing_rsp_ready;
+  assign trk_waits = trk_out_rsp_valid && !out_trk_rsp_ready;
+  assign mem_waits = mem_out_dat_valid && !out_mem_dat_ready;
+  assign amo_waits = amo_out_dat_valid && !out_amo_dat_ready;
+  assign mem_line_open = mid_line_q && !mem_out_dat_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,14 +171,11 @@ module lhn_out_arb_chk
       mem_wait_cycles_q <= '0;
       amo_wait_cycles_q <= '0;
     end else begin
-      ing_wait_cycles_q <= (ing_out_rsp_valid && !out_ing_rsp_ready && (rsp_credit_q != '0)) ?
-          ing_wait_cycles_q + 1'b1 : '0;
-      trk_wait_cycles_q <= (trk_out_rsp_valid && !out_trk_rsp_ready && (rsp_credit_q != '0)) ?
-          trk_wait_cycles_q + 1'b1 : '0;
-      mem_wait_cycles_q <= (mem_out_dat_valid && !out_mem_dat_ready && (dat_credit_q != '0)) ?
-          mem_wait_cycles_q + 1'b1 : '0;
-      amo_wait_cycles_q <= (amo_out_dat_valid && !out_amo_dat_ready && (dat_credit_q != '0) &&
-                            !(mid_line_q && !mem_out_dat_valid)) ? amo_wait_cycles_q + 1'b1 : '0;
+      ing_wait_cycles_q <= !ing_waits ? '0 : ing_wait_cycles_q + 3'(rsp_credit_q != '0);
+      trk_wait_cycles_q <= !trk_waits ? '0 : trk_wait_cycles_q + 3'(rsp_credit_q != '0);
+      mem_wait_cycles_q <= !mem_waits ? '0 : mem_wait_cycles_q + 3'(dat_credit_q != '0);
+      amo_wait_cycles_q <= !amo_waits ? '0 :
+          amo_wait_cycles_q + 3'((dat_credit_q != '0) && !mem_line_open);
     end
   end
 
@@ -176,11 +185,26 @@ module lhn_out_arb_chk
   trk_rsp_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) trk_wait_cycles_q <= 3'd1);
 
+  // at most one atomic result goes ahead of a read beat
   mem_dat_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) mem_wait_cycles_q <= 3'd1);
 
   amo_dat_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) amo_wait_cycles_q <= 3'd2);
+
+  // a line that a result passed goes before the next result
+  logic passed_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_line_q <= 1'b0;
+    end else if (out_amo_dat_ready || (mem_out_dat_valid && out_mem_dat_ready)) begin
+      passed_line_q <= out_amo_dat_ready && mem_out_dat_valid;
+    end
+  end
+
+  passed_line_first :
+  assert property (@(posedge clk) disable iff (!rst_n) passed_line_q |-> !out_amo_dat_ready);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

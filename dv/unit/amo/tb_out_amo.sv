@@ -63,6 +63,17 @@ module tb_out_amo;
   int                 amo_wait;
   int                 amo_wait_max;
   int                 amo_waited_past_line;
+  int                 mem_wait;
+  int                 mem_wait_max;
+  int                 mem_passed;
+  int                 mem_passed_max;
+  int                 starve_lines;
+  int                 starve_results;
+  bit                 line_owed;
+  bit                 amo_back_to_back;
+  bit                 credit_single;
+  bit                 starving;
+  bit                 starve_mode;
   bit                 mid_line;
   dat_flit_t          mem_expect           [$];
   dat_flit_t          amo_expect           [$];
@@ -112,7 +123,13 @@ module tb_out_amo;
       end
       if (amo_out_dat_valid && out_amo_dat_ready) begin
         amo_sent++;
-        amo_out_dat_valid <= 1'b0;
+        if (amo_back_to_back && ($urandom_range(99) < amo_pct)) begin
+          next_htag++;
+          amo_out_dat_flit <= random_flit(DAT_AMO_RESULT, 1'b0);
+          amo_made++;
+        end else begin
+          amo_out_dat_valid <= 1'b0;
+        end
       end else if (!amo_out_dat_valid && ($urandom_range(99) < amo_pct)) begin
         next_htag++;
         amo_out_dat_flit  <= random_flit(DAT_AMO_RESULT, 1'b0);
@@ -141,11 +158,34 @@ module tb_out_amo;
       end else begin
         amo_wait = 0;
       end
+      // a result that went ahead of a waiting line leaves the next boundary to that line
       if (amo_out_dat_valid && !out_amo_dat_ready && mem_out_dat_valid && out_mem_dat_ready &&
-          !mem_out_dat_flit.beat && amo_wait > 1)
+          !mem_out_dat_flit.beat && amo_wait > 1 && !line_owed)
         amo_waited_past_line++;
+      if (mem_out_dat_valid && out_mem_dat_ready) begin
+        line_owed <= 1'b0;
+      end else if (amo_out_dat_valid && out_amo_dat_ready && mem_out_dat_valid) begin
+        line_owed <= 1'b1;
+      end
+
+      // read beats: wait and results sent ahead of each
+      if (mem_out_dat_valid && !out_mem_dat_ready) begin
+        mem_wait++;
+        if (mem_wait > mem_wait_max) mem_wait_max = mem_wait;
+        if (amo_out_dat_valid && out_amo_dat_ready) begin
+          mem_passed++;
+          if (mem_passed > mem_passed_max) mem_passed_max = mem_passed;
+        end
+      end else begin
+        mem_wait   = 0;
+        mem_passed = 0;
+      end
+      if (starving && mem_out_dat_valid && out_mem_dat_ready && !mem_out_dat_flit.beat)
+        starve_lines++;
+      if (starving && amo_out_dat_valid && out_amo_dat_ready) starve_results++;
     end else begin
-      mid_line <= 1'b0;
+      mid_line  <= 1'b0;
+      line_owed <= 1'b0;
     end
   end
 
@@ -166,7 +206,12 @@ module tb_out_amo;
           if (hn_mesh_dat_flit !== e) fail("data flit changed or out of order");
         end
       end
-      if (credits_out < 8 && $urandom_range(99) < credit_pct) begin
+      // one credit at a time: the mesh returns the next only after the last flit has arrived
+      if (credit_single ? (credits_out == 0 && $urandom_range(
+              99
+          ) < credit_pct) : (credits_out < 8 && $urandom_range(
+              99
+          ) < credit_pct)) begin
         mesh_hn_dat_credit <= 1'b1;
         credits_out++;
       end
@@ -187,6 +232,16 @@ module tb_out_amo;
     amo_wait = 0;
     amo_wait_max = 0;
     amo_waited_past_line = 0;
+    mem_wait = 0;
+    mem_wait_max = 0;
+    mem_passed = 0;
+    mem_passed_max = 0;
+    starve_lines = 0;
+    starve_results = 0;
+    line_owed = 0;
+    amo_back_to_back = 0;
+    credit_single = 0;
+    starving = 0;
     next_htag = 0;
     mid_line = 0;
     rst_n = 1'b0;
@@ -203,15 +258,30 @@ module tb_out_amo;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
-    // saturated read data beside atomics, then scarce credits
-    credit_pct = 100;
-    mem_pct = 100;
-    amo_pct = 30;
-    repeat (4000) @(posedge clk);
-    credit_pct = 30;
-    mem_pct = 60;
-    amo_pct = 50;
-    repeat (4000) @(posedge clk);
+    starve_mode = $test$plusargs("starve");
+    if (!starve_mode) begin
+      // saturated read data beside atomics, then scarce credits
+      credit_pct = 100;
+      mem_pct = 100;
+      amo_pct = 30;
+      repeat (4000) @(posedge clk);
+      credit_pct = 30;
+      mem_pct = 60;
+      amo_pct = 50;
+      repeat (4000) @(posedge clk);
+    end else begin
+      // results back to back while credits return one at a time
+      credit_pct = 50;
+      mem_pct = 100;
+      amo_pct = 100;
+      amo_back_to_back = 1;
+      credit_single = 1;
+      starving = 1;
+      repeat (8000) @(posedge clk);
+      starving = 0;
+    end
+    credit_single = 0;
+    amo_back_to_back = 0;
     credit_pct = 100;
     mem_pct = 0;
     amo_pct = 0;
@@ -219,10 +289,19 @@ module tb_out_amo;
 
     $display("%0d lines, %0d beats, %0d results of %0d, longest result wait %0d", mem_lines,
              mem_beats, amo_sent, amo_made, amo_wait_max);
+    $display("longest read beat wait %0d cycles, at most %0d results ahead of one beat",
+             mem_wait_max, mem_passed_max);
+    if (starve_mode)
+      $display("single credits: %0d lines and %0d results", starve_lines, starve_results);
     if (mem_expect.size() != 0) fail("flits taken but never sent");
     if (amo_sent != amo_made || amo_sent == 0 || mem_lines == 0) fail("results or lines missing");
     // with credits free, a waiting result goes at the first line boundary
     if (amo_waited_past_line != 0) fail("result passed over at a line boundary");
+    // a waiting read beat lets at most one result go ahead, so with one credit at a time lines
+    // and results alternate
+    if (mem_passed_max > 1) fail("more than one result sent ahead of a waiting read beat");
+    if (starve_mode && (starve_results == 0 || starve_lines < starve_results - 1))
+      fail("read lines held back by a stream of results");
     if (errors != 0) begin
       $display("RESULT %s FAIL %0d mismatches", name, errors);
       $fatal(1);

@@ -24,6 +24,14 @@ trk_home_ARGS  := +seed=1 +name=trk_home
 # atomic results beside saturated and scarce-credit read data on data-out
 TESTS += out_amo
 out_amo_TOP   := tb_out_amo
+out_amo_BUILD := out_amo
 out_amo_FILES := rtl/lhn_pkg.sv rtl/lhn_rr_arb.sv rtl/lhn_out_arb.sv rtl/lhn_out_arb_chk.sv \
 	dv/unit/amo/tb_out_amo.sv
 out_amo_ARGS  := +seed=1 +name=out_amo
+
+# results back to back while data-out credits return one at a time
+TESTS += out_amo_starve
+out_amo_starve_TOP   := tb_out_amo
+out_amo_starve_BUILD := out_amo
+out_amo_starve_FILES := $(out_amo_FILES)
+out_amo_starve_ARGS  := +seed=2 +name=out_amo_starve +starve
