@@ -1493,7 +1493,17 @@ BRESP.
 Write data buffer
 ~~~~~~~~~~~~~~~~~
 
-The write data buffer has ``NumWdb`` (32) lines of two beats. Every line keeps
+The write side has three units. ``lhn_mem_wr_alloc`` makes the line offers
+and keeps the free lines and the class shares, ``lhn_mem_wr_order`` keeps the
+writes awaiting BRESP, their order per line and the AW channel, and
+``lhn_mem_wr_buf`` holds the buffer RAMs and byte masks, serves fetches and
+drives the W channel. ``lhn_mem_wr`` connects them.
+
+The write data buffer has ``NumWdb`` (32) lines of two beats. The parameter
+``Lines`` of ``lhn_mem_wr`` sets the number of lines for a build of the write
+side alone, such as a formal run. It must be a power of two from 4 to
+``NumWdb``, and its default is ``NumWdb``. Slot fields keep their full width,
+and a smaller buffer uses their low bits. Every line keeps
 a mask of written bytes and a mask of bytes written by the I/O bridge or the
 atomic unit. Lines are stored in two RAMs of the same shape. Mesh data
 (``rsp_mem_wdb_fill``: snoop data and pulled write-backs) is written to the
@@ -1523,10 +1533,11 @@ data at the atomic and I/O ports, and the other source waits.
 Shares
 ~~~~~~
 
-Each class (core, I/O, eviction) has a reserve of ``ShareReserve`` (4) lines,
-and the other 20 lines are shared. A class may take a line while it holds
-fewer lines than its reserve or while fewer than 20 lines are held beyond the
-reserves in all. Two offers are made in every cycle, each from a flop:
+Each class (core, I/O, eviction) has a reserve of ``ShareReserve`` lines, an
+eighth of ``Lines`` and at least one (4 of 32), and the other
+``ShareShared`` lines are shared (20 of 32). A class may take a line while it
+holds fewer lines than its reserve or while fewer than ``ShareShared`` lines
+are held beyond the reserves in all. Two offers are made in every cycle, each from a flop:
 
 .. list-table::
    :header-rows: 1

@@ -36,6 +36,9 @@ rtl/lhn_trk_issue.sv
 rtl/lhn_tracker.sv
 rtl/lhn_rsp_collect.sv
 rtl/lhn_mem_rd.sv
+rtl/lhn_mem_wr_alloc.sv
+rtl/lhn_mem_wr_order.sv
+rtl/lhn_mem_wr_buf.sv
 rtl/lhn_mem_wr.sv
 rtl/lhn_mem_if.sv
 rtl/lhn_ctrl_seq.sv

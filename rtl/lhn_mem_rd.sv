@@ -1,6 +1,8 @@
 module lhn_mem_rd
   import lhn_pkg::*;
-(
+#(
+    parameter int unsigned Trackers = NumTrk
+) (
     input logic clk,
     input logic rst_n,
 
@@ -52,7 +54,7 @@ module lhn_mem_rd
 
     // read data
     input  logic                mem_hn_rvalid,
-    // only ids below NumTrk are issued, so the high id bits are not decoded
+    // only ids below Trackers are issued, so the high id bits are not decoded
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [  MemIdW-1:0] mem_hn_rid,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -69,10 +71,10 @@ module lhn_mem_rd
   localparam int unsigned DeferCountW = $clog2(DeferDepth + 1);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
-  localparam int unsigned RdbDepth = NumTrk * BeatsPerLine;
+  localparam int unsigned RdbDepth = Trackers * BeatsPerLine;
   localparam int unsigned RdbAddrW = $clog2(RdbDepth);
   localparam int unsigned SpillCountW = $clog2(RdbDepth + 1);
-  localparam int unsigned TrkQueueCountW = $clog2(NumTrk + 1);
+  localparam int unsigned TrkQueueCountW = $clog2(Trackers + 1);
   localparam int unsigned WakeCountW = $clog2(NumWdb + 1);
 
   typedef struct packed {
@@ -119,9 +121,9 @@ module lhn_mem_rd
   logic                                        defer_push_ready;
 
   // per-tracker dispatch state
-  rd_meta_t     [        NumTrk-1:0]           meta_q;
-  logic         [        NumTrk-1:0][ LaW-1:0] line_q;
-  logic         [        NumTrk-1:0]           half_sent_q;
+  rd_meta_t     [      Trackers-1:0]           meta_q;
+  logic         [      Trackers-1:0][ LaW-1:0] line_q;
+  logic         [      Trackers-1:0]           half_sent_q;
 
   // reads held behind a write, one per write slot at most
   logic         [        NumWdb-1:0]           wait_valid_q;
@@ -273,7 +275,7 @@ module lhn_mem_rd
 
   lhn_fifo #(
       .Width(TrkW),
-      .Depth(NumTrk)
+      .Depth(Trackers)
   ) u_queue_fifo (
       .clk       (clk),
       .rst_n     (rst_n),

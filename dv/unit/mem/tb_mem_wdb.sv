@@ -392,7 +392,7 @@ module tb_mem_wdb;
   end
 
   function automatic bit u_mem_wr_free(logic [WdbW-1:0] slot);
-    return u_dut.u_mem_wr.free_q[slot];
+    return u_dut.u_mem_wr.u_alloc.free_q[slot];
   endfunction
 
   initial begin

@@ -320,7 +320,7 @@ module tb_mem_wr;
       if (u_dut.u_mem_rd.dispatch_hazard) begin
         rd_hazards++;
       end
-      if (u_dut.u_mem_wr.write_hit) begin
+      if (u_dut.u_mem_wr.u_order.write_hit) begin
         wr_hazards++;
       end
     end
