@@ -1493,7 +1493,17 @@ BRESP.
 Write data buffer
 ~~~~~~~~~~~~~~~~~
 
-The write data buffer has ``NumWdb`` (32) lines of two beats. Every line keeps
+The write side has three units. ``lhn_mem_wr_alloc`` makes the line offers
+and keeps the free lines and the class shares, ``lhn_mem_wr_order`` keeps the
+writes awaiting BRESP, their order per line and the AW channel, and
+``lhn_mem_wr_buf`` holds the buffer RAMs and byte masks, serves fetches and
+drives the W channel. ``lhn_mem_wr`` connects them.
+
+The write data buffer has ``NumWdb`` (32) lines of two beats. The parameter
+``Lines`` of ``lhn_mem_wr`` sets the number of lines for a build of the write
+side alone, such as a formal run. It must be a power of two from 4 to
+``NumWdb``, and its default is ``NumWdb``. Slot fields keep their full width,
+and a smaller buffer uses their low bits. Every line keeps
 a mask of written bytes and a mask of bytes written by the I/O bridge or the
 atomic unit. Lines are stored in two RAMs of the same shape. Mesh data
 (``rsp_mem_wdb_fill``: snoop data and pulled write-backs) is written to the
@@ -1523,10 +1533,11 @@ data at the atomic and I/O ports, and the other source waits.
 Shares
 ~~~~~~
 
-Each class (core, I/O, eviction) has a reserve of ``ShareReserve`` (4) lines,
-and the other 20 lines are shared. A class may take a line while it holds
-fewer lines than its reserve or while fewer than 20 lines are held beyond the
-reserves in all. Two offers are made in every cycle, each from a flop:
+Each class (core, I/O, eviction) has a reserve of ``ShareReserve`` lines, an
+eighth of ``Lines`` and at least one (4 of 32), and the other
+``ShareShared`` lines are shared (20 of 32). A class may take a line while it
+holds fewer lines than its reserve or while fewer than ``ShareShared`` lines
+are held beyond the reserves in all. Two offers are made in every cycle, each from a flop:
 
 .. list-table::
    :header-rows: 1
@@ -1648,6 +1659,31 @@ are never separated. A result is sent between lines when no read beat is
 offered, and a result that has waited one cycle takes the next line boundary,
 during which ``out_mem_dat_ready`` is low. ``out_mem_dat_ready`` depends on
 flops only.
+
+A result that is sent while a read beat waits at a line boundary leaves the
+next boundary to that line (``mem_owed_q``), and no result takes the turn
+until the line has started. Results and lines therefore alternate when both
+are offered, however the mesh returns credits. Each offer has the wait bound
+below, counted in the cycles in which its channel holds a credit, from the
+cycle it is first offered. Cycles without a credit pause the count. The
+result's count also pauses while the memory interface holds a line open
+without offering its second beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offer
+     - Cycles with a credit before it is taken, at most
+   * - Ingress or tracker response
+     - 1
+   * - Read data beat
+     - 1 (at most one result goes ahead of it)
+   * - Atomic result beat
+     - 2 (the two beats of one line)
+
+The bounds are asserted in ``lhn_out_arb_chk`` and proved by the
+``out_arb`` formal run. ``make sim T=out_amo_starve`` streams results back to
+back while the mesh returns one data credit at a time.
 
 Atomic unit
 -----------
