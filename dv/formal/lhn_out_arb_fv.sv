@@ -138,9 +138,9 @@ module lhn_out_arb_fv
     end
   end
 
-  // Cycles that an offer waits while its port has a credit, counted since the last cycle
-  // without one. An atomic result also restarts its count while the memory holds a line open
-  // without offering its second beat, because lines are never split.
+  // Cycles that an offer waits while its port has a credit, counted from the cycle the offer is
+  // first made. A cycle without a credit pauses the count. An atomic result also pauses while the
+  // memory holds a line open without offering its second beat, because lines are never split.
   logic [2:0] ing_wait_cycles_q;
   logic [2:0] trk_wait_cycles_q;
   logic [2:0] mem_wait_cycles_q;
@@ -155,15 +155,14 @@ module lhn_out_arb_fv
       mem_wait_cycles_q <= '0;
       amo_wait_cycles_q <= '0;
     end else begin
-      ing_wait_cycles_q <= (ing_out_rsp_valid && !out_ing_rsp_ready && rsp_credit_avail) ?
-          ing_wait_cycles_q + 1'b1 : '0;
-      trk_wait_cycles_q <= (trk_out_rsp_valid && !out_trk_rsp_ready && rsp_credit_avail) ?
-          trk_wait_cycles_q + 1'b1 : '0;
-      mem_wait_cycles_q <= (mem_out_dat_valid && !out_mem_dat_ready && dat_credit_avail) ?
-          mem_wait_cycles_q + 1'b1 : '0;
-      amo_wait_cycles_q <= (amo_out_dat_valid && !out_amo_dat_ready && dat_credit_avail &&
-                            !(u_dut.mid_line_q && !mem_out_dat_valid)) ?
-          amo_wait_cycles_q + 1'b1 : '0;
+      ing_wait_cycles_q <= !(ing_out_rsp_valid && !out_ing_rsp_ready) ? '0 :
+          ing_wait_cycles_q + 3'(rsp_credit_avail);
+      trk_wait_cycles_q <= !(trk_out_rsp_valid && !out_trk_rsp_ready) ? '0 :
+          trk_wait_cycles_q + 3'(rsp_credit_avail);
+      mem_wait_cycles_q <= !(mem_out_dat_valid && !out_mem_dat_ready) ? '0 :
+          mem_wait_cycles_q + 3'(dat_credit_avail);
+      amo_wait_cycles_q <= !(amo_out_dat_valid && !out_amo_dat_ready) ? '0 :
+          amo_wait_cycles_q + 3'(dat_credit_avail && !(u_dut.mid_line_q && !mem_out_dat_valid));
     end
   end
 
