@@ -618,12 +618,21 @@ Class usage and core activity
 The tracker unit reads ``ctrl_trk_quota`` in every cycle. A quota written in
 cycle w applies to allocations from cycle w+1, and nothing is aborted, so a
 class above a lowered quota allocates nothing until its usage has fallen below
-the new quota. ``trk_ing_core_free`` is the smaller of the core quota's room
-(zero at or above the quota) and the pool's room after the other classes'
-reserves, so the ingress never counts on a tracker that a lowered quota has
-taken away, and a raised quota is seen by the ingress in the same cycle as by
-the allocator. The I/O class has its own usage count and reserve in the same
+the new quota. The I/O class has its own usage count and reserve in the same
 accounting.
+
+A class may allocate while its usage is below its quota and the free trackers
+exceed the reserves still owed to the other two classes. The second half of
+this check is registered in ``lhn_trk_pool`` from the next cycle's counts, so
+it is exact in every cycle and only the compare with the quota is left in the
+issue cycle. ``trk_ing_core_free`` is the smaller of the core quota's room
+(zero at or above the quota) and the pool's room after the other classes'
+reserves. It is a register, loaded from the next cycle's counts and the
+current quota, so it follows a quota write one cycle after the allocator does
+and reads zero in the first cycle after reset. The allocator's own check is
+not affected, so the lag can only cost a new request one retry after a raised
+quota, or let one new request take a tracker ahead of a buffered resend after
+a lowered one.
 
 ``trk_ctrl_usage`` gives the usage counters of the three classes, from flops.
 
@@ -719,7 +728,9 @@ Core requests
 ``ing_trk_core_valid`` presents one core request, a granted resend from the
 granted-request buffer ahead of the head of the core queue.
 ``trk_ing_core_ready`` is asserted in the cycle the tracker unit allocates a
-tracker for it and issues it. A granted resend (``granted`` set) goes straight
+tracker for it and issues it. ``ing_trk_core_req`` is a register, and
+``ing_trk_core_valid`` is a few gates on registers (see Presentation register
+below). A granted resend (``granted`` set) goes straight
 into the granted-request buffer when it arrives, and its link credit is
 returned at once. A stale resend goes to the core queue instead (see Domain
 leave). A new request at the core queue head is presented when no
@@ -760,6 +771,56 @@ queue instead and is answered with ``RSPO_ERROR`` at the head, which retires
 its grant as for a refused core. A well-behaved core never sends one, because
 only a legal AMO is retried.
 
+Presentation register
+~~~~~~~~~~~~~~~~~~~~~
+
+The tracker unit chooses among its sources, allocates a tracker and writes the
+new transaction's state in the cycle a request is presented, so the presented
+request must come from registers. The ingress therefore computes, one cycle
+ahead, what it will present, and loads it into ``present_q`` at the edge at
+which it becomes current. An arrival reaches the register at the same edge at
+which it would reach the head of a queue, so a request still issues in the
+cycle after it arrives.
+
+The next value depends on whether the tracker unit takes the current request,
+which is known late in the cycle. Every candidate is prepared both ways and the
+take only selects between them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle's outcome
+     - Next presented request
+   * - Nothing taken
+     - The buffer's next head if it has one, else the core queue head, or the
+       request behind it when the head is answered in this cycle
+   * - Buffered resend taken
+     - The buffer's next head after removing the taken resend, else the core
+       queue head as above
+   * - Core queue head taken
+     - The buffer's next head, else the request behind the head
+
+The core queue is a head register in front of a fifo of
+``CoreQueueDepth`` - 1 entries. The head register is loaded from the fifo, or
+from the link when the fifo is empty, so the request behind the head is always
+at hand in the fifo's output or on the link. The granted-request buffer
+registers its head, its head flags and the head's refusal flag the same way.
+It picks its next head from the entries and the arrival in their present
+order, both with and without the entry that leaves, so the issue selects
+between two one-hot picks and the entries close up in parallel.
+
+A register ``head_open_q`` holds, for the next head of the core queue, whether
+it is a legal read or AMO, not stale, not of a refused core and not of the set
+that the tracker unit blocks. ``ing_trk_core_valid`` is the buffer's valid
+head, or ``head_open_q`` when the buffer has no head and
+``trk_ing_core_free`` exceeds the buffered resends. That compare uses two
+registers and is made in the cycle itself, because the free count depends on
+the allocation of the cycle before. The refusals in ``head_open_q`` are those
+of the previous cycle, so the head of a core can be presented and issued in
+the first cycle of its refusal, as a buffered resend can. Answers to the core
+queue head use the refusal of the cycle itself and are held back while the
+head is presented, so a head is never both issued and answered.
+
 Blocked sets
 ~~~~~~~~~~~~
 
@@ -787,7 +848,8 @@ request needs more free trackers than there are buffered resends, so the
 resends keep trackers of their own.
 
 The core queue head is compared with the blocked set of the previous cycle,
-held in a register. A new ReadShared or ReadUnique of that set is not
+held in a register, and the same compare is made one cycle ahead for
+``head_open_q``. A new ReadShared or ReadUnique of that set is not
 presented. It is answered with ``RSPO_RETRY`` and its core is placed on the
 retry list as when no tracker is free, and the requests behind it
 move up. Its resend later waits in the granted-request buffer until the set is
@@ -815,8 +877,9 @@ no effect.
    * - Request
      - Refusal
    * - At the core queue head
-     - From the cycle the core's bit is set. A refused head is never presented
-       or retried.
+     - From the cycle after the bit is set. A refused head is never retried,
+       and in the cycle the bit is set it is either issued or left for the
+       next cycle.
    * - In the granted-request buffer
      - From the cycle after the bit is set. The oldest refused resend is picked
        even when its set is blocked and answered on the response path instead of
@@ -2144,10 +2207,14 @@ and notice logic, beside the handshake and FIFO checks of every unit.
    * - ``lhn_ing_grant_buf_chk``
      - The buffer holds only granted resends, its count matches a shadow kept
        from its ports, and an entry leaves, issued or refused, exactly as it
-       arrived.
+       arrived. The registered head and its flags equal the pick from the
+       entries in the same cycle.
    * - ``lhn_ingress_chk``
      - A granted request issues only from the granted-request buffer, and a
-       notice answer leaves on the response path unchanged.
+       notice answer leaves on the response path unchanged. The presented
+       request is the buffer's head while it has one and the core queue head
+       otherwise, and ``head_open_q`` matches the head under the previous
+       cycle's refusals.
    * - ``lhn_tracker_chk``
      - The expected ack count never falls below zero. A tracker leaves with
        every awaited notice in. A claim names a queued notice of its head's
@@ -2162,8 +2229,10 @@ and notice logic, beside the handshake and FIFO checks of every unit.
        tag.
    * - ``lhn_trk_pool_chk``
      - The class usage counters and the free count match the pool, a class
-       grows only under its quota, the reserves fit the pool, and the free
-       count offered to the ingress stays within the quota and the pool.
+       grows only under its quota, and the reserves fit the pool. The class
+       checks equal their definition from the counts of the same cycle, and
+       the free count offered to the ingress equals its definition with the
+       previous cycle's quota.
    * - ``lhn_trk_issue_chk``
      - An issue is made only while snoop issue has room, and a disposition
        arrives in D6 exactly for an operation issued six cycles before.

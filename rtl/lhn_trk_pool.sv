@@ -2,6 +2,10 @@ module lhn_trk_pool
   import lhn_pkg::*;
 #(
     parameter int unsigned Trackers = NumTrk,
+    parameter logic [QuotaW-1:0] CoreReserve = ReserveCore,
+    parameter logic [QuotaW-1:0] IoReserve = ReserveIo,
+    parameter logic [QuotaW-1:0] EvictReserve = ReserveEvict,
+    parameter logic [QuotaW-1:0] EvictKeep = EvictKeepFromBi,
     localparam int unsigned IdxW = $clog2(Trackers)
 ) (
     input logic   clk,
@@ -89,14 +93,22 @@ module lhn_trk_pool
   logic    [  QuotaW-1:0]            used_io_q;
   logic    [  QuotaW-1:0]            used_evict_q;
   logic    [  QuotaW-1:0]            free_count_q;
+  logic    [  QuotaW-1:0]            used_core_next;
+  logic    [  QuotaW-1:0]            used_io_next;
+  logic    [  QuotaW-1:0]            used_evict_next;
+  logic    [  QuotaW-1:0]            free_count_next;
   logic    [  QuotaW-1:0]            owed_core;
   logic    [  QuotaW-1:0]            owed_io;
   logic    [  QuotaW-1:0]            owed_evict;
   logic    [    SumW-1:0]            owed_not_core;
   logic    [    SumW-1:0]            owed_not_evict;
   logic    [    SumW-1:0]            owed_not_io;
+  logic                              room_core_q;
+  logic                              room_evict_q;
+  logic                              room_io_q;
   logic    [  QuotaW-1:0]            core_quota_room;
   logic    [  QuotaW-1:0]            core_pool_room;
+  logic    [  QuotaW-1:0]            core_free_q;
   logic                              spare_ok;
 
   // allocation
@@ -129,27 +141,42 @@ module lhn_trk_pool
   endfunction
 
   // quotas and reserves
-  assign owed_core = owed(used_core_q, ReserveCore);
-  assign owed_io = owed(used_io_q, ReserveIo);
-  assign owed_evict = owed(used_evict_q, ReserveEvict);
+  // The pool's share of each check is registered from the next counts, so only the quota
+  // compare is left in the issue cycle. The free count for the ingress is registered
+  // whole, so it follows a quota write one cycle late.
+  assign owed_core = owed(used_core_next, CoreReserve);
+  assign owed_io = owed(used_io_next, IoReserve);
+  assign owed_evict = owed(used_evict_next, EvictReserve);
   assign owed_not_core = SumW'(owed_io) + SumW'(owed_evict);
   assign owed_not_evict = SumW'(owed_core) + SumW'(owed_io);
   assign owed_not_io = SumW'(owed_core) + SumW'(owed_evict);
 
-  assign pool_issue_core_ok = (used_core_q < ctrl_trk_quota.core) &&
-      (SumW'(free_count_q) > owed_not_core);
-  assign pool_issue_evict_ok = (used_evict_q < ctrl_trk_quota.evict) &&
-      (SumW'(free_count_q) > owed_not_evict);
-  assign pool_issue_io_ok = (used_io_q < ctrl_trk_quota.io) && (SumW'(free_count_q) > owed_not_io);
-  assign spare_ok = !spare_valid_q &&
-      ((SumW'(used_evict_q) + SumW'(EvictKeepFromBi)) < SumW'(ctrl_trk_quota.evict)) &&
-      (SumW'(free_count_q) > owed_not_evict);
+  assign core_quota_room = (used_core_next < ctrl_trk_quota.core) ?
+      (ctrl_trk_quota.core - used_core_next) : '0;
+  assign core_pool_room = (SumW'(free_count_next) > owed_not_core) ?
+      QuotaW'(SumW'(free_count_next) - owed_not_core) : '0;
 
-  assign core_quota_room = (used_core_q < ctrl_trk_quota.core) ?
-      (ctrl_trk_quota.core - used_core_q) : '0;
-  assign core_pool_room = (SumW'(free_count_q) > owed_not_core) ?
-      QuotaW'(SumW'(free_count_q) - owed_not_core) : '0;
-  assign trk_ing_core_free = (core_quota_room < core_pool_room) ? core_quota_room : core_pool_room;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_core_q  <= 1'b1;
+      room_evict_q <= 1'b1;
+      room_io_q    <= 1'b1;
+      core_free_q  <= '0;
+    end else begin
+      room_core_q  <= SumW'(free_count_next) > owed_not_core;
+      room_evict_q <= SumW'(free_count_next) > owed_not_evict;
+      room_io_q    <= SumW'(free_count_next) > owed_not_io;
+      core_free_q  <= (core_quota_room < core_pool_room) ? core_quota_room : core_pool_room;
+    end
+  end
+
+  assign pool_issue_core_ok = (used_core_q < ctrl_trk_quota.core) && room_core_q;
+  assign pool_issue_evict_ok = (used_evict_q < ctrl_trk_quota.evict) && room_evict_q;
+  assign pool_issue_io_ok = (used_io_q < ctrl_trk_quota.io) && room_io_q;
+  assign spare_ok = !spare_valid_q &&
+      ((SumW'(used_evict_q) + SumW'(EvictKeep)) < SumW'(ctrl_trk_quota.evict)) &&
+      room_evict_q;
+  assign trk_ing_core_free = core_free_q;
 
   // lowest free index for issue, highest for the spare
   assign alloc_able = ~trk_valid_q & ~lock_pool_block;
@@ -267,10 +294,22 @@ module lhn_trk_pool
   end
 
   assign trk_dir_bi_avail = spare_valid_q;
-  assign trk_dir_bi_htag  = {trk_gen_q[spare_trk_q], spare_trk_q};
-  assign pool_spare_trk   = spare_trk_q;
+  assign trk_dir_bi_htag = {trk_gen_q[spare_trk_q], spare_trk_q};
+  assign pool_spare_trk = spare_trk_q;
 
   // class usage counters
+  assign used_core_next = used_core_q + QuotaW'(issue_pool_core) -
+      QuotaW'(lock_pool_rel_valid && (trk_cls_q[lock_pool_rel_trk] == CLS_CORE)) -
+      QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_CORE));
+  assign used_io_next = used_io_q + QuotaW'(issue_pool_io) -
+      QuotaW'(lock_pool_rel_valid && (trk_cls_q[lock_pool_rel_trk] == CLS_IO)) -
+      QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_IO));
+  assign used_evict_next = used_evict_q + QuotaW'(issue_pool_evict) + QuotaW'(spare_fill) -
+      QuotaW'(lock_pool_rel_valid && (trk_cls_q[lock_pool_rel_trk] == CLS_EVICT)) -
+      QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_EVICT));
+  assign free_count_next = free_count_q - QuotaW'(alloc_now) - QuotaW'(spare_fill) +
+      QuotaW'(lock_pool_rel_valid) + QuotaW'(lock_pool_move_valid);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       used_core_q <= '0;
@@ -278,17 +317,10 @@ module lhn_trk_pool
       used_evict_q <= '0;
       free_count_q <= QuotaW'(Trackers);
     end else begin
-      used_core_q <= used_core_q + QuotaW'(issue_pool_core) -
-          QuotaW'(lock_pool_rel_valid && (trk_cls_q[lock_pool_rel_trk] == CLS_CORE)) -
-          QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_CORE));
-      used_io_q <= used_io_q + QuotaW'(issue_pool_io) -
-          QuotaW'(lock_pool_rel_valid && (trk_cls_q[lock_pool_rel_trk] == CLS_IO)) -
-          QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_IO));
-      used_evict_q <= used_evict_q + QuotaW'(issue_pool_evict) + QuotaW'(spare_fill) -
-          QuotaW'(lock_pool_rel_valid && (trk_cls_q[lock_pool_rel_trk] == CLS_EVICT)) -
-          QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_EVICT));
-      free_count_q <= free_count_q - QuotaW'(alloc_now) - QuotaW'(spare_fill) +
-          QuotaW'(lock_pool_rel_valid) + QuotaW'(lock_pool_move_valid);
+      used_core_q <= used_core_next;
+      used_io_q <= used_io_next;
+      used_evict_q <= used_evict_next;
+      free_count_q <= free_count_next;
     end
   end
 

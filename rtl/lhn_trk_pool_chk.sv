@@ -4,7 +4,10 @@
 module lhn_trk_pool_chk
   import lhn_pkg::*;
 #(
-    parameter int unsigned Trackers = NumTrk
+    parameter int unsigned Trackers = NumTrk,
+    parameter logic [QuotaW-1:0] CoreReserve = ReserveCore,
+    parameter logic [QuotaW-1:0] IoReserve = ReserveIo,
+    parameter logic [QuotaW-1:0] EvictReserve = ReserveEvict
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -12,6 +15,9 @@ module lhn_trk_pool_chk
     input quota_t                trk_ctrl_usage,
     input logic   [  QuotaW-1:0] trk_ing_core_free,
     input logic                  issue_pool_core,
+    input logic                  pool_issue_core_ok,
+    input logic                  pool_issue_evict_ok,
+    input logic                  pool_issue_io_ok,
     input logic   [Trackers-1:0] trk_valid,
     input cls_e   [Trackers-1:0] trk_cls,
     input logic   [  QuotaW-1:0] used_core,
@@ -24,6 +30,17 @@ module lhn_trk_pool_chk
   logic [QuotaW-1:0] count_io;
   logic [QuotaW-1:0] count_evict;
   logic [QuotaW-1:0] count_valid;
+  logic              started_q;
+  logic [QuotaW-1:0] quota_core_q;
+  int                owed_core_ref;
+  int                owed_io_ref;
+  int                owed_evict_ref;
+  int                pool_room_ref;
+  int                quota_room_ref;
+  int                core_free_ref;
+  logic              core_ok_ref;
+  logic              evict_ok_ref;
+  logic              io_ok_ref;
 
   // usage counters against the pool
   always_comb begin
@@ -86,35 +103,73 @@ module lhn_trk_pool_chk
 
   reserves_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((used_core > ReserveCore) ? used_core : ReserveCore) + ((used_io > ReserveIo) ? used_io : ReserveIo) +
-        ((used_evict > ReserveEvict) ? used_evict : ReserveEvict) <= QuotaW'(Trackers));
+    ((used_core > CoreReserve) ? used_core : CoreReserve) + ((used_io > IoReserve) ? used_io : IoReserve) +
+        ((used_evict > EvictReserve) ? used_evict : EvictReserve) <= QuotaW'(Trackers));
 
-  // the free count that the ingress sees never exceeds the quota room or the pool
-  core_free_in_quota :
+  // reference class checks and free count, from this cycle's counts
+  always_comb begin
+    owed_core_ref = (used_core < CoreReserve) ? int'(CoreReserve) - int'(used_core) : 0;
+    owed_io_ref = (used_io < IoReserve) ? int'(IoReserve) - int'(used_io) : 0;
+    owed_evict_ref = (used_evict < EvictReserve) ? int'(EvictReserve) - int'(used_evict) : 0;
+    core_ok_ref = (used_core < ctrl_trk_quota.core) &&
+        (int'(free_count) > owed_io_ref + owed_evict_ref);
+    evict_ok_ref = (used_evict < ctrl_trk_quota.evict) &&
+        (int'(free_count) > owed_core_ref + owed_io_ref);
+    io_ok_ref = (used_io < ctrl_trk_quota.io) && (int'(free_count) > owed_core_ref + owed_evict_ref);
+    pool_room_ref = int'(free_count) - owed_io_ref - owed_evict_ref;
+    pool_room_ref = (pool_room_ref > 0) ? pool_room_ref : 0;
+    quota_room_ref = (used_core < quota_core_q) ? int'(quota_core_q) - int'(used_core) : 0;
+    core_free_ref = (quota_room_ref < pool_room_ref) ? quota_room_ref : pool_room_ref;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+      quota_core_q <= '0;
+    end else begin
+      started_q <= 1'b1;
+      quota_core_q <= ctrl_trk_quota.core;
+    end
+  end
+
+  class_checks_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(trk_ing_core_free) + 32'(used_core) <= ((used_core < ctrl_trk_quota.core) ?
-        32'(ctrl_trk_quota.core) : 32'(used_core)) && trk_ing_core_free <= free_count);
+    pool_issue_core_ok == core_ok_ref && pool_issue_evict_ok == evict_ok_ref &&
+        pool_issue_io_ok == io_ok_ref);
 
+  // The free count for the ingress is registered, so it has the previous cycle's quota with
+  // this cycle's counts. It is reset to zero and right from the second cycle.
+  core_free_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started_q |-> 32'(trk_ing_core_free) == 32'(core_free_ref));
+
+  // the issue check uses the quota of its own cycle
   core_alloc_within_free :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_pool_core |-> trk_ing_core_free != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) issue_pool_core |-> core_ok_ref);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind lhn_trk_pool lhn_trk_pool_chk #(
-    .Trackers(Trackers)
+    .Trackers    (Trackers),
+    .CoreReserve (CoreReserve),
+    .IoReserve   (IoReserve),
+    .EvictReserve(EvictReserve)
 ) u_trk_pool_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .ctrl_trk_quota   (ctrl_trk_quota),
-    .trk_ctrl_usage   (trk_ctrl_usage),
-    .trk_ing_core_free(trk_ing_core_free),
-    .issue_pool_core  (issue_pool_core),
-    .trk_valid        (trk_valid_q),
-    .trk_cls          (trk_cls_q),
-    .used_core        (used_core_q),
-    .used_io          (used_io_q),
-    .used_evict       (used_evict_q),
-    .free_count       (free_count_q)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ctrl_trk_quota     (ctrl_trk_quota),
+    .trk_ctrl_usage     (trk_ctrl_usage),
+    .trk_ing_core_free  (trk_ing_core_free),
+    .issue_pool_core    (issue_pool_core),
+    .pool_issue_core_ok (pool_issue_core_ok),
+    .pool_issue_evict_ok(pool_issue_evict_ok),
+    .pool_issue_io_ok   (pool_issue_io_ok),
+    .trk_valid          (trk_valid_q),
+    .trk_cls            (trk_cls_q),
+    .used_core          (used_core_q),
+    .used_io            (used_io_q),
+    .used_evict         (used_evict_q),
+    .free_count         (free_count_q)
 );
