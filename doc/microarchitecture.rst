@@ -698,7 +698,9 @@ that cycle is not a candidate, and a notice arriving in that cycle is, so a
 notice arriving at an idle offer is offered in the next cycle. Because the
 take arrives late in the cycle from the tracker unit's allocation, the next
 offer and the round-robin pointer are computed both as if the offer stays and
-as if it is taken, and the take selects one of the two results. The offered
+as if it is taken, and the take selects one of the two results. Both picks use
+``lhn_rr_pick``, the round-robin pick and mask update that ``lhn_rr_arb`` also
+uses around its mask register. The offered
 request has ``op`` (``REQ_EVICT`` or ``REQ_WRITEBACK``), ``src`` and ``addr``
 (line offset zero), and every other field zero. The tracker unit may claim the
 offered entry, and must then not take it in the same cycle. The offer is
@@ -804,14 +806,15 @@ The core queue is a head register in front of a fifo of
 ``CoreQueueDepth`` - 1 entries. The head register is loaded from the fifo, or
 from the link when the fifo is empty, so the request behind the head is always
 at hand in the fifo's output or on the link. The granted-request buffer
-registers its head, its head flags and the head's refusal flag the same way.
-It picks its next head from the entries and the arrival in their present
-order, both with and without the entry that leaves, so the issue selects
-between two one-hot picks and the entries close up in parallel.
+registers its head, and the flags that tell whether it has one and whether it
+is refused, in the same way. It picks its next head from the entries and the
+arrival in their present order, both with and without the entry that leaves,
+so the issue selects between two picks while the entries close up in
+parallel.
 
-A register ``head_open_q`` holds, for the next head of the core queue, whether
-it is a legal read or AMO, not stale, not of a refused core and not of the set
-that the tracker unit blocks. ``ing_trk_core_valid`` is the buffer's valid
+``head_open_q`` is registered from the next head of the core queue. It is set
+when that request is a legal read or AMO, not stale, not of a refused core and
+not of the set that the tracker unit blocks. ``ing_trk_core_valid`` is the buffer's valid
 head, or ``head_open_q`` when the buffer has no head and
 ``trk_ing_core_free`` exceeds the buffered resends. That compare uses two
 registers and is made in the cycle itself, because the free count depends on

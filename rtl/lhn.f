@@ -1,6 +1,7 @@
 rtl/lhn_pkg.sv
 rtl/lhn_rst_sync.sv
 rtl/lhn_fifo.sv
+rtl/lhn_rr_pick.sv
 rtl/lhn_rr_arb.sv
 rtl/lhn_ram_sp.sv
 rtl/lhn_ram_1r1w.sv

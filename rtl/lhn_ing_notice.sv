@@ -136,20 +136,27 @@ module lhn_ing_notice
   // The next offer is chosen round robin twice, once as if the offered entry stays and once
   // as if it is taken, because the take arrives late from the tracker's allocation. The take
   // then only selects between the two results.
+  for (genvar taken = 0; taken < NumOfferCases; taken++) begin : g_case
+    assign case_cand[taken] = (evq_open_q & ~(taken != 0 ? offer_onehot : '0) & ~claim_onehot) |
+        arrive_onehot;
+
+    lhn_rr_pick #(
+        .Width(NumCores)
+    ) u_pick (
+        .req      (case_cand[taken]),
+        .mask     (offer_mask_q),
+        .grant    (case_grant[taken]),
+        .mask_next(case_mask_next[taken])
+    );
+  end
+
   always_comb begin
     for (int taken = 0; taken < NumOfferCases; taken++) begin
-      logic [NumCores-1:0] masked;
-      logic                offer_from_flit;
-      case_cand[taken] = (evq_open_q & ~(taken != 0 ? offer_onehot : '0) & ~claim_onehot) |
-          arrive_onehot;
-      masked = case_cand[taken] & offer_mask_q;
-      case_grant[taken] = (masked != '0) ? (masked & ~(masked - 1'b1)) :
-          (case_cand[taken] & ~(case_cand[taken] - 1'b1));
-      case_any[taken] = |case_grant[taken];
-      case_mask_next[taken] = ~((case_grant[taken] << 1) - 1'b1) & ~case_grant[taken];
+      logic offer_from_flit;
+      case_any[taken]  = |case_grant[taken];
       case_core[taken] = '0;
       case_line[taken] = '0;
-      case_wb[taken] = 1'b0;
+      case_wb[taken]   = 1'b0;
       for (int core = 0; core < NumCores; core++) begin
         if (case_grant[taken][core]) begin
           case_core[taken] = case_core[taken] | CoreW'(core);

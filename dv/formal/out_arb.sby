@@ -13,12 +13,13 @@ credits: smtbmc yices
 order: abc pdr
 
 [script]
-credits: read_slang lhn_pkg.sv lhn_rr_arb.sv lhn_out_arb.sv lhn_out_arb_fv.sv --top lhn_out_arb_fv -G CheckOrder=0
-order: read_slang lhn_pkg.sv lhn_rr_arb.sv lhn_out_arb.sv lhn_out_arb_fv.sv --top lhn_out_arb_fv -G CheckCredits=0
+credits: read_slang lhn_pkg.sv lhn_rr_pick.sv lhn_rr_arb.sv lhn_out_arb.sv lhn_out_arb_fv.sv --top lhn_out_arb_fv -G CheckOrder=0
+order: read_slang lhn_pkg.sv lhn_rr_pick.sv lhn_rr_arb.sv lhn_out_arb.sv lhn_out_arb_fv.sv --top lhn_out_arb_fv -G CheckCredits=0
 prep -top lhn_out_arb_fv
 
 [files]
 ../../rtl/lhn_pkg.sv
+../../rtl/lhn_rr_pick.sv
 ../../rtl/lhn_rr_arb.sv
 ../../rtl/lhn_out_arb.sv
 lhn_out_arb_fv.sv

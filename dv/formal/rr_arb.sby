@@ -10,10 +10,11 @@ mode prove
 abc pdr
 
 [script]
-w4: read_slang lhn_rr_arb.sv lhn_rr_arb_fv.sv --top lhn_rr_arb_fv -G Width=4
-w5: read_slang lhn_rr_arb.sv lhn_rr_arb_fv.sv --top lhn_rr_arb_fv -G Width=5
+w4: read_slang lhn_rr_pick.sv lhn_rr_arb.sv lhn_rr_arb_fv.sv --top lhn_rr_arb_fv -G Width=4
+w5: read_slang lhn_rr_pick.sv lhn_rr_arb.sv lhn_rr_arb_fv.sv --top lhn_rr_arb_fv -G Width=5
 prep -top lhn_rr_arb_fv
 
 [files]
+../../rtl/lhn_rr_pick.sv
 ../../rtl/lhn_rr_arb.sv
 lhn_rr_arb_fv.sv

@@ -8,12 +8,13 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang lhn_pkg.sv lhn_fifo.sv lhn_rr_arb.sv lhn_snoop_issue.sv lhn_snoop_issue_fv.sv --top lhn_snoop_issue_fv
+read_slang lhn_pkg.sv lhn_fifo.sv lhn_rr_pick.sv lhn_rr_arb.sv lhn_snoop_issue.sv lhn_snoop_issue_fv.sv --top lhn_snoop_issue_fv
 prep -top lhn_snoop_issue_fv
 
 [files]
 ../../rtl/lhn_pkg.sv
 ../../rtl/lhn_fifo.sv
+../../rtl/lhn_rr_pick.sv
 ../../rtl/lhn_rr_arb.sv
 ../../rtl/lhn_snoop_issue.sv
 lhn_snoop_issue_fv.sv
