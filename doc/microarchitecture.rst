@@ -166,11 +166,12 @@ their netlists.
      - Phases of atomics and I/O operations.
 
 ``lhn_trk_pool`` and ``lhn_trk_lock`` take their sizes as parameters, so that
-a formal proof can use a smaller lock. The block instantiates both with the
-defaults. The index width of a tracker is ``$clog2(Trackers)`` and a home tag
-is one bit wider. The reserves and quotas read by ``lhn_trk_pool`` are package
-values and must fit a smaller pool. The bound checkers ``lhn_trk_pool_chk``
-and ``lhn_trk_lock_chk`` take the same parameters.
+a formal proof can use a smaller lock or pool. The block instantiates both
+with the defaults. The index width of a tracker is ``$clog2(Trackers)`` and a
+home tag is one bit wider. The class reserves of ``lhn_trk_pool`` are
+parameters too, because the package reserves need 18 trackers. The quotas come
+from ``ctrl_trk_quota``. The bound checkers ``lhn_trk_pool_chk`` and
+``lhn_trk_lock_chk`` take the same parameters.
 
 .. list-table::
    :header-rows: 1
@@ -187,6 +188,14 @@ and ``lhn_trk_lock_chk`` take the same parameters.
      - ``lhn_trk_lock``
      - ``NumCmp`` (32)
      - Number of completion entries
+   * - ``CoreReserve``, ``IoReserve``, ``EvictReserve``
+     - ``lhn_trk_pool``
+     - ``ReserveCore`` (8), ``ReserveIo`` (2), ``ReserveEvict`` (8)
+     - Trackers kept for each class while it is below its reserve
+   * - ``EvictKeep``
+     - ``lhn_trk_pool``
+     - ``EvictKeepFromBi`` (4)
+     - Trackers of the eviction quota that the back-invalidation spare never takes
 
 Line lock
 ---------
@@ -625,7 +634,9 @@ A class may allocate while its usage is below its quota and the free trackers
 exceed the reserves still owed to the other two classes. The second half of
 this check is registered in ``lhn_trk_pool`` from the next cycle's counts, so
 it is exact in every cycle and only the compare with the quota is left in the
-issue cycle. ``trk_ing_core_free`` is the smaller of the core quota's room
+issue cycle. The allocation of the cycle is known late, so the next checks are
+worked out for no allocation and for one of each class, after the releases of
+the cycle, and the allocation selects one of the four. ``trk_ing_core_free`` is the smaller of the core quota's room
 (zero at or above the quota) and the pool's room after the other classes'
 reserves. It is a register, loaded from the next cycle's counts and the
 current quota, so it follows a quota write one cycle after the allocator does

@@ -75,6 +75,19 @@ module lhn_trk_pool
 );
 
   localparam int unsigned SumW = QuotaW + 1;
+  localparam int unsigned NumAdds = 4;
+  localparam int unsigned AddNone = 0;
+  localparam int unsigned AddCore = 1;
+  localparam int unsigned AddIo = 2;
+  localparam int unsigned AddEvict = 3;
+
+  // class checks and the ingress free count, registered
+  typedef struct packed {
+    logic              core;
+    logic              evict;
+    logic              io;
+    logic [QuotaW-1:0] core_free;
+  } room_t;
 
   // tracker pool
   logic    [Trackers-1:0]            trk_valid_q;
@@ -97,18 +110,16 @@ module lhn_trk_pool
   logic    [  QuotaW-1:0]            used_io_next;
   logic    [  QuotaW-1:0]            used_evict_next;
   logic    [  QuotaW-1:0]            free_count_next;
-  logic    [  QuotaW-1:0]            owed_core;
-  logic    [  QuotaW-1:0]            owed_io;
-  logic    [  QuotaW-1:0]            owed_evict;
-  logic    [    SumW-1:0]            owed_not_core;
-  logic    [    SumW-1:0]            owed_not_evict;
-  logic    [    SumW-1:0]            owed_not_io;
-  logic                              room_core_q;
-  logic                              room_evict_q;
-  logic                              room_io_q;
-  logic    [  QuotaW-1:0]            core_quota_room;
-  logic    [  QuotaW-1:0]            core_pool_room;
-  logic    [  QuotaW-1:0]            core_free_q;
+  logic    [  QuotaW-1:0]            used_core_base;
+  logic    [  QuotaW-1:0]            used_io_base;
+  logic    [  QuotaW-1:0]            used_evict_base;
+  logic    [  QuotaW-1:0]            free_count_base;
+  logic                              add_core;
+  logic                              add_io;
+  logic                              add_evict;
+  room_t   [ NumAdds-1:0]            add_room;
+  room_t                             room_next;
+  room_t                             room_q;
   logic                              spare_ok;
 
   // allocation
@@ -140,43 +151,92 @@ module lhn_trk_pool
     return index;
   endfunction
 
+  // class checks against the reserves owed to the other classes
+  function automatic room_t rooms(
+      input logic [QuotaW-1:0] used_core, input logic [QuotaW-1:0] used_io,
+      input logic [QuotaW-1:0] used_evict, input logic [QuotaW-1:0] free_count,
+      input logic [QuotaW-1:0] quota_core);
+    logic  [QuotaW-1:0] owed_core;
+    logic  [QuotaW-1:0] owed_io;
+    logic  [QuotaW-1:0] owed_evict;
+    logic  [  SumW-1:0] owed_not_core;
+    logic  [QuotaW-1:0] quota_room;
+    logic  [QuotaW-1:0] pool_room;
+    room_t              room;
+    owed_core = owed(used_core, CoreReserve);
+    owed_io = owed(used_io, IoReserve);
+    owed_evict = owed(used_evict, EvictReserve);
+    owed_not_core = SumW'(owed_io) + SumW'(owed_evict);
+    room.core = SumW'(free_count) > owed_not_core;
+    room.evict = SumW'(free_count) > (SumW'(owed_core) + SumW'(owed_io));
+    room.io = SumW'(free_count) > (SumW'(owed_core) + SumW'(owed_evict));
+    quota_room = (used_core < quota_core) ? (quota_core - used_core) : '0;
+    pool_room = room.core ? QuotaW'(SumW'(free_count) - owed_not_core) : '0;
+    room.core_free = (quota_room < pool_room) ? quota_room : pool_room;
+    return room;
+  endfunction
+
   // quotas and reserves
   // The pool's share of each check is registered from the next counts, so only the quota
   // compare is left in the issue cycle. The free count for the ingress is registered
-  // whole, so it follows a quota write one cycle late.
-  assign owed_core = owed(used_core_next, CoreReserve);
-  assign owed_io = owed(used_io_next, IoReserve);
-  assign owed_evict = owed(used_evict_next, EvictReserve);
-  assign owed_not_core = SumW'(owed_io) + SumW'(owed_evict);
-  assign owed_not_evict = SumW'(owed_core) + SumW'(owed_io);
-  assign owed_not_io = SumW'(owed_core) + SumW'(owed_evict);
+  // whole, so it follows a quota write one cycle late. The allocation arrives late, so
+  // the next value is worked out for each kind of allocation and the allocation selects.
+  assign add_core = issue_pool_core;
+  assign add_io = issue_pool_io;
+  assign add_evict = issue_pool_evict || spare_fill;
 
-  assign core_quota_room = (used_core_next < ctrl_trk_quota.core) ?
-      (ctrl_trk_quota.core - used_core_next) : '0;
-  assign core_pool_room = (SumW'(free_count_next) > owed_not_core) ?
-      QuotaW'(SumW'(free_count_next) - owed_not_core) : '0;
+  assign add_room[AddNone] = rooms(
+      used_core_base, used_io_base, used_evict_base, free_count_base, ctrl_trk_quota.core
+  );
+  assign add_room[AddCore] = rooms(
+      used_core_base + 1'b1,
+      used_io_base,
+      used_evict_base,
+      free_count_base - 1'b1,
+      ctrl_trk_quota.core
+  );
+  assign add_room[AddIo] = rooms(
+      used_core_base,
+      used_io_base + 1'b1,
+      used_evict_base,
+      free_count_base - 1'b1,
+      ctrl_trk_quota.core
+  );
+  assign add_room[AddEvict] = rooms(
+      used_core_base,
+      used_io_base,
+      used_evict_base + 1'b1,
+      free_count_base - 1'b1,
+      ctrl_trk_quota.core
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      room_core_q  <= 1'b1;
-      room_evict_q <= 1'b1;
-      room_io_q    <= 1'b1;
-      core_free_q  <= '0;
+  always_comb begin
+    if (add_core) begin
+      room_next = add_room[AddCore];
+    end else if (add_io) begin
+      room_next = add_room[AddIo];
+    end else if (add_evict) begin
+      room_next = add_room[AddEvict];
     end else begin
-      room_core_q  <= SumW'(free_count_next) > owed_not_core;
-      room_evict_q <= SumW'(free_count_next) > owed_not_evict;
-      room_io_q    <= SumW'(free_count_next) > owed_not_io;
-      core_free_q  <= (core_quota_room < core_pool_room) ? core_quota_room : core_pool_room;
+      room_next = add_room[AddNone];
     end
   end
 
-  assign pool_issue_core_ok = (used_core_q < ctrl_trk_quota.core) && room_core_q;
-  assign pool_issue_evict_ok = (used_evict_q < ctrl_trk_quota.evict) && room_evict_q;
-  assign pool_issue_io_ok = (used_io_q < ctrl_trk_quota.io) && room_io_q;
+  // reset to the empty pool's checks, with no free count offered until the first edge
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q <= '{core: 1'b1, evict: 1'b1, io: 1'b1, core_free: '0};
+    end else begin
+      room_q <= room_next;
+    end
+  end
+
+  assign pool_issue_core_ok = (used_core_q < ctrl_trk_quota.core) && room_q.core;
+  assign pool_issue_evict_ok = (used_evict_q < ctrl_trk_quota.evict) && room_q.evict;
+  assign pool_issue_io_ok = (used_io_q < ctrl_trk_quota.io) && room_q.io;
   assign spare_ok = !spare_valid_q &&
-      ((SumW'(used_evict_q) + SumW'(EvictKeep)) < SumW'(ctrl_trk_quota.evict)) &&
-      room_evict_q;
-  assign trk_ing_core_free = core_free_q;
+      ((SumW'(used_evict_q) + SumW'(EvictKeep)) < SumW'(ctrl_trk_quota.evict)) && room_q.evict;
+  assign trk_ing_core_free = room_q.core_free;
 
   // lowest free index for issue, highest for the spare
   assign alloc_able = ~trk_valid_q & ~lock_pool_block;
@@ -297,18 +357,23 @@ module lhn_trk_pool
   assign trk_dir_bi_htag = {trk_gen_q[spare_trk_q], spare_trk_q};
   assign pool_spare_trk = spare_trk_q;
 
-  // class usage counters
-  assign used_core_next = used_core_q + QuotaW'(issue_pool_core) -
+  // class usage counters, releases first
+  assign used_core_base = used_core_q -
       QuotaW'(lock_pool_rel_valid && (trk_cls_q[lock_pool_rel_trk] == CLS_CORE)) -
       QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_CORE));
-  assign used_io_next = used_io_q + QuotaW'(issue_pool_io) -
+  assign used_io_base = used_io_q -
       QuotaW'(lock_pool_rel_valid && (trk_cls_q[lock_pool_rel_trk] == CLS_IO)) -
       QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_IO));
-  assign used_evict_next = used_evict_q + QuotaW'(issue_pool_evict) + QuotaW'(spare_fill) -
+  assign used_evict_base = used_evict_q -
       QuotaW'(lock_pool_rel_valid && (trk_cls_q[lock_pool_rel_trk] == CLS_EVICT)) -
       QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_EVICT));
-  assign free_count_next = free_count_q - QuotaW'(alloc_now) - QuotaW'(spare_fill) +
-      QuotaW'(lock_pool_rel_valid) + QuotaW'(lock_pool_move_valid);
+  assign free_count_base = free_count_q + QuotaW'(lock_pool_rel_valid) +
+      QuotaW'(lock_pool_move_valid);
+
+  assign used_core_next = used_core_base + QuotaW'(add_core);
+  assign used_io_next = used_io_base + QuotaW'(add_io);
+  assign used_evict_next = used_evict_base + QuotaW'(add_evict);
+  assign free_count_next = free_count_base - QuotaW'(add_core || add_io || add_evict);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -15,6 +15,9 @@ module lhn_trk_pool_chk
     input quota_t                trk_ctrl_usage,
     input logic   [  QuotaW-1:0] trk_ing_core_free,
     input logic                  issue_pool_core,
+    input logic                  issue_pool_io,
+    input logic                  issue_pool_evict,
+    input logic                  spare_fill,
     input logic                  pool_issue_core_ok,
     input logic                  pool_issue_evict_ok,
     input logic                  pool_issue_io_ok,
@@ -132,6 +135,12 @@ module lhn_trk_pool_chk
     end
   end
 
+  // the registered checks are prepared for one allocation a cycle
+  one_allocation :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {issue_pool_core, issue_pool_io, issue_pool_evict, spare_fill}
+  ));
+
   class_checks_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
     pool_issue_core_ok == core_ok_ref && pool_issue_evict_ok == evict_ok_ref &&
@@ -163,6 +172,9 @@ bind lhn_trk_pool lhn_trk_pool_chk #(
     .trk_ctrl_usage     (trk_ctrl_usage),
     .trk_ing_core_free  (trk_ing_core_free),
     .issue_pool_core    (issue_pool_core),
+    .issue_pool_io      (issue_pool_io),
+    .issue_pool_evict   (issue_pool_evict),
+    .spare_fill         (spare_fill),
     .pool_issue_core_ok (pool_issue_core_ok),
     .pool_issue_evict_ok(pool_issue_evict_ok),
     .pool_issue_io_ok   (pool_issue_io_ok),
