@@ -23,3 +23,13 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "nets $nets unrouted $open"
 close $report
+
+# worst paths of each corner, for tracing
+set paths $::env(REPORTS_DIR)/6_corner_paths.rpt
+file delete $paths
+foreach corner $::env(CORNERS) {
+  foreach delay {min max} {
+    report_checks -corner $corner -path_delay $delay -group_path_count 5 -endpoint_path_count 1 \
+      -format full_clock_expanded -fields {slew cap fanout} -digits 1 >> $paths
+  }
+}
