@@ -88,23 +88,30 @@ def uncovered(netlist, sdc, module):
 
 
 def size(path):
+    """Size parameters of the layout as name=value, or full."""
     for line in read(path).splitlines():
-        if line.startswith("defines "):
-            return "reduced" if "LHN_LAYOUT_REDUCED" in line else "full"
-    raise ReportError(f"missing defines in {path}")
+        if line.startswith("params"):
+            words = line.split()[1:]
+            if len(words) % 2:
+                raise ReportError(f"unparsed line in {path}: {line}")
+            pairs = [f"{name}={value}" for name, value in zip(words[::2], words[1::2])]
+            return ",".join(pairs) if pairs else "full"
+    raise ReportError(f"missing params in {path}")
 
 
 def figures(work, unit):
-    logs = f"{work}/logs/asap7/{unit}/base"
-    reports = f"{work}/reports/asap7/{unit}/base"
+    layout = size(f"{work}/{unit}/source.txt")
+    variant = "base" if layout == "full" else "reduced"
+    logs = f"{work}/logs/asap7/{unit}/{variant}"
+    reports = f"{work}/reports/asap7/{unit}/{variant}"
     final = metrics(f"{logs}/6_report.json")
     route = metrics(f"{logs}/5_2_route.json")
     slack, (nets, unrouted) = corners(f"{reports}/6_corners.rpt")
-    results = f"{work}/results/asap7/{unit}/base"
+    results = f"{work}/results/asap7/{unit}/{variant}"
     ports, missing = uncovered(f"{results}/6_final.v", f"{results}/6_final.sdc", unit)
     row = {
         "unit": unit,
-        "size": size(f"{work}/{unit}/source.txt"),
+        "size": layout,
         "cells": int(metric(final, "finish__design__instance__count__stdcell", logs)),
         "macros": int(metric(final, "finish__design__instance__count__macros", logs)),
         "area": metric(final, "finish__design__instance__area", logs),
@@ -131,7 +138,7 @@ def main():
         return 2
     work = sys.argv[1]
     status = 0
-    print(f"{'unit':18} {'size':7} {'cells':>7} {'macros':>6} {'area um2':>10} {'die um2':>10} "
+    print(f"{'unit':18} {'size':25} {'cells':>7} {'macros':>6} {'area um2':>10} {'die um2':>10} "
           f"{'ports':>6} {'undelayed':>9} {'unrouted':>8} {'drc':>5} {'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8}  verdict")
     for unit in sys.argv[2:]:
         try:
@@ -140,7 +147,7 @@ def main():
             print(f"{unit:18} FAILED {error}")
             status = 1
             continue
-        print(f"{unit:18} {row['size']:7} {row['cells']:7d} {row['macros']:6d} {row['area']:10.1f} "
+        print(f"{unit:18} {row['size']:25} {row['cells']:7d} {row['macros']:6d} {row['area']:10.1f} "
               f"{row['die']:10.1f} {row['ports']:6d} {row['missing']:9d} {row['unrouted']:8d} {row['drc']:5d} {row['setup_WC']:9.1f} "
               f"{row['hold_WC']:8.1f} {row['setup_BC']:9.1f} {row['hold_BC']:8.1f}  {row['verdict']}")
         if row["verdict"] != "MET":
