@@ -29,6 +29,38 @@ mkdir -p "$work/$unit"
   git -C "$root" status --short -- rtl syn
 } > "$work/$unit/source.txt"
 
-make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
-  DESIGN_NAME="$unit" FLOW_VARIANT="$variant" VERILOG_DEFINES="$defines" \
-  VERILOG_TOP_PARAMS="$params" NUM_CORES="${PNR_CORES:-4}" "${PNR_TARGET:-finish}"
+flow() {
+  make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
+    DESIGN_NAME="$unit" FLOW_VARIANT="$variant" VERILOG_DEFINES="$defines" \
+    VERILOG_TOP_PARAMS="$params" NUM_CORES="${PNR_CORES:-4}" "$@"
+}
+
+flow synth
+if [ "${PNR_TARGET:-finish}" = synth ]; then
+  exit 0
+fi
+
+# A unit alone has every one of its ports on the die edge, and the pin placer takes about ten
+# pins per micrometre of edge. A unit with more port bits than a die at the configured
+# utilization can take gets a larger die, with 15% to spare.
+netlist=$work/results/asap7/$unit/$variant/1_2_yosys.v
+stat=$work/reports/asap7/$unit/$variant/synth_stat.txt
+utilization=$(awk -v limit="$(sed -n 's/^export CORE_UTILIZATION *= *//p' "$root/syn/config.mk")" '
+  FILENAME ~ /synth_stat/ && /Chip area for module/ { area = $NF }
+  FILENAME !~ /synth_stat/ && /^ *(input|output) / {
+    if (match($0, /\[[0-9]+:[0-9]+\]/)) {
+      split(substr($0, RSTART + 1, RLENGTH - 2), range, ":")
+      pins += (range[1] > range[2] ? range[1] - range[2] : range[2] - range[1]) + 1
+    } else {
+      pins += 1
+    }
+  }
+  END {
+    if (area <= 0 || pins <= 0 || limit <= 0) exit 1
+    side = pins * 1.15 / 10 / 4 - 2
+    fit = 100 * area / (side * side)
+    printf "%.1f\n", (side > 0 && fit < limit) ? fit : limit
+  }' "$stat" "$netlist")
+echo "utilization $utilization" >> "$work/$unit/source.txt"
+
+flow CORE_UTILIZATION="$utilization" "${PNR_TARGET:-finish}"
