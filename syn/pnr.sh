@@ -15,6 +15,7 @@ export TMPDIR=/tmp
 params=""
 case $unit in
   lhn_trk_lock) params="Trackers 24 Completions 8" ;;
+  lhn_mem_rd) params="Trackers 24" ;;
 esac
 variant=base
 if [ -n "$params" ]; then
