@@ -1623,12 +1623,25 @@ hold theirs. Issuing a write before the older writes of its ID hold their
 lines would let it keep a line while an older write waits for one, and two
 IDs could then each hold the line that the other needs.
 
-Because a same-ID write issues only once the write ahead of it holds its line,
-a stream of same-ID writes is limited by that report loop rather than by the
-coherence work. On an idle slice 64 full-line writes of one ID, each to a line
-of its own set, take 776 cycles (0.083 lines per cycle, about 12 cycles a
-line), and the same writes spread over four IDs take 206 cycles (0.31 lines
-per cycle). Both figures are printed by ``make sim T=top_io_stream``.
+The ready report releases the next operation of the chain in the cycle it
+arrives. Because a same-ID write issues only once the write ahead of it holds
+its line, a stream of same-ID writes is limited by that report loop rather
+than by the coherence work. The loop takes about 11 cycles. Three of them are
+in the bridge (release, issue register and request register), and the rest
+are in the trackers and the pipeline up to the lock in D5. On an idle slice
+64 full-line writes of one ID, each to a line of its own set, take 713 cycles
+(0.090 lines per cycle), and the same writes spread over four IDs take 191
+cycles (0.335 lines per cycle). Both figures are printed by
+``make sim T=top_io_stream``.
+
+Issuing a same-ID write before the write ahead of it holds its line would
+shorten the loop, but it brings back the crossing described above. A rule
+that lets only one ID at a time issue ahead would avoid a crossing between
+two IDs, because a crossing needs two IDs whose younger writes hold lines
+while their older writes do not. Such a younger write would still hold its
+line, against core requests and back-invalidations, for as long as the older
+write waits. The rule has not been checked in the protocol model, so it is
+not built.
 
 Reads
 ~~~~~

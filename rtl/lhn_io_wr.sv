@@ -316,9 +316,12 @@ module lhn_io_wr
   // An operation issues only once the write ahead of it in its id has taken its line. A
   // write that holds its line waiting for go then waits only for writes that hold theirs,
   // so two ids can never each hold the line that the other's older write needs.
+  // The ready report releases the successor in its own cycle rather than through
+  // op_ready_q, which takes a cycle off each step of a same-id stream.
   always_comb begin
     for (int i = 0; i < NumOps; i++) begin
-      op_released[i] = op_ready_q[i] || (op_err_q[i] && !op_hold_q[i]);
+      op_released[i] = op_ready_q[i] || (trk_io_ready_valid && (trk_io_ready_op == OpW'(i))) ||
+          (op_err_q[i] && !op_hold_q[i]);
     end
   end
 
