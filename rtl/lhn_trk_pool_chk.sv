@@ -7,26 +7,31 @@ module lhn_trk_pool_chk
     parameter int unsigned Trackers = NumTrk,
     parameter logic [QuotaW-1:0] CoreReserve = ReserveCore,
     parameter logic [QuotaW-1:0] IoReserve = ReserveIo,
-    parameter logic [QuotaW-1:0] EvictReserve = ReserveEvict
+    parameter logic [QuotaW-1:0] EvictReserve = ReserveEvict,
+    parameter logic [QuotaW-1:0] EvictKeep = EvictKeepFromBi
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input quota_t                ctrl_trk_quota,
-    input quota_t                trk_ctrl_usage,
-    input logic   [  QuotaW-1:0] trk_ing_core_free,
-    input logic                  issue_pool_core,
-    input logic                  issue_pool_io,
-    input logic                  issue_pool_evict,
-    input logic                  spare_fill,
-    input logic                  pool_issue_core_ok,
-    input logic                  pool_issue_evict_ok,
-    input logic                  pool_issue_io_ok,
-    input logic   [Trackers-1:0] trk_valid,
-    input cls_e   [Trackers-1:0] trk_cls,
-    input logic   [  QuotaW-1:0] used_core,
-    input logic   [  QuotaW-1:0] used_io,
-    input logic   [  QuotaW-1:0] used_evict,
-    input logic   [  QuotaW-1:0] free_count
+    input logic                          clk,
+    input logic                          rst_n,
+    input quota_t                        ctrl_trk_quota,
+    input quota_t                        trk_ctrl_usage,
+    input logic   [          QuotaW-1:0] trk_ing_core_free,
+    input logic                          issue_pool_core,
+    input logic                          issue_pool_io,
+    input logic                          issue_pool_evict,
+    input logic                          spare_fill,
+    input logic   [        Trackers-1:0] trk_alloc,
+    input logic   [        Trackers-1:0] lock_pool_block,
+    input logic                          spare_valid,
+    input logic   [$clog2(Trackers)-1:0] spare_trk,
+    input logic                          pool_issue_core_ok,
+    input logic                          pool_issue_evict_ok,
+    input logic                          pool_issue_io_ok,
+    input logic   [        Trackers-1:0] trk_valid,
+    input cls_e   [        Trackers-1:0] trk_cls,
+    input logic   [          QuotaW-1:0] used_core,
+    input logic   [          QuotaW-1:0] used_io,
+    input logic   [          QuotaW-1:0] used_evict,
+    input logic   [          QuotaW-1:0] free_count
 );
 
   logic [QuotaW-1:0] count_core;
@@ -152,6 +157,25 @@ module lhn_trk_pool_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     started_q |-> 32'(trk_ing_core_free) == 32'(core_free_ref));
 
+  // allocation and the back-invalidation spare
+  alloc_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_alloc & (trk_valid | lock_pool_block)) == '0);
+
+  spare_is_evict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spare_valid |-> trk_valid[spare_trk] && (trk_cls[spare_trk] == CLS_EVICT));
+
+  spare_keeps_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spare_fill |-> 32'(used_evict) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict));
+
+  // a free tracker becomes the spare in one cycle when nothing allocates and the class has room
+  spare_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !spare_valid && ((~trk_valid & ~lock_pool_block) != '0) && !issue_pool_core &&
+        !issue_pool_io && !issue_pool_evict && pool_issue_evict_ok &&
+        (32'(used_evict) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict)) |=> spare_valid);
+
   // the issue check uses the quota of its own cycle
   core_alloc_within_free :
   assert property (@(posedge clk) disable iff (!rst_n) issue_pool_core |-> core_ok_ref);
@@ -164,7 +188,8 @@ bind lhn_trk_pool lhn_trk_pool_chk #(
     .Trackers    (Trackers),
     .CoreReserve (CoreReserve),
     .IoReserve   (IoReserve),
-    .EvictReserve(EvictReserve)
+    .EvictReserve(EvictReserve),
+    .EvictKeep   (EvictKeep)
 ) u_trk_pool_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -175,6 +200,10 @@ bind lhn_trk_pool lhn_trk_pool_chk #(
     .issue_pool_io      (issue_pool_io),
     .issue_pool_evict   (issue_pool_evict),
     .spare_fill         (spare_fill),
+    .trk_alloc          (trk_alloc),
+    .lock_pool_block    (lock_pool_block),
+    .spare_valid        (spare_valid_q),
+    .spare_trk          (spare_trk_q),
     .pool_issue_core_ok (pool_issue_core_ok),
     .pool_issue_evict_ok(pool_issue_evict_ok),
     .pool_issue_io_ok   (pool_issue_io_ok),
