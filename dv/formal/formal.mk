@@ -47,6 +47,7 @@ formal-report:
 				if (mode == "bmc") kind = "bounded, depth " depth; \
 				else if (mode == "prove" && engine ~ /^abc pdr/) kind = "unbounded"; \
 				else if (mode == "prove") kind = "unbounded, induction depth " depth; \
+				else if (mode == "cover") kind = "cover, depth " depth; \
 				else kind = "no mode"; print engine ", " kind }' \
 			$(BUILD)/formal/$$run/config.sby 2> /dev/null); \
 		log=$(BUILD)/formal/$$run.log; \

@@ -1,6 +1,9 @@
 module lhn_mem_wr_fv
   import lhn_pkg::*;
-(
+#(
+    parameter int unsigned Lines = NumWdb,
+    parameter bit CheckAw = 1'b1
+) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     dir_mem_wdb_take_d6,
@@ -53,7 +56,9 @@ module lhn_mem_wr_fv
   logic                      hn_mem_wlast;
   logic                      hn_mem_bready;
 
-  lhn_mem_wr u_dut (
+  lhn_mem_wr #(
+      .Lines(Lines)
+  ) u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .dir_mem_wdb_take_d6    (dir_mem_wdb_take_d6),
@@ -123,9 +128,9 @@ module lhn_mem_wr_fv
     SLOT_LIVE  = 2'd2
   } slot_state_e;
 
-  slot_state_e [    NumWdb-1:0] slot_state_q;
-  logic        [    NumWdb-1:0] slot_aw_sent_q;
-  logic        [    NumWdb-1:0] slot_fetching_q;
+  slot_state_e [     Lines-1:0] slot_state_q;
+  logic        [     Lines-1:0] slot_aw_sent_q;
+  logic        [     Lines-1:0] slot_fetching_q;
   logic        [NumClasses-1:0] offer_cls_q;
   logic        [      WdbW-1:0] offer_slot_q;
   logic                         dir_take_q;
@@ -141,7 +146,7 @@ module lhn_mem_wr_fv
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_state_q <= {NumWdb{SLOT_FREE}};
+      slot_state_q <= {Lines{SLOT_FREE}};
       slot_aw_sent_q <= '0;
       slot_fetching_q <= '0;
       offer_cls_q <= '0;
@@ -160,9 +165,9 @@ module lhn_mem_wr_fv
       if (fetch_fire && trk_mem_fetch.release_slot) begin
         slot_fetching_q[trk_mem_fetch.slot] <= 1'b1;
       end
-      if (u_dut.fetch_release) begin
-        slot_state_q[u_dut.fetch_q.slot] <= SLOT_FREE;
-        slot_fetching_q[u_dut.fetch_q.slot] <= 1'b0;
+      if (u_dut.buf_alloc_release_valid) begin
+        slot_state_q[u_dut.buf_alloc_release_slot] <= SLOT_FREE;
+        slot_fetching_q[u_dut.buf_alloc_release_slot] <= 1'b0;
       end
       if (wr_fire) begin
         slot_state_q[trk_mem_wr_req.slot] <= trk_mem_wr_req.write ? SLOT_LIVE : SLOT_FREE;
@@ -177,11 +182,12 @@ module lhn_mem_wr_fv
     end
   end
 
-  // Lines differ in their two low bits only, which keeps write-after-write chains likely.
+  // Line addresses differ in their two low bits only, which keeps write-after-write chains likely.
   // Users take only what is offered and hand back only what they hold, a line being fetched
   // for release is left alone, and memory answers only a write whose address it has.
   always_comb begin
     if (rst_n) begin
+      assume ((32'(trk_mem_wr_req.slot) < Lines) && (32'(trk_mem_fetch.slot) < Lines));
       assume (!io_mem_wdb_take || mem_io_wdb_avail);
       assume (!dir_mem_wdb_take_d6 ||
               ((offer_cls_q & (NumClasses'(1) << dir_mem_wdb_take_cls_d6)) != '0));
@@ -194,32 +200,50 @@ module lhn_mem_wr_fv
                 (trk_mem_wr_req.slot == trk_mem_fetch.slot)));
       assume ((trk_mem_wr_req.line >> 2) == '0);
       assume ((rd_wr_hazard_line >> 2) == '0);
-      assume (!mem_hn_bvalid || ((mem_hn_bid < MemIdW'(NumWdb)) &&
+      assume (!mem_hn_bvalid || ((mem_hn_bid < MemIdW'(Lines)) &&
                                  slot_aw_sent_q[WdbW'(mem_hn_bid)]));
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      // offers name free lines, never the same one
+      // offers name free lines of the buffer, never the same one
       if (mem_dir_wdb_avail != '0) begin
-        assert (slot_state_q[mem_dir_wdb_slot] == SLOT_FREE);
+        assert ((32'(mem_dir_wdb_slot) < Lines) && (slot_state_q[mem_dir_wdb_slot] == SLOT_FREE));
       end
       if (mem_io_wdb_avail) begin
-        assert (slot_state_q[mem_io_wdb_slot] == SLOT_FREE);
+        assert ((32'(mem_io_wdb_slot) < Lines) && (slot_state_q[mem_io_wdb_slot] == SLOT_FREE));
       end
       if (mem_io_wdb_avail && (mem_dir_wdb_avail != '0)) begin
         assert (mem_io_wdb_slot != mem_dir_wdb_slot);
       end
 
+      // offers held in the allocator for the next cycles
+      if (u_dut.u_alloc.io_valid_q) begin
+        assert ((32'(u_dut.u_alloc.io_slot_q) < Lines) && u_dut.u_alloc.free_q[u_dut.u_alloc.io_slot_q]);
+      end
+      if (u_dut.u_alloc.offer_valid_q) begin
+        assert ((32'(u_dut.u_alloc.offer_slot_q) < Lines) &&
+                u_dut.u_alloc.free_q[u_dut.u_alloc.offer_slot_q]);
+      end
+      if (u_dut.u_alloc.io_valid_q && u_dut.u_alloc.offer_valid_q) begin
+        assert (u_dut.u_alloc.io_slot_q != u_dut.u_alloc.offer_slot_q);
+      end
+      assert (u_dut.u_alloc.offer_prev_q == offer_slot_q);
+      if (offer_cls_q != '0) begin
+        assert ((32'(offer_slot_q) < Lines) && u_dut.u_alloc.free_q[offer_slot_q]);
+        assert (!u_dut.u_alloc.io_valid_q || (u_dut.u_alloc.io_slot_q != offer_slot_q));
+        assert (!u_dut.u_alloc.offer_valid_q || (u_dut.u_alloc.offer_slot_q != offer_slot_q));
+      end
+
       // no line lost or held twice
-      for (int s = 0; s < NumWdb; s++) begin
-        assert (u_dut.free_q[s] == (slot_state_q[s] == SLOT_FREE));
+      for (int s = 0; s < Lines; s++) begin
+        assert (u_dut.u_alloc.free_q[s] == (slot_state_q[s] == SLOT_FREE));
       end
 
       // one write address for each live line
-      if (hn_mem_awvalid) begin
-        assert ((hn_mem_awid < MemIdW'(NumWdb)) && (slot_state_q[WdbW'(hn_mem_awid)] == SLOT_LIVE) &&
+      if (CheckAw && hn_mem_awvalid) begin
+        assert ((hn_mem_awid < MemIdW'(Lines)) && (slot_state_q[WdbW'(hn_mem_awid)] == SLOT_LIVE) &&
                 !slot_aw_sent_q[WdbW'(hn_mem_awid)]);
       end
     end

@@ -1,0 +1,339 @@
+module lhn_trk_pool_fv
+  import lhn_pkg::*;
+#(
+    parameter int unsigned Trackers = 6,
+    parameter logic [QuotaW-1:0] CoreReserve = 7'd2,
+    parameter logic [QuotaW-1:0] IoReserve = 7'd1,
+    parameter logic [QuotaW-1:0] EvictReserve = 7'd2,
+    parameter logic [QuotaW-1:0] EvictKeep = 7'd1,
+    parameter int unsigned IdxW = $clog2(Trackers)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // choices of the surroundings
+    input quota_t                 ctrl_trk_quota,
+    input logic                   issue_core,
+    input logic                   issue_evict,
+    input logic                   issue_io,
+    input logic                   rel_valid,
+    input logic    [    IdxW-1:0] rel_trk,
+    input logic                   move_valid,
+    input logic    [    IdxW-1:0] move_trk,
+    input logic    [Trackers-1:0] lock_block,
+    input logic    [Trackers-1:0] lock_head,
+    input logic    [Trackers-1:0] lock_wake,
+    input logic                   stage_load,
+    input logic    [Trackers-1:0] stage_grant,
+    input logic                   replay_d6,
+    input logic    [    IdxW-1:0] op_trk_d6,
+    input logic                   bi_claim_d5,
+    input logic    [     LaW-1:0] bi_line_d5,
+    input logic                   walk_queue,
+    input dir_op_e                walk_queue_op,
+    input logic    [   CoreW-1:0] walk_queue_core
+);
+
+  localparam cls_e ClsUnused = cls_e'(2'd3);
+
+  // reset in the first cycle only
+  logic start_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    start_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_n == !start_q);
+  end
+
+  // pool ports
+  quota_t                 usage;
+  logic    [  QuotaW-1:0] core_free;
+  logic    [  QuotaW-1:0] walk_used_evict;
+  logic                   core_ok;
+  logic                   evict_ok;
+  logic                   io_ok;
+  cls_e                   issue_cls;
+  logic                   alloc_any;
+  logic    [    IdxW-1:0] alloc_trk;
+  logic                   alloc_gen;
+  logic    [Trackers-1:0] reissue;
+  logic    [Trackers-1:0] reissue_owned;
+  logic    [Trackers-1:0] pool_valid;
+  logic    [Trackers-1:0] pool_gen;
+  cls_e    [Trackers-1:0] pool_cls;
+  dir_op_e [Trackers-1:0] pool_op;
+  logic    [Trackers-1:0] needs_compack;
+  logic    [Trackers-1:0] req_valid;
+  logic    [Trackers-1:0] pool_alloc;
+  logic    [Trackers-1:0] lock_free;
+  logic                   bi_avail;
+  logic    [      IdxW:0] bi_htag;
+  logic    [    IdxW-1:0] spare_trk;
+
+  assign issue_cls = issue_evict ? CLS_EVICT : issue_io ? CLS_IO : CLS_CORE;
+
+  always_comb begin
+    lock_free = '0;
+    if (rel_valid) begin
+      lock_free[rel_trk] = 1'b1;
+    end
+    if (move_valid) begin
+      lock_free[move_trk] = 1'b1;
+    end
+  end
+
+  lhn_trk_pool #(
+      .Trackers    (Trackers),
+      .CoreReserve (CoreReserve),
+      .IoReserve   (IoReserve),
+      .EvictReserve(EvictReserve),
+      .EvictKeep   (EvictKeep)
+  ) u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ctrl_trk_quota          (ctrl_trk_quota),
+      .trk_ctrl_usage          (usage),
+      .trk_ing_core_free       (core_free),
+      .pool_walk_used_evict    (walk_used_evict),
+      .pool_issue_core_ok      (core_ok),
+      .pool_issue_evict_ok     (evict_ok),
+      .pool_issue_io_ok        (io_ok),
+      .issue_pool_core         (issue_core),
+      .issue_pool_evict        (issue_evict),
+      .issue_pool_io           (issue_io),
+      .issue_pool_cls          (issue_cls),
+      .issue_pool_op           (OP_READ_SHARED),
+      .issue_pool_line         ('0),
+      .issue_pool_core_id      ('0),
+      .issue_pool_txn          ('0),
+      .pool_issue_alloc_any    (alloc_any),
+      .pool_issue_alloc_trk    (alloc_trk),
+      .pool_issue_alloc_gen    (alloc_gen),
+      .issue_pool_stage_load   (stage_load),
+      .issue_pool_stage_grant  (stage_grant),
+      .issue_pool_replay_d6    (replay_d6),
+      .issue_pool_op_trk_d6    (op_trk_d6),
+      .pool_issue_reissue      (reissue),
+      .pool_issue_reissue_owned(reissue_owned),
+      .pool_valid              (pool_valid),
+      .pool_gen                (pool_gen),
+      .pool_cls                (pool_cls),
+      .pool_op                 (pool_op),
+      .pool_line               (),
+      .pool_core               (),
+      .pool_txn                (),
+      .pool_needs_compack      (needs_compack),
+      .pool_req_valid          (req_valid),
+      .pool_alloc              (pool_alloc),
+      .lock_pool_head          (lock_head),
+      .lock_pool_wake          (lock_wake),
+      .lock_pool_block         (lock_block),
+      .lock_pool_free          (lock_free),
+      .lock_pool_rel_valid     (rel_valid),
+      .lock_pool_rel_trk       (rel_trk),
+      .lock_pool_move_valid    (move_valid),
+      .lock_pool_move_trk      (move_trk),
+      .trk_dir_bi_avail        (bi_avail),
+      .trk_dir_bi_htag         (bi_htag),
+      .pool_spare_trk          (spare_trk),
+      .dir_trk_bi_claim_d5     (bi_claim_d5),
+      .dir_trk_bi_line_d5      (bi_line_d5),
+      .walk_pool_queue         (walk_queue),
+      .walk_pool_queue_op      (walk_queue_op),
+      .walk_pool_queue_core    (walk_queue_core)
+  );
+
+  // Ledger of the surroundings: a tracker is held from its allocation until the lock frees it,
+  // and the spare back-invalidation tracker is held but not yet in use.
+  logic [Trackers-1:0] held_q;
+  cls_e [Trackers-1:0] held_cls_q;
+  logic [Trackers-1:0] held_gen_q;
+  logic [Trackers-1:0] in_use;
+  logic [Trackers-1:0] spare_mask;
+  logic [  QuotaW-1:0] held_core;
+  logic [  QuotaW-1:0] held_io;
+  logic [  QuotaW-1:0] held_evict;
+  logic [  QuotaW-1:0] held_all;
+  logic [  QuotaW-1:0] free_count;
+  cls_e                alloc_cls;
+
+  always_comb begin
+    spare_mask = '0;
+    spare_mask[spare_trk] = bi_avail;
+    in_use = held_q & ~spare_mask;
+  end
+
+  assign alloc_cls = (issue_core || issue_evict || issue_io) ? issue_cls : CLS_EVICT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      held_cls_q <= {Trackers{CLS_CORE}};
+      held_gen_q <= '0;
+    end else begin
+      for (int t = 0; t < Trackers; t++) begin
+        if (lock_free[t]) begin
+          held_q[t] <= 1'b0;
+        end
+        if (pool_alloc[t]) begin
+          held_q[t] <= 1'b1;
+          held_cls_q[t] <= alloc_cls;
+          held_gen_q[t] <= !held_gen_q[t];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    held_core  = '0;
+    held_io    = '0;
+    held_evict = '0;
+    held_all   = '0;
+    for (int t = 0; t < Trackers; t++) begin
+      held_all   = held_all + QuotaW'(held_q[t]);
+      held_core  = held_core + QuotaW'(held_q[t] && (held_cls_q[t] == CLS_CORE));
+      held_io    = held_io + QuotaW'(held_q[t] && (held_cls_q[t] == CLS_IO));
+      held_evict = held_evict + QuotaW'(held_q[t] && (held_cls_q[t] == CLS_EVICT));
+    end
+  end
+
+  assign free_count = u_dut.free_count_q;
+
+  // Reserves owed to the classes below them, and the ingress free count under the quota of the
+  // cycle before, because the pool registers it.
+  quota_t              quota_q;
+  logic                first_q;
+  logic   [QuotaW-1:0] owed_core;
+  logic   [QuotaW-1:0] owed_io;
+  logic   [QuotaW-1:0] owed_evict;
+  logic   [QuotaW-1:0] owed_not_core;
+  logic   [QuotaW-1:0] owed_not_io;
+  logic   [QuotaW-1:0] owed_not_evict;
+  logic   [QuotaW-1:0] quota_room;
+  logic   [QuotaW-1:0] pool_room;
+  logic   [QuotaW-1:0] core_free_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quota_q <= '0;
+      first_q <= 1'b1;
+    end else begin
+      quota_q <= ctrl_trk_quota;
+      first_q <= 1'b0;
+    end
+  end
+
+  assign owed_core = (usage.core < CoreReserve) ? CoreReserve - usage.core : '0;
+  assign owed_io = (usage.io < IoReserve) ? IoReserve - usage.io : '0;
+  assign owed_evict = (usage.evict < EvictReserve) ? EvictReserve - usage.evict : '0;
+  assign owed_not_core = owed_io + owed_evict;
+  assign owed_not_io = owed_core + owed_evict;
+  assign owed_not_evict = owed_core + owed_io;
+  assign quota_room = (usage.core < quota_q.core) ? quota_q.core - usage.core : '0;
+  assign pool_room = (free_count > owed_not_core) ? free_count - owed_not_core : '0;
+  assign core_free_expected = (quota_room < pool_room) ? quota_room : pool_room;
+
+  // Issue allocates one class at a time and only where the pool allows it, the lock frees two
+  // different trackers in use, and the spare is claimed or queued only while it is offered.
+  // Quotas change at any time but never below their class reserve.
+  always_comb begin
+    if (rst_n) begin
+      assume ((32'(issue_core) + 32'(issue_evict) + 32'(issue_io)) <= 1);
+      assume (!issue_core || (core_ok && alloc_any));
+      assume (!issue_evict || (evict_ok && alloc_any));
+      assume (!issue_io || (io_ok && alloc_any));
+      assume ((32'(rel_trk) < Trackers) && (32'(move_trk) < Trackers));
+      assume (32'(op_trk_d6) < Trackers);
+      assume (!rel_valid || in_use[rel_trk]);
+      assume (!move_valid || in_use[move_trk]);
+      assume (!(rel_valid && move_valid && (rel_trk == move_trk)));
+      assume (!(bi_claim_d5 && walk_queue));
+      assume (!(bi_claim_d5 || walk_queue) || bi_avail);
+      assume (ctrl_trk_quota.core >= CoreReserve);
+      assume (ctrl_trk_quota.io >= IoReserve);
+      assume (ctrl_trk_quota.evict >= EvictReserve);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // no tracker is handed out twice or while a completion entry holds its last generation,
+      // and at most one a cycle
+      assert ((pool_alloc & (pool_alloc - 1'b1)) == '0);
+      assert ((pool_alloc & held_q) == '0);
+      assert ((pool_alloc & lock_block) == '0);
+      assert (!(issue_core || issue_evict || issue_io) || pool_alloc[alloc_trk]);
+      assert (!(issue_core || issue_evict || issue_io) || (alloc_gen != held_gen_q[alloc_trk]));
+
+      // nothing lost: the pool holds exactly the trackers allocated and not yet freed
+      assert (pool_valid == held_q);
+      assert (pool_gen == held_gen_q);
+      assert (32'(free_count) + 32'(held_all) == Trackers);
+
+      // class usage counts the trackers held in each class
+      for (int t = 0; t < Trackers; t++) begin
+        assert (!held_q[t] || ((held_cls_q[t] != ClsUnused) && (pool_cls[t] == held_cls_q[t])));
+      end
+      assert (usage.core == held_core);
+      assert (usage.io == held_io);
+      assert (usage.evict == held_evict);
+      assert (walk_used_evict == held_evict);
+
+      // a class grows only below its quota, and back-invalidations leave the last eviction trackers
+      assert (!core_ok || (usage.core < ctrl_trk_quota.core));
+      assert (!io_ok || (usage.io < ctrl_trk_quota.io));
+      assert (!evict_ok || (usage.evict < ctrl_trk_quota.evict));
+      assert (!u_dut.spare_fill || (32'(usage.evict) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict)));
+
+      // the reserves of the other classes stay free, and a class below its reserve is never refused
+      assert (32'((usage.core > CoreReserve) ? usage.core : CoreReserve) +
+              32'((usage.io > IoReserve) ? usage.io : IoReserve) +
+              32'((usage.evict > EvictReserve) ? usage.evict : EvictReserve) <= Trackers);
+      assert (!((usage.core < CoreReserve) && (usage.core < ctrl_trk_quota.core)) || core_ok);
+      assert (!((usage.io < IoReserve) && (usage.io < ctrl_trk_quota.io)) || io_ok);
+      assert (!((usage.evict < EvictReserve) && (usage.evict < ctrl_trk_quota.evict)) || evict_ok);
+
+      // class checks and the ingress free count are exact
+      assert (core_ok == ((usage.core < ctrl_trk_quota.core) && (free_count > owed_not_core)));
+      assert (io_ok == ((usage.io < ctrl_trk_quota.io) && (free_count > owed_not_io)));
+      assert (evict_ok == ((usage.evict < ctrl_trk_quota.evict) && (free_count > owed_not_evict)));
+      if (!first_q) begin
+        assert (core_free == core_free_expected);
+      end
+
+      // the offered spare is a held eviction tracker that nothing uses yet
+      assert (!bi_avail || (32'(spare_trk) < Trackers));
+      assert (!bi_avail || (held_q[spare_trk] && (held_cls_q[spare_trk] == CLS_EVICT)));
+      assert (!bi_avail || (bi_htag == {held_gen_q[spare_trk], spare_trk}));
+    end
+  end
+
+  // the spare is offered in the cycle after one may be taken and no request takes it
+  logic spare_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_due_q <= 1'b0;
+    end else begin
+      spare_due_q <= !bi_avail && alloc_any && !(issue_core || issue_evict || issue_io) &&
+          (32'(usage.evict) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict)) && evict_ok;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && spare_due_q) begin
+      assert (bi_avail);
+    end
+  end
+
+  // reachable corners: a full pool, and the spare offered with no tracker left
+  always_comb begin
+    if (rst_n) begin
+      cover (held_all == QuotaW'(Trackers));
+      cover (bi_avail && (free_count == '0));
+    end
+  end
+
+endmodule
