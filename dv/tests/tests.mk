@@ -219,6 +219,8 @@ top_cov_sweep_modes_BUILD := top
 top_cov_sweep_modes_FILES = $(TB_FILES)
 top_cov_sweep_modes_ARGS  := +test=cov_sweep_modes +name=top_cov_sweep_modes
 
+$(foreach t,cov_victim_unknown cov_sweep_held_unknown cov_notice_first_full,$(eval $(call top_vhome_test,$(t))))
+
 # leaves written while the leaving core's last request is between the port and a tracker
 $(BUILD)/sim/top/sim: dv/tests/lhn_leave_transit_tests.svh
 
