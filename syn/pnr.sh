@@ -16,6 +16,7 @@ params=""
 case $unit in
   lhn_trk_lock) params="Trackers 24 Completions 8" ;;
   lhn_mem_rd) params="Trackers 24" ;;
+  lhn_mem_wr_buf) params="Lines 16" ;;
 esac
 variant=base
 if [ -n "$params" ]; then
