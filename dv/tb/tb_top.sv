@@ -697,6 +697,9 @@ module tb_top;
   // cover-point bins that no other test reaches
   `include "tests/lhn_cov_tests.svh"
 
+  // atomics and I/O racing each other and the cores, with data checked
+  `include "tests/lhn_amo_io_data_tests.svh"
+
   initial begin
     @(posedge clk);
     run_amo_test();

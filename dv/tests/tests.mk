@@ -223,3 +223,13 @@ top_cov_sweep_modes_ARGS  := +test=cov_sweep_modes +name=top_cov_sweep_modes
 $(BUILD)/sim/top/sim: dv/tests/lhn_leave_transit_tests.svh
 
 $(foreach t,leave_transit leave_transit_new,$(eval $(call top_vhome_test,$(t))))
+
+# atomics and I/O racing each other, core writes, evictions, a leave and a sweep, with data
+# checked against the test's own model and the global checker
+$(BUILD)/sim/top/sim: dv/tests/lhn_amo_io_data_tests.svh
+
+$(foreach t,amo_io_bytes amo_cas_race amo_evict_cross io_read_amo io_same_id_evict io_burst_cross \
+	amo_io_leave_sweep,$(eval $(call top_vhome_test,$(t))))
+
+# reset with AMOs and I/O bursts in flight, on more seeds
+$(foreach k,2 3 4 5,$(eval $(call top_seeded,io_reset,$(k))))
