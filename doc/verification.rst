@@ -394,16 +394,20 @@ Credits return one per cycle and the mesh may hold them back at random, so
 the state has 2,000 cycles to settle before the check fails.
 
 The mesh side is read from the mesh model (``u_mesh.leftovers()``). The slice
-side is read through the references below, which are the only ones into the
-design's internals and are kept together in ``slice_leftovers()`` in
-``tb_top``.
+side is read through probes (``lhn_tb_slice_probe``), which are bound by
+module name to the units below and copy one signal each into
+``lhn_tb_pkg::probe_value``. They are the only references into the design's
+internals, and no instance path is named, so renaming an instance does not
+break the testbench. ``slice_leftovers()`` in ``tb_top`` reads the probes, and
+also reports any probe that is not bound exactly once, so a probe lost with a
+renamed module fails the check instead of passing it.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 38 32
 
    * - Item
-     - Reference
+     - Source (unit and signal)
      - Idle value
    * - CORE and EVICT request credits
      - mesh model, ``core_credits``, ``evict_credits``
@@ -415,32 +419,32 @@ design's internals and are kept together in ``slice_leftovers()`` in
      - mesh model, initial credits not yet given and flits not yet credited
      - 0
    * - Snoop credits, slice side
-     - ``u_snoop_issue.credit_q``
+     - ``lhn_snoop_issue``, ``credit_q``
      - the credits the mesh gave after reset
    * - Response-out and data-out credits, slice side
-     - ``u_out_arb.rsp_credit_q``, ``u_out_arb.dat_credit_q``
+     - ``lhn_out_arb``, ``rsp_credit_q`` and ``dat_credit_q``
      - the credits the mesh gave after reset
    * - Trackers
-     - ``u_tracker.u_pool.trk_valid_q``
+     - ``lhn_trk_pool``, ``trk_valid_q``
      - only the eviction-class spare (``spare_valid_q``, ``spare_trk_q``)
    * - Completion entries
-     - ``u_tracker.u_lock.cmp_valid_q``
+     - ``lhn_trk_lock``, ``cmp_valid_q``
      - 0
    * - Granted-request buffer
-     - ``u_ingress.u_grant_buf.count_q``
+     - ``lhn_ing_grant_buf``, ``count_q``
      - 0
    * - Write data buffer lines and writes awaiting BRESP
-     - ``u_mem_if.u_mem_wr.free_q``, ``live_q``
+     - ``lhn_mem_wr``, ``free_q`` and ``live_q``
      - all free, none
    * - Read data buffer, read output queue and reads waiting behind a write
-     - ``u_mem_if.u_mem_rd.spill_count``, ``out_count``, ``wait_valid_q``
+     - ``lhn_mem_rd``, ``spill_count``, ``out_count`` and ``wait_valid_q``
      - 0
    * - Broadcast slots
-     - ``u_snoop_issue.bslot_busy_q``, and the mesh model's slots
+     - ``lhn_snoop_issue``, ``bslot_busy_q``, and the mesh model's slots
      - 0
    * - I/O write and read operations, I/O read bursts
-     - ``u_io_bridge.u_io_wr.op_valid_q``, ``u_io_rd.op_busy_q``,
-       ``u_io_rd.valid_q``
+     - ``lhn_io_wr``, ``op_valid_q``, and ``lhn_io_rd``, ``op_busy_q`` and
+       ``valid_q``
      - 0
 
 A test that fails before it reaches ``finish_test`` is not checked, because

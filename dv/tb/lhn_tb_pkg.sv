@@ -106,6 +106,34 @@ package lhn_tb_pkg;
   int rsp_credit_owed;
   int dat_credit_owed;
 
+  // pools and credit counters of the slice, written by the probes bound into its units
+  typedef enum int {
+    PROBE_SNOOP_CREDITS,
+    PROBE_BCAST_SLOTS,
+    PROBE_RSP_CREDITS,
+    PROBE_DAT_CREDITS,
+    PROBE_TRACKERS,
+    PROBE_SPARE_VALID,
+    PROBE_SPARE_TRACKER,
+    PROBE_COMPLETIONS,
+    PROBE_GRANT_BUFFER,
+    PROBE_WDB_FREE,
+    PROBE_WRITES_LIVE,
+    PROBE_READ_SPILL,
+    PROBE_READ_OUT,
+    PROBE_READS_WAITING,
+    PROBE_IO_WRITE_OPS,
+    PROBE_IO_READ_OPS,
+    PROBE_IO_READ_BURSTS,
+    NumProbes
+  } probe_e;
+
+  localparam int unsigned ProbeW = 128;
+
+  logic [ProbeW-1:0] probe_value[NumProbes];
+  int unsigned probe_width[NumProbes];
+  int unsigned probe_count[NumProbes];
+
   function automatic void tb_error(string text);
     tb_errors++;
     $display("[%0d] TB ERROR: %s", cyc, text);

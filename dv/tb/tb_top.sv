@@ -1,3 +1,5 @@
+`include "tb/lhn_tb_slice_probe.sv"
+
 // models keep behavioural state updated in clocked processes, so blocking assignments are intended
 /* verilator lint_off BLKSEQ */
 // rst_n is asynchronous at the slice and sampled on the clock by the models
@@ -579,50 +581,62 @@ module tb_top;
   endtask
 
   // Pools and credit counters inside the slice that must be back at their reset value once
-  // the slice is idle. These are the only references into the design's internals.
+  // the slice is idle, as the probes bound into its units show them.
+  function automatic logic [ProbeW-1:0] probe(probe_e kind);
+    return probe_value[kind];
+  endfunction
+
+  function automatic logic [ProbeW-1:0] probe_ones(probe_e kind);
+    return (ProbeW'(1) << probe_width[kind]) - ProbeW'(1);
+  endfunction
+
   function automatic string slice_leftovers();
     string text;
-    logic [NumTrk-1:0] trackers;
+    logic [ProbeW-1:0] trackers;
     text = "";
 
+    // a probe that is not bound once leaves the check without its value
+    for (int k = 0; k < int'(NumProbes); k++)
+      if (probe_count[k] != 1)
+        text = {text, $sformatf(" probe %s bound %0d times", probe_e'(k), probe_count[k])};
+
     // outbound link credits, as the mesh granted them at reset
-    if (int'(u_dut.u_snoop_issue.credit_q) != u_mesh.out_granted)
-      text = {text, $sformatf(" snoop credits %0d of %0d", u_dut.u_snoop_issue.credit_q,
+    if (int'(probe(PROBE_SNOOP_CREDITS)) != u_mesh.out_granted)
+      text = {text, $sformatf(" snoop credits %0d of %0d", probe(PROBE_SNOOP_CREDITS),
                               u_mesh.out_granted)};
-    if (int'(u_dut.u_out_arb.rsp_credit_q) != u_mesh.out_granted)
-      text = {text, $sformatf(" response-out credits %0d of %0d", u_dut.u_out_arb.rsp_credit_q,
+    if (int'(probe(PROBE_RSP_CREDITS)) != u_mesh.out_granted)
+      text = {text, $sformatf(" response-out credits %0d of %0d", probe(PROBE_RSP_CREDITS),
                               u_mesh.out_granted)};
-    if (int'(u_dut.u_out_arb.dat_credit_q) != u_mesh.out_granted)
-      text = {text, $sformatf(" data-out credits %0d of %0d", u_dut.u_out_arb.dat_credit_q,
+    if (int'(probe(PROBE_DAT_CREDITS)) != u_mesh.out_granted)
+      text = {text, $sformatf(" data-out credits %0d of %0d", probe(PROBE_DAT_CREDITS),
                               u_mesh.out_granted)};
 
     // pools, less the spare tracker that the eviction class keeps for back-invalidations
-    trackers = u_dut.u_tracker.u_pool.trk_valid_q;
-    if (u_dut.u_tracker.u_pool.spare_valid_q)
-      trackers[u_dut.u_tracker.u_pool.spare_trk_q] = 1'b0;
+    trackers = probe(PROBE_TRACKERS);
+    if (probe(PROBE_SPARE_VALID) != 0) trackers[probe(PROBE_SPARE_TRACKER)] = 1'b0;
     if (trackers != '0) text = {text, $sformatf(" trackers %h", trackers)};
-    if (u_dut.u_tracker.u_lock.cmp_valid_q != '0)
-      text = {text, $sformatf(" completion entries %h", u_dut.u_tracker.u_lock.cmp_valid_q)};
-    if (u_dut.u_ingress.u_grant_buf.count_q != '0)
-      text = {text, $sformatf(" granted-request buffer %0d", u_dut.u_ingress.u_grant_buf.count_q)};
-    if (u_dut.u_mem_if.u_mem_wr.free_q != '1)
-      text = {text, $sformatf(" write data buffer lines %h", ~u_dut.u_mem_if.u_mem_wr.free_q)};
-    if (u_dut.u_mem_if.u_mem_wr.live_q != '0)
-      text = {text, $sformatf(" writes awaiting BRESP %h", u_dut.u_mem_if.u_mem_wr.live_q)};
-    if (u_dut.u_mem_if.u_mem_rd.spill_count != '0 || u_dut.u_mem_if.u_mem_rd.out_count != '0)
-      text = {text, $sformatf(" read data buffer %0d, output queue %0d",
-                              u_dut.u_mem_if.u_mem_rd.spill_count,
-                              u_dut.u_mem_if.u_mem_rd.out_count)};
-    if (u_dut.u_mem_if.u_mem_rd.wait_valid_q != '0)
-      text = {text, $sformatf(" reads behind a write %h", u_dut.u_mem_if.u_mem_rd.wait_valid_q)};
-    if (u_dut.u_snoop_issue.bslot_busy_q != '0)
-      text = {text, $sformatf(" broadcast slots %h", u_dut.u_snoop_issue.bslot_busy_q)};
-    if (u_dut.u_io_bridge.u_io_wr.op_valid_q != '0)
-      text = {text, $sformatf(" I/O write operations %h", u_dut.u_io_bridge.u_io_wr.op_valid_q)};
-    if (u_dut.u_io_bridge.u_io_rd.op_busy_q != '0)
-      text = {text, $sformatf(" I/O read operations %h", u_dut.u_io_bridge.u_io_rd.op_busy_q)};
-    if (u_dut.u_io_bridge.u_io_rd.valid_q != '0)
-      text = {text, $sformatf(" I/O read bursts %h", u_dut.u_io_bridge.u_io_rd.valid_q)};
+    if (probe(PROBE_COMPLETIONS) != '0)
+      text = {text, $sformatf(" completion entries %h", probe(PROBE_COMPLETIONS))};
+    if (probe(PROBE_GRANT_BUFFER) != '0)
+      text = {text, $sformatf(" granted-request buffer %0d", probe(PROBE_GRANT_BUFFER))};
+    if (probe(PROBE_WDB_FREE) != probe_ones(PROBE_WDB_FREE))
+      text = {text, $sformatf(" write data buffer lines %h",
+                              probe_ones(PROBE_WDB_FREE) & ~probe(PROBE_WDB_FREE))};
+    if (probe(PROBE_WRITES_LIVE) != '0)
+      text = {text, $sformatf(" writes awaiting BRESP %h", probe(PROBE_WRITES_LIVE))};
+    if (probe(PROBE_READ_SPILL) != '0 || probe(PROBE_READ_OUT) != '0)
+      text = {text, $sformatf(" read data buffer %0d, output queue %0d", probe(PROBE_READ_SPILL),
+                              probe(PROBE_READ_OUT))};
+    if (probe(PROBE_READS_WAITING) != '0)
+      text = {text, $sformatf(" reads behind a write %h", probe(PROBE_READS_WAITING))};
+    if (probe(PROBE_BCAST_SLOTS) != '0)
+      text = {text, $sformatf(" broadcast slots %h", probe(PROBE_BCAST_SLOTS))};
+    if (probe(PROBE_IO_WRITE_OPS) != '0)
+      text = {text, $sformatf(" I/O write operations %h", probe(PROBE_IO_WRITE_OPS))};
+    if (probe(PROBE_IO_READ_OPS) != '0)
+      text = {text, $sformatf(" I/O read operations %h", probe(PROBE_IO_READ_OPS))};
+    if (probe(PROBE_IO_READ_BURSTS) != '0)
+      text = {text, $sformatf(" I/O read bursts %h", probe(PROBE_IO_READ_BURSTS))};
     return text;
   endfunction
 

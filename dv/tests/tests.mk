@@ -233,3 +233,6 @@ $(foreach t,amo_io_bytes amo_cas_race amo_evict_cross io_read_amo io_same_id_evi
 
 # reset with AMOs and I/O bursts in flight, on more seeds
 $(foreach k,2 3 4 5,$(eval $(call top_seeded,io_reset,$(k))))
+
+# probes of the slice's pools for the end-of-test check, bound by module name
+$(BUILD)/sim/top/sim: dv/tb/lhn_tb_slice_probe.sv
