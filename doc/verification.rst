@@ -434,7 +434,7 @@ renamed module fails the check instead of passing it.
      - ``lhn_ing_grant_buf``, ``count_q``
      - 0
    * - Write data buffer lines and writes awaiting BRESP
-     - ``lhn_mem_wr``, ``free_q`` and ``live_q``
+     - ``lhn_mem_wr_alloc``, ``free_q`` and ``lhn_mem_wr_order``, ``live_q``
      - all free, none
    * - Read data buffer, read output queue and reads waiting behind a write
      - ``lhn_mem_rd``, ``spill_count``, ``out_count`` and ``wait_valid_q``

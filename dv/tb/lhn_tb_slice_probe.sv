@@ -81,14 +81,14 @@ bind lhn_ing_grant_buf lhn_tb_slice_probe #(
     .value(count_q)
 );
 
-bind lhn_mem_wr lhn_tb_slice_probe #(
+bind lhn_mem_wr_alloc lhn_tb_slice_probe #(
     .Kind (lhn_tb_pkg::PROBE_WDB_FREE),
     .Width($bits(free_q))
 ) u_probe_wdb_free (
     .value(free_q)
 );
 
-bind lhn_mem_wr lhn_tb_slice_probe #(
+bind lhn_mem_wr_order lhn_tb_slice_probe #(
     .Kind (lhn_tb_pkg::PROBE_WRITES_LIVE),
     .Width($bits(live_q))
 ) u_probe_writes_live (
