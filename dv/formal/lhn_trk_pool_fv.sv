@@ -1,7 +1,7 @@
 module lhn_trk_pool_fv
   import lhn_pkg::*;
 #(
-    parameter int unsigned Trackers = 6,
+    parameter int unsigned Trackers = 8,
     parameter logic [QuotaW-1:0] CoreReserve = 7'd2,
     parameter logic [QuotaW-1:0] IoReserve = 7'd1,
     parameter logic [QuotaW-1:0] EvictReserve = 7'd2,
