@@ -1,6 +1,6 @@
 # write data buffer lines
 # offers: unbounded, k-induction of depth 4, 32 lines
-# aw: bounded, depth 12, 4 lines
+# aw: bounded, depth 16, 4 lines
 [tasks]
 offers
 aw
@@ -9,10 +9,11 @@ aw
 offers: mode prove
 offers: depth 4
 aw: mode bmc
-aw: depth 12
+aw: depth 16
 
 [engines]
-smtbmc yices
+offers: smtbmc yices
+aw: smtbmc bitwuzla
 
 [script]
 offers: read_slang lhn_pkg.sv lhn_fifo.sv lhn_ram_1r1w.sv lhn_mem_wr_alloc.sv lhn_mem_wr_order.sv lhn_mem_wr_buf.sv lhn_mem_wr.sv lhn_mem_wr_fv.sv --top lhn_mem_wr_fv -G CheckAw=0
