@@ -1791,7 +1791,9 @@ off afterwards, restricts the inputs with assumptions to what the unit's
 neighbours can do, keeps shadow state of the neighbours where a property needs
 it, and states each property as an immediate assertion, the only form that
 Yosys proves. Units keep the package sizes unless a proof names smaller ones
-through the unit's parameters.
+through the unit's parameters. The engines are abc pdr and yosys-smtbmc with
+yices, or with bitwuzla where the proof compares counts with the trackers or
+lines held, on which bitwuzla closed about ten times faster.
 
 Every task of every ``.sby`` file is a make target under the shared job
 limit, and ``make ci`` runs the same targets. The report gives one line per
@@ -1800,9 +1802,11 @@ wrote for the run, and fails on a run that failed, was left undecided (an
 induction that does not close or an engine that gives up), did not elaborate,
 timed out (``FORMAL_TIMEOUT``, 900 s) or left no result. An unbounded proof
 holds in every reachable state. A bounded proof holds for every input sequence
-of its depth from reset and says nothing beyond it. ``make formal JOBS=4``
-took 42 s and 87 s of wall clock in two runs on a shared eight-core machine,
-most of it in ``mem_wr`` and ``trk_lock``.
+of its depth from reset and says nothing beyond it. A cover run passes when
+every cover statement is reached within its depth. ``make formal JOBS=2``
+passed all 12 runs in 394 s of wall clock on a shared eight-core machine with
+a load average of about 23. Most of the processor time went to ``mem_wr_aw``
+(113 s), ``trk_lock`` (30 s) and ``trk_pool_prove`` (29 s).
 
 Each property is also a concurrent assertion in a bound checker, so it is
 checked in every top-level and unit test that builds the checker. Verilator
@@ -1837,11 +1841,11 @@ by a small counter in the checker and asserted as a plain expression.
        ``dat_credit_matches_port``
    * - ``out_arb_order``
      - ``lhn_out_arb``
-     - With a credit available, a waiting response (either source) and a
-       waiting memory beat wait at most one cycle, and an atomic result at
-       most two, counted from the last cycle without a credit. The atomic
-       result also restarts its count while the memory holds a line open
-       without offering its second beat.
+     - A waiting response (either source) and a waiting memory beat wait at
+       most one cycle with a credit, and an atomic result at most two,
+       counted from the cycle the offer is first made. A cycle without a
+       credit pauses the count, and the atomic result also pauses while the
+       memory holds a line open without offering its second beat.
      - unbounded (abc pdr)
      - ``lhn_out_arb_chk``: ``ing_rsp_wait_bound``, ``trk_rsp_wait_bound``,
        ``mem_dat_wait_bound``, ``amo_dat_wait_bound``
@@ -1867,15 +1871,49 @@ by a small counter in the checker and asserted as a plain expression.
      - ``lhn_sharer_enc_chk`` (on the pipeline's encoder):
        ``entry_well_formed``, ``read_shared_count``, ``read_unique_owner``,
        ``notice_count``, ``read_shared_keeps_owner``
-   * - ``mem_wr``
-     - ``lhn_mem_wr``
+   * - ``mem_wr_offers``
+     - ``lhn_mem_wr``, 32 lines
      - A write data buffer line offered is free, the two offers never name one
-       line, a line is free exactly when its user has written, discarded or
-       fetched it out and its write has been answered, and a live line gets one
-       write address.
-     - bounded, depth 10
+       line, and a line is free exactly when its user has written, discarded
+       or fetched it out and its write has been answered. The offers that the
+       allocator holds for the next cycles name free lines apart from each
+       other.
+     - unbounded (k-induction, depth 4)
      - ``lhn_mem_if_chk``: ``offer_free_a``, ``io_offer_free_a``,
-       ``offers_apart_a``, ``wdb_free_matches_a``, ``aw_once_a``
+       ``offers_apart_a``, ``wdb_free_matches_a``
+   * - ``mem_wr_aw``
+     - ``lhn_mem_wr``, 4 lines
+     - A live line gets one write address.
+     - bounded, depth 16
+     - ``lhn_mem_if_chk``: ``aw_once_a``
+   * - ``trk_pool_prove``
+     - ``lhn_trk_pool``, 8 trackers, reserves of 2 core, 1 I/O and 2
+       eviction trackers, 1 eviction tracker kept from back-invalidations
+     - A tracker is handed out only while it is free and no completion entry
+       holds its last generation, at most one a cycle, with a new generation.
+       The pool holds exactly the trackers allocated and not yet freed, each
+       with its class, and the class counts and the free count equal the
+       trackers held. A class gets a tracker only below its quota and while
+       the free trackers exceed the reserves owed to the other classes, a
+       class below its reserve and its quota is never refused, and the larger
+       of usage and reserve, summed over the classes, never exceeds the pool.
+       The class checks and the ingress free count are exact. The spare
+       back-invalidation tracker is a held eviction tracker, is taken only
+       while the eviction class has room beyond its kept tracker, and is
+       offered in the cycle after it can be taken.
+     - unbounded (k-induction, depth 1)
+     - ``lhn_trk_pool_chk``: ``alloc_fresh``, ``one_allocation``,
+       ``usage_core_matches``, ``usage_io_matches``, ``usage_evict_matches``,
+       ``free_count_matches``, ``core_within_quota``, ``io_within_quota``,
+       ``evict_within_quota``, ``reserves_kept``, ``class_checks_exact``,
+       ``core_free_exact``, ``spare_is_evict``, ``spare_keeps_last``,
+       ``spare_offered``
+   * - ``trk_pool_cover``
+     - as ``trk_pool_prove``
+     - A full pool, and the spare offered with no tracker free, are reached
+       (both at step 9).
+     - cover, depth 12
+     - none, a reachability check of the harness of ``trk_pool_prove``
    * - ``trk_lock``
      - ``lhn_trk_lock``, 4 trackers and 2 completion entries
      - At most one head per line among tracker and completion entries, every
@@ -1905,7 +1943,16 @@ broadcast slot freed on the wrong index, wrong counts and owner states in the
 encoder's updates, a notice-order link for requests, a missing search
 correction and a completion entry picked twice in the lock, a shortened pass
 gap and a missing response-in limit in the walk, a lost discard release in the
-buffer), and each fault makes its run fail. In simulation, planted faults made
+buffer), and each fault makes its run fail. Five faults in the pool (a spare
+taken without lowering the free count, a tracker handed out while a completion
+entry holds its last generation, a spare taken without the kept eviction
+tracker, an eviction check that leaves out the I/O reserve, the class of a
+freed tracker read at the other freed index) each fail ``trk_pool_prove``, and
+a bounded run of depth 12 at the same size finds each within six steps. The
+directory offering the line that the bridge keeps fails ``mem_wr_offers`` and
+fails ``mem_wr_aw`` at step 4. The output arbiter that let an atomic result
+pass a waiting read beat in every cycle without a credit fails
+``out_arb_order`` at step 6. In simulation, planted faults made
 ``passed_bound`` (``shr_snp`` with the checker added), ``credit_matches_port``
 (``shr_snp``), ``walk_pass_gap`` and ``walk_pass_paced`` (``shr_bi``) and
 ``wdb_free_matches_a`` (``mem_wdb``) fire. For the wait bounds of
@@ -1919,10 +1966,8 @@ Assumptions and limits
 * The credit proofs let the mesh return a credit only for a buffer it holds.
   The snoop issue proof takes dispatches with a named forward opcode, and a
   delivery report only for a slot whose broadcast is in the mesh.
-* The wait bound of a memory beat holds only while credits come without gaps.
-  A stream of atomic results can pass a waiting memory beat once in every
-  cycle without a credit, so memory data has no bound of its own while the
-  mesh returns credits one at a time.
+* The output arbiter's wait bounds count only cycles with a credit, so they
+  hold however the mesh spaces its credits.
 * The sharer encoder proof allows the operations the protocol chapter allows:
   a reader has no copy, an Evict comes from a holder that is not a dirty
   owner, a WriteBack from the owner, and a notice from a core that no longer
@@ -1932,20 +1977,32 @@ Assumptions and limits
   that already holds a counted line. They skip an operation that replays for
   a set hazard, because its row can be stale (in ``top_mix_1`` such a row
   named the requester as the counted owner).
-* ``mem_wr`` runs at the package size of 32 lines, because ``lhn_mem_wr`` has
-  no size parameter. At depth 10 no state with nearly every line held is
-  reached, and a planted fault that lets the directory offer the line kept by
-  the bridge survives. Lines differ in two address bits only.
+* ``mem_wr_offers`` runs at the package size of 32 lines. Its induction rests
+  on assertions about the offers that ``lhn_mem_wr_alloc`` holds for the next
+  cycles, which the harness states alongside the properties. ``aw_once_a``
+  depends on the queues of the write order unit and is bounded:
+  ``mem_wr_aw`` runs with ``Lines`` at 4, its smallest value, to depth 16
+  with bitwuzla. Each further step about doubles the solver time, and yices
+  did not pass step 14 within seven minutes. Line addresses differ in two
+  bits only.
 * ``trk_lock`` models the pool, the pipeline set hazard, dispositions and
   replays, CompAcks and delivery reports, with two lines of one set.
   Back-invalidation claims are tied off. Depth 18 covers an allocation, a
   pass through the pipeline, a chain, a release and the next wake, and the
   solver time grows steeply beyond it.
-* The tracker pool (``lhn_trk_pool``) has no proof. Its reserves need at
-  least 18 trackers, and at 32 trackers neither induction nor a bounded run of
-  its usage counts against the trackers held finished within five minutes.
-  The usage and free counts are checked in simulation only, by
-  ``lhn_trk_pool_chk``.
+* ``trk_pool`` sets the pool's size and reserves through its parameters
+  (the build uses 96 trackers, reserves of 8, 2 and 8, and 4 kept eviction
+  trackers). The harness keeps a ledger of the trackers held and their
+  classes. The lock frees at most two different trackers a cycle, each held
+  and in use, and never the offered spare. Issue takes at most one class a
+  cycle and only where the pool allows it. Quotas change in any cycle but
+  never below their class reserve, as the control block refuses such writes.
+  Line, requester and transaction fields are left free. The solver time grows
+  steeply with the size, because the counts are compared with the trackers
+  held. With bitwuzla the induction takes under a minute at 8 trackers,
+  where yices took about 2 minutes at 6. At 18 trackers with the package
+  reserves, the least that they allow, the induction did not finish within
+  five minutes.
 
 Coverage
 --------
@@ -2199,8 +2256,10 @@ bin that cannot occur appears in the data and is given a reason below.
        mode.
      - The operation that left the count at zero (Evict, WriteBack).
    * - ``cg_back_inv``
-     - The same lookup, for a back-invalidation pass of a way sweep or a
-       domain scan.
+     - A back-invalidation of a way sweep or a domain scan, at the same
+       lookup when it was queued behind a held line, and at the D5 claim of
+       a pass (``pass_claim_d5`` of ``lhn_dir_disp``) when no transaction
+       holds the entry.
      - Mode of the entry crossed with the requests to other lines of its set
        that the reference model holds unfinished (none, some).
    * - ``cg_victim``
@@ -2253,8 +2312,14 @@ bin that cannot occur appears in the data and is given a reason below.
 Cover-point results
 ~~~~~~~~~~~~~~~~~~~
 
-The tables give every bin with its hits over the suite. Of the 182 bins, 172
-are hit. A bin marked open is a test still to be written, run or traced.
+The tables give every bin with its hits over the suite in the run of the
+results above, in which 172 of the 182 bins were hit. The eight bins that were
+open in that run are given with the hits of the three tests written for them
+(``top_cov_victim_unknown``, ``top_cov_sweep_held_unknown`` and
+``top_cov_notice_first_full``), each run alone on a coverage build of this
+revision. The suite has not been run again with them. Since that run
+``cg_back_inv`` is also sampled at the D5 claim of a pass, so its counts over
+the suite will rise.
 
 ``top_cov_sweep_modes`` was written for the back-invalidation of counted and
 unknown entries by a sweep. It builds a line with six counted sharers and a
@@ -2263,9 +2328,44 @@ directory backdoor, retires the ways of both entries at once and waits for
 ``SWEPT``. It fails unless a counted broadcast and a full-ack broadcast, each
 to the domain mask, leave for the two lines, both ways end empty and every
 sharer ends in I, and unless a ReadShared and a ReadUnique of the two lines
-afterwards are granted E. The test passes. The counted bins of
-``cg_back_inv`` are hit, but the point does not see the pass of the unknown
-entry, so its unknown bins stay open.
+afterwards are granted E. The test passes. A pass that claims an entry no
+transaction holds dispatches its back-invalidation in D5 straight from the
+row, as a conflict victim is, and never reaches the sharer encoder, where
+``cg_back_inv`` was sampled alone, so neither swept entry of this test was seen.
+The point is now sampled at the claim as well.
+
+``top_cov_victim_unknown`` fills the 16 ways of one set with unknown entries
+through the directory backdoor, with no core holding their lines. A
+ReadShared of another line of the set, alone on the set, must evict one of
+them by conflict. The new entry is then marked unknown too, and three
+ReadShareds of three more lines are sent together. The test fails unless
+every miss is granted E and exactly one full-ack back-invalidation leaves for
+the first miss and three for the three. It passes, with one unknown victim
+claimed with one waiting request and three with several.
+
+``top_cov_sweep_held_unknown`` gives two lines of neighbouring sets a dirty
+owner, marks both entries unknown and holds the pulled data of both owners'
+WriteBacks in the mesh, so each line stays held by its write-back. A
+ReadShared of a third line, in the set of the second, waits on a held forward
+from that line's owner. The ways of the two unknown entries are retired, and
+the sweep queues a back-invalidation behind each write-back. The data of the
+second line is released first, so that its back-invalidation runs while the
+read of the third line waits, and then that of the first. The test fails
+unless no back-invalidation leaves while its write-back is open, a full-ack
+broadcast to the domain mask leaves for each line, both ways end empty, both
+owners end in I and memory holds the written-back data. It passes, and both
+back-invalidations reach the encoder with their entries still unknown, one
+with a waiting request and one without.
+
+``top_cov_notice_first_full`` builds a line with three sharers and marks its
+entry unknown. The Evict of one sharer is held in the mesh, another core sends
+a ReadUnique of the line, and the Evict is released in the cycle that the
+ReadUnique reaches the home, with a mesh delay of one cycle. The test fails
+unless the Evict reaches the home no later than the full-ack broadcast leaves
+and is answered after it, the requester ends in M and every sharer in I. In
+its run the ReadUnique arrived at cycle 792, the Evict at 793 and the
+broadcast left at 800, so the notice waited at the home when the broadcast
+left.
 
 ``cg_amo``
 
@@ -2401,8 +2501,8 @@ entry, so its unknown bins stay open.
      - 19
      -
    * - ``cp_mode.unknown``
-     - 0
-     - open, top_cov_sweep_modes sweeps an unknown entry and sees its full-ack broadcast at the snoop port, but this point does not see the pass, for a reason not yet traced, so its sampling must move
+     - 4
+     - hit by top_cov_sweep_held_unknown alone
    * - ``cp_waiters.none``
      - 21
      -
@@ -2422,11 +2522,11 @@ entry, so its unknown bins stay open.
      - 1
      -
    * - ``mode_x_waiters.unknown_x_none``
-     - 0
-     - open, as cg_back_inv.cp_mode.unknown
+     - 2
+     - hit by top_cov_sweep_held_unknown alone
    * - ``mode_x_waiters.unknown_x_some``
-     - 0
-     - open, as cg_back_inv.cp_mode.unknown
+     - 2
+     - hit by top_cov_sweep_held_unknown alone
 
 ``cg_ecc``
 
@@ -2737,8 +2837,8 @@ entry, so its unknown bins stay open.
      - 2
      -
    * - ``mode_x_op.unknown_x_back_inv``
-     - 0
-     - open, as cg_back_inv.cp_mode.unknown
+     - 4
+     - hit by top_cov_sweep_held_unknown alone
    * - ``mode_x_op.unknown_x_evict``
      - 98
      -
@@ -2807,8 +2907,8 @@ entry, so its unknown bins stay open.
      - 85
      -
    * - ``kind_x_form.notice_first_x_full``
-     - 0
-     - open, no test of this build has a holder of an unknown entry send its notice before the full-ack broadcast leaves; the mix traffic hit the bin before the mesh model returned its first credit one edge later
+     - 1
+     - hit by top_cov_notice_first_full alone
 
 ``cg_reconf``
 
@@ -2896,8 +2996,8 @@ entry, so its unknown bins stay open.
      - 2,731
      -
    * - ``cp_mode.unknown``
-     - 0
-     - open, no test of the suite evicts an unknown entry by conflict
+     - 4
+     - hit by top_cov_victim_unknown alone
    * - ``cp_waiters.one``
      - 490
      -
@@ -2917,11 +3017,11 @@ entry, so its unknown bins stay open.
      - 2,242
      -
    * - ``mode_x_waiters.unknown_x_one``
-     - 0
-     - open, as cg_victim.cp_mode.unknown
+     - 1
+     - hit by top_cov_victim_unknown alone
    * - ``mode_x_waiters.unknown_x_several``
-     - 0
-     - open, as cg_victim.cp_mode.unknown
+     - 3
+     - hit by top_cov_victim_unknown alone
 
 Run time
 ~~~~~~~~

@@ -97,9 +97,8 @@ task automatic test_cov_victim_unknown();
   finish_test();
 endtask
 
-// A sweep that meets two unknown entries while their owners' pulled write-backs are held, so
-// both back-invalidations are queued behind the write-backs and reach the encoder as such. The
-// second runs while a read of another line of its set waits on a held forward.
+// a sweep that meets two unknown entries held by their owners' write-backs, so that both
+// back-invalidations are queued and reach the encoder, one beside a waiting read of its set
 task automatic test_cov_sweep_held_unknown();
   localparam int unsigned SetQuiet = 32'h0a3;
   localparam int unsigned SetBusy = 32'h0a4;
