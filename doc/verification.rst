@@ -2332,7 +2332,9 @@ afterwards are granted E. The test passes. A pass that claims an entry no
 transaction holds dispatches its back-invalidation in D5 straight from the
 row, as a conflict victim is, and never reaches the sharer encoder, where
 ``cg_back_inv`` was sampled alone, so neither swept entry of this test was seen.
-The point is now sampled at the claim as well.
+The point is now sampled at the claim as well, and a run of this test alone on
+the coverage build of this revision hits the counted and unknown bins of
+``cg_back_inv`` once each, with no waiting request.
 
 ``top_cov_victim_unknown`` fills the 16 ways of one set with unknown entries
 through the directory backdoor, with no core holding their lines. A

@@ -7,6 +7,7 @@ module lhn_cov_dir_victim
     input logic               rst_n,
     input logic               active_d5,
     input logic               needs_bi_d5,
+    input logic               pass_claim_d5,
     input dir_shr_t           victim_shr_d5,
     input logic     [LaW-1:0] victim_line_d5
 );
@@ -24,7 +25,19 @@ module lhn_cov_dir_victim
     mode_x_waiters: cross cp_mode, cp_waiters;
   endgroup
 
-  cg_victim victim_cg = new();
+  // A sweep or scan pass that claims an entry no transaction holds dispatches its
+  // back-invalidation here, without passing the encoder, so it is sampled here as well as at
+  // the encoder, where a back-invalidation queued behind a held line is seen.
+  covergroup cg_back_inv;
+    cp_mode: coverpoint mode {
+      bins pointer = {MODE_POINTER}; bins counted = {MODE_COUNTED}; bins unknown = {MODE_UNKNOWN};
+    }
+    cp_waiters: coverpoint waiters {bins none = {0}; bins some = {[1 : $]};}
+    mode_x_waiters: cross cp_mode, cp_waiters;
+  endgroup
+
+  cg_victim   victim_cg = new();
+  cg_back_inv back_inv_cg = new();
 
   function automatic int waits_on(lhn_tb_chk_pkg::ref_txn txn, logic [LaW-1:0] line);
     if (txn.line == line || la_set(txn.line) != la_set(line)) return 0;
@@ -45,6 +58,11 @@ module lhn_cov_dir_victim
       mode    = victim_shr_d5.mode;
       waiters = set_waiters(victim_line_d5);
       victim_cg.sample();
+    end
+    if (rst_n && pass_claim_d5) begin
+      mode    = victim_shr_d5.mode;
+      waiters = set_waiters(victim_line_d5);
+      back_inv_cg.sample();
     end
   end
 
