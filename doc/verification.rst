@@ -1880,7 +1880,9 @@ by a small counter in the checker and asserted as a plain expression.
        other.
      - unbounded (k-induction, depth 4)
      - ``lhn_mem_if_chk``: ``offer_free_a``, ``io_offer_free_a``,
-       ``offers_apart_a``, ``wdb_free_matches_a``
+       ``offers_apart_a``, ``wdb_free_matches_a``; ``lhn_mem_wr_alloc_chk``:
+       ``io_offer_is_free``, ``dir_offer_is_free``, ``offers_differ``,
+       ``previous_offer_kept``
    * - ``mem_wr_aw``
      - ``lhn_mem_wr``, 4 lines
      - A live line gets one write address.
@@ -1979,7 +1981,8 @@ Assumptions and limits
   named the requester as the counted owner).
 * ``mem_wr_offers`` runs at the package size of 32 lines. Its induction rests
   on assertions about the offers that ``lhn_mem_wr_alloc`` holds for the next
-  cycles, which the harness states alongside the properties. ``aw_once_a``
+  cycles, which the harness states alongside the properties. The class shares
+  of the buffer are not part of either proof. ``aw_once_a``
   depends on the queues of the write order unit and is bounded:
   ``mem_wr_aw`` runs with ``Lines`` at 4, its smallest value, to depth 16
   with bitwuzla. Each further step about doubles the solver time, and yices
