@@ -2000,7 +2000,9 @@ Assumptions and limits
   and in use, and never the offered spare. Issue takes at most one class a
   cycle and only where the pool allows it. Quotas change in any cycle but
   never below their class reserve, as the control block refuses such writes.
-  Line, requester and transaction fields are left free. The solver time grows
+  Line, requester and transaction fields are left free. The new generation of
+  a tracker handed out and the home tag of the spare are checked by the proof
+  only, without a concurrent assertion. The solver time grows
   steeply with the size, because the counts are compared with the trackers
   held. With bitwuzla the induction takes under a minute at 8 trackers,
   where yices took about 2 minutes at 6. At 18 trackers with the package
