@@ -1793,7 +1793,8 @@ it, and states each property as an immediate assertion, the only form that
 Yosys proves. Units keep the package sizes unless a proof names smaller ones
 through the unit's parameters. The engines are abc pdr and yosys-smtbmc with
 yices, or with bitwuzla where the proof compares counts with the trackers or
-lines held, on which bitwuzla closed about ten times faster.
+lines held. On the pool's induction bitwuzla took a tenth of the processor
+time of yices.
 
 Every task of every ``.sby`` file is a make target under the shared job
 limit, and ``make ci`` runs the same targets. The report gives one line per
@@ -1808,8 +1809,9 @@ passed all 12 runs in 394 s of wall clock on a shared eight-core machine with
 a load average of about 23. Most of the processor time went to ``mem_wr_aw``
 (113 s), ``trk_lock`` (30 s) and ``trk_pool_prove`` (29 s).
 
-Each property is also a concurrent assertion in a bound checker, so it is
-checked in every top-level and unit test that builds the checker. Verilator
+Each property is also a concurrent assertion in a bound checker, except where
+the limits below say otherwise, so it is checked in every top-level and unit
+test that builds the checker. Verilator
 does not check ``or``, ``within`` or ``[->N]``, so a bound over time is counted
 by a small counter in the checker and asserted as a plain expression.
 
