@@ -188,9 +188,11 @@ the requester as owner by its next ReadShared or ReadUnique.
      - opcode, destination, ``comp_follows``, requester, one snoop per core
    * - counted broadcast
      - form, mask (domain mask less the owner), requester and ``req_txn``,
+       ``comp_follows`` set exactly when the requester gets Comp,
        broadcast slot free, expected acks handed to the global checker
    * - full-ack broadcast
-     - form, mask (domain mask), requester, slot free, one ack from every core
+     - form, mask (domain mask), requester, ``comp_follows`` as for a counted
+       broadcast, slot free, one ack from every core
        in the mask, at most one core with dirty data, data to the flit's slot
    * - Comp, Grant
      - after every named ack, every counted ack and the broadcast, granted
@@ -198,8 +200,9 @@ the requester as owner by its next ReadShared or ReadUnique.
    * - read data
      - state, ``comp_follows``, data equal to memory at the time of the read
    * - memory read
-     - one per read that needs it, never ahead of a captured or pulled write,
-       and for a deferred read (counted ReadUnique of a DST_S entry, every
+     - one per read that needs it, ARID equal to the tracker in the home tags
+       of the transaction's other outputs, never ahead of a captured or
+       pulled write, and for a deferred read (counted ReadUnique of a DST_S entry, every
        read of an unknown entry) only after every ack, awaited notice,
        captured line and pulled write-back
    * - memory write
@@ -222,11 +225,10 @@ A miss allocates its entry in the pipeline but is seen first at its memory
 read, which can follow its victim's snoop and the answers to notices of the
 set that were ordered after it. A back-invalidation is therefore accepted as a
 victim while the set's entries, its markers and the waiting reads of lines
-without an entry together fill every way that is not retired. A guessed start
-that is undone after its victim was seen leaves that victim to the allocation
-still unseen. The victim is compared only with entries whose line has no
-transaction open or waiting to start, because a woken successor or a head
-replayed for a resource holds its line before it is seen at the ports.
+without an entry together fill every way that is not retired. The victim is
+compared only with entries whose line has no transaction open or waiting to
+start, because a woken successor or a head replayed for a resource holds its
+line before it is seen at the ports.
 
 A back-invalidation, an I/O operation and a request of core 0 with
 transaction 0 all name requester 0/0 in a SnpInv. A SnpInv is taken as the
@@ -296,46 +298,54 @@ burst and of earlier bursts of its ID must by then have every ack in. An I/O wri
 to a line that no core holds has no output before its memory write, so the
 model starts it there.
 
-A memory read names only the tracker, so when a core request and an I/O read
-both wait on a line, the first read of the line is given to one of them as a
-guess and moved when a later output shows the other order. Read data, a
-snoop that names another requester (a ReadUnique or an AMO), a second read of
-the line and the R beats of a waiting I/O read each move it. A request
-answered with ``RSPO_RETRY`` never had a tracker, so a read guessed for it is
-kept aside and given to the waiting operation of the line that needs a memory
-read as soon as only one such operation is left. An I/O read holds
-its line only until its data is in the bridge, so the next request on the line
-can read memory before the I/O read's R beats leave the port. When a second
-read of the line follows a guessed one, or the I/O read's data leaves the port
-first, a waiting I/O read that needs a memory read under the entry as it was
-before the guess takes the guessed read and is ordered before the request.
-This holds even after a snoop of the request has confirmed its place on the
-line, because that snoop says nothing about the read. A request started only
-by a guessed read has sent no snoop, so a notice answered meanwhile is never
-taken by it. The notice runs on its own, and the guessed start is undone.
+The ARID of a memory read is the tracker number, which is bits [6:0] of the
+home tag of every other output of the same transaction. The model learns the
+tracker of a transaction from the first of its outputs that carries a home tag
+or from its memory read, and reports a later output that names another
+tracker. A memory read is bound at once to the active transaction of its line,
+or to the one waiting operation that needs a read under the entry as it
+stands. When several waiting operations could have issued it, the read is
+kept open with its ARID and data, and it starts no operation. Open reads of a
+line are kept in the order of the line, and the next output of the line
+settles them. A transaction that holds its line from its memory read to that
+output owns the newest open read, if that read has the tracker of the output
+and the transaction needs a read. Every older open read of the line belongs
+to an operation that has already let the line go. A core request answers its
+core with its home tag before its line is released, so that operation is a
+waiting I/O read, which is started with the read and ordered first. Trackers
+are reused at once, so an older open read can have the same ARID as the
+newest one. The R beats of a waiting I/O read take the oldest open read of its
+line, and a notice that runs on its own or a back-invalidation settles every
+open read of its line. An open read that no waiting operation can take is an
+error, and one still open at the end of a test counts as an unfinished
+transaction. A request answered with ``RSPO_RETRY`` never had a tracker, so it
+never owns a read. The end-of-test summary gives the number of reads bound at
+once and of reads left open and settled later.
 
 An AMO or an I/O write owes one memory write of its line. The expected line
 is formed when memory takes the write, from the latest value merged with the
-written bytes, or for an AMO from the global checker's own AMO result.
+written bytes, or for an AMO from the global checker's own AMO result. A
+WriteBack pulled during the full-ack broadcast of an AMO or an I/O write goes
+into that operation's slot, so it counts as the dirty data the operation
+recalls (an AMO then reads no memory), and it is not written on its own. A
+WriteBack pulled during any other full-ack broadcast is a captured line of its
+own.
 
 The model has the following known weaknesses.
 
-- The operation that a memory read belongs to is guessed, as described
-  above, whenever more than one waiting operation of the line needs a read.
-  A read that the home issues for the wrong one of them is not reported
-  while a later output fits either order. The interface chapter states that
-  ARID is the tracker number but does not tie the tracker number to the home
-  tag, so the model does not match reads to requests by ID.
+- Two I/O reads waiting on one line are alike to the model, so an open read
+  that one of them issued is given to the older. Each one's data is checked
+  at the I/O port against the history of the line.
 - The victim check leaves out every line with a request that has arrived but
   has not been seen to start, because such a request can already hold its
-  line. A victim chosen wrongly among those lines is not reported.
-- ``comp_follows`` is not checked in broadcast flits.
+  line, and nothing at the ports shows whether it does. A victim chosen
+  wrongly among those lines is not reported.
 
 For debugging, ``+trace`` also prints the transfers of the memory and I/O
 ports beside the mesh model's flit trace, and ``+ref_line=<hex line>`` or
 ``+ref_set=<set>`` prints the model's own events for one line or one set
-(starts, undone starts, finishes, acks, notices taken, allocations and
-releases).
+(starts, finishes, acks, notices taken, memory reads left open and given,
+allocations and releases).
 
 Global checker
 --------------
@@ -1067,6 +1077,98 @@ The random I/O traffic keeps at most one open burst per line, because the
 reference model matches a snoop to a waiting I/O operation by its line.
 Concurrent same-line I/O operations are tested only in ``top_io_same_id``.
 
+Atomic and I/O data races
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run atomics and I/O against each other and against cores on the
+same bytes, and check the data with a model of their own besides the
+reference model and the global checker. Each ends by checking memory against
+every line's latest value and that no core holds a line it should not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 16 28
+
+   * - Test
+     - What it covers
+     - Finding or corner case
+     - Pass criterion
+   * - ``top_amo_io_bytes``
+     - Sixty-four races of an AMO against a partial I/O write of one or two
+       beats to the same line, issued up to 30 cycles apart either way. The
+       write covers all of the AMO word, half of it or none of it, among
+       random bytes, or is a full-line write. Word and doubleword operations
+       at every offset, on lines with no holder, dirty in M, owned in O with two pointer sharers
+       and owned in O with six counted sharers. One compare-and-swap in
+       each group of six matches only when the AMO goes first, another only
+       when the write goes first.
+     - AMO and I/O partial write to the same bytes
+     - The AMO's old value and the memory line both equal one of the two
+       orders, as the test computes them from the line before the race.
+       Both orders occur. No holder and no entry afterwards.
+   * - ``top_amo_cas_race``
+     - Four counters (words and doublewords) raised twelve times each by two
+       compare-and-swap loops, an AMO add and a core that increments the
+       counter in its own cache, while two cores store bytes of their own in
+       the same lines and one reads and evicts.
+     - CAS success and failure racing core writes
+     - Each counter equals its start value plus every increment, and each
+       stored byte holds the last value its core stored. Some
+       compare-and-swaps lose a race.
+   * - ``top_amo_evict_cross``
+     - Forty AMO adds on lines in counted DST_S (20 sharers), counted with
+       an owner in O, pointer DST_S, unknown with a dirty holder and unknown
+       with eight sharers. About half of the other holders send their
+       notices at random within 40 cycles of the AMO, the owner a WriteBack.
+     - Eviction crossing a counted or full-ack recall
+     - The old value from the latest data, memory holds the sum, no holder
+       and no entry.
+   * - ``top_io_read_amo``
+     - Counters on three lines raised by AMO adds from eight cores, and on
+       two of them by a core that holds the line in M, or in O with two
+       sharers that read it again after each increment. One I/O ID per line
+       reads it again and again, each read issued after the previous one
+       returned.
+     - I/O read of a line being AMO'd and of lines in M and O
+     - Every read sees a count no lower than the read before it and no
+       higher than the final one, and memory holds every increment.
+   * - ``top_io_same_id_evict``
+     - Four rounds of two writes of ID 3, the first to a line whose owner
+       (alone or in O with two sharers) has its snoops held, the second to a
+       DST_S line with 40 sharers of which half evict at random meanwhile.
+       Full-line writes in two rounds, complementary partial ones in the
+       others.
+     - Two same-ID writes, the second to a line with 40 sharers, while the
+       sharers evict
+     - Every sharer gone, but neither B response and no core read of the
+       second line before the hold is released. B responses in AW order, and
+       reads and memory of both lines hold the merged data.
+   * - ``top_io_burst_cross``
+     - 120 bursts of two to eight beats from two I/O streams (writes with
+       full and random strobes, and reads) across 16 lines, while 16 cores
+       store random bytes of the same lines and eight cores read and evict
+       them.
+     - I/O bursts crossing lines while cores write them
+     - Memory holds the latest value of every line. The pool probes of the
+       end-of-test check show the slice busy while the bursts run.
+   * - ``top_amo_io_leave_sweep``
+     - The random workload, AMOs and I/O traffic on 256 lines while core 20
+       leaves, way 3 is retired and swept, core 33 leaves during the sweep,
+       both rejoin and the way is returned.
+     - AMOs and I/O during a leave and a way sweep
+     - Memory holds the latest value of every line, and AMOs, I/O writes
+       and I/O reads all occurred.
+   * - ``top_io_reset_2`` to ``_5``
+     - ``top_io_reset`` on seeds 2 to 5.
+     - Reset with AMOs and I/O in flight
+     - As ``top_io_reset``.
+   * - ``top_amo_io_bytes_2``, ``top_amo_cas_race_2``,
+       ``top_amo_evict_cross_2``, ``top_io_burst_cross_2`` and the same on
+       seed 3
+     - The races above on seeds 2 and 3.
+     -
+     - As on seed 1.
+
 Atomic and I/O checklist
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1109,7 +1211,21 @@ and the global checker, besides the test's own checks.
        ``_6`` and ``_8`` (known failures)
    * - Reset with I/O bursts and AMOs in flight, and an access in the first
        cycle after reset
-     - ``top_io_reset``, ``top_io_reset_held``
+     - ``top_io_reset``, ``top_io_reset_2`` to ``_5``, ``top_io_reset_held``
+   * - AMO and partial I/O write to the same bytes, in either order
+     - ``top_amo_io_bytes``
+   * - Compare-and-swap success and failure racing core writes
+     - ``top_amo_cas_race``
+   * - AMO in counted, pointer and unknown mode while holders evict
+     - ``top_amo_evict_cross``
+   * - I/O read of a line being AMO'd, and of lines held in M and O
+     - ``top_io_read_amo``
+   * - Same-ID writes, the second to a line with 40 sharers that evict
+     - ``top_io_same_id_evict``
+   * - Bursts across lines while cores write the same lines
+     - ``top_io_burst_cross``
+   * - AMOs and I/O traffic during a core leave and a way sweep
+     - ``top_amo_io_leave_sweep``
 
 Protocol model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -168,6 +168,15 @@ module lhn_ref_model
     int        beats;
   } read_t;
 
+  // a memory read that more than one waiting operation of its line could have issued; its ARID
+  // is the tracker, which the first output that shows the owner's home tag names
+  typedef struct {
+    int        seq;
+    int        trk;
+    chk_line_t line;
+    chk_data_t data;
+  } loose_read_t;
+
   typedef struct {
     chk_data_t             data;
     logic [2*AxiStrbW-1:0] strb;
@@ -185,7 +194,8 @@ module lhn_ref_model
   int              victims_owed      [int];
   int              victims_ahead     [int];
   longint unsigned closed_at         [chk_line_t];
-  chk_data_t       orphan_ar         [chk_line_t];
+  loose_read_t     loose             [         $];
+  int              loose_seq;
 
   // transactions
   ref_txn          pend              [         $];
@@ -663,31 +673,6 @@ module lhn_ref_model
     endcase
   endfunction
 
-  function automatic void undo(ref_txn t);
-    int set;
-    set = set_of(t.line);
-    if (t.had_entry) begin
-      dir[t.line] = t.prior;
-    end else if (dir.exists(t.line)) begin
-      dir.delete(t.line);
-      set_count[set] = count_of(set) - 1;
-    end
-    // a victim already seen for the undone allocation belongs to the allocation still unseen
-    if (t.alloc_owed) begin
-      if (victims_owed[set] > 0) victims_owed[set]--;
-      else victims_ahead[set] = victims_ahead.exists(set) ? victims_ahead[set] + 1 : 1;
-    end
-    if (t.alloc_ahead) victims_ahead[set]++;
-    t.alloc_owed = 1'b0;
-    t.alloc_ahead = 1'b0;
-    t.started = 1'b0;
-    t.tentative = 1'b0;
-    for (int i = write_due.size() - 1; i >= 0; i--) if (write_due[i].txn == t) write_due.delete(i);
-    drop_act(t);
-    pend.push_front(t);
-    note(t.line, {"start undone: ", t.name()});
-  endfunction
-
   function automatic void begin_txn(ref_txn t);
     t.had_entry = dir.exists(t.line);
     t.prior = t.had_entry ? dir[t.line].copy() : null;
@@ -709,150 +694,142 @@ module lhn_ref_model
                            dir.exists(t.line) ? dir[t.line].show() : "none"));
   endfunction
 
-  // the first output of a transaction fixes its place in the line's order
-  // a waiting I/O read that can take a memory read under the entry as it is now
-  function automatic ref_txn io_read_for(chk_line_t line, ref_txn not_this);
+  // tracker named by the output being handled, -1 when it names none, and the loose read that a
+  // transaction being started is known to own
+  int cur_trk = -1;
+  int give_seq = -1;
+
+  // the tracker of a transaction, from the home tag of one of its outputs or from its ARID
+  function automatic void learn_trk(ref_txn t, int trk, string what);
+    if (t == null) return;
+    if (t.trk < 0) t.trk = trk;
+    else if (t.trk != trk)
+      fail($sformatf("%s: %s names tracker %0d, its earlier outputs tracker %0d", t.name(), what,
+                     trk, t.trk));
+  endfunction
+
+  // a waiting operation of the line that can take a memory read at once under the entry as it
+  // is now, I/O reads first, leaving out one operation
+  function automatic ref_txn read_owner(chk_line_t line, ref_txn not_this);
+    ref_txn found;
+    found = null;
     foreach (pend[i]) begin
-      if (pend[i] == not_this || pend[i].line != line || pend[i].kind != TK_IOR) continue;
+      if (pend[i] == not_this || pend[i].line != line) continue;
+      if (!(pend[i].kind inside {TK_RS, TK_RU, TK_AMO, TK_IOR})) continue;
+      if (pend[i].kind == TK_AMO && pend[i].amo_error) continue;
+      if (must_refuse.exists(pend[i].id)) continue;
       predict(pend[i]);
-      if (pend[i].exp_ar && !pend[i].mem_defer) return pend[i];
+      if (!pend[i].exp_ar || pend[i].mem_defer) continue;
+      if (pend[i].kind == TK_IOR) return pend[i];
+      if (found == null) found = pend[i];
     end
-    return null;
+    return found;
   endfunction
 
-  // An I/O read releases its line before its data leaves the port, so a read guessed for it is
-  // its own once another transaction's snoop appears on the line.
-  function automatic void settle_io_read(chk_line_t line);
-    ref_txn t;
-    t = active_on(line);
-    if (t == null || t.kind != TK_IOR || !t.tentative || !t.ar_seen) return;
-    t.tentative = 1'b0;
-    try_finish(t);
+  function automatic int loose_on(chk_line_t line);
+    foreach (loose[i]) if (loose[i].line == line) return i;
+    return -1;
   endfunction
 
-  // Gives the memory read of request t to a waiting I/O read ordered before t, when the read was
-  // only guessed for t. The I/O read is predicted and begun under the entry as t found it.
-  function automatic bit give_read_to_io(ref_txn t, ref_txn io_hint);
-    ref_txn io;
-    ref_entry guessed;
-    if (t == null || !t.ar_guess || !t.ar_seen) return 1'b0;
-    guessed = dir.exists(t.line) ? dir[t.line] : null;
-    if (t.had_entry) dir[t.line] = t.prior;
-    else dir.delete(t.line);
-    io = io_hint;
-    if (io != null) begin
-      predict(io);
-      if (!io.exp_ar || io.mem_defer) io = null;
-    end else begin
-      io = io_read_for(t.line, null);
-    end
-    if (io != null) begin
-      begin_txn(io);
-      io.ar_seen = 1'b1;
-      io.exp_data = t.exp_data;
-      io.tentative = 1'b0;
-    end
-    if (guessed != null) dir[t.line] = guessed;
-    else dir.delete(t.line);
-    if (io == null) return 1'b0;
-    try_finish(io);
-    t.ar_seen  = 1'b0;
-    t.ar_guess = 1'b0;
-    return 1'b1;
+  function automatic int loose_seq_at(int seq);
+    foreach (loose[i]) if (loose[i].seq == seq) return i;
+    return -1;
   endfunction
 
+  function automatic void take_read(ref_txn t, loose_read_t r);
+    t.ar_seen = 1'b1;
+    t.exp_data = r.data;
+    learn_trk(t, r.trk, "memory read");
+    note(t.line, $sformatf("memory read of tracker %0d given to %s", r.trk, t.name()));
+  endfunction
+
+  // A transaction that holds its line from its memory read until the output being handled owns
+  // the newest loose read of the line, if that read has its tracker and it needs a read now.
+  // Trackers are reused, so an older loose read of the same tracker can be another's.
+  function automatic int own_read(ref_txn t, int trk);
+    int last;
+    if (trk < 0 || !(t.kind inside {TK_RS, TK_RU, TK_AMO, TK_IOR})) return -1;
+    last = -1;
+    foreach (loose[i]) if (loose[i].line == t.line) last = i;
+    if (last < 0 || loose[last].trk != trk) return -1;
+    predict(t);
+    if (!t.exp_ar || t.mem_defer) return -1;
+    return loose[last].seq;
+  endfunction
+
+  // Every loose read of the line older than own (all of them when own is -1) was issued earlier
+  // in the line's order by an operation that has let the line go. A core request answers its core
+  // with its home tag before its line is released, so that operation is an I/O read where one is
+  // waiting, and it is started with the read, oldest read first.
+  function automatic void settle_loose(chk_line_t line, ref_txn t, int own);
+    int i;
+    int saved;
+    int seq;
+    ref_txn owner;
+    for (int round = 0; round < 64; round++) begin
+      i = -1;
+      foreach (loose[k])
+        if (i < 0 && loose[k].line == line && (own < 0 || loose[k].seq < own)) i = k;
+      if (i < 0) break;
+      seq = loose[i].seq;
+      owner = read_owner(line, t);
+      if (owner == null) begin
+        fail($sformatf("line %h: memory read of tracker %0d belongs to no waiting operation",
+                       line, loose[i].trk));
+      end else begin
+        saved = give_seq;
+        give_seq = seq;
+        start(owner);
+        give_seq = saved;
+        try_finish(owner);
+      end
+      i = loose_seq_at(seq);
+      if (i >= 0) loose.delete(i);
+    end
+  endfunction
+
+  // A transaction that takes the line lock settles the older loose reads of its line first, and
+  // then takes its own one.
   function automatic void start(ref_txn t);
     ref_txn other;
-    ref_txn io;
-    chk_data_t data;
-    bit moved;
-    bit guess;
+    bit locks;
+    int own;
+    int i;
     if (t.started) return;
     if (must_refuse.exists(t.id))
       fail($sformatf("%s: request of a core outside the domain was served", t.name()));
-    moved = 1'b0;
-    if (!(t.kind == TK_AMO && t.amo_error) && !t.absorbed) begin
+    locks = !(t.kind == TK_AMO && t.amo_error) && !t.absorbed;
+    own = -1;
+    if (locks) begin
+      own = give_seq >= 0 ? give_seq : own_read(t, cur_trk);
+      give_seq = -1;
+      settle_loose(t.line, t, own);
       other = active_on(t.line);
-      if (other != null && !other.tentative) begin
+      if (other != null) begin
         absorb_unanswered(other);
         try_finish(other);
         other = active_on(t.line);
       end
       if (other != null) begin
-        if (other.tentative && other.ar_seen) begin
-          data = other.exp_data;
-          undo(other);
-          moved = 1'b1;
-
-          // a request that cannot have read memory yet leaves the read to a waiting I/O read
-          io = io_read_for(t.line, t);
-          guess = io != null;
-          predict(t);
-          if (!t.exp_ar || t.mem_defer) begin
-            if (io != null) begin
-              start(io);
-              io.ar_seen = 1'b1;
-              io.exp_data = data;
-              io.tentative = 1'b0;
-              try_finish(io);
-              moved = 1'b0;
-            end
-          end
-        end else begin
-          fail($sformatf(
-               "line %h: %s started while %s was active, waiting for%s",
-               t.line,
-               t.name(),
-               other.name(),
-               other.waiting()
-               ));
-          drop_act(other);
-        end
+        fail($sformatf(
+             "line %h: %s started while %s was active, waiting for%s",
+             t.line,
+             t.name(),
+             other.name(),
+             other.waiting()
+             ));
+        drop_act(other);
       end
     end
     begin_txn(t);
     start_line_write(t);
-    if (t.exp_ar && orphan_ar.exists(t.line)) begin
-      t.ar_seen  = 1'b1;
-      t.exp_data = orphan_ar[t.line];
-      orphan_ar.delete(t.line);
-    end
-    if (moved) begin
-      if (t.exp_ar) begin
-        t.ar_seen  = 1'b1;
-        t.exp_data = data;
-        t.ar_guess = guess;
-      end else begin
-        fail($sformatf("line %h: memory read issued for no transaction", t.line));
-      end
-    end
-  endfunction
-
-  // a retried request never had a tracker, so a read guessed for it belongs to another waiting
-  // operation of the line, and is placed once only one of them can take it
-  function automatic void place_orphan_read(chk_line_t line, chk_data_t data);
-    ref_txn cand;
-    int cands;
-    cand  = null;
-    cands = 0;
-    foreach (pend[i]) begin
-      if (pend[i].line != line || !(pend[i].kind inside {TK_RS, TK_RU, TK_AMO, TK_IOR})) continue;
-      if (pend[i].kind == TK_AMO && pend[i].amo_error) continue;
-      predict(pend[i]);
-      if (!pend[i].exp_ar || pend[i].mem_defer) continue;
-      cands++;
-      if (cand == null) cand = pend[i];
-    end
-    if (cands != 1) begin
-      orphan_ar[line] = data;
-      return;
-    end
-    start(cand);
-    cand.ar_seen   = 1'b1;
-    cand.exp_data  = data;
-    cand.tentative = 1'b0;
-    note(line, {"retried request's read given to ", cand.name()});
-    try_finish(cand);
+    i = own >= 0 ? loose_seq_at(own) : -1;
+    if (i < 0) return;
+    if (!t.exp_ar || t.mem_defer || t.ar_seen)
+      fail($sformatf("%s: memory read of tracker %0d, but it needs none now", t.name(),
+                     loose[i].trk));
+    else take_read(t, loose[i]);
+    loose.delete(i);
   endfunction
 
   function automatic void try_finish(ref_txn t);
@@ -861,9 +838,6 @@ module lhn_ref_model
     open = 1'b0;
     foreach (act[i]) if (act[i] == t) open = 1'b1;
     if (!open) return;
-
-    // an I/O read given a memory read that may be another request's stays until its data
-    if (t.kind == TK_IOR && t.tentative) return;
     drop_act(t);
     note(t.line, {"finished ", t.name()});
     ref_txns_done++;
@@ -923,6 +897,7 @@ module lhn_ref_model
       fail($sformatf("line %h: back-invalidation of a line with no entry", line));
       return null;
     end
+    settle_loose(line, null, -1);
     set = set_of(line);
     walk = 1'b0;
     if (victims_owed.exists(set) && victims_owed[set] > 0) begin
@@ -954,6 +929,7 @@ module lhn_ref_model
   endfunction
 
   function automatic void note_snoop(ref_txn t, snp_flit_t snp);
+    learn_trk(t, int'(snp.htag[TrkW-1:0]), snp.op.name());
     for (int c = 0; c < NumCores; c++) begin
       if (snp.dest[c]) begin
         if (t.ack_wait[c]) fail($sformatf("line %h: second snoop to core %0d", snp.line, c));
@@ -1020,7 +996,12 @@ module lhn_ref_model
                      t.prior == null ? "none" : t.prior.show()));
       return;
     end
-    t.tentative = 1'b0;
+    learn_trk(t, int'(snp.htag[TrkW-1:0]), snp.op.name());
+
+    // every snoop of a transaction carries comp_follows set exactly when its requester gets Comp
+    if (snp.comp_follows != t.exp_comp)
+      fail($sformatf("%s: %s with comp_follows %0d, expected %0d", t.name(), snp.op.name(),
+                     snp.comp_follows, t.exp_comp));
     want = dom_mask;
     if (form == BC_COUNTED && t.bc_owner >= 0) want[t.bc_owner] = 1'b0;
     if ((snp.dest & ~dom_maybe) != (want & ~dom_maybe))
@@ -1050,6 +1031,12 @@ module lhn_ref_model
 
   // home outputs
   function automatic void on_snoop(snp_flit_t snp);
+    cur_trk = int'(snp.htag[TrkW-1:0]);
+    snoop_out(snp);
+    cur_trk = -1;
+  endfunction
+
+  function automatic void snoop_out(snp_flit_t snp);
     ref_txn t;
     ref_txn cand;
     int pop;
@@ -1061,7 +1048,6 @@ module lhn_ref_model
     if (snp_credits <= 0) fail("snoop flit sent without a credit");
     else snp_credits--;
     pop = $countones(snp.dest);
-    settle_io_read(snp.line);
     case (snp.form)
       DEST_UNICAST:
       if (pop != 1) fail($sformatf("line %h: unicast snoop to %h", snp.line, snp.dest));
@@ -1091,7 +1077,6 @@ module lhn_ref_model
           return;
         end
         start(t);
-        t.tentative = 1'b0;
         if (!t.exp_fwd || t.fwd_seen) begin
           fail($sformatf("%s: unexpected %s to %h", t.name(), snp.op.name(), snp.dest));
         end else begin
@@ -1117,7 +1102,6 @@ module lhn_ref_model
         if (t == null) t = pending_match(snp);
         if (t == null) t = start_bi(snp.line);
         if (t == null) return;
-        t.tentative = 1'b0;
         if (t.home_copy || (snp.dest & ~t.home_left) != 0) begin
           fail($sformatf("%s: unexpected SnpToHome to %h", t.name(), snp.dest));
         end
@@ -1129,24 +1113,11 @@ module lhn_ref_model
       end
       SNP_INV: begin
         t = active_on(snp.line);
-
-        // a memory read can start the wrong request on the line, so move the start, with the
-        // read, to the requester that the flit names (a ReadUnique or an AMO)
-        if (t != null && t.tentative && is_core_req(t) &&
-            (t.core != int'(snp.req_core) || t.txn != snp.req_txn)) begin
-          cand = find_req(int'(snp.req_core), snp.req_txn, snp.line);
-          if (cand != null && !cand.started && cand.kind inside {TK_RU, TK_AMO}) begin
-            start(cand);
-            t = cand;
-          end
-        end
-
         if (t != null) begin
           if ((t.kind == TK_RS || t.kind == TK_RU) &&
               (t.core != int'(snp.req_core) || t.txn != snp.req_txn))
             fail($sformatf("%s: SnpInv names requester %0d txn %0d", t.name(), snp.req_core,
                            snp.req_txn));
-          t.tentative = 1'b0;
           if (!covers_inv(t, snp.dest))
             fail($sformatf("%s: unexpected SnpInv to %h", t.name(), snp.dest));
           take_inv(t, snp);
@@ -1190,7 +1161,6 @@ module lhn_ref_model
           fail($sformatf("line %h: SnpCopy to %h matches no I/O read", snp.line, snp.dest));
           return;
         end
-        t.tentative = 1'b0;
         if (!t.home_copy || snp.dest != t.home_left)
           fail($sformatf("%s: unexpected SnpCopy to %h", t.name(), snp.dest));
         if (snp.comp_follows) fail($sformatf("%s: SnpCopy with comp_follows set", t.name()));
@@ -1210,8 +1180,7 @@ module lhn_ref_model
     if (n.absorb_kind != ABS_NONE || n.started) return;
     h = active_on(n.line);
 
-    // a start guessed from a memory read has sent no snoop, so it takes no notice
-    if (h == null || h == n || h.tentative) return;
+    if (h == null || h == n) return;
     // a notice that the ack marked awaited never gets here, so this answer came before that ack
     if (h.named_inv[n.core]) begin
       fail($sformatf("%s answered before core %0d's ack with evict_pending to %s", n.name(), n.core,
@@ -1259,6 +1228,12 @@ module lhn_ref_model
   endfunction
 
   function automatic void on_rspo(rspo_flit_t rsp, bit injected);
+    if (rsp.op inside {RSPO_COMP, RSPO_GRANT}) cur_trk = int'(rsp.htag[TrkW-1:0]);
+    rspo_out(rsp, injected);
+    cur_trk = -1;
+  endfunction
+
+  function automatic void rspo_out(rspo_flit_t rsp, bit injected);
     ref_txn t;
     int dst;
     chk_data_t data;
@@ -1280,20 +1255,12 @@ module lhn_ref_model
         if (t == null)
           fail($sformatf(
                "Retry to core %0d txn %0d line %h, no such request", dst, rsp.txn, rsp.line));
-        else if (t.started && !t.tentative)
+        else if (t.started)
           fail($sformatf("%s: Retry after the request started", t.name()));
         else if (must_refuse.exists(t.id))
           fail($sformatf("%s: Retry to a core outside the domain", t.name()));
         else begin
-          // a memory read guessed for this request belongs to another one on the line
-          if (t.started && t.ar_seen) orphan_ar[t.line] = t.exp_data;
-          if (t.started) undo(t);
           drop_pend(t);
-          if (orphan_ar.exists(t.line)) begin
-            data = orphan_ar[t.line];
-            orphan_ar.delete(t.line);
-            place_orphan_read(t.line, data);
-          end
           owed_grant[dst]++;
         end
       end
@@ -1309,7 +1276,7 @@ module lhn_ref_model
                "Comp to core %0d txn %0d line %h, no such transaction", dst, rsp.txn, rsp.line));
           return;
         end
-        t.tentative = 1'b0;
+        learn_trk(t, cur_trk, "Comp");
         absorb_unanswered(t);
         if (!t.exp_comp || t.comp_seen) fail($sformatf("%s: unexpected Comp", t.name()));
         else if (!t.acks_in())
@@ -1326,7 +1293,7 @@ module lhn_ref_model
           return;
         end
         start(t);
-        t.tentative = 1'b0;
+        learn_trk(t, cur_trk, "Grant");
         if (!t.exp_grant || t.grant_seen) begin
           fail($sformatf("%s: unexpected Grant", t.name()));
         end else begin
@@ -1414,6 +1381,12 @@ module lhn_ref_model
   endfunction
 
   function automatic void on_dato(dat_flit_t dat);
+    cur_trk = int'(dat.htag[TrkW-1:0]);
+    dato_out(dat);
+    cur_trk = -1;
+  endfunction
+
+  function automatic void dato_out(dat_flit_t dat);
     ref_txn t;
     int beat;
     if (dat_credits <= 0) fail("data flit sent without a credit");
@@ -1432,8 +1405,7 @@ module lhn_ref_model
       return;
     end
     start(t);
-    t.tentative = 1'b0;
-    t.ar_guess = 1'b0;
+    learn_trk(t, cur_trk, "read data");
     beat = int'(dat.beat);
     if (!t.exp_dat) begin
       fail($sformatf(
@@ -1468,16 +1440,21 @@ module lhn_ref_model
     try_finish(t);
   endfunction
 
+  // A memory read belongs to the transaction of tracker ARID. It is bound at once to the active
+  // transaction of its line, or to the one waiting operation that needs a read under the entry as
+  // it is. Where several wait, it stays loose until an output with the owner's home tag settles
+  // it.
   function automatic void on_ar(int id, logic [AxiAddrW-1:0] addr, logic [7:0] len,
                                 logic [2:0] size, logic [1:0] burst);
     ref_txn t;
     ref_txn cand;
     int cands;
+    int saved;
+    bit had_loose;
     chk_line_t line;
     chk_data_t latest_line;
     read_t rd;
-    ref_entry guessed;
-    bit guess;
+    loose_read_t r;
     line = addr[AxiAddrW-1:LineOffW];
     if (addr[LineOffW-1:0] != 0 || len != 8'd1 || size != 3'd5 || burst != 2'd1)
       fail($sformatf(
@@ -1485,47 +1462,16 @@ module lhn_ref_model
     if ((write_busy.exists(line) && write_busy[line] > 0))
       fail($sformatf("line %h: memory read while a write awaits BRESP", line));
     t = active_on(line);
-
-    // a second read while the first is still only guessed: the first belonged to the other
-    // waiting request, which an I/O read is
-    // an I/O read releases its line before its data reaches the port, so a guessed read of
-    // one is taken as its own once the next read of the line comes
-    if (t != null && t.kind == TK_IOR && t.tentative && t.ar_seen) begin
-      t.tentative = 1'b0;
-      try_finish(t);
-      t = active_on(line);
-    end
-    // the waiting I/O read is predicted from the entry as it was before the guessed request
-    if (t != null && t.tentative && t.ar_seen) begin
-      cand = null;
-      guessed = dir.exists(line) ? dir[line] : null;
-      if (t.had_entry) dir[line] = t.prior;
-      else dir.delete(line);
-      foreach (pend[i]) begin
-        if (cand != null || pend[i].line != line || pend[i].kind != TK_IOR) continue;
-        predict(pend[i]);
-        if (pend[i].exp_ar && !pend[i].mem_defer) cand = pend[i];
-      end
-      if (guessed != null) dir[line] = guessed;
-      else dir.delete(line);
-      if (cand != null) begin
-        latest_line = t.exp_data;
-        undo(t);
-        start(cand);
-        cand.ar_seen = 1'b1;
-        cand.exp_data = latest_line;
-        cand.tentative = 1'b0;
-        try_finish(cand);
-        t = active_on(line);
-      end
-    end
-
-    // a request that a snoop has confirmed still gives a guessed read back to an I/O read
-    if (t != null && t.ar_seen && t.ar_guess) void'(give_read_to_io(t, null));
-
     foreach (write_due[i])
     if (write_due[i].line == line && (t == null || write_due[i].txn != t))
       fail($sformatf("line %h: memory read ahead of a captured write", line));
+    latest_line = latest_value(line);
+    rd.line  = line;
+    rd.data  = mem_value(line);
+    rd.beats = 0;
+    if (reads.exists(id)) fail($sformatf("ARID %0d reused before its read data", id));
+    reads[id] = rd;
+
     if (t != null) begin
       if ((!t.exp_ar && !t.ar_optional) || t.ar_seen) begin
         fail($sformatf("%s: unexpected memory read", t.name()));
@@ -1538,43 +1484,54 @@ module lhn_ref_model
       if (t.mem_defer) absorb_unanswered(t);
       if (t.mem_defer && !t.defer_done())
         fail($sformatf("%s: deferred memory read issued while waiting for%s", t.name(), t.waiting()));
-    end else begin
-      cand  = null;
-      cands = 0;
-      foreach (pend[i]) begin
-        if (pend[i].line != line || !(pend[i].kind inside {TK_RS, TK_RU, TK_AMO, TK_IOR})) continue;
-        if (pend[i].kind == TK_AMO && pend[i].amo_error) continue;
-        predict(pend[i]);
-        if (!pend[i].exp_ar || pend[i].mem_defer) continue;
-        cands++;
-        if (cand == null) cand = pend[i];
-      end
-      if (cand == null) begin
-        fail($sformatf("line %h: memory read that no request needs", line));
-        return;
-      end
-      guess = cand.kind != TK_IOR && io_read_for(line, cand) != null;
+      learn_trk(t, id, "memory read");
+      ref_reads_bound++;
+      t.ar_seen  = 1'b1;
+      t.exp_data = rd.data;
+      if (t.prior == null || t.prior.mode == MODE_UNKNOWN || !t.prior.has_owner || t.ar_optional)
+        if (t.exp_data !== latest_line)
+          fail($sformatf("%s: memory holds %h, latest store is %h", t.name(), t.exp_data[63:0],
+                         latest_line[63:0]));
+      try_finish(t);
+      return;
+    end
+
+    // every candidate needs a read under an entry without an owner, so memory must be current
+    if (rd.data !== latest_line)
+      fail($sformatf("line %h: memory holds %h, latest store is %h", line, rd.data[63:0],
+                     latest_line[63:0]));
+    cand  = null;
+    cands = 0;
+    foreach (pend[i]) begin
+      if (pend[i].line != line || !(pend[i].kind inside {TK_RS, TK_RU, TK_AMO, TK_IOR})) continue;
+      if (pend[i].kind == TK_AMO && pend[i].amo_error) continue;
+      if (must_refuse.exists(pend[i].id)) continue;
+      predict(pend[i]);
+      if (!pend[i].exp_ar || pend[i].mem_defer) continue;
+      cands++;
+      if (cand == null) cand = pend[i];
+    end
+    if (cand == null) begin
+      fail($sformatf("line %h: memory read of tracker %0d that no request needs", line, id));
+      return;
+    end
+    had_loose = loose_on(line) >= 0;
+    r.seq = loose_seq++;
+    r.trk = id;
+    r.line = line;
+    r.data = rd.data;
+    loose.push_back(r);
+    if (cands == 1 && !had_loose) begin
+      ref_reads_bound++;
+      saved = give_seq;
+      give_seq = r.seq;
       start(cand);
-      cand.tentative = cands > 1;
-      cand.ar_guess = guess;
-      t = cand;
+      give_seq = saved;
+      try_finish(cand);
+    end else begin
+      ref_reads_loose++;
+      note(line, $sformatf("memory read of tracker %0d open among %0d operations", id, cands));
     end
-    t.ar_seen  = 1'b1;
-    t.exp_data = mem_value(line);
-    if (t.prior == null || t.prior.mode == MODE_UNKNOWN || !t.prior.has_owner || t.ar_optional) begin
-      latest_line = latest_value(line);
-      if (t.exp_data !== latest_line)
-        fail(
-            $sformatf(
-            "%s: memory holds %h, latest store is %h", t.name(), t.exp_data[63:0], latest_line[63:0]
-            ));
-    end
-    rd.line  = line;
-    rd.data  = t.exp_data;
-    rd.beats = 0;
-    if (reads.exists(id)) fail($sformatf("ARID %0d reused before its read data", id));
-    reads[id] = rd;
-    try_finish(t);
   endfunction
 
   function automatic void on_r(int id, logic [AxiDataW-1:0] data, logic last);
@@ -1913,7 +1870,17 @@ module lhn_ref_model
       t.wb_data[beat*BeatW+:BeatW] = dat.data;
       if (t.wb_beats == 2'b11) begin
         wr.data = t.wb_data;
-        write_due.push_back(wr);
+
+        // a write-back pulled into the slot of an AMO or an I/O write is the dirty data that
+        // operation recalls, and the slot is written once, by that operation
+        if (t.absorb_kind == ABS_FULL && t.absorber.kind inside {TK_AMO, TK_IOW}) begin
+          if (t.absorber.data_core >= 0 && t.absorber.data_core != src)
+            fail($sformatf("%s: cores %0d and %0d both send dirty data", t.absorber.name(),
+                           t.absorber.data_core, src));
+          t.absorber.data_core = src;
+        end else begin
+          write_due.push_back(wr);
+        end
         if (t.absorb_kind == ABS_FULL) begin
           t.absorber.pull_wait[src] = 1'b0;
           try_finish(t.absorber);
@@ -1982,7 +1949,7 @@ module lhn_ref_model
       if (write_due[i].line != line || t == null) continue;
       absorb_unanswered(t);
       if (t.kind == TK_AMO) begin
-        if (!t.data_ready() || !t.acks_in() || t.tentative) continue;
+        if (!t.data_ready() || !t.acks_in()) continue;
         amo_compute(t);
         if (t.amo_line === data) return i;
       end else if (t.acks_in() && t.data_wait == 0 && line_write_value(t) === data) begin
@@ -2084,7 +2051,7 @@ module lhn_ref_model
       return;
     end
     start(t);
-    t.tentative = 1'b0;
+    learn_trk(t, cur_trk, "AMO result");
     if (!t.exp_res || t.res_seen) begin
       fail($sformatf("%s: unexpected AMO result", t.name()));
       return;
@@ -2227,19 +2194,20 @@ module lhn_ref_model
     io_rd.push_back(io_rec(id, addr, len, size, burst, TK_IOR));
   endfunction
 
-  // read data at the port settles which request a shared memory read belonged to, and start()
-  // moves the read from a request that only guessed it
+  // An I/O read not yet started shows no home tag, so its data at the port takes the first loose
+  // read of its line. Every earlier owner of that line answered with its home tag before the
+  // I/O read could take the line.
   function automatic void io_read_data(ref_txn t);
-    ref_txn other;
+    int i;
     if (!t.started) begin
-      other = active_on(t.line);
-      if (other != null && !other.tentative && give_read_to_io(other, t)) return;
+      i = loose_on(t.line);
+      give_seq = i >= 0 ? loose[i].seq : -1;
       start(t);
+      give_seq = -1;
       if (!t.exp_ar || !t.ar_seen)
         fail($sformatf("%s: read data before the home served the read, waiting for%s", t.name(),
                        t.waiting()));
     end
-    t.tentative = 1'b0;
     try_finish(t);
   endfunction
 
@@ -2304,7 +2272,7 @@ module lhn_ref_model
     victims = 0;
     foreach (owed_grant[c]) owed += owed_grant[c];
     foreach (victims_owed[s]) victims += victims_owed[s];
-    ref_open = pend.size() + act.size();
+    ref_open = pend.size() + act.size() + loose.size();
     ref_owed_grants = owed;
     ref_writes_due = write_due.size() + aw_q.size() + w_q.size();
     ref_victims_owed = victims;
@@ -2312,6 +2280,9 @@ module lhn_ref_model
     if (pend.size() + act.size() <= 64) begin
       foreach (act[i]) ref_open_desc[act[i].id] = {act[i].name(), " waiting for", act[i].waiting()};
       foreach (pend[i]) ref_open_desc[pend[i].id] = {pend[i].name(), " not started"};
+      foreach (loose[i])
+        ref_open_desc[next_id+i] = $sformatf("memory read of tracker %0d, line %h, given to no operation",
+                                             loose[i].trk, loose[i].line);
     end
   endfunction
 
@@ -2347,7 +2318,8 @@ module lhn_ref_model
     victims_owed.delete();
     victims_ahead.delete();
     closed_at.delete();
-    orphan_ar.delete();
+    loose.delete();
+    cur_trk = -1;
     pend.delete();
     act.delete();
     owed_grant  = '{default: 0};

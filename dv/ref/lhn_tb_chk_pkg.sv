@@ -49,6 +49,8 @@ package lhn_tb_chk_pkg;
   int unsigned ref_snoops_seen;
   int unsigned ref_reads_checked;
   int unsigned ref_writes_checked;
+  int unsigned ref_reads_bound;
+  int unsigned ref_reads_loose;
   int unsigned ref_errors;
 
   // set by the mesh while a test's hold rule is in force
@@ -284,6 +286,8 @@ package lhn_tb_chk_pkg;
         gchk_stores);
     $display("checked: %0d counted and %0d full-ack broadcasts against the true holders",
              bcast_counted_checks, bcast_full_checks);
+    $display("checked: %0d memory reads bound by ARID at once, %0d left open and settled later",
+             ref_reads_bound, ref_reads_loose);
     $display("checked: %0d AMOs, %0d I/O read beats, %0d I/O line writes", gchk_amos,
              gchk_io_reads, gchk_io_writes);
     foreach (notices[line]) pending_notices += $countones(notices[line]);
@@ -554,12 +558,12 @@ package lhn_tb_chk_pkg;
     longint unsigned arrived;
     longint unsigned started_at;
     bit started;
-    bit tentative;
     bit absorbed;
+    int trk = -1;
     absorb_e absorb_kind;
     bit reported_slow;
 
-    // state before the transaction, kept for an undo of a tentative start
+    // state before the transaction, for messages
     ref_entry prior;
     bit had_entry;
     bit alloc_owed;
@@ -640,8 +644,6 @@ package lhn_tb_chk_pkg;
     bit exp_res;
     bit res_seen;
     bit ar_optional;
-    // the memory read taken may be a waiting I/O read's
-    bit ar_guess;
     bit home_copy;
     bit io_data_in;
     int io_beats_left;
@@ -698,7 +700,6 @@ package lhn_tb_chk_pkg;
       exp_res = 0;
       res_seen = 0;
       ar_optional = 0;
-      ar_guess = 0;
       home_copy = 0;
       htags.delete();
     endfunction

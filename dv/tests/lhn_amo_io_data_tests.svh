@@ -140,14 +140,16 @@ task automatic test_amo_io_bytes();
     wait_quiet();
     old_line = lhn_tb_chk_pkg::latest_value(line);
 
-    // the write covers every byte of the AMO word, half of it, or none of it, among random bytes
+    // the write covers every byte of the AMO word, half of it, or none of it, among random bytes,
+    // or it is a full-line write
     byte_mask = {$urandom, $urandom};
-    case ((i / 4) % 3)
+    case ((i / 4) % 4)
       0: for (int k = 0; k < width; k++) byte_mask[offset+k] = 1'b1;
       1: for (int k = 0; k < width; k++) byte_mask[offset+k] = k < width / 2;
-      default: for (int k = 0; k < width; k++) byte_mask[offset+k] = 1'b0;
+      2: for (int k = 0; k < width; k++) byte_mask[offset+k] = 1'b0;
+      default: byte_mask = '1;
     endcase
-    len = i % 3 == 0 ? 1 : 0;
+    len = i % 3 == 0 || (i / 4) % 4 == 3 ? 1 : 0;
     io_start = {addr[63:6], 6'd0} + (len == 0 ? 64'(offset & 32) : 64'd0);
     lane_mask = len == 1 ? '1 : offset >= 32 ? 64'hffff_ffff_0000_0000 : 64'h0000_0000_ffff_ffff;
     lane_mask &= byte_mask;
@@ -641,6 +643,7 @@ endtask
 task automatic test_io_burst_cross();
   line_t base;
   int bursts;
+  int busy_samples;
   stress_setup();
   io.bready_bp_pct = 20;
   io.rready_bp_pct = 20;
@@ -692,7 +695,13 @@ task automatic test_io_burst_cross();
     join_none
   end
 
-  while (bursts < 120) @(posedge clk);
+  // the end-of-test probes must show the slice busy while this traffic runs
+  busy_samples = 0;
+  while (bursts < 120) begin
+    @(posedge clk);
+    if (slice_leftovers() != "") busy_samples++;
+  end
+  if (busy_samples == 0) tb_error("the pool probes never showed the slice busy");
   race_writes_on = 1'b0;
   wait fork;
   io_wait_idle();

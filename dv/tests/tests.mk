@@ -231,8 +231,10 @@ $(BUILD)/sim/top/sim: dv/tests/lhn_amo_io_data_tests.svh
 $(foreach t,amo_io_bytes amo_cas_race amo_evict_cross io_read_amo io_same_id_evict io_burst_cross \
 	amo_io_leave_sweep,$(eval $(call top_vhome_test,$(t))))
 
-# reset with AMOs and I/O bursts in flight, on more seeds
+# reset with AMOs and I/O bursts in flight, on more seeds, and the races on two more seeds
 $(foreach k,2 3 4 5,$(eval $(call top_seeded,io_reset,$(k))))
+$(foreach t,amo_io_bytes amo_cas_race amo_evict_cross io_burst_cross,\
+	$(foreach k,2 3,$(eval $(call top_seeded,$(t),$(k)))))
 
 # probes of the slice's pools for the end-of-test check, bound by module name
 $(BUILD)/sim/top/sim: dv/tb/lhn_tb_slice_probe.sv
