@@ -15,6 +15,7 @@ rtl/lhn_trk_lock_chk.sv
 rtl/lhn_trk_walk_chk.sv
 rtl/lhn_rsp_collect_chk.sv
 rtl/lhn_mem_if_chk.sv
+rtl/lhn_mem_wr_alloc_chk.sv
 rtl/lhn_ctrl_chk.sv
 rtl/lhn_ctrl_seq_chk.sv
 rtl/lhn_amo_chk.sv

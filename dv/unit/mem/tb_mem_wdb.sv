@@ -202,10 +202,11 @@ module tb_mem_wdb;
 
   initial begin
     logic [ WdbW-1:0] slot;
-    logic [ WdbW-1:0] held       [$];
+    logic [ WdbW-1:0] held        [$];
     bit               ok;
     int               io_count;
     int               core_count;
+    int               evict_count;
     logic [  LaW-1:0] line;
     logic [LineW-1:0] prior;
     logic [LineW-1:0] mesh;
@@ -355,11 +356,39 @@ module tb_mem_wdb;
     if (core_count < Reserve + Shared - 1 || core_count > Reserve + Shared || io_count < Reserve) begin
       fail("core class crossed into the i/o reserve");
     end
-    dir_take(CLS_EVICT, slot, ok);
-    if (!ok) begin
+    // the eviction class takes what is left, down to the line the bridge's offer keeps
+    evict_count = 0;
+    do begin
+      dir_take(CLS_EVICT, slot, ok);
+      if (ok) begin
+        held.push_back(slot);
+        evict_count++;
+      end
+    end while (ok);
+    $display("shares: eviction took %0d", evict_count);
+    if (evict_count == 0) begin
       fail("eviction reserve not offered");
     end
+
+    // one i/o line handed back, so the bridge takes the line its offer kept
+    @(negedge clk);
+    trk_mem_wr_valid = 1'b1;
+    trk_mem_wr_req   = '{slot: held[core_count], line: '0, write: 1'b0};
+    @(negedge clk);
+    trk_mem_wr_valid = 1'b0;
+    held.delete(core_count);
+    io_take(slot, ok);
+    if (!ok) begin
+      fail("i/o line not offered after a release");
+    end
     held.push_back(slot);
+    foreach (held[i]) begin
+      for (int j = 0; j < i; j++) begin
+        if (held[j] == held[i]) begin
+          fail($sformatf("line %0d handed out twice", held[i]));
+        end
+      end
+    end
     foreach (held[i]) begin
       @(negedge clk);
       trk_mem_wr_valid = 1'b1;
