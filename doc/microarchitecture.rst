@@ -1459,8 +1459,11 @@ writes awaiting BRESP and waits for the youngest write to its line. One AR is
 issued per cycle with the tracker number as ARID, a 64-byte INCR burst of two
 256-bit beats. RREADY is held high. Read data passes through a four-entry
 output queue, cut through when the queue is free and otherwise held in the
-read data buffer line of that tracker. The dispatch's ``dest`` chooses where
-the queue head goes:
+read data buffer line of that tracker. The parameter ``Trackers`` of
+``lhn_mem_rd`` (default ``NumTrk``) sets the number of trackers whose reads
+it keeps, and is lowered only for a build of the read side alone, such as a
+layout at reduced size. The dispatch's ``dest`` chooses where the queue head
+goes:
 
 .. list-table::
    :header-rows: 1
