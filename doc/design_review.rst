@@ -388,6 +388,29 @@ fault found while the units were designed.
      - ``dir_pipe``, ``dir_pipe_bank``, ``trk_lock`` (release in D1 to D4),
        ``top_idle_latency``, ``pipe_two_lines``, ``pipe_no_correction``,
        ``pipe_no_port_rule``
+   * - C5
+     - In the connected netlists the path from the count of the
+       granted-request buffer through the pick of the presented request, the
+       tracker unit's issue choice and its allocation to the new
+       transaction's phase and ack count did not fit in one cycle at the slow
+       corner (``make synth``: -452.7 ps). A plain register on the presented
+       request would add a cycle to the idle latency, which is at its limit
+       of eight.
+     - Serious
+     - The presented request is a register loaded one cycle ahead. The
+       ingress prepares the next request both as if the tracker unit takes
+       the current one and as if it does not, and the take selects. The core
+       queue has a head register in front of its fifo, the granted-request
+       buffer registers its head, and the headroom compare selects from a
+       registered thermometer of the buffer count. The tracker pool registers
+       its class checks and the free count from the next cycle's counts. The
+       free count follows a quota write one cycle late, and a core queue head
+       of a refused core can still issue in the first cycle of the refusal.
+       The idle latency stays at eight cycles.
+     - ``top_idle_latency``, ``ing_ample`` (issue in the cycle after
+       arrival), every ``ing_`` and ``trk_`` test, ``top_read_bw``,
+       ``top_load_undisturbed``, ``top_load_sweep``, ``top_load_leave``,
+       ``top_hot_load_1``, ``make synth``
 
 Findings of the top-level tests
 -------------------------------

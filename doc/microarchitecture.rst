@@ -827,9 +827,11 @@ parallel.
 when that request is a legal read or AMO, not stale, not of a refused core and
 not of the set that the tracker unit blocks. ``ing_trk_core_valid`` is the buffer's valid
 head, or ``head_open_q`` when the buffer has no head and
-``trk_ing_core_free`` exceeds the buffered resends. That compare uses two
-registers and is made in the cycle itself, because the free count depends on
-the allocation of the cycle before. The refusals in ``head_open_q`` are those
+``trk_ing_core_free`` exceeds the buffered resends. That compare is made in
+the cycle itself, because the free count depends on the allocation of the
+cycle before. The buffer count is also kept as a thermometer register (bit k
+set while fewer than k resends are buffered), so the compare is a select of
+one bit by the free count. The refusals in ``head_open_q`` are those
 of the previous cycle, so the head of a core can be presented and issued in
 the first cycle of its refusal, as a buffered resend can. Answers to the core
 queue head use the refusal of the cycle itself and are held back while the

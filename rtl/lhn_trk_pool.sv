@@ -129,6 +129,7 @@ module lhn_trk_pool
   logic    [Trackers-1:0]            alloc_able_rev;
   logic    [Trackers-1:0]            alloc_high_rev;
   logic    [Trackers-1:0]            alloc_high;
+  logic    [Trackers-1:0]            spare_alloc;
   logic                              alloc_any;
   logic    [    IdxW-1:0]            alloc_high_idx;
 
@@ -136,6 +137,7 @@ module lhn_trk_pool
   logic                              spare_valid_q;
   logic    [    IdxW-1:0]            spare_trk_q;
   logic                              spare_fill;
+  logic                              spare_ready;
 
   function automatic logic [QuotaW-1:0] owed(input logic [QuotaW-1:0] used,
                                              input logic [QuotaW-1:0] reserve);
@@ -247,20 +249,16 @@ module lhn_trk_pool
   assign alloc_high = {<<{alloc_high_rev}};
   assign alloc_high_idx = index_of(alloc_high);
   assign alloc_now = issue_pool_core || issue_pool_evict || issue_pool_io;
-  assign spare_fill = spare_ok && alloc_any && !alloc_now;
+  assign spare_ready = spare_ok && alloc_any;
+  assign spare_fill = spare_ready && !alloc_now;
 
   assign pool_issue_alloc_any = alloc_any;
   assign pool_issue_alloc_trk = index_of(alloc_low);
   assign pool_issue_alloc_gen = |(alloc_low & ~trk_gen_q);
 
-  always_comb begin
-    trk_alloc = '0;
-    if (alloc_now) begin
-      trk_alloc = alloc_low;
-    end else if (spare_fill) begin
-      trk_alloc = alloc_high;
-    end
-  end
+  // the allocation arrives late and only selects between the two choices
+  assign spare_alloc = spare_ready ? alloc_high : '0;
+  assign trk_alloc = alloc_now ? alloc_low : spare_alloc;
 
   // tracker state
   always_ff @(posedge clk or negedge rst_n) begin
