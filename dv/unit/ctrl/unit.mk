@@ -42,7 +42,7 @@ ctrl_random_ARGS := +name=ctrl_random +test=random +seed=5
 # broadcasts are in flight
 TESTS += ctrl_snp
 ctrl_snp_TOP := tb_ctrl_snp
-ctrl_snp_FILES := rtl/lhn_pkg.sv rtl/lhn_fifo.sv rtl/lhn_rr_arb.sv rtl/lhn_ctrl_seq.sv \
+ctrl_snp_FILES := rtl/lhn_pkg.sv rtl/lhn_fifo.sv rtl/lhn_rr_pick.sv rtl/lhn_rr_arb.sv rtl/lhn_ctrl_seq.sv \
 	rtl/lhn_ctrl.sv rtl/lhn_snoop_issue.sv rtl/lhn_ctrl_chk.sv rtl/lhn_ctrl_seq_chk.sv \
 	rtl/lhn_snoop_issue_chk.sv dv/unit/ctrl/tb_ctrl_snp.sv
 ctrl_snp_ARGS := +name=ctrl_snp +seed=6
