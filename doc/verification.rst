@@ -1132,6 +1132,15 @@ every line's latest value and that no core holds a line it should not.
      - I/O read of a line being AMO'd and of lines in M and O
      - Every read sees a count no lower than the read before it and no
        higher than the final one, and memory holds every increment.
+   * - ``top_io_read_evict``
+     - Forty-eight full-line reads of lines owned in M, in O with two sharers
+       or in E, while the owner (and in O sometimes a sharer) evicts at
+       random from 20 cycles before to 40 cycles after the read. Every fourth
+       read is followed by an AMO add to the same line.
+     - Notice crossing SnpCopy, I/O read of a line being AMO'd
+     - The read returns the line as it was, or as the AMO left it when an AMO
+       follows, the AMO returns the old value, and memory holds the latest
+       line once every holder has gone.
    * - ``top_io_same_id_evict``
      - Four rounds of two writes of ID 3, the first to a line whose owner
        (alone or in O with two sharers) has its snoops held, the second to a
@@ -1219,7 +1228,9 @@ and the global checker, besides the test's own checks.
    * - AMO in counted, pointer and unknown mode while holders evict
      - ``top_amo_evict_cross``
    * - I/O read of a line being AMO'd, and of lines held in M and O
-     - ``top_io_read_amo``
+     - ``top_io_read_amo``, ``top_io_read_evict``
+   * - I/O read of a line whose owner evicts, the notice crossing SnpCopy
+     - ``top_io_read_evict``
    * - Same-ID writes, the second to a line with 40 sharers that evict
      - ``top_io_same_id_evict``
    * - Bursts across lines while cores write the same lines

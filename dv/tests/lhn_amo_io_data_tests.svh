@@ -757,6 +757,85 @@ task automatic test_amo_io_leave_sweep();
   finish_test(40000);
 endtask
 
+// I/O reads of lines owned in M, O or E while the owner evicts at random around the read, so
+// that the WriteBack or Evict crosses SnpCopy, and in every fourth case an AMO follows the read
+task automatic test_io_read_evict();
+  logic [63:0] addr;
+  line_t line;
+  line_data_t line_before;
+  line_data_t line_after;
+  line_data_t bytes;
+  logic [63:0] mask;
+  logic [63:0] old_value;
+  logic [63:0] operand;
+  int handle;
+  int skew;
+  int mode;
+  int crossed;
+  bit with_amo;
+  start_traffic();
+  crossed = 0;
+
+  for (int i = 0; i < 48; i++) begin
+    mode = i % 3;
+    with_amo = i % 4 == 3;
+    addr = race_addr(40 + i % 16);
+    line = line_of(addr[PaW-1:0]);
+    if (mode == 2) begin
+      core[4].rd_shared(addr);
+    end else begin
+      core[4].store(addr);
+      if (mode == 1) begin
+        core[5].rd_shared(addr);
+        core[6].rd_shared(addr);
+      end
+    end
+    wait_quiet();
+    line_before = lhn_tb_chk_pkg::latest_value(line);
+    line_after = line_before;
+    operand = {$urandom, $urandom};
+    line_after[8*8+:64] = amo_model(AMO_ADD, AMO_SIZE_D, 8, line_before[8*8+:64], operand, '0,
+                                    old_value);
+    skew = $urandom_range(60) - 20;
+    $display("[%0d] read evict %0d: mode %0d, skew %0d, AMO %0d, entry %s", cyc, i, mode, skew,
+             with_amo, u_ref.model.entry_show(line));
+
+    fork
+      begin
+        if (skew < 0) repeat (-skew) @(posedge clk);
+        handle = io.axi_rd_start(.id(i % 4), .addr(addr), .len(1));
+        if (with_amo) begin
+          repeat ($urandom_range(10)) @(posedge clk);
+          amo_steps::run(7, AMO_ADD, race_addr(40 + i % 16, 8), operand);
+        end
+        io.wait_done(handle);
+      end
+      begin
+        if (skew > 0) repeat (skew) @(posedge clk);
+        if (try_evict(4, line)) crossed++;
+        if (mode == 1 && $urandom_range(1) == 0) void'(try_evict(5, line));
+      end
+    join
+
+    io.burst_line(handle, line, bytes, mask);
+    if (mask != '1) tb_error($sformatf("read evict %0d: read returned byte mask %h", i, mask));
+    else if (bytes !== line_before && !(with_amo && bytes === line_after))
+      tb_error($sformatf("read evict %0d: read %h, expected %h%s", i, bytes[127:0],
+                         line_before[127:0], with_amo ? " or the line after the AMO" : ""));
+    if (with_amo) expect_amo(7, old_value, $sformatf("read evict %0d", i));
+    wait_quiet();
+    for (int c = 4; c <= 6; c++)
+      if (core_h[c].state_now(line) != ST_I) core_steps::evict(c, addr);
+    wait_quiet();
+    expect_data(u_mem.read_line(line), with_amo ? line_after : line_before,
+                $sformatf("read evict %0d: memory", i));
+    expect_line_free(line, $sformatf("read evict %0d", i));
+  end
+  $display("io read evict: %0d owner notices sent around the reads", crossed);
+  if (crossed == 0) tb_error("no owner evicted while a read ran");
+  finish_test();
+endtask
+
 initial begin
   @(posedge clk);
   case (test_name)
@@ -789,6 +868,11 @@ initial begin
       claim_test();
       max_cycles = 150000;
       test_io_burst_cross();
+    end
+    "io_read_evict": begin
+      claim_test();
+      max_cycles = 150000;
+      test_io_read_evict();
     end
     "amo_io_leave_sweep": begin
       claim_test();

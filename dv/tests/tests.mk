@@ -228,7 +228,7 @@ $(foreach t,leave_transit leave_transit_new,$(eval $(call top_vhome_test,$(t))))
 # checked against the test's own model and the global checker
 $(BUILD)/sim/top/sim: dv/tests/lhn_amo_io_data_tests.svh
 
-$(foreach t,amo_io_bytes amo_cas_race amo_evict_cross io_read_amo io_same_id_evict io_burst_cross \
+$(foreach t,amo_io_bytes amo_cas_race amo_evict_cross io_read_amo io_same_id_evict io_burst_cross io_read_evict \
 	amo_io_leave_sweep,$(eval $(call top_vhome_test,$(t))))
 
 # reset with AMOs and I/O bursts in flight, on more seeds, and the races on two more seeds
