@@ -1911,6 +1911,84 @@ microarchitecture chapter, with the unit's bound checker attached.
        counted back-invalidations holding the eviction class while their
        notices are claimed.
      - O1, O2, P1, N1, L1, S2
+   * - ``trk_quota_live``
+     - The core quota raised and lowered while the class is full, with the
+       busy report of one core.
+     -
+   * - ``dir_ecc``
+     - Correctable and uncorrectable errors in both codewords on passes that
+       write and passes that would not, injection, and the error reports, with
+       the macros read and written through their models.
+     -
+   * - ``dir_pipe_take_class``, ``dir_pipe_marker_claim``
+     - A class's slot offer dropped in the cycle of a take, and a sweep pass
+       claiming a way while the unused victim choice names an unknown-tag
+       marker.
+     -
+   * - ``ing_blocked_head``
+     - Ample trackers beside blocks on four hot sets. A new read of the
+       blocked set is retried at the queue head while requests of other sets
+       issue past it.
+     -
+   * - ``ing_leave``, ``ing_leave_reset``
+     - Cores refused and joined again under retries, grants and blocked sets,
+       with the refused core's busy report checked every cycle, and the same
+       beside a reset in mid-traffic.
+     -
+   * - ``ing_leave_unused``, ``ing_leave_stale_join``
+     - Cores refused while they hold grants that they never use or resend
+       late, and joins while stale resends of the joined core are still to
+       come.
+     -
+   * - ``ing_amo``, ``ing_amo_leave``
+     - Atomics retried and waiting in the granted-request buffer, granted
+       resends whose operands fail the check, and atomics beside refusals,
+       joins and a reset.
+     -
+   * - ``amo_alu``, ``amo_alu_s2``
+     - Every atomic operation at both sizes with edge values, and results back
+       to back with result backpressure.
+     -
+   * - ``trk_home``
+     - The atomic and I/O phases of one tracker through every flow of the
+       home action tables.
+     -
+   * - ``out_amo``, ``out_amo_starve``
+     - Atomic results beside saturated and scarce-credit read data on the
+       data-out channel, and results back to back while data credits return
+       one at a time.
+     - C5
+   * - ``io_bridge``
+     - The I/O bridge with models of the write buffer and the trackers:
+       bursts served or refused as the interface chapter lists them, B
+       responses in AW order per ID after every line of the burst is
+       visible, and read data in AR order per ID.
+     - L6
+   * - ``io_mem``
+     - The I/O bridge on the real memory interface. Each ID writes its own
+       region, same-ID writes must become visible in AW order, and reads are
+       served from memory or from a line filled as an owner would.
+     -
+   * - ``mem_wdb``
+     - The write buffer's byte merge in both orders of an I/O partial write
+       and an owner's line, atomic bytes, fetches to the atomic unit and the
+       bridge, and the class shares with the bridge's reserve.
+     - L6
+   * - ``ctrl_regs``, ``ctrl_random``
+     - Reset values, access rules and every write refusal, an access in the
+       first cycle after reset, and random accesses and reports against a
+       model of the register map.
+     -
+   * - ``ctrl_domain``, ``ctrl_snp``
+     - Leaves and joins against lagging busy signals with named snoops and
+       broadcasts in flight, every core but the last leaving, reset in a
+       leave, and the control block with the real snoop issue unit.
+     - L8
+   * - ``ctrl_walk``, ``ctrl_ecc``
+     - Walks in acceptance order, writes during the directory clear, way
+       retirement during a sweep and reset in one, and the error counters,
+       log, injection and interrupt timing.
+     -
 
 Formal proofs
 -------------

@@ -93,7 +93,7 @@ units, `doc/verification.rst` the testbench and the test plan, and
 | `make protocol` | rumur model checks of the protocol in `dv/protocol/` |
 | `make test` | Every unit and top-level test; the last line reads `N passed, N failed` |
 | `make sim T=<test>` | One test, for example `top_read_bw`; the tests are declared in `dv/tests/tests.mk`, `dv/ref/ref_tests.mk` and `dv/unit/*/unit.mk` |
-| `make coverage` | Every test built with line, branch and cover-point coverage, merged and reported per unit and bin bin by bin (`doc/verification.rst`) |
+| `make coverage` | Every test built with line, branch and cover-point coverage, merged and reported per unit and bin by bin (`doc/verification.rst`) |
 | `make formal` | SymbiYosys proofs of the arbiters, the output arbiter, snoop issue, the sharer encoder, the back-invalidation walker, the write buffer and the line lock at small sizes |
 | `make ci` | Lint, elaboration, every test built with coverage, the protocol models, the formal proofs, the mutants and their proofs as targets of one make under one job limit, then the coverage report; this is what `.ci/run` calls |
 | `make ci MUTANTS=0 CI_COVERAGE=0` | As `make ci`, without the mutants and their proofs and without coverage |
