@@ -401,6 +401,16 @@ fault found while the units were designed.
        A read beat waits at most one cycle with a credit and an atomic result
        at most two, counted from the first offer.
      - ``out_amo_starve``, ``out_amo``, ``out_arb_order``
+   * - C6
+     - The bridge's write buffer offer kept its line while the I/O class was
+       refused, at its reserve with the shared lines taken. The core class
+       held its reserve and every shared line and the I/O class its reserve,
+       so the eviction class found only three free lines besides the one the
+       bridge's offer kept, and was refused the fourth line of its reserve.
+     - Minor
+     - The bridge's offer is withdrawn while the I/O class may not take a
+       line, and that line becomes a candidate for the pipeline's offer.
+     - ``mem_wdb``, ``mem_wr_offers``
 
 Findings of the top-level tests
 -------------------------------

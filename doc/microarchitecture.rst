@@ -1560,15 +1560,13 @@ The two offers name different free lines. The pipeline's offer changes every
 cycle and skips the line offered in the cycle before, which the pipeline may
 be taking. The pipeline never takes lines in two consecutive cycles (a D5
 operation finds no line while D6 takes one), and the class bits rely on this.
-The bridge's offer is kept until taken. The class bits are
+The bridge's offer is kept until taken, and is withdrawn while the I/O class
+may not take a line (``mem_io_wdb_avail`` low), so that it never holds back a
+line that another class needs for its reserve. The class bits are
 computed from the lines held, the takes of the current cycle and the other
 offer, which is counted as taken, so two takes in one cycle never overrun a
 reserve. For the same reason a class can be refused the last shared line while
-the other offer is open. The bridge's offer also keeps its line while the I/O
-class may not take it, so a class that is below its reserve can find one of
-its reserved lines parked there, and can then take only ``ShareReserve`` - 1
-lines (3 of 4 for the eviction class in ``mem_wdb``). Releases are counted a
-cycle late. The bridge takes its lines in AW
+the other offer is open. Releases are counted a cycle late. The bridge takes its lines in AW
 order, so an earlier I/O write never waits for a line that a later one holds.
 
 I/O bridge

@@ -118,12 +118,14 @@ module lhn_mem_wr_alloc
   // The pipeline takes the line offered in the cycle before, so the next
   // directory offer skips it as well as the line being taken now. The bridge
   // takes its offer in the same cycle, and an untaken bridge offer is kept.
+  // The bridge's offer is dropped while the i/o class may not take it, so the
+  // line it held can complete another class's reserve.
   assign dir_take = dir_mem_wdb_take_d6;
   assign io_take = io_mem_wdb_take;
   assign take_mask = dir_take ? (Lines'(1) << offer_prev_q) : '0;
   assign io_take_mask = io_take ? (Lines'(1) << io_slot_q) : '0;
   assign offer_mask = offer_valid_q ? (Lines'(1) << offer_slot_q) : '0;
-  assign io_keep = io_valid_q && !io_take;
+  assign io_keep = io_valid_q && !io_take && io_cls_ok_q;
   assign io_keep_mask = io_keep ? (Lines'(1) << io_slot_q) : '0;
   assign offer_cand = free_q & ~take_mask & ~io_take_mask & ~offer_mask & ~io_keep_mask;
   assign cand_low = lowest_slot(offer_cand);
@@ -131,9 +133,9 @@ module lhn_mem_wr_alloc
   assign cand_any = (offer_cand != '0);
 
   // the bridge keeps the low candidate, the directory takes the high one
-  assign io_valid_next = io_keep || cand_any;
+  assign io_valid_next = io_keep || (cand_any && io_cls_ok_q);
   assign io_slot_next = io_keep ? io_slot_q : cand_low;
-  assign offer_valid_next = cand_any && (io_keep || (cand_low != cand_high));
+  assign offer_valid_next = cand_any && (io_keep || !io_cls_ok_q || (cand_low != cand_high));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

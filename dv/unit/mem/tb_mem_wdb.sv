@@ -366,8 +366,8 @@ module tb_mem_wdb;
       end
     end while (ok);
     $display("shares: eviction took %0d", evict_count);
-    if (evict_count == 0) begin
-      fail("eviction reserve not offered");
+    if (evict_count < Reserve) begin
+      fail($sformatf("eviction class took %0d lines of its reserve of %0d", evict_count, Reserve));
     end
 
     // one i/o line handed back, so the bridge takes the line its offer kept
