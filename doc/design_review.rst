@@ -424,6 +424,16 @@ fault found while the units were designed.
        arrival), every ``ing_`` and ``trk_`` test, ``top_read_bw``,
        ``top_load_undisturbed``, ``top_load_sweep``, ``top_load_leave``,
        ``top_hot_load_1``, ``make synth``
+   * - C7
+     - The bridge's write buffer offer kept its line while the I/O class was
+       refused, at its reserve with the shared lines taken. The core class
+       held its reserve and every shared line and the I/O class its reserve,
+       so the eviction class found only three free lines besides the one the
+       bridge's offer kept, and was refused the fourth line of its reserve.
+     - Minor
+     - The bridge's offer is withdrawn while the I/O class may not take a
+       line, and that line becomes a candidate for the pipeline's offer.
+     - ``mem_wdb``, ``mem_wr_offers``
 
 Findings of the top-level tests
 -------------------------------
