@@ -400,13 +400,12 @@ fault found while the units were designed.
      - The presented request is a register loaded one cycle ahead. The
        ingress prepares the next request both as if the tracker unit takes
        the current one and as if it does not, and the take selects. The core
-       queue has a head register in front of its fifo, the granted-request
-       buffer registers its head, and the headroom compare selects from a
-       registered thermometer of the buffer count. The tracker pool registers
-       its class checks and the free count from the next cycle's counts. The
-       free count follows a quota write one cycle late, and a core queue head
-       of a refused core can still issue in the first cycle of the refusal.
-       The idle latency stays at eight cycles.
+       queue has a head register in front of its fifo, and the
+       granted-request buffer registers its head. The tracker pool registers
+       its class checks and the free count offered to the ingress, which
+       therefore see a release and a quota write one cycle late, and a core
+       queue head of a refused core can still issue in the first cycle of the
+       refusal. The idle latency stays at eight cycles.
      - ``top_idle_latency``, ``ing_ample`` (issue in the cycle after
        arrival), every ``ing_`` and ``trk_`` test, ``top_read_bw``,
        ``top_load_undisturbed``, ``top_load_sweep``, ``top_load_leave``,

@@ -632,18 +632,22 @@ accounting.
 
 A class may allocate while its usage is below its quota and the free trackers
 exceed the reserves still owed to the other two classes. The second half of
-this check is registered in ``lhn_trk_pool`` from the next cycle's counts, so
-it is exact in every cycle and only the compare with the quota is left in the
-issue cycle. The allocation of the cycle is known late, so the next checks are
-worked out for no allocation and for one of each class, after the releases of
-the cycle, and the allocation selects one of the four. ``trk_ing_core_free`` is the smaller of the core quota's room
-(zero at or above the quota) and the pool's room after the other classes'
-reserves. It is a register, loaded from the next cycle's counts and the
-current quota, so it follows a quota write one cycle after the allocator does
-and reads zero in the first cycle after reset. The allocator's own check is
-not affected, so the lag can only cost a new request one retry after a raised
-quota, or let one new request take a tracker ahead of a buffered resend after
-a lowered one.
+this check is registered in ``lhn_trk_pool``, so only the compare with the
+quota is left in the issue cycle. The allocation of the cycle is known late,
+so the registered value is worked out for no allocation and for one of each
+class, and the allocation selects one of the four. The releases of the cycle
+are left out, because the class of a released tracker is known too late for
+the sums. A freed tracker therefore counts in the checks one cycle after it
+has left the usage counts, which can delay an allocation by one cycle but
+never lets a class past its quota or a reserve.
+
+``trk_ing_core_free`` is the smaller of the core quota's room (zero at or
+above the quota) and the pool's room after the other classes' reserves. It is
+registered in the same way, with the quota of the cycle before, so it follows
+a release and a quota write one cycle late and reads zero in the first cycle
+after reset. This can cost a new request one retry, or, in the cycle after a
+lowered quota, let one new request take a tracker ahead of a buffered resend.
+The allocator's own compare with the quota is not delayed.
 
 ``trk_ctrl_usage`` gives the usage counters of the three classes, from flops.
 
@@ -829,9 +833,7 @@ not of the set that the tracker unit blocks. ``ing_trk_core_valid`` is the buffe
 head, or ``head_open_q`` when the buffer has no head and
 ``trk_ing_core_free`` exceeds the buffered resends. That compare is made in
 the cycle itself, because the free count depends on the allocation of the
-cycle before. The buffer count is also kept as a thermometer register (bit k
-set while fewer than k resends are buffered), so the compare is a select of
-one bit by the free count. The refusals in ``head_open_q`` are those
+cycle before. The refusals in ``head_open_q`` are those
 of the previous cycle, so the head of a core can be presented and issued in
 the first cycle of its refusal, as a buffered resend can. Answers to the core
 queue head use the refusal of the cycle itself and are held back while the

@@ -54,8 +54,6 @@ module lhn_ingress
   localparam int unsigned CoreFifoDepth = CoreQueueDepth - 1;
   localparam int unsigned CoreFifoCountW = $clog2(CoreFifoDepth + 1);
   localparam int unsigned GrantCountW = $clog2(GrantBufDepth + 1);
-  localparam int unsigned FreeLowW = GrantCountW;
-  localparam int unsigned FewerW = 2 ** FreeLowW;
   localparam int unsigned RetryListDepth = NumCores + 1;
   localparam int unsigned RetryCountW = $clog2(RetryListDepth + 1);
   localparam int unsigned RspQueueDepth = 2;
@@ -100,10 +98,9 @@ module lhn_ingress
   logic       [          SetW-1:0]            blocked_set_q;
   logic                                       head_blocked;
   logic       [          SumW-1:0]            free_wide;
+  logic       [          SumW-1:0]            buffered_wide;
   logic       [          SumW-1:0]            promised_wide;
   logic                                       new_has_tracker;
-  logic       [        FewerW-1:0]            buffered_fewer_q;
-  logic       [        FewerW-1:0]            buffered_fewer_next;
 
   // presentation to the trackers
   logic                                       present_buffer;
@@ -131,6 +128,7 @@ module lhn_ingress
   req_flit_t                                  grant_buf_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                       grant_buf_pop;
+  logic       [   GrantCountW-1:0]            grant_buf_count;
   logic                                       grant_buf_remove;
   logic                                       grant_buf_keep_any;
   req_flit_t                                  grant_buf_keep_head;
@@ -203,7 +201,6 @@ module lhn_ingress
 
   // checker observation points, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [   GrantCountW-1:0]            grant_buf_count;
   logic                                       core_queue_push_ready;
   logic       [    CoreCountW-1:0]            core_queue_count;
   logic       [CoreFifoCountW-1:0]            core_fifo_count;
@@ -363,31 +360,11 @@ module lhn_ingress
 
   // tracker headroom
   // A new request needs a tracker beyond the resends already buffered, because those
-  // go first. The buffer count is kept as a thermometer, bit k set while fewer than k
-  // resends are buffered, so the compare with the free count is a select by the free
-  // count. A free count beyond the thermometer exceeds any buffer count.
+  // go first.
   assign free_wide = SumW'(trk_ing_core_free);
+  assign buffered_wide = SumW'(grant_buf_count);
   assign promised_wide = SumW'(promised_q);
-  assign new_has_tracker = (free_wide >= SumW'(FewerW)) ||
-      buffered_fewer_q[trk_ing_core_free[FreeLowW-1:0]];
-
-  always_comb begin
-    if (grant_buf_push && !grant_buf_remove) begin
-      buffered_fewer_next = {buffered_fewer_q[FewerW-2:0], 1'b0};
-    end else if (!grant_buf_push && grant_buf_remove) begin
-      buffered_fewer_next = {1'b1, buffered_fewer_q[FewerW-1:1]};
-    end else begin
-      buffered_fewer_next = buffered_fewer_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buffered_fewer_q <= {{(FewerW - 1) {1'b1}}, 1'b0};
-    end else begin
-      buffered_fewer_q <= buffered_fewer_next;
-    end
-  end
+  assign new_has_tracker = free_wide > buffered_wide;
 
   // presentation, granted resends first
   // The request and the head's open flag are registered from the next cycle's buffer and

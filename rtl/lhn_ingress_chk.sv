@@ -67,8 +67,7 @@ module lhn_ingress_chk
     input logic                                    grant_buf_any,
     input logic                                    head_open_q,
     input logic                                    core_fifo_push,
-    input logic                                    core_fifo_push_ready,
-    input logic                                    new_has_tracker
+    input logic                                    core_fifo_push_ready
 );
 
   localparam int unsigned CoreHeldW = CoreCountW + 1;
@@ -414,11 +413,6 @@ module lhn_ingress_chk
       core_head
   )))));
 
-  // the thermometer select gives the plain compare
-  headroom_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    new_has_tracker == (32'(trk_ing_core_free) > 32'(grant_buf_count)));
-
   core_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) core_fifo_push |-> core_fifo_push_ready);
 
@@ -496,6 +490,5 @@ bind lhn_ingress lhn_ingress_chk #(
     .grant_buf_any        (grant_buf_any),
     .head_open_q          (head_open_q),
     .core_fifo_push       (core_fifo_push),
-    .core_fifo_push_ready (core_fifo_push_ready),
-    .new_has_tracker      (new_has_tracker)
+    .core_fifo_push_ready (core_fifo_push_ready)
 );

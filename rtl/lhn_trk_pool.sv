@@ -179,37 +179,28 @@ module lhn_trk_pool
   endfunction
 
   // quotas and reserves
-  // The pool's share of each check is registered from the next counts, so only the quota
-  // compare is left in the issue cycle. The free count for the ingress is registered
-  // whole, so it follows a quota write one cycle late. The allocation arrives late, so
-  // the next value is worked out for each kind of allocation and the allocation selects.
+  // The pool's share of each check is registered from this cycle's counts and allocation,
+  // so only the quota compare is left in the issue cycle. Releases are left out, because
+  // the class of a released tracker arrives too late for the sums, so a freed tracker
+  // counts from the cycle after it is seen in the usage counts. The free count for the
+  // ingress is registered whole, so it also follows a quota write one cycle late. The
+  // allocation arrives late, so the value is worked out for each kind of allocation and
+  // the allocation selects.
   assign add_core = issue_pool_core;
   assign add_io = issue_pool_io;
   assign add_evict = issue_pool_evict || spare_fill;
 
   assign add_room[AddNone] = rooms(
-      used_core_base, used_io_base, used_evict_base, free_count_base, ctrl_trk_quota.core
+      used_core_q, used_io_q, used_evict_q, free_count_q, ctrl_trk_quota.core
   );
   assign add_room[AddCore] = rooms(
-      used_core_base + 1'b1,
-      used_io_base,
-      used_evict_base,
-      free_count_base - 1'b1,
-      ctrl_trk_quota.core
+      used_core_q + 1'b1, used_io_q, used_evict_q, free_count_q - 1'b1, ctrl_trk_quota.core
   );
   assign add_room[AddIo] = rooms(
-      used_core_base,
-      used_io_base + 1'b1,
-      used_evict_base,
-      free_count_base - 1'b1,
-      ctrl_trk_quota.core
+      used_core_q, used_io_q + 1'b1, used_evict_q, free_count_q - 1'b1, ctrl_trk_quota.core
   );
   assign add_room[AddEvict] = rooms(
-      used_core_base,
-      used_io_base,
-      used_evict_base + 1'b1,
-      free_count_base - 1'b1,
-      ctrl_trk_quota.core
+      used_core_q, used_io_q, used_evict_q + 1'b1, free_count_q - 1'b1, ctrl_trk_quota.core
   );
 
   always_comb begin

@@ -20,6 +20,10 @@ module lhn_trk_pool_chk
     input logic                          issue_pool_evict,
     input logic                          spare_fill,
     input logic   [        Trackers-1:0] trk_alloc,
+    input logic                          lock_pool_rel_valid,
+    input logic   [$clog2(Trackers)-1:0] lock_pool_rel_trk,
+    input logic                          lock_pool_move_valid,
+    input logic   [$clog2(Trackers)-1:0] lock_pool_move_trk,
     input logic   [        Trackers-1:0] lock_pool_block,
     input logic                          spare_valid,
     input logic   [$clog2(Trackers)-1:0] spare_trk,
@@ -47,6 +51,14 @@ module lhn_trk_pool_chk
   int                quota_room_ref;
   int                core_free_ref;
   logic              core_ok_ref;
+  logic              core_ok_now;
+  int                released_core_q;
+  int                released_io_q;
+  int                released_evict_q;
+  int                seen_core;
+  int                seen_io;
+  int                seen_evict;
+  int                seen_free;
   logic              evict_ok_ref;
   logic              io_ok_ref;
 
@@ -114,20 +126,42 @@ module lhn_trk_pool_chk
     ((used_core > CoreReserve) ? used_core : CoreReserve) + ((used_io > IoReserve) ? used_io : IoReserve) +
         ((used_evict > EvictReserve) ? used_evict : EvictReserve) <= QuotaW'(Trackers));
 
-  // reference class checks and free count, from this cycle's counts
+  // Reference class checks and free count. The registered part of each check leaves out the
+  // releases of the cycle before, so the reference adds them back to the counts. The
+  // compare with the quota uses the counts of the cycle itself.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_core_q <= 0;
+      released_io_q <= 0;
+      released_evict_q <= 0;
+    end else begin
+      released_core_q <= int'(lock_pool_rel_valid && (trk_cls[lock_pool_rel_trk] == CLS_CORE)) +
+          int'(lock_pool_move_valid && (trk_cls[lock_pool_move_trk] == CLS_CORE));
+      released_io_q <= int'(lock_pool_rel_valid && (trk_cls[lock_pool_rel_trk] == CLS_IO)) +
+          int'(lock_pool_move_valid && (trk_cls[lock_pool_move_trk] == CLS_IO));
+      released_evict_q <= int'(lock_pool_rel_valid && (trk_cls[lock_pool_rel_trk] == CLS_EVICT)) +
+          int'(lock_pool_move_valid && (trk_cls[lock_pool_move_trk] == CLS_EVICT));
+    end
+  end
+
   always_comb begin
-    owed_core_ref = (used_core < CoreReserve) ? int'(CoreReserve) - int'(used_core) : 0;
-    owed_io_ref = (used_io < IoReserve) ? int'(IoReserve) - int'(used_io) : 0;
-    owed_evict_ref = (used_evict < EvictReserve) ? int'(EvictReserve) - int'(used_evict) : 0;
-    core_ok_ref = (used_core < ctrl_trk_quota.core) &&
-        (int'(free_count) > owed_io_ref + owed_evict_ref);
-    evict_ok_ref = (used_evict < ctrl_trk_quota.evict) &&
-        (int'(free_count) > owed_core_ref + owed_io_ref);
-    io_ok_ref = (used_io < ctrl_trk_quota.io) && (int'(free_count) > owed_core_ref + owed_evict_ref);
-    pool_room_ref = int'(free_count) - owed_io_ref - owed_evict_ref;
+    seen_core = int'(used_core) + released_core_q;
+    seen_io = int'(used_io) + released_io_q;
+    seen_evict = int'(used_evict) + released_evict_q;
+    seen_free = int'(free_count) - released_core_q - released_io_q - released_evict_q;
+    owed_core_ref = (seen_core < int'(CoreReserve)) ? int'(CoreReserve) - seen_core : 0;
+    owed_io_ref = (seen_io < int'(IoReserve)) ? int'(IoReserve) - seen_io : 0;
+    owed_evict_ref = (seen_evict < int'(EvictReserve)) ? int'(EvictReserve) - seen_evict : 0;
+    core_ok_ref = (used_core < ctrl_trk_quota.core) && (seen_free > owed_io_ref + owed_evict_ref);
+    evict_ok_ref = (used_evict < ctrl_trk_quota.evict) && (seen_free > owed_core_ref + owed_io_ref);
+    io_ok_ref = (used_io < ctrl_trk_quota.io) && (seen_free > owed_core_ref + owed_evict_ref);
+    pool_room_ref = seen_free - owed_io_ref - owed_evict_ref;
     pool_room_ref = (pool_room_ref > 0) ? pool_room_ref : 0;
-    quota_room_ref = (used_core < quota_core_q) ? int'(quota_core_q) - int'(used_core) : 0;
+    quota_room_ref = (seen_core < int'(quota_core_q)) ? int'(quota_core_q) - seen_core : 0;
     core_free_ref = (quota_room_ref < pool_room_ref) ? quota_room_ref : pool_room_ref;
+    core_ok_now = (used_core < ctrl_trk_quota.core) && (int'(free_count) >
+        ((used_io < IoReserve) ? int'(IoReserve) - int'(used_io) : 0) +
+        ((used_evict < EvictReserve) ? int'(EvictReserve) - int'(used_evict) : 0));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -151,8 +185,8 @@ module lhn_trk_pool_chk
     pool_issue_core_ok == core_ok_ref && pool_issue_evict_ok == evict_ok_ref &&
         pool_issue_io_ok == io_ok_ref);
 
-  // The free count for the ingress is registered, so it has the previous cycle's quota with
-  // this cycle's counts. It is reset to zero and right from the second cycle.
+  // The free count for the ingress is registered, so it has the previous cycle's quota. It
+  // is reset to zero and right from the second cycle.
   core_free_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
     started_q |-> 32'(trk_ing_core_free) == 32'(core_free_ref));
@@ -178,7 +212,7 @@ module lhn_trk_pool_chk
 
   // the issue check uses the quota of its own cycle
   core_alloc_within_free :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_pool_core |-> core_ok_ref);
+  assert property (@(posedge clk) disable iff (!rst_n) issue_pool_core |-> core_ok_now);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
@@ -191,26 +225,30 @@ bind lhn_trk_pool lhn_trk_pool_chk #(
     .EvictReserve(EvictReserve),
     .EvictKeep   (EvictKeep)
 ) u_trk_pool_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .ctrl_trk_quota     (ctrl_trk_quota),
-    .trk_ctrl_usage     (trk_ctrl_usage),
-    .trk_ing_core_free  (trk_ing_core_free),
-    .issue_pool_core    (issue_pool_core),
-    .issue_pool_io      (issue_pool_io),
-    .issue_pool_evict   (issue_pool_evict),
-    .spare_fill         (spare_fill),
-    .trk_alloc          (trk_alloc),
-    .lock_pool_block    (lock_pool_block),
-    .spare_valid        (spare_valid_q),
-    .spare_trk          (spare_trk_q),
-    .pool_issue_core_ok (pool_issue_core_ok),
-    .pool_issue_evict_ok(pool_issue_evict_ok),
-    .pool_issue_io_ok   (pool_issue_io_ok),
-    .trk_valid          (trk_valid_q),
-    .trk_cls            (trk_cls_q),
-    .used_core          (used_core_q),
-    .used_io            (used_io_q),
-    .used_evict         (used_evict_q),
-    .free_count         (free_count_q)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_trk_quota      (ctrl_trk_quota),
+    .trk_ctrl_usage      (trk_ctrl_usage),
+    .trk_ing_core_free   (trk_ing_core_free),
+    .issue_pool_core     (issue_pool_core),
+    .issue_pool_io       (issue_pool_io),
+    .issue_pool_evict    (issue_pool_evict),
+    .spare_fill          (spare_fill),
+    .trk_alloc           (trk_alloc),
+    .lock_pool_rel_valid (lock_pool_rel_valid),
+    .lock_pool_rel_trk   (lock_pool_rel_trk),
+    .lock_pool_move_valid(lock_pool_move_valid),
+    .lock_pool_move_trk  (lock_pool_move_trk),
+    .lock_pool_block     (lock_pool_block),
+    .spare_valid         (spare_valid_q),
+    .spare_trk           (spare_trk_q),
+    .pool_issue_core_ok  (pool_issue_core_ok),
+    .pool_issue_evict_ok (pool_issue_evict_ok),
+    .pool_issue_io_ok    (pool_issue_io_ok),
+    .trk_valid           (trk_valid_q),
+    .trk_cls             (trk_cls_q),
+    .used_core           (used_core_q),
+    .used_io             (used_io_q),
+    .used_evict          (used_evict_q),
+    .free_count          (free_count_q)
 );
