@@ -27,7 +27,7 @@ SYN_WORK ?= $(abspath $(BUILD))/syn
 NETLIST_DIR := $(BUILD)/netlist
 ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NETLIST_MACROS := dv/netlist/fakeram7_256x256.v dv/netlist/fakeregfile_128x64.v \
-	dv/netlist/fakeregfile_64x64.v
+	dv/netlist/fakeregfile_64x64.v dv/netlist/lhn_nl_regfile.v
 
 $(NETLIST_DIR)/netlists.f: FORCE
 	@mkdir -p $(@D)
@@ -36,9 +36,10 @@ $(NETLIST_DIR)/netlists.f: FORCE
 	@if cmp -s $@.sum.new $@.sum && [ -f $@ ]; then rm $@.new $@.sum.new; \
 	else mv $@.new $@; mv $@.sum.new $@.sum; fi
 
-# Top-level testbench on the netlist. Bound checkers and the directory backdoor look inside
-# the design, so the checkers are left out and the backdoor and pipeline probes are replaced:
-# a backdoor access is a testbench error, and the probes of the sweep tests read zero.
+# Top-level testbench on the netlist. Bound checkers, the directory backdoor and the end-state
+# check of the slice look inside the design, so the checkers are left out and the rest is
+# replaced: a backdoor access is a testbench error, the probes of the sweep tests read zero, and
+# the end state of the slice reads as clean (that of the mesh is still checked).
 NETLIST_TB = $(filter-out $(shell sed -e 's/\#.*//' $(RTL_LIST) $(CHK_LIST)) dv/tb/tb_top.sv,$(TB_FILES))
 
 $(NETLIST_DIR)/tb/lhn_tb_dir_backdoor.svh: dv/tb/lhn_tb_dir_backdoor.svh
@@ -52,20 +53,34 @@ $(NETLIST_DIR)/tests/lhn_walk_tests.svh: dv/tests/lhn_walk_tests.svh
 
 $(NETLIST_DIR)/tb_top.sv: dv/tb/tb_top.sv $(NETLIST_DIR)/tb/lhn_tb_dir_backdoor.svh \
 		$(NETLIST_DIR)/tests/lhn_walk_tests.svh
-	cp $< $@
-	! grep -n 'u_dut\.' $@ $(NETLIST_DIR)/tb/*.svh $(NETLIST_DIR)/tests/*.svh
+	awk '/function automatic string slice_leftovers\(\);/ { print; print "    return \"\";"; skip = 1; next } \
+		skip && /endfunction/ { skip = 0 } !skip' $< | \
+		sed -e 's/end state: credits and pools at their reset value/end state: mesh at its reset value, slice not read on a netlist,/' > $@.new
+	! grep -n 'u_dut\.' $@.new $(NETLIST_DIR)/tb/*.svh $(NETLIST_DIR)/tests/*.svh
+	mv $@.new $@
 
-$(NETLIST_DIR)/vsim/sim: $(NETLIST_DIR)/netlists.f $(NETLIST_DIR)/tb_top.sv $(NETLIST_TB) \
-		$(NETLIST_MACROS) dv/netlist/DFFASRHQNx1_ASAP7_75t_R.v dv/netlist/DFFHQx4_ASAP7_75t_R.v
+$(NETLIST_DIR)/blocks.txt: $(NETLIST_DIR)/netlists.f
+	SYN_WORK=$(SYN_WORK) dv/netlist/netlists.sh -b lhn_top > $@
+
+# Each unit netlist is verilated and compiled on its own (dv/netlist/vsim.mk), two at a time
+# with the default JOBS, which keeps the peak memory to that of the largest units.
+NETLIST_OPT ?= -O0
+NETLIST_MODELS := $(NETLIST_MACROS) dv/netlist/DFFASRHQNx1_ASAP7_75t_R.v \
+	dv/netlist/DFFHQx4_ASAP7_75t_R.v $(ASAP7_CELLS)/asap7sc7p5t_AO_RVT_TT_201020.v \
+	$(ASAP7_CELLS)/asap7sc7p5t_OA_RVT_TT_201020.v $(ASAP7_CELLS)/asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+	$(ASAP7_CELLS)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
+NETLIST_VFLAGS := -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+
+$(NETLIST_DIR)/vsim/sim: $(NETLIST_DIR)/blocks.txt $(NETLIST_DIR)/tb_top.sv $(NETLIST_TB) \
+		$(NETLIST_MODELS) dv/netlist/vsim.mk
 	@mkdir -p $(@D)
-	nice -n 10 $(VERILATOR) -I$(NETLIST_DIR) $(VFLAGS) -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
-		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module tb_top -Mdir $(@D) -o sim \
-		rtl/lhn_pkg.sv $(NETLIST_MACROS) dv/netlist/DFFASRHQNx1_ASAP7_75t_R.v \
-		dv/netlist/DFFHQx4_ASAP7_75t_R.v $(ASAP7_CELLS)/asap7sc7p5t_AO_RVT_TT_201020.v \
-		$(ASAP7_CELLS)/asap7sc7p5t_OA_RVT_TT_201020.v $(ASAP7_CELLS)/asap7sc7p5t_INVBUF_RVT_TT_201020.v \
-		$(ASAP7_CELLS)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v -F $(NETLIST_DIR)/netlists.f \
-		$(NETLIST_TB) $(NETLIST_DIR)/tb_top.sv > $(@D)/build.log 2>&1 || \
-		{ tail -40 $(@D)/build.log; exit 1; }
+	nice -n 10 /usr/bin/time -f '%e s wall, %U s user, %M kB peak' -o $(@D)/build.time \
+		$(MAKE) -f dv/netlist/vsim.mk -j $(JOBS) VSIM_BLOCKS=$(NETLIST_DIR)/blocks.txt VSIM_DIR=$(@D) \
+		VSIM_VERILATOR="$(VERILATOR)" VSIM_OPT=$(NETLIST_OPT) VSIM_MODELS="$(NETLIST_MODELS)" \
+		VSIM_BLOCK_FLAGS="$(filter-out --binary,$(VFLAGS_COMMON)) $(NETLIST_VFLAGS)" \
+		VSIM_TOP_FLAGS="-I$(NETLIST_DIR) $(VFLAGS) $(NETLIST_VFLAGS)" \
+		VSIM_TB="rtl/lhn_pkg.sv $(NETLIST_TB) $(NETLIST_DIR)/tb_top.sv"
+	cat $(@D)/build.time
 
 netlist-sim: $(NETLIST_DIR)/vsim/sim
 	cd $(<D) && timeout $(TEST_TIMEOUT) ./sim +test=smoke +name=netlist_top_smoke \

@@ -1,7 +1,15 @@
 #!/bin/sh
-# usage: dv/netlist/netlists.sh [module]   (default lhn_top)
+# usage: dv/netlist/netlists.sh [-b] [module]   (default lhn_top)
 # Prints the netlists of one make synth run that make up a module, and fails if one is missing.
+# With -b each line is a block of the netlist simulation: module, parent (- for the top) and
+# netlist.
 set -eu
+
+blocks=0
+if [ "${1:-}" = "-b" ]; then
+  blocks=1
+  shift
+fi
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 design=${1:-lhn_top}
@@ -13,24 +21,29 @@ units_of() {
   sed -n 's/^ *\(lhn_[a-z0-9_]*\) u_[a-z0-9_]* ($/\1/p' "$root/rtl/$1.sv" | sort -u
 }
 
+# module, parent, netlist
 found() {
-  if [ ! -s "$1" ]; then
-    echo "netlist $1 missing, run make synth first" >&2
+  if [ ! -s "$3" ]; then
+    echo "netlist $3 missing, run make synth first" >&2
     exit 1
   fi
-  echo "$1"
+  if [ $blocks = 1 ]; then
+    echo "$1 $2 $3"
+  else
+    echo "$3"
+  fi
 }
 
 walk() {
   case " $split " in
     *" $1 "*)
-      found "$work/$design/$1_shell.v"
+      found "$1" "$2" "$work/$design/$1_shell.v"
       for unit in $(units_of "$1"); do
-        walk "$unit"
+        walk "$unit" "$1"
       done
       ;;
-    *) found "$work/results/asap7/$1/base/1_2_yosys.v" ;;
+    *) found "$1" "$2" "$work/results/asap7/$1/base/1_2_yosys.v" ;;
   esac
 }
 
-walk "$design"
+walk "$design" -
