@@ -74,18 +74,23 @@ NETLIST_VFLAGS := -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
 $(NETLIST_DIR)/vsim/sim: $(NETLIST_DIR)/blocks.txt $(NETLIST_DIR)/tb_top.sv $(NETLIST_TB) \
 		$(NETLIST_MODELS) dv/netlist/vsim.mk
 	@mkdir -p $(@D)
-	nice -n 10 /usr/bin/time -f '%e s wall, %U s user, %M kB peak' -o $(@D)/build.time \
+	nice -n 10 /usr/bin/time -f '%e s wall, %U s user, %M kB peak' -o $(@D)/all.time \
 		$(MAKE) -f dv/netlist/vsim.mk -j $(JOBS) VSIM_BLOCKS=$(NETLIST_DIR)/blocks.txt VSIM_DIR=$(@D) \
 		VSIM_VERILATOR="$(VERILATOR)" VSIM_OPT=$(NETLIST_OPT) VSIM_MODELS="$(NETLIST_MODELS)" \
 		VSIM_BLOCK_FLAGS="$(filter-out --binary,$(VFLAGS_COMMON)) $(NETLIST_VFLAGS)" \
 		VSIM_TOP_FLAGS="-I$(NETLIST_DIR) $(VFLAGS) $(NETLIST_VFLAGS)" \
 		VSIM_TB="rtl/lhn_pkg.sv $(NETLIST_TB) $(NETLIST_DIR)/tb_top.sv"
-	cat $(@D)/build.time
+	cat $(@D)/all.time
+
+# any test of the top-level testbench, top_smoke unless NETLIST_TEST is given
+NETLIST_TEST ?= top_smoke
 
 netlist-sim: $(NETLIST_DIR)/vsim/sim
-	cd $(<D) && timeout $(TEST_TIMEOUT) ./sim +test=smoke +name=netlist_top_smoke \
-		+verilator+rand+reset+2 +verilator+seed+$(SEEDS) > top_smoke.log 2>&1; \
-		rc=$$?; tail -5 top_smoke.log; [ $$rc = 0 ] && grep -q '^RESULT netlist_top_smoke PASS' top_smoke.log
+	@[ "$($(NETLIST_TEST)_TOP)" = tb_top ] || { echo "$(NETLIST_TEST) is no test of tb_top"; exit 1; }
+	cd $(<D) && timeout $(TEST_TIMEOUT) ./sim $(filter-out +name=%,$($(NETLIST_TEST)_ARGS)) \
+		+name=netlist_$(NETLIST_TEST) +verilator+rand+reset+2 +verilator+seed+$(SEEDS) \
+		> $(NETLIST_TEST).log 2>&1; rc=$$?; tail -5 $(NETLIST_TEST).log; \
+		[ $$rc = 0 ] && grep -q '^RESULT netlist_$(NETLIST_TEST) PASS' $(NETLIST_TEST).log
 
 # reset from an unknown state in Icarus, with the PDK's own cell models
 $(NETLIST_DIR)/reset/sim.vvp: $(NETLIST_DIR)/netlists.f dv/netlist/tb_netlist_reset.sv \

@@ -23,21 +23,25 @@ hier_args = $(foreach block,$(1),--hierarchical-block $(block),$(block))
 
 OPT_ARGS := OPT_FAST=$(VSIM_OPT) OPT_SLOW=$(VSIM_OPT) OPT_GLOBAL=$(VSIM_OPT)
 
+# wall time and the largest resident size of any one process of a step
+TIMED := /usr/bin/time -f '%e s wall, %M kB peak' -o $(VSIM_DIR)
+
 all: $(VSIM_DIR)/sim
 
 # verilate a block, then compile it into its library
 define block_rules
-$(call wrapper,$(1)): $(call netlist_of,$(1)) $(foreach child,$(call children_of,$(1)),$(call wrapper,$(child))) $(VSIM_MODELS)
+$(call wrapper,$(1)): $(call netlist_of,$(1)) $(VSIM_MODELS) \
+		$(foreach child,$(call children_of,$(1)),$(call wrapper,$(child)))
 	@mkdir -p $(VSIM_DIR)/V$(1)
-	$(VSIM_VERILATOR) $(VSIM_BLOCK_FLAGS) --cc -Mdir $(VSIM_DIR)/V$(1) --prefix V$(1) --mod-prefix V$(1) \
-		--top-module-encoded $(1) --lib-create $(1) --hierarchical-child 1 \
+	$(TIMED)/V$(1)/verilate.time $(VSIM_VERILATOR) $(VSIM_BLOCK_FLAGS) --cc -Mdir $(VSIM_DIR)/V$(1) \
+		--prefix V$(1) --mod-prefix V$(1) --top-module-encoded $(1) --lib-create $(1) --hierarchical-child 1 \
 		$(call hier_args,$(1) $(call below,$(1))) $(VSIM_MODELS) \
 		$(foreach child,$(call children_of,$(1)),$(call wrapper,$(child))) $(call netlist_of,$(1)) \
 		> $(VSIM_DIR)/V$(1)/verilate.log 2>&1 || { tail -20 $(VSIM_DIR)/V$(1)/verilate.log; exit 1; }
 
 $(call library,$(1)): $(call wrapper,$(1))
-	$(MAKE) -C $(VSIM_DIR)/V$(1) -f V$(1).mk VM_PREFIX=V$(1) $(OPT_ARGS) > $(VSIM_DIR)/V$(1)/compile.log 2>&1 || \
-		{ tail -20 $(VSIM_DIR)/V$(1)/compile.log; exit 1; }
+	$(TIMED)/V$(1)/compile.time $(MAKE) -C $(VSIM_DIR)/V$(1) -f V$(1).mk VM_PREFIX=V$(1) $(OPT_ARGS) \
+		> $(VSIM_DIR)/V$(1)/compile.log 2>&1 || { tail -20 $(VSIM_DIR)/V$(1)/compile.log; exit 1; }
 endef
 
 $(foreach block,$(SUB_BLOCKS),$(eval $(call block_rules,$(block))))
@@ -49,8 +53,8 @@ $(VSIM_DIR)/Vtb_top_hier.mk: $(VSIM_BLOCKS)
 
 $(VSIM_DIR)/sim: $(foreach block,$(SUB_BLOCKS),$(call library,$(block))) $(VSIM_DIR)/Vtb_top_hier.mk \
 		$(call netlist_of,$(TOP_BLOCK)) $(VSIM_MODELS) $(VSIM_TB)
-	$(VSIM_VERILATOR) $(VSIM_TOP_FLAGS) --top-module tb_top -Mdir $(VSIM_DIR) -o sim --threads 1 \
-		-MAKEFLAGS "$(OPT_ARGS)" $(call hier_args,$(SUB_BLOCKS)) $(VSIM_MODELS) \
+	$(TIMED)/build.time $(VSIM_VERILATOR) $(VSIM_TOP_FLAGS) --top-module tb_top -Mdir $(VSIM_DIR) -o sim \
+		--threads 1 -MAKEFLAGS "$(OPT_ARGS)" $(call hier_args,$(SUB_BLOCKS)) $(VSIM_MODELS) \
 		$(foreach child,$(call children_of,$(TOP_BLOCK)),$(call wrapper,$(child))) \
 		$(call netlist_of,$(TOP_BLOCK)) $(VSIM_TB) > $(VSIM_DIR)/build.log 2>&1 || \
 		{ tail -40 $(VSIM_DIR)/build.log; exit 1; }
