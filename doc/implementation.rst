@@ -495,7 +495,8 @@ Two targets simulate the synthesized netlist of ``lhn_top`` that ``make
 synth`` leaves in ``build/syn`` (or in ``SYN_WORK``). ``dv/netlist/netlists.sh``
 walks the hierarchy as ``syn/synth.sh`` does and lists the shells of
 ``lhn_top`` and ``lhn_tracker`` and the netlist of every unit, and fails if
-one is missing. Both targets are built again only when a netlist changes.
+one is missing. With ``-b`` it prints each netlist with its module and parent
+instead. Both targets are built again only when a netlist changes.
 
 .. list-table::
    :header-rows: 1
@@ -506,7 +507,8 @@ one is missing. Both targets are built again only when a netlist changes.
      - Passes when
    * - ``make netlist-sim``
      - Verilator
-     - ``top_smoke`` on the top-level testbench
+     - ``top_smoke`` on the top-level testbench, or the test of that
+       testbench named by ``NETLIST_TEST``
      - the test prints its pass line
    * - ``make netlist-reset``
      - Icarus
@@ -516,23 +518,54 @@ one is missing. Both targets are built again only when a netlist changes.
 
 The PDK gives its macros timing and layout views only, so ``dv/netlist`` holds
 a simulation model of each macro that the RAM wrappers instantiate under
-``LHN_ASAP7`` (``fakeram7_256x256``, ``fakeregfile_128x64`` and
-``fakeregfile_64x64``). Each follows the behaviour of its wrapper's generic
-model: registered read data held until the next read, a write that leaves the
-read port alone on the one-port macro, and the old contents for a register
-file row read at the edge that writes it. An unknown enable or address
-destroys the contents, so that an unknown control reaching a macro shows up.
-The standard cells are the PDK's own Verilog models. Verilator takes no UDP,
-so its build replaces the two flops that synthesis uses
-(``DFFASRHQNx1_ASAP7_75t_R`` and ``DFFHQx4_ASAP7_75t_R``) with models in
+``LHN_ASAP7``. ``fakeram7_256x256`` has a model of its own, and
+``fakeregfile_128x64`` and ``fakeregfile_64x64`` are both the register file
+model ``lhn_nl_regfile`` at two sizes. Each follows the behaviour of its
+wrapper's generic model: registered read data held until the next read, a
+write that leaves the read port alone on the one-port macro, and the old
+contents for a register file row read at the edge that writes it. An unknown
+enable or address destroys the contents, so that an unknown control reaching a
+macro shows up. The standard cells are the PDK's own Verilog models.
+Verilator takes no UDP, so its build replaces the two flops that synthesis
+uses (``DFFASRHQNx1_ASAP7_75t_R`` and ``DFFHQx4_ASAP7_75t_R``) with models in
 ``dv/netlist``, while Icarus reads the PDK's flop models unchanged.
 
+Verilator build
+~~~~~~~~~~~~~~~
+
+The Verilator build is hierarchical. ``dv/netlist/vsim.mk`` verilates every
+unit netlist and the tracker shell on its own into a library, reading only
+that netlist, the wrappers of its children and the cell and macro models. The
+top is then verilated from the top shell, the testbench and the wrappers of
+the units, and linked with the libraries. The blocks are verilated and
+compiled ``JOBS`` at a time, and the C++ is compiled at ``-O0``
+(``NETLIST_OPT``).
+
+The build follows the layout of Verilator's own ``--hierarchical`` mode, but
+not its file lists. That mode passes every source file to every block, so each
+Verilator process parses the whole netlist. On this netlist the first process
+alone reached 7.3 GB, and the build passed 9 GB as soon as two blocks started.
+The build therefore passes the options that the hierarchical mode gives its
+blocks (``--lib-create``, ``--hierarchical-child`` and
+``--hierarchical-block``), which Verilator documents as internal. They were
+used with Verilator 5.052 and must be checked again with another version.
+
 The top-level testbench is built on the netlist without the bound checkers,
-which look at signals inside the units. The directory backdoor and the sweep
-tests' probes of the directory pipeline look inside the design as well, so
-the netlist build compiles copies of those two files in which a backdoor
-access is a testbench error and each probe reads zero. Tests that use either
-are not run on the netlist.
+which look at signals inside the units. Three other parts of the testbench
+look inside the design as well, so the netlist build compiles copies of them:
+
+- A directory backdoor access is a testbench error.
+- The sweep tests' probes of the directory pipeline read zero.
+- The end-of-test check of the slice's credits and pools reads as clean. The
+  end state of the mesh is still checked, and the test's other checks are
+  unchanged.
+
+Tests that use the backdoor or the probes are not run on the netlist. The
+units are separate models, so no signal inside a unit can be read from the
+testbench.
+
+Reset test
+~~~~~~~~~~
 
 The reset test first checks that the control outputs are unknown before
 ``rst_n`` falls, so that a simulator that starts flops at zero cannot pass
@@ -543,33 +576,47 @@ and credit output, the AXI and APB handshake outputs (``pready`` and
 Data, address and ``last`` outputs are not checked, because a receiver
 ignores them while their valid is low.
 
-Both targets were run on the netlists of ``make synth`` of revision
-``fa12b3b`` with a local change to ``lhn_trk_lock`` (108 MB of Verilog, the
-whole of ``lhn_top``), with ``SYN_WORK`` pointing at that run.
+Results
+~~~~~~~
+
+Both targets read the netlists of ``make synth`` of revision ``677bae2``,
+whose RTL is that of this build (732,764 cells, 111 MB of Verilog), with
+``SYN_WORK`` pointing at that run, except where the table names another.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Result
-   * - ``make netlist-reset``
-     - Passed. Every control output was unknown before reset, and all 20
-       control output bits were known in the last reset cycle and in each of
-       the 200 cycles after it.
    * - ``make netlist-sim``
-     - Not finished. Verilator read and elaborated the netlist and the
-       testbench without an error, but was stopped after 10 minutes of
-       processor time at 7 GB, before any C++ was written, for lack of time
-       on a shared machine.
+     - Passed. ``top_smoke`` checked 8 transactions, 4 snoops, 2 read lines
+       and 1 memory write against the reference model in 1,000 cycles, which
+       took 12.1 s.
+   * - ``make netlist-sim NETLIST_TEST=top_random_1``
+     - Passed. 12,976 transactions, 3,931 snoops, 4,105 read lines and 2,359
+       memory writes were checked in 20,500 cycles, which took 391 s.
+   * - ``make netlist-reset``
+     - Passed on the netlists of revision ``fa12b3b`` with a local change to
+       ``lhn_trk_lock``. Every control output was unknown before reset, and
+       all 20 control output bits were known in the last reset cycle and in
+       each of the 200 cycles after it. Not run on ``677bae2``, because
+       Icarus took more than 8 GB before it had compiled the netlist.
 
-The Verilator build was first proved on a mixed design: the top-level
-testbench with the netlists of ``lhn_ctrl``, ``lhn_out_arb``,
-``lhn_rsp_collect``, ``lhn_amo``, ``lhn_bi_engine`` and ``lhn_io_bridge``, the
-RTL of the other units under ``LHN_ASAP7``, and the macro and flop models of
-``dv/netlist``. ``top_smoke`` passed on it. With a copy of the
-``fakeram7_256x256`` model that reads the neighbouring row, the same build
-failed ``top_smoke`` with 48 testbench errors, the first at the unique read
-from an owner.
+The build of ``make netlist-sim`` took 49.9 minutes with ``JOBS=2`` on a
+shared machine whose load average was about 20, and 2,856 s of processor
+time. Its largest process, a C++ compile, took 4.6 GB, and the build as a
+whole took at most 4.8 GB (sampled every 5 s). Verilator's own count for the
+largest blocks was 2.5 GB for ``lhn_trk_lock``, 2.2 GB for ``lhn_mem_if``
+and ``lhn_trk_state`` and 1.9 GB for ``lhn_dir_pipe``, and the longest
+verilation took 10.4 minutes. Each step writes its wall time and the peak
+size of its largest process next to its log (``verilate.time``,
+``compile.time`` and ``build.time``).
+
+The build was checked against a planted fault. A copy of the
+``fakeram7_256x256`` model that reads the neighbouring row was built into
+``lhn_dir_pipe`` alone, with the commands of ``make netlist-sim``, and
+``top_smoke`` then failed with 48 testbench errors, the first a memory read
+that no request needs.
 
 Tracker synthesis
 -----------------
