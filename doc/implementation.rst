@@ -496,7 +496,8 @@ synth`` leaves in ``build/syn`` (or in ``SYN_WORK``). ``dv/netlist/netlists.sh``
 walks the hierarchy as ``syn/synth.sh`` does and lists the shells of
 ``lhn_top`` and ``lhn_tracker`` and the netlist of every unit, and fails if
 one is missing. With ``-b`` it prints each netlist with its module and parent
-instead. Both targets are built again only when a netlist changes.
+instead. Both targets are built again only when a netlist changes, and the
+Verilator build only in the units whose netlist changed.
 
 .. list-table::
    :header-rows: 1
@@ -595,6 +596,12 @@ whose RTL is that of this build (732,764 cells, 111 MB of Verilog), with
    * - ``make netlist-sim NETLIST_TEST=top_random_1``
      - Passed. 12,976 transactions, 3,931 snoops, 4,105 read lines and 2,359
        memory writes were checked in 20,500 cycles, which took 391 s.
+   * - ``make netlist-sim NETLIST_TEST=top_amo_io_wide_1``
+     - Passed. 12,479 transactions, 501 atomics, 990 I/O read beats and 675
+       I/O line writes were checked in 20,500 cycles, which took 383 s.
+   * - ``make netlist-sim NETLIST_TEST=top_idle_latency``
+     - Passed, with an idle latency of 8 cycles for a read miss and for a
+       snoop, as on the RTL.
    * - ``make netlist-reset``
      - Passed on the netlists of revision ``fa12b3b`` with a local change to
        ``lhn_trk_lock``. Every control output was unknown before reset, and

@@ -28,9 +28,20 @@ TIMED := /usr/bin/time -f '%e s wall, %M kB peak' -o $(VSIM_DIR)
 
 all: $(VSIM_DIR)/sim
 
+# The hash of each netlist is rewritten only when it changes, so that a netlist read from
+# another run is built again even if its file is older than the build.
+define hash_rule
+$(VSIM_DIR)/V$(1)/netlist.sum: $(VSIM_BLOCKS)
+	@mkdir -p $$(@D)
+	@sha1sum $(call netlist_of,$(1)) > $$@.new
+	@if cmp -s $$@.new $$@; then rm $$@.new; else mv $$@.new $$@; fi
+endef
+
+$(foreach block,$(TOP_BLOCK) $(SUB_BLOCKS),$(eval $(call hash_rule,$(block))))
+
 # verilate a block, then compile it into its library
 define block_rules
-$(call wrapper,$(1)): $(call netlist_of,$(1)) $(VSIM_MODELS) \
+$(call wrapper,$(1)): $(VSIM_DIR)/V$(1)/netlist.sum $(VSIM_MODELS) \
 		$(foreach child,$(call children_of,$(1)),$(call wrapper,$(child)))
 	@mkdir -p $(VSIM_DIR)/V$(1)
 	$(TIMED)/V$(1)/verilate.time $(VSIM_VERILATOR) $(VSIM_BLOCK_FLAGS) --cc -Mdir $(VSIM_DIR)/V$(1) \
@@ -52,7 +63,7 @@ $(VSIM_DIR)/Vtb_top_hier.mk: $(VSIM_BLOCKS)
 	echo 'VM_HIER_LIBS := $(foreach block,$(SUB_BLOCKS),V$(block)/lib$(block).a)' > $@
 
 $(VSIM_DIR)/sim: $(foreach block,$(SUB_BLOCKS),$(call library,$(block))) $(VSIM_DIR)/Vtb_top_hier.mk \
-		$(call netlist_of,$(TOP_BLOCK)) $(VSIM_MODELS) $(VSIM_TB)
+		$(VSIM_DIR)/V$(TOP_BLOCK)/netlist.sum $(VSIM_MODELS) $(VSIM_TB)
 	$(TIMED)/build.time $(VSIM_VERILATOR) $(VSIM_TOP_FLAGS) --top-module tb_top -Mdir $(VSIM_DIR) -o sim \
 		--threads 1 -MAKEFLAGS "$(OPT_ARGS)" $(call hier_args,$(SUB_BLOCKS)) $(VSIM_MODELS) \
 		$(foreach child,$(call children_of,$(TOP_BLOCK)),$(call wrapper,$(child))) \
