@@ -581,8 +581,10 @@ Results
 ~~~~~~~
 
 Both targets read the netlists of ``make synth`` of revision ``677bae2``,
-whose RTL is that of this build (732,764 cells, 111 MB of Verilog), with
-``SYN_WORK`` pointing at that run, except where the table names another.
+whose RTL is that of this build (732,829 cells with the 65 macros, 111 MB of
+Verilog), with ``SYN_WORK`` pointing at that run, except where the table
+names another. ``make synth`` of ``d5eb6b8`` wrote the same netlists, which
+differ only in the source paths of their ``src`` attributes.
 
 .. list-table::
    :header-rows: 1
