@@ -1,20 +1,22 @@
 module lhn_trk_state
   import lhn_pkg::*;
-(
+#(
+    parameter int unsigned Trackers = NumTrk
+) (
     input logic clk,
     input logic rst_n,
 
     // tracker pool
-    input  logic [NumTrk-1:0]            pool_state_alloc,
-    input  logic [NumTrk-1:0]            lock_state_free,
-    input  logic [NumTrk-1:0]            pool_state_gen,
-    input  logic [NumTrk-1:0][  LaW-1:0] pool_state_line,
-    input  logic [NumTrk-1:0][CoreW-1:0] pool_state_core,
-    input  logic [NumTrk-1:0][ TxnW-1:0] pool_state_txn,
-    input  logic [NumTrk-1:0]            pool_state_notice_chained,
-    output logic [NumTrk-1:0]            state_lock_finished,
-    output logic [NumTrk-1:0]            state_lock_active,
-    output logic [NumTrk-1:0]            state_lock_bdone_pend,
+    input  logic [Trackers-1:0]            pool_state_alloc,
+    input  logic [Trackers-1:0]            lock_state_free,
+    input  logic [Trackers-1:0]            pool_state_gen,
+    input  logic [Trackers-1:0][  LaW-1:0] pool_state_line,
+    input  logic [Trackers-1:0][CoreW-1:0] pool_state_core,
+    input  logic [Trackers-1:0][ TxnW-1:0] pool_state_txn,
+    input  logic [Trackers-1:0]            pool_state_notice_chained,
+    output logic [Trackers-1:0]            state_lock_finished,
+    output logic [Trackers-1:0]            state_lock_active,
+    output logic [Trackers-1:0]            state_lock_bdone_pend,
 
     // dispositions from d6
     input logic          dir_trk_disp_valid_d6,
@@ -40,48 +42,48 @@ module lhn_trk_state
     input logic     [HtagW-1:0] snp_trk_bdone_htag,
 
     // notices taken by a head
-    input logic               lock_state_notice_d5,
-    input logic               lock_state_resolve_d5,
-    input logic [   TrkW-1:0] issue_state_op_trk_d5,
-    input logic               notice_state_claim_fire,
-    input logic [   TrkW-1:0] notice_state_claim_trk,
-    input logic [NumPtrs-1:0] notice_state_claim_arrive,
-    input logic               notice_state_claim_dec,
-    input logic               notice_state_claim_pull,
-    input logic [   TrkW-1:0] notice_state_res_trk_d5,
-    input logic [NumPtrs-1:0] notice_state_res_arrive_d5,
-    input logic               notice_state_res_dec_d5,
-    input logic               notice_state_res_pull_d5,
-    input logic               notice_state_res_park_d5,
-    input ans_e               notice_state_res_answer_d5,
-    input logic [  HtagW-1:0] notice_state_res_htag_d5,
-    input logic [   WdbW-1:0] notice_state_res_slot_d5,
-    input logic [ NumTrk-1:0] notice_state_hold,
+    input logic                lock_state_notice_d5,
+    input logic                lock_state_resolve_d5,
+    input logic [    TrkW-1:0] issue_state_op_trk_d5,
+    input logic                notice_state_claim_fire,
+    input logic [    TrkW-1:0] notice_state_claim_trk,
+    input logic [ NumPtrs-1:0] notice_state_claim_arrive,
+    input logic                notice_state_claim_dec,
+    input logic                notice_state_claim_pull,
+    input logic [    TrkW-1:0] notice_state_res_trk_d5,
+    input logic [ NumPtrs-1:0] notice_state_res_arrive_d5,
+    input logic                notice_state_res_dec_d5,
+    input logic                notice_state_res_pull_d5,
+    input logic                notice_state_res_park_d5,
+    input ans_e                notice_state_res_answer_d5,
+    input logic [   HtagW-1:0] notice_state_res_htag_d5,
+    input logic [    WdbW-1:0] notice_state_res_slot_d5,
+    input logic [Trackers-1:0] notice_state_hold,
 
     // atomics and i/o operations, sequenced by the home flows
-    input  logic     [NumTrk-1:0]             home_state_own,
-    input  logic     [NumTrk-1:0]             home_state_busy,
-    input  logic     [NumTrk-1:0]             home_state_wr_ok,
-    input  logic     [NumTrk-1:0]             home_state_wr_write,
-    input  logic     [NumTrk-1:0]             home_state_rd_ok,
-    input  rd_dest_e [NumTrk-1:0]             home_state_rd_dest,
-    input  logic     [NumTrk-1:0][IoTagW-1:0] home_state_rd_io_tag,
-    output logic     [NumTrk-1:0]             state_home_acks_done,
-    output logic     [NumTrk-1:0][       1:0] state_home_beats,
-    output logic     [NumTrk-1:0]             state_home_capture_sure,
-    output logic     [NumTrk-1:0]             state_home_wr_done,
-    output logic     [NumTrk-1:0]             state_home_rd_take,
+    input  logic     [Trackers-1:0]             home_state_own,
+    input  logic     [Trackers-1:0]             home_state_busy,
+    input  logic     [Trackers-1:0]             home_state_wr_ok,
+    input  logic     [Trackers-1:0]             home_state_wr_write,
+    input  logic     [Trackers-1:0]             home_state_rd_ok,
+    input  rd_dest_e [Trackers-1:0]             home_state_rd_dest,
+    input  logic     [Trackers-1:0][IoTagW-1:0] home_state_rd_io_tag,
+    output logic     [Trackers-1:0]             state_home_acks_done,
+    output logic     [Trackers-1:0][       1:0] state_home_beats,
+    output logic     [Trackers-1:0]             state_home_capture_sure,
+    output logic     [Trackers-1:0]             state_home_wr_done,
+    output logic     [Trackers-1:0]             state_home_rd_take,
 
     // absorb state for the notice scanner
-    output logic   [NumTrk-1:0]                         state_notice_able,
-    output logic   [NumTrk-1:0]                         state_notice_open,
-    output bcast_e [NumTrk-1:0]                         state_notice_bcast,
-    output logic   [NumTrk-1:0]                         state_notice_owner_valid,
-    output logic   [NumTrk-1:0][  CoreW-1:0]            state_notice_owner,
-    output logic   [NumTrk-1:0][NumPtrs-1:0]            state_notice_inv_valid,
-    output logic   [NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] state_notice_inv_core,
-    output logic   [NumTrk-1:0][NumPtrs-1:0]            state_notice_await,
-    output logic   [NumTrk-1:0][   WdbW-1:0]            state_notice_slot,
+    output logic   [Trackers-1:0]                         state_notice_able,
+    output logic   [Trackers-1:0]                         state_notice_open,
+    output bcast_e [Trackers-1:0]                         state_notice_bcast,
+    output logic   [Trackers-1:0]                         state_notice_owner_valid,
+    output logic   [Trackers-1:0][  CoreW-1:0]            state_notice_owner,
+    output logic   [Trackers-1:0][NumPtrs-1:0]            state_notice_inv_valid,
+    output logic   [Trackers-1:0][NumPtrs-1:0][CoreW-1:0] state_notice_inv_core,
+    output logic   [Trackers-1:0][NumPtrs-1:0]            state_notice_await,
+    output logic   [Trackers-1:0][   WdbW-1:0]            state_notice_slot,
 
     // deferred memory reads
     output logic         trk_mem_rd_valid,
@@ -102,88 +104,88 @@ module lhn_trk_state
   localparam logic [1:0] BeatsAll = 2'b11;
 
   // per-tracker state
-  logic          [ NumTrk-1:0]                         active_q;
-  logic          [ NumTrk-1:0][   AckW-1:0]            acks_left_q;
-  logic          [ NumTrk-1:0]                         mem_wait_q;
-  logic          [ NumTrk-1:0]                         defer_q;
-  logic          [ NumTrk-1:0]                         capture_q;
-  logic          [ NumTrk-1:0]                         capture_sure_q;
-  logic          [ NumTrk-1:0][        1:0]            beats_q;
-  logic          [ NumTrk-1:0][   WdbW-1:0]            slot_q;
-  ans_e          [ NumTrk-1:0]                         answer_q;
-  logic          [ NumTrk-1:0]                         answer_pend_q;
-  logic          [ NumTrk-1:0][  HtagW-1:0]            answer_htag_q;
-  grant_e        [ NumTrk-1:0]                         grant_q;
-  bcast_e        [ NumTrk-1:0]                         bcast_q;
-  logic          [ NumTrk-1:0]                         bcast_wait_q;
-  logic          [ NumTrk-1:0]                         bdone_pend_q;
-  logic          [ NumTrk-1:0]                         owner_valid_q;
-  logic          [ NumTrk-1:0][  CoreW-1:0]            owner_q;
-  logic          [ NumTrk-1:0][NumPtrs-1:0]            inv_valid_q;
-  logic          [ NumTrk-1:0][NumPtrs-1:0][CoreW-1:0] inv_core_q;
-  logic          [ NumTrk-1:0][NumPtrs-1:0]            evict_seen_q;
-  logic          [ NumTrk-1:0][NumPtrs-1:0]            arrived_q;
-  logic          [ NumTrk-1:0]                         park_q;
+  logic          [Trackers-1:0]                         active_q;
+  logic          [Trackers-1:0][   AckW-1:0]            acks_left_q;
+  logic          [Trackers-1:0]                         mem_wait_q;
+  logic          [Trackers-1:0]                         defer_q;
+  logic          [Trackers-1:0]                         capture_q;
+  logic          [Trackers-1:0]                         capture_sure_q;
+  logic          [Trackers-1:0][        1:0]            beats_q;
+  logic          [Trackers-1:0][   WdbW-1:0]            slot_q;
+  ans_e          [Trackers-1:0]                         answer_q;
+  logic          [Trackers-1:0]                         answer_pend_q;
+  logic          [Trackers-1:0][  HtagW-1:0]            answer_htag_q;
+  grant_e        [Trackers-1:0]                         grant_q;
+  bcast_e        [Trackers-1:0]                         bcast_q;
+  logic          [Trackers-1:0]                         bcast_wait_q;
+  logic          [Trackers-1:0]                         bdone_pend_q;
+  logic          [Trackers-1:0]                         owner_valid_q;
+  logic          [Trackers-1:0][  CoreW-1:0]            owner_q;
+  logic          [Trackers-1:0][NumPtrs-1:0]            inv_valid_q;
+  logic          [Trackers-1:0][NumPtrs-1:0][CoreW-1:0] inv_core_q;
+  logic          [Trackers-1:0][NumPtrs-1:0]            evict_seen_q;
+  logic          [Trackers-1:0][NumPtrs-1:0]            arrived_q;
+  logic          [Trackers-1:0]                         park_q;
 
   // chained notice search
-  logic                                                chain_valid_q;
-  logic          [   TrkW-1:0]                         chain_trk_q;
-  logic          [NumPtrs-1:0]                         chain_ptr_q;
-  logic          [  CoreW-1:0]                         chain_core_q;
-  logic          [    LaW-1:0]                         chain_line;
-  logic          [ NumTrk-1:0]                         chain_hit;
-  logic                                                chain_found;
-  logic          [ NumTrk-1:0]                         chain_arrive;
+  logic                                                 chain_valid_q;
+  logic          [    TrkW-1:0]                         chain_trk_q;
+  logic          [ NumPtrs-1:0]                         chain_ptr_q;
+  logic          [   CoreW-1:0]                         chain_core_q;
+  logic          [     LaW-1:0]                         chain_line;
+  logic          [Trackers-1:0]                         chain_hit;
+  logic                                                 chain_found;
+  logic          [Trackers-1:0]                         chain_arrive;
 
   // conditions
-  logic          [ NumTrk-1:0]                         acks_done;
-  logic          [ NumTrk-1:0]                         notices_done;
-  logic          [ NumTrk-1:0]                         finished_raw;
-  logic          [ NumTrk-1:0]                         answer_ok;
-  logic          [ NumTrk-1:0]                         write_ok;
-  logic          [ NumTrk-1:0]                         read_ok;
+  logic          [Trackers-1:0]                         acks_done;
+  logic          [Trackers-1:0]                         notices_done;
+  logic          [Trackers-1:0]                         finished_raw;
+  logic          [Trackers-1:0]                         answer_ok;
+  logic          [Trackers-1:0]                         write_ok;
+  logic          [Trackers-1:0]                         read_ok;
 
   // events per tracker
-  logic          [ NumTrk-1:0]                         record;
-  logic          [ NumTrk-1:0]                         record_bi;
-  logic          [ NumTrk-1:0]                         record_notice;
-  dir_trk_disp_t [ NumTrk-1:0]                         rec_disp;
-  logic          [ NumTrk-1:0]                         ack_hit;
-  logic          [ NumTrk-1:0][NumPtrs-1:0]            ack_evict_hit;
-  logic          [ NumTrk-1:0]                         data_hit;
-  logic          [ NumTrk-1:0]                         sent_hit;
-  logic          [ NumTrk-1:0]                         bcast_hit;
-  logic          [ NumTrk-1:0]                         bdone_hit;
-  logic          [ NumTrk-1:0]                         claim_hit;
-  logic          [ NumTrk-1:0]                         head_hit;
-  logic                                                park_ack_in_d5;
-  logic          [ NumTrk-1:0]                         park_ack_hit;
-  logic          [ NumTrk-1:0][        1:0]            acks_taken;
-  logic          [ NumTrk-1:0][   AckW-1:0]            acks_added;
+  logic          [Trackers-1:0]                         record;
+  logic          [Trackers-1:0]                         record_bi;
+  logic          [Trackers-1:0]                         record_notice;
+  dir_trk_disp_t [Trackers-1:0]                         rec_disp;
+  logic          [Trackers-1:0]                         ack_hit;
+  logic          [Trackers-1:0][NumPtrs-1:0]            ack_evict_hit;
+  logic          [Trackers-1:0]                         data_hit;
+  logic          [Trackers-1:0]                         sent_hit;
+  logic          [Trackers-1:0]                         bcast_hit;
+  logic          [Trackers-1:0]                         bdone_hit;
+  logic          [Trackers-1:0]                         claim_hit;
+  logic          [Trackers-1:0]                         head_hit;
+  logic                                                 park_ack_in_d5;
+  logic          [Trackers-1:0]                         park_ack_hit;
+  logic          [Trackers-1:0][        1:0]            acks_taken;
+  logic          [Trackers-1:0][   AckW-1:0]            acks_added;
 
   // answer register
-  logic                                                rsp_valid_q;
-  logic          [ NumTrk-1:0]                         rsp_owner_q;
-  rspo_flit_t                                          rsp_flit_q;
-  logic                                                rsp_load;
-  logic          [ NumTrk-1:0]                         rsp_grant;
-  rspo_flit_t                                          rsp_flit_next;
+  logic                                                 rsp_valid_q;
+  logic          [Trackers-1:0]                         rsp_owner_q;
+  rspo_flit_t                                           rsp_flit_q;
+  logic                                                 rsp_load;
+  logic          [Trackers-1:0]                         rsp_grant;
+  rspo_flit_t                                           rsp_flit_next;
 
   // write register
-  logic                                                wr_valid_q;
-  logic          [ NumTrk-1:0]                         wr_owner_q;
-  mem_wr_req_t                                         wr_req_q;
-  logic                                                wr_load;
-  logic          [ NumTrk-1:0]                         wr_grant;
-  mem_wr_req_t                                         wr_req_next;
+  logic                                                 wr_valid_q;
+  logic          [Trackers-1:0]                         wr_owner_q;
+  mem_wr_req_t                                          wr_req_q;
+  logic                                                 wr_load;
+  logic          [Trackers-1:0]                         wr_grant;
+  mem_wr_req_t                                          wr_req_next;
 
   // deferred read register
-  logic                                                rd_valid_q;
-  logic          [ NumTrk-1:0]                         rd_owner_q;
-  mem_rd_disp_t                                        rd_q;
-  logic                                                rd_load;
-  logic          [ NumTrk-1:0]                         rd_grant;
-  mem_rd_disp_t                                        rd_next;
+  logic                                                 rd_valid_q;
+  logic          [Trackers-1:0]                         rd_owner_q;
+  mem_rd_disp_t                                         rd_q;
+  logic                                                 rd_load;
+  logic          [Trackers-1:0]                         rd_grant;
+  mem_rd_disp_t                                         rd_next;
 
   function automatic rspo_op_e answer_op(input ans_e answer);
     case (answer)
@@ -196,7 +198,7 @@ module lhn_trk_state
   endfunction
 
   always_comb begin
-    for (int t = 0; t < NumTrk; t++) begin
+    for (int t = 0; t < Trackers; t++) begin
       record_bi[t] = dir_trk_bi_valid_d6 && (dir_trk_bi_d6.trk == TrkW'(t));
       record[t] = record_bi[t] || (dir_trk_disp_valid_d6 && (dir_trk_disp_d6.disp == DISP_ACTIVE) &&
                                    (dir_trk_disp_d6.trk == TrkW'(t)));
@@ -247,7 +249,7 @@ module lhn_trk_state
   assign chain_line = pool_state_line[chain_trk_q];
 
   always_comb begin
-    for (int t = 0; t < NumTrk; t++) begin
+    for (int t = 0; t < Trackers; t++) begin
       chain_hit[t] = pool_state_notice_chained[t] && (pool_state_core[t] == chain_core_q) &&
           (pool_state_line[t] == chain_line);
     end
@@ -256,27 +258,28 @@ module lhn_trk_state
   assign chain_found = chain_valid_q && (chain_hit != '0);
 
   always_comb begin
-    chain_arrive = '0;
-    chain_arrive[chain_trk_q] = chain_found;
+    for (int t = 0; t < Trackers; t++) begin
+      chain_arrive[t] = chain_found && (chain_trk_q == TrkW'(t));
+    end
   end
 
   // the normal and back-invalidation dispositions can name two trackers in one cycle
   always_comb begin
-    for (int t = 0; t < NumTrk; t++) begin
+    for (int t = 0; t < Trackers; t++) begin
       rec_disp[t] = record_bi[t] ? dir_trk_bi_d6 : dir_trk_disp_d6;
     end
   end
 
   // completion conditions
   always_comb begin
-    for (int t = 0; t < NumTrk; t++) begin
+    for (int t = 0; t < Trackers; t++) begin
       acks_done[t] = (acks_left_q[t] == '0) && !bcast_wait_q[t];
       notices_done[t] = ((evict_seen_q[t] & ~arrived_q[t]) == '0);
     end
   end
 
   always_comb begin
-    for (int t = 0; t < NumTrk; t++) begin
+    for (int t = 0; t < Trackers; t++) begin
       answer_ok[t] = active_q[t] && answer_pend_q[t] && !park_q[t] &&
           ((answer_q[t] == ANS_EVICT_ACK) || (answer_q[t] == ANS_WB_DONE) ||
            (answer_q[t] == ANS_WB_PULL) || acks_done[t]);
@@ -303,7 +306,7 @@ module lhn_trk_state
 
   // absorb state
   always_comb begin
-    for (int t = 0; t < NumTrk; t++) begin
+    for (int t = 0; t < Trackers; t++) begin
       state_notice_await[t] = evict_seen_q[t] & ~arrived_q[t] & inv_valid_q[t];
       state_notice_able[t] = active_q[t] && !finished_raw[t] &&
           ((bcast_q[t] != BC_NONE) || (state_notice_await[t] != '0));
@@ -329,11 +332,11 @@ module lhn_trk_state
       capture_sure_q <= '0;
       beats_q <= '0;
       slot_q <= '0;
-      answer_q <= {NumTrk{ANS_NONE}};
+      answer_q <= {Trackers{ANS_NONE}};
       answer_pend_q <= '0;
       answer_htag_q <= '0;
-      grant_q <= {NumTrk{GRANT_S}};
-      bcast_q <= {NumTrk{BC_NONE}};
+      grant_q <= {Trackers{GRANT_S}};
+      bcast_q <= {Trackers{BC_NONE}};
       bcast_wait_q <= '0;
       bdone_pend_q <= '0;
       owner_valid_q <= '0;
@@ -344,7 +347,7 @@ module lhn_trk_state
       arrived_q <= '0;
       park_q <= '0;
     end else begin
-      for (int t = 0; t < NumTrk; t++) begin
+      for (int t = 0; t < Trackers; t++) begin
         if (pool_state_alloc[t] || lock_state_free[t]) begin
           active_q[t] <= 1'b0;
           acks_left_q[t] <= '0;
@@ -464,7 +467,7 @@ module lhn_trk_state
 
   // answers, one per cycle, round robin
   lhn_rr_arb #(
-      .Width(NumTrk)
+      .Width(Trackers)
   ) u_rsp_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -477,7 +480,7 @@ module lhn_trk_state
 
   always_comb begin
     rsp_flit_next = '0;
-    for (int t = 0; t < NumTrk; t++) begin
+    for (int t = 0; t < Trackers; t++) begin
       if (rsp_grant[t]) begin
         rsp_flit_next.op = rspo_op_e'(rsp_flit_next.op | answer_op(answer_q[t]));
         rsp_flit_next.dst = rsp_flit_next.dst | pool_state_core[t];
@@ -512,7 +515,7 @@ module lhn_trk_state
 
   // memory writes, one per cycle, round robin
   lhn_rr_arb #(
-      .Width(NumTrk)
+      .Width(Trackers)
   ) u_wr_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -525,7 +528,7 @@ module lhn_trk_state
 
   always_comb begin
     wr_req_next = '0;
-    for (int t = 0; t < NumTrk; t++) begin
+    for (int t = 0; t < Trackers; t++) begin
       if (wr_grant[t]) begin
         wr_req_next.slot = wr_req_next.slot | slot_q[t];
         wr_req_next.line = wr_req_next.line | pool_state_line[t];
@@ -557,7 +560,7 @@ module lhn_trk_state
 
   // deferred reads, one per cycle, round robin
   lhn_rr_arb #(
-      .Width(NumTrk)
+      .Width(Trackers)
   ) u_rd_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -570,7 +573,7 @@ module lhn_trk_state
 
   always_comb begin
     rd_next = '0;
-    for (int t = 0; t < NumTrk; t++) begin
+    for (int t = 0; t < Trackers; t++) begin
       if (rd_grant[t]) begin
         rd_next.trk = rd_next.trk | TrkW'(t);
         rd_next.htag = rd_next.htag | {pool_state_gen[t], TrkW'(t)};
