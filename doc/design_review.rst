@@ -473,26 +473,3 @@ design, and the fixes now in it.
        8 keep 0 to 6 waits over 2,000 cycles each.
      - ``top_amo_io_mix_1`` to ``_3``, ``_6`` and ``_8`` (failing except
        ``_3``), ``top_hot_set``
-   * - T7
-     - Under the mix of T6, single re-issues waited up to about 1,500 cycles
-       for the re-issue stage while younger ones were staged. Each
-       preference of the stage (woken heads, then a clear set) was served by
-       a round-robin pointer, and a pointer passes over a tracker whose set
-       is busy at its turn, so no wait was bounded. The stage also named its
-       set to the ingress in every cycle it held a re-issue, so a new request
-       of a staged set was retried even when the re-issue was about to go.
-       Seeds 1, 4, 6 and 7 of the 20,000-cycle mix had 4 or 5 requests over
-       2,000 cycles.
-     - Serious
-     - A re-issue that has waited 255 open-stage cycles is overdue and is
-       staged ahead of every other, round-robin among overdue ones, so every
-       re-issue is staged within 350 open-stage cycles (asserted in
-       ``lhn_trk_issue_chk``). A re-issue with a clear set is staged ahead
-       of one with a busy set, and the set is named to the ingress only while
-       the staged re-issue waits for it. Seed 1 keeps one wait over 2,000
-       cycles, whose cause was not traced. Staging only re-issues with a
-       clear set served the mix on seeds 1 to 8 but starved the single hot
-       set of ``top_hot_set``, so a busy set is still staged when no set is
-       clear.
-     - ``top_amo_io_mix_1`` (one wait, a known failure) to ``_8``,
-       ``top_hot_set``, ``top_hot_set_2``

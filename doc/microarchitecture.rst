@@ -188,51 +188,6 @@ and ``lhn_trk_lock_chk`` take the same parameters.
      - ``NumCmp`` (32)
      - Number of completion entries
 
-Re-issue stage
---------------
-
-Every replay and every chain hand-off sets the tracker's re-issue request in
-``lhn_trk_pool``. ``lhn_trk_issue`` moves one request at a time into the stage
-register, from which it issues in D0 ahead of new core requests, notices and
-I/O operations once no operation of its set is in D1 to D5. While the staged
-re-issue waits for its set, new requests of that set are held back, and the
-set is named to the ingress on ``trk_ing_blocked_set_valid`` and
-``trk_ing_blocked_set``.
-
-The stage is loaded in every cycle in which it is empty or issues and a
-re-issue waits. A re-issue whose set will be clear of D2 to D5 in the next
-cycle is taken first, so a staged re-issue normally issues in the cycle after
-it is loaded. Only when the open stage has found no re-issue with a clear set
-in two cycles in a row is one with a busy set taken, and new requests of that
-set are then held back until it goes. The one cycle of delay matters when
-several sets are hot, because the set of another re-issue is often clear one
-cycle later.
-Within either group, woken chain heads (``lock_owned``) go first, because each
-holds its line's waiters, but at most three head picks in a row pass over
-other re-issues. Round-robin order applies within each group.
-
-A round-robin pointer passes over a re-issue whose set is busy whenever its
-turn comes, so these preferences alone can pass over one re-issue for ever.
-The unit therefore counts, for each waiting re-issue, the cycles in which the
-stage was open and did not take it. At 255 such cycles the re-issue is overdue. Overdue
-re-issues are staged ahead of all others, round-robin among themselves and
-whatever their set. A staged overdue re-issue waits for its set like any
-staged re-issue, and no new operation of its set can enter meanwhile.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Bound
-     - Value
-   * - Open-stage cycles before a re-issue is overdue
-     - 255
-   * - Open-stage cycles from a re-issue request to its staging
-     - At most 255 + 95 = 350, because the overdue arbiter serves every other
-       tracker at most once before it returns to a waiting one
-
-``lhn_trk_issue_chk`` asserts the second bound for every tracker.
-
 Line lock
 ---------
 

@@ -86,10 +86,6 @@ module lhn_trk_issue
 );
 
   localparam logic [1:0] NoticeTurn = 2'd3;
-  localparam int unsigned PassW = 8;
-  localparam logic [PassW-1:0] PassLimit = '1;
-
-  typedef logic [PassW-1:0] pass_t;
 
   // issue arbitration, d0
   logic                              issue_en;
@@ -121,22 +117,15 @@ module lhn_trk_issue
   logic       [NumTrk-1:0]           reissue_set_busy;
   logic       [NumTrk-1:0]           reissue_clear;
   logic       [NumTrk-1:0]           reissue_owned;
-  logic       [NumTrk-1:0]           reissue_clear_owned;
-  logic       [NumTrk-1:0]           reissue_pool;
-  logic       [NumTrk-1:0]           reissue_pool_owned;
-  logic       [NumTrk-1:0]           reissue_pref;
-  logic       [NumTrk-1:0]           reissue_next;
+  logic       [NumTrk-1:0]           reissue_head_req;
+  logic       [NumTrk-1:0]           reissue_head;
+  logic       [NumTrk-1:0]           reissue_other;
   logic                              reissue_owned_first;
+  logic                              reissue_take_head;
+  logic       [       1:0]           reissue_skip_q;
   logic       [       1:0]           reissue_run_q;
-  logic                              stage_open;
-  logic       [NumTrk-1:0]           reissue_overdue;
-  logic       [NumTrk-1:0]           reissue_overdue_grant;
-  logic                              reissue_overdue_any;
   dir_issue_t [NumTrk-1:0]           reissue_cand;
   dir_issue_t                        reissue_pick;
-
-  // cycles of an open stage that each re-issue has waited
-  pass_t      [NumTrk-1:0]           reissue_passed_q;
 
   // operation shadow, d2 to d6
   logic                              op_valid_d2_q;
@@ -251,10 +240,8 @@ module lhn_trk_issue
   assign core_stage_set = stage_valid_q && (la_set(
       ing_trk_core_req.addr[PaW-1:LineOffW]
   ) == stage_set);
-  // The ingress passes over resends of the blocked set, so one hot set holds up no other. The
-  // set is blocked only while the staged re-issue waits for it, because a re-issue that can
-  // go issues in the next cycle and a retry would cost a new request of its set a round trip.
-  assign trk_ing_blocked_set_valid = stage_valid_q && stage_conflict;
+  // the ingress passes over resends of the staged set, so one hot set holds up no other
+  assign trk_ing_blocked_set_valid = stage_valid_q;
   assign trk_ing_blocked_set = stage_set;
 
   assign evict_stage_set = stage_valid_q && (la_set(
@@ -349,12 +336,11 @@ module lhn_trk_issue
   end
 
 
-  // Every chain hand-off and every replay passes through the one re-issue stage. A re-issue
-  // whose set will be clear of d2 to d5 in the next cycle is staged first, so the stage
-  // rarely waits. Only when no set is clear is a busy one staged, and the stage then holds
-  // back new operations of that set until it goes. Woken chain heads go first within either
-  // group, because each holds its line's waiters, but at most three head picks in a row pass
-  // over other re-issues.
+  // Every chain hand-off and every replay passes through the one re-issue stage, which waits
+  // there for its set. Woken chain heads go first, because each holds its line's waiters, but
+  // at most three head picks in a row pass over other re-issues. When the head's set will not
+  // be clear of d2 to d5 in the next cycle, a re-issue whose set will be is staged instead, at
+  // most three times in a row, and the head keeps its turn.
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
       reissue_set_busy[t] = stage_valid_q && (stage_set == la_set(pool_line[t]));
@@ -366,48 +352,22 @@ module lhn_trk_issue
 
   assign reissue_clear = pool_issue_reissue & ~reissue_set_busy;
   assign reissue_owned = pool_issue_reissue & pool_issue_reissue_owned;
-  assign reissue_clear_owned = reissue_clear & pool_issue_reissue_owned;
-  assign reissue_pool = (reissue_clear != '0) ? reissue_clear : pool_issue_reissue;
-  assign reissue_pool_owned = (reissue_clear != '0) ? reissue_clear_owned : reissue_owned;
-  assign reissue_owned_first = (reissue_pool_owned != '0) && (reissue_run_q != 2'd3);
-  assign reissue_pref = reissue_owned_first ? reissue_pool_owned : reissue_pool;
-
-  // These preferences can pass over one re-issue for ever, because its set can be busy
-  // whenever its turn comes, so a re-issue that has waited PassLimit cycles of an open stage
-  // is overdue. Overdue re-issues are staged first, round-robin among themselves and whatever
-  // their set. Every re-issue is therefore staged within PassLimit + NumTrk - 1 cycles of an
-  // open stage.
-  always_comb begin
-    for (int t = 0; t < NumTrk; t++) begin
-      reissue_overdue[t] = pool_issue_reissue[t] && (reissue_passed_q[t] == PassLimit);
-    end
-  end
-
-  assign reissue_overdue_any = |reissue_overdue;
-  assign reissue_grant = reissue_overdue_any ? reissue_overdue_grant : reissue_next;
-  assign stage_open = !stage_valid_q || pick_stage;
-  assign stage_load = stage_open && (pool_issue_reissue != '0);
+  assign reissue_owned_first = (reissue_owned != '0) && (reissue_run_q != 2'd3);
+  assign reissue_head_req = reissue_owned_first ? reissue_owned : pool_issue_reissue;
+  assign reissue_take_head = ((reissue_head & reissue_clear) != '0) || (reissue_clear == '0) ||
+      (reissue_skip_q == 2'd3);
+  assign reissue_grant = reissue_take_head ? reissue_head : reissue_other;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reissue_passed_q <= '0;
-    end else begin
-      for (int t = 0; t < NumTrk; t++) begin
-        if (!pool_issue_reissue[t] || (stage_load && reissue_grant[t])) begin
-          reissue_passed_q[t] <= '0;
-        end else if (stage_open && (reissue_passed_q[t] != PassLimit)) begin
-          reissue_passed_q[t] <= reissue_passed_q[t] + 1'b1;
-        end
+      reissue_skip_q <= '0;
+      reissue_run_q  <= '0;
+    end else if (stage_load) begin
+      reissue_skip_q <= reissue_take_head ? 2'd0 : reissue_skip_q + 2'd1;
+      if (reissue_take_head) begin
+        reissue_run_q <= (reissue_owned_first && (reissue_owned != pool_issue_reissue)) ?
+            reissue_run_q + 2'd1 : 2'd0;
       end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reissue_run_q <= '0;
-    end else if (stage_load && !reissue_overdue_any) begin
-      reissue_run_q <= (reissue_owned_first && (reissue_pool_owned != reissue_pool)) ?
-          reissue_run_q + 2'd1 : 2'd0;
     end
   end
 
@@ -416,20 +376,22 @@ module lhn_trk_issue
   ) u_reissue_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (reissue_pref),
-      .advance(stage_load && !reissue_overdue_any),
-      .grant  (reissue_next)
+      .req    (reissue_head_req),
+      .advance(stage_load && reissue_take_head),
+      .grant  (reissue_head)
   );
 
   lhn_rr_arb #(
       .Width(NumTrk)
-  ) u_reissue_overdue_arb (
+  ) u_reissue_other_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (reissue_overdue),
-      .advance(stage_load),
-      .grant  (reissue_overdue_grant)
+      .req    (reissue_clear),
+      .advance(stage_load && !reissue_take_head),
+      .grant  (reissue_other)
   );
+
+  assign stage_load = (|pool_issue_reissue) && (!stage_valid_q || pick_stage);
 
   // staged re-issue, an and-or over the grant
   always_comb begin
