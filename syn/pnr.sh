@@ -15,6 +15,7 @@ export TMPDIR=/tmp
 params=""
 case $unit in
   lhn_trk_lock) params="Trackers 24 Completions 8" ;;
+  lhn_trk_state) params="Trackers 24" ;;
   lhn_mem_rd) params="Trackers 24" ;;
   lhn_mem_wr_buf) params="Lines 16" ;;
 esac
