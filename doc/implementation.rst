@@ -311,12 +311,15 @@ through the whole flow (synthesis, floorplan, placement, clock tree, routing
 and the final report), with the same ``syn/config.mk`` and
 ``syn/constraints.sdc`` as synthesis. ``syn/pnr.sh <unit>`` lays out one unit,
 and the flow's own make rules redo only the steps whose inputs changed. Build
-products go to ``build/pnr``, or to ``PNR_WORK`` where it is set, with the
-revision and the defines of each run in ``<unit>/source.txt``.
+products go to ``build/pnr``, or to ``PNR_WORK`` where it is set. The revision,
+defines, size parameters and core utilization of each run are written to
+``<unit>/source.txt``.
 
 A unit is laid out alone, so the port budgets of the constraints apply to its
 own ports. The block is laid out unit by unit because the full design is about
-400,000 cells, and a flat layout of 60,000 cells already takes 18 GB on ASAP7.
+730,000 cells, and a flat layout of 60,000 cells already takes 18 GB on ASAP7.
+A unit past 40,000 cells is laid out through its own units or at a reduced
+size (see Reduced sizes below).
 
 .. list-table::
    :header-rows: 1
@@ -325,8 +328,9 @@ own ports. The block is laid out unit by unit because the full design is about
      - Value
      - Reason
    * - ``CORE_UTILIZATION``
-     - 40
-     - Room for the hold buffers on the outputs.
+     - 40, or lower for a unit with many ports
+     - Room for the hold buffers on the outputs. See below for the lower
+       values.
    * - ``PLACE_DENSITY``
      - 0.55
      -
@@ -341,6 +345,9 @@ own ports. The block is laid out unit by unit because the full design is about
      - 100% of the instances (``syn/pnr_repair.tcl``, before clock tree
        synthesis and global routing)
      - See below.
+   * - Hold repair margin
+     - 20 ps at each corner (``syn/pnr_repair.tcl``)
+     - See below.
 
 Every output must hold for 94 ps after the clock edge (the -94 ps minimum
 output delay), and a flop drives an output port through its port buffer in
@@ -352,9 +359,25 @@ limit is raised rather than the budget. Port and hold buffers are counted in
 the cell figures below, which is why a laid-out unit has more cells than its
 synthesized netlist.
 
+The repairer works on estimated parasitics, from placement after clock tree
+synthesis and from global routing after that, and nothing repairs hold after
+detailed routing. With a repair target of 0 ps the final extraction left
+``lhn_amo`` 16.0 ps short of hold at BC, so hold is repaired to 20 ps at both
+corners. The margin adds buffers on every short path, and the setup figures
+below include them.
+
+A unit alone has every port on the die edge, and the pin placer takes about
+ten pins per micrometre of edge (two tracks apart on M4 and M5). Several units
+have more port bits than the edge of a die at 40% utilization can hold
+(``lhn_trk_walk`` has 4,405 on a die of 214 micrometres around), so
+``syn/pnr.sh`` counts the port bits of the synthesized netlist and lowers the
+utilization until the edge takes them with 15% to spare. The lower utilization
+only spreads the cells. Cell counts and area are those of the unit.
+
 After the final extraction, ``syn/pnr_corners.tcl`` writes the worst setup and
 hold slack of each corner and the number of signal nets that have two or more
-pins and no wire to ``6_corners.rpt``. ``syn/pnr_report.py`` then reads the
+pins and no wire to ``6_corners.rpt``, and the five worst paths of each corner
+and check to ``6_corner_paths.rpt``. ``syn/pnr_report.py`` then reads the
 flow's reports of each unit (``6_report.json``, ``5_2_route.json``, the final
 netlist and constraints, and ``6_corners.rpt``) and prints one line per
 layout. It fails on a missing report or section or a line it cannot read. A
@@ -364,14 +387,58 @@ maximum delay in the final constraints, and the setup and hold slack at WC and
 BC are not negative. ``make pnr-report`` prints the table again without
 running the flow.
 
+Reduced sizes
+~~~~~~~~~~~~~
+
+A unit past 40,000 cells is split into its own units, each laid out alone, or
+laid out with smaller values of its size parameters. The values are set in
+``syn/pnr.sh`` and reach the flow as top-level parameters of the layout, so
+the RTL and the design's own instances keep their full sizes. A reduced run is
+kept in the flow's ``reduced`` variant, apart from a full-size run of the same
+unit.
+
+A reduced layout keeps the unit's logic per entry, its ports and its pipeline,
+but its searches and selections span fewer entries, so their trees are
+shallower than at full size. Its setup slack is therefore an upper bound for
+the full unit, while its hold, routing and DRC figures carry over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells at full size
+     - Laid out as
+   * - ``lhn_trk_lock``
+     - 113,767
+     - ``Trackers=24 Completions=8`` (32 lock entries of 128), 30,596 cells
+       after the flow's synthesis
+   * - ``lhn_trk_state``
+     - 102,598
+     - ``Trackers=24``
+   * - ``lhn_mem_if``
+     - 132,337
+     - Its units: ``lhn_mem_rd`` at ``Trackers=24`` (69,469 cells at full
+       size, 26,605 reduced), and the write side ``lhn_mem_wr`` as
+       ``lhn_mem_wr_alloc`` (1,891), ``lhn_mem_wr_order`` (15,349) and
+       ``lhn_mem_wr_buf`` at ``Lines=16`` (43,783 at full size)
+   * - ``lhn_dir_lookup``
+     - about 46,000
+     - Its unit ``lhn_dir_ecc`` (11,746 cells) alone. The rest, about 34,000
+       cells of D1 to D3 row path, is not a unit of its own and is sized by
+       the package (``DirWays``, ``DirBanks``), so it is not laid out.
+
+Cell counts in this table are those of the flow's synthesis of each unit
+alone, from the RTL of this revision and before port and hold buffers.
+
 Layout results
 ~~~~~~~~~~~~~~
 
-Each unit below was laid out at full size from the RTL of revision
-``4267b66`` by ``syn/pnr.sh``, the step that ``make pnr`` runs for each unit,
-and its figures were printed by ``make pnr-report``. Cells are
-standard cells after layout, fill cells left out. Area is the area of the
-placed instances, macros included.
+Each unit below was laid out by ``syn/pnr.sh``, the step that ``make pnr``
+runs for each unit, and its figures were printed by ``make pnr-report``. Cells
+are standard cells after layout, fill cells left out. Area is the area of the
+placed instances, macros included. The first four rows were laid out from the
+RTL of revision ``4267b66``, before the hold margin and the port-driven die
+size were added to the flow, and their RTL is unchanged since.
 
 .. list-table::
    :header-rows: 1
@@ -428,16 +495,23 @@ placed instances, macros included.
      - ``make pnr PNR_UNITS=lhn_amo``
 
 Every layout above has every net routed and every port bit with a minimum
-and a maximum delay. The first three meet their figures. ``lhn_amo`` fails
-hold at the fast corner by 16.0 ps, while hold at the slow corner has
-32.0 ps in hand. The failing path has not been traced. The global routing of
-``lhn_rsp_collect`` and ``lhn_ctrl`` ran before the hold repair limit was
-raised for that step. Neither reached the default limit there, so the setting
-does not change them, but ``make pnr`` will route them again because the flow
-counts the setting file as an input of global routing.
+and a maximum delay. The first three meet their figures. ``lhn_amo`` failed
+hold at the fast corner by 16.0 ps with a repair target of 0 ps, while hold at
+the slow corner had 32.0 ps in hand. The reports of that run were not kept, so
+its failing path is not known. The unit is being laid out again with the 20 ps
+margin. In that run the repair after clock tree synthesis found 852 endpoints
+short of the margin and brought them to it with 3,301 hold buffers, and the
+repair after global routing found none, so any shortfall in its final figures
+comes from detailed routing and extraction. ``make pnr`` will lay out every
+unit above again, because the repair settings are an input of the clock tree
+and global routing steps.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
+
+Every unit of ``lhn_top`` is laid out alone or through its own units, except
+those below. ``PNR_UNITS`` lists by default every unit that can be laid out,
+smallest first.
 
 .. list-table::
    :header-rows: 1
@@ -445,48 +519,35 @@ Units not laid out
    * - Unit
      - Synthesized cells
      - Reason
-   * - ``lhn_bi_engine``
-     - 14,127
-     - Not run. At about 30,000 cells an hour on a shared machine the time
-       was not there.
-   * - ``lhn_trk_busy``
-     - 10,445
-     - Not run, for the same reason.
-   * - ``lhn_io_bridge``
-     - 18,887
-     - Not run, for the same reason.
-   * - ``lhn_trk_home``
-     - 24,627
-     - Not run, for the same reason.
-   * - ``lhn_snoop_issue``
-     - 25,242
-     - Not run, for the same reason.
-   * - ``lhn_dir_pipe``
-     - 109,568
-     - Above 40,000 cells. Its sub-units have not been synthesized alone, and
-       the package has no reduced sizes for layout yet.
-   * - ``lhn_mem_if``
-     - 132,337
-     - Above 40,000 cells, as for ``lhn_dir_pipe``. Its read and write paths
-       (``lhn_mem_rd``, ``lhn_mem_wr``) are the candidate sub-units.
-   * - ``lhn_ingress``
-     - 68,966
-     - Above 40,000 cells, as for ``lhn_dir_pipe``.
-   * - ``lhn_tracker``
-     - not synthesized whole
-     - Laid out as its units, of which ``lhn_trk_busy`` and ``lhn_trk_home``
-       are listed above. ``lhn_trk_lock`` (113,790 cells) and ``lhn_trk_state``
-       (102,598) are above the limit, ``lhn_trk_pool`` (35,001),
-       ``lhn_trk_notice`` (19,624), ``lhn_trk_issue`` (10,553) and
-       ``lhn_trk_walk`` (8,005) are under it and were not run.
+   * - ``lhn_trk_walk``, ``lhn_trk_busy``, ``lhn_dir_resolve``,
+       ``lhn_dir_ecc``, ``lhn_trk_issue``, ``lhn_bi_engine``,
+       ``lhn_io_bridge``, ``lhn_trk_notice``, ``lhn_ing_grant_buf``,
+       ``lhn_trk_home``, ``lhn_snoop_issue``, ``lhn_ing_notice``,
+       ``lhn_trk_pool``
+     - up to 35,001 (``lhn_trk_pool``)
+     - Under the limit and in ``PNR_UNITS``, without results at this
+       revision.
+   * - ``lhn_trk_lock``, ``lhn_trk_state``, ``lhn_mem_rd``,
+       ``lhn_mem_wr_alloc``, ``lhn_mem_wr_order``, ``lhn_mem_wr_buf``
+     - see Reduced sizes
+     - In ``PNR_UNITS``, without results at this revision.
+   * - ``lhn_dir_lookup`` outside ``lhn_dir_ecc``
+     - see Reduced sizes
+     - Not a unit of its own, and sized by the package.
+   * - ``lhn_dir_pipe`` outside ``lhn_dir_lookup`` and ``lhn_dir_resolve``
+     - 108,633 for the whole pipeline, 40 ``fakeram7_256x256``
+     - Its other units (``lhn_dir_bank``, ``lhn_dir_row``, ``lhn_dir_disp``,
+       ``lhn_dir_ecc_log``) have not been synthesized alone and are not in
+       ``PNR_UNITS``.
+   * - ``lhn_ingress`` outside its two units
+     - 77,444 for the whole unit at this revision
+     - The request queues and their arbitration sit in the unit itself, in
+       ``lhn_fifo`` instances sized by the package, so they can be laid out
+       neither alone nor at a reduced size.
    * - ``lhn_rst_sync``
      - two flops
      - Not laid out alone. Its output is the ``rst_n`` input of the other
        units, whose layouts see it through the port budgets.
-
-``PNR_UNITS`` lists by default the nine units under 40,000 cells, smallest
-first. A unit above the limit is added once it is split into sub-units under
-the limit or sized down for layout.
 
 Netlist simulation
 ------------------
@@ -612,7 +673,7 @@ parentheses.
      - Between registers (ps)
      - Synthesis time
    * - ``lhn_trk_lock``
-     - 113,790
+     - 113,767
      - 5,648
      - 13,886
      - 182.8 (to ``lock_state_resolve_d5``)
