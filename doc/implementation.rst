@@ -422,10 +422,11 @@ the full unit, while its hold, routing and DRC figures carry over.
        ``lhn_mem_wr_alloc`` (1,891), ``lhn_mem_wr_order`` (15,349) and
        ``lhn_mem_wr_buf`` at ``Lines=16`` (43,783 at full size)
    * - ``lhn_dir_lookup``
-     - about 46,000
-     - Its unit ``lhn_dir_ecc`` (11,746 cells) alone. The rest, about 34,000
-       cells of D1 to D3 row path, is not a unit of its own and is sized by
-       the package (``DirWays``, ``DirBanks``), so it is not laid out.
+     - 46,110
+     - Its unit ``lhn_dir_ecc`` (11,746 cells) alone. The remaining 34,364
+       cells, the D1 to D3 row path and the small ``lhn_bi_walk_match``, are
+       not a unit of their own and are sized by the package (``DirWays``,
+       ``DirBanks``), so they are not laid out.
 
 Cell counts in this table are those of the flow's synthesis of each unit
 alone, from the RTL of this revision and before port and hold buffers.
