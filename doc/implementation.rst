@@ -439,7 +439,9 @@ runs for each unit, and its figures were printed by ``make pnr-report``. Cells
 are standard cells after layout, fill cells left out. Area is the area of the
 placed instances, macros included. The first four rows were laid out from the
 RTL of revision ``4267b66``, before the hold margin and the port-driven die
-size were added to the flow, and their RTL is unchanged since.
+size were added to the flow, and their RTL is unchanged since. ``lhn_trk_busy``
+was laid out with the present flow from the RTL of ``d5eb6b8``, also unchanged
+since, at 40% utilization.
 
 .. list-table::
    :header-rows: 1
@@ -494,9 +496,23 @@ size were added to the flow, and their RTL is unchanged since.
      - -16.0
      - 0
      - ``make pnr PNR_UNITS=lhn_amo``
+   * - ``lhn_trk_busy``
+     - full
+     - 17,329
+     - 2,105.3
+     - 692.0
+     - 41.9
+     - 1,105.8
+     - 42.0
+     - 0
+     - ``make pnr PNR_UNITS=lhn_trk_busy``
 
 Every layout above has every net routed and every port bit with a minimum
-and a maximum delay. The first three meet their figures. ``lhn_amo`` failed
+and a maximum delay. All but ``lhn_amo`` meet their figures. In
+``lhn_trk_busy`` the hold repair after clock tree synthesis brought 1,954
+short endpoints to the margin with 4,410 buffers, and the routed hold slack
+came out at 41.9 ps at WC (input ``pool_busy_core`` to ``cmp_core_q``) and
+42.0 ps at BC (the hold loop of a ``cmp_bdone_q`` flop). ``lhn_amo`` failed
 hold at the fast corner by 16.0 ps with a repair target of 0 ps, while hold at
 the slow corner had 32.0 ps in hand. The reports of that run were not kept, so
 its failing path is not known. The unit is being laid out again with the 20 ps
@@ -520,7 +536,7 @@ smallest first.
    * - Unit
      - Synthesized cells
      - Reason
-   * - ``lhn_trk_walk``, ``lhn_trk_busy``, ``lhn_dir_resolve``,
+   * - ``lhn_trk_walk``, ``lhn_dir_resolve``,
        ``lhn_dir_ecc``, ``lhn_trk_issue``, ``lhn_bi_engine``,
        ``lhn_io_bridge``, ``lhn_trk_notice``, ``lhn_ing_grant_buf``,
        ``lhn_trk_home``, ``lhn_snoop_issue``, ``lhn_ing_notice``,
