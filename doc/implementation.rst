@@ -437,11 +437,11 @@ Layout results
 Each unit below was laid out by ``syn/pnr.sh``, the step that ``make pnr``
 runs for each unit, and its figures were printed by ``make pnr-report``. Cells
 are standard cells after layout, fill cells left out. Area is the area of the
-placed instances, macros included. The first four rows were laid out from the
-RTL of revision ``4267b66``, before the hold margin and the port-driven die
-size were added to the flow, and their RTL is unchanged since. ``lhn_trk_busy``
-was laid out with the present flow from the RTL of ``d5eb6b8``, also unchanged
-since, at 40% utilization.
+placed instances, macros included. The first three rows were laid out from
+the RTL of revision ``4267b66``, before the hold margin and the port-driven die
+size were added to the flow, and their RTL is unchanged since. ``lhn_amo`` and
+``lhn_trk_busy`` were laid out with the hold margin from the RTL of
+``d5eb6b8``, also unchanged since, at 40% utilization.
 
 .. list-table::
    :header-rows: 1
@@ -488,12 +488,12 @@ since, at 40% utilization.
      - ``make pnr PNR_UNITS=lhn_ctrl``
    * - ``lhn_amo``
      - full
-     - 13,519, 5 macros
-     - 2,857.7
-     - 420.8
-     - 32.0
-     - 1,021.4
-     - -16.0
+     - 14,403, 5 macros
+     - 2,922.2
+     - 358.1
+     - 53.6
+     - 994.1
+     - 12.9
      - 0
      - ``make pnr PNR_UNITS=lhn_amo``
    * - ``lhn_trk_busy``
@@ -508,20 +508,26 @@ since, at 40% utilization.
      - ``make pnr PNR_UNITS=lhn_trk_busy``
 
 Every layout above has every net routed and every port bit with a minimum
-and a maximum delay. All but ``lhn_amo`` meet their figures. In
-``lhn_trk_busy`` the hold repair after clock tree synthesis brought 1,954
-short endpoints to the margin with 4,410 buffers, and the routed hold slack
-came out at 41.9 ps at WC (input ``pool_busy_core`` to ``cmp_core_q``) and
-42.0 ps at BC (the hold loop of a ``cmp_bdone_q`` flop). ``lhn_amo`` failed
-hold at the fast corner by 16.0 ps with a repair target of 0 ps, while hold at
-the slow corner had 32.0 ps in hand. The reports of that run were not kept, so
-its failing path is not known. The unit is being laid out again with the 20 ps
-margin. In that run the repair after clock tree synthesis found 852 endpoints
-short of the margin and brought them to it with 3,301 hold buffers, and the
-repair after global routing found none, so any shortfall in its final figures
-comes from detailed routing and extraction. ``make pnr`` will lay out every
-unit above again, because the repair settings are an input of the clock tree
-and global routing steps.
+and a maximum delay, and meets its figures.
+
+``lhn_amo`` had failed hold at BC by 16.0 ps with a repair target of 0 ps. With
+the 20 ps margin, the repair after clock tree synthesis brought 852 short
+endpoints to the margin with 3,301 hold buffers, and the repair after global
+routing found none short. After detailed routing and extraction the worst BC
+hold path is from the ``result_q`` flops to the write-data pins of the result
+register file (``u_result_ram``), at 12.9 ps, so about 7 ps of the margin was
+taken back there. The register file's Liberty view has one corner, so its
+hold requirement does not shrink at BC while the flop ahead of it gets faster,
+which is why these pins are the tightest hold paths at BC. Setup at WC went
+from 420.8 ps to 358.1 ps.
+
+In ``lhn_trk_busy`` the repair after clock tree synthesis brought 1,954 short
+endpoints to the margin with 4,410 buffers. The routed hold slack came out at
+41.9 ps at WC (input ``pool_busy_core`` to ``cmp_core_q``) and 42.0 ps at BC
+(the hold loop of a ``cmp_bdone_q`` flop).
+
+``make pnr`` lays out the first three units again, because the repair
+settings are an input of the clock tree and global routing steps.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
