@@ -2107,10 +2107,12 @@ by a small counter in the checker and asserted as a plain expression.
        The pool holds exactly the trackers allocated and not yet freed, each
        with its class, and the class counts and the free count equal the
        trackers held. A class gets a tracker only below its quota and while
-       the free trackers exceed the reserves owed to the other classes, a
-       class below its reserve and its quota is never refused, and the larger
-       of usage and reserve, summed over the classes, never exceeds the pool.
-       The class checks and the ingress free count are exact. The spare
+       the free trackers exceed the reserves owed to the other classes, and
+       the larger of usage and reserve, summed over the classes, never exceeds
+       the pool. The class checks and the ingress free count are exact, and a
+       class below its reserve and its quota is never refused, except in the
+       cycle after a release, which they see one cycle late and in which they
+       can only be short. The spare
        back-invalidation tracker is a held eviction tracker, is taken only
        while the eviction class has room beyond its kept tracker, and is
        offered in the cycle after it can be taken.

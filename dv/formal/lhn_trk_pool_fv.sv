@@ -205,6 +205,7 @@ module lhn_trk_pool_fv
   // cycle before, because the pool registers it.
   quota_t              quota_q;
   logic                first_q;
+  logic                released_q;
   logic   [QuotaW-1:0] owed_core;
   logic   [QuotaW-1:0] owed_io;
   logic   [QuotaW-1:0] owed_evict;
@@ -219,9 +220,11 @@ module lhn_trk_pool_fv
     if (!rst_n) begin
       quota_q <= '0;
       first_q <= 1'b1;
+      released_q <= 1'b0;
     end else begin
       quota_q <= ctrl_trk_quota;
       first_q <= 1'b0;
+      released_q <= rel_valid || move_valid;
     end
   end
 
@@ -291,16 +294,31 @@ module lhn_trk_pool_fv
       assert (32'((usage.core > CoreReserve) ? usage.core : CoreReserve) +
               32'((usage.io > IoReserve) ? usage.io : IoReserve) +
               32'((usage.evict > EvictReserve) ? usage.evict : EvictReserve) <= Trackers);
-      assert (!((usage.core < CoreReserve) && (usage.core < ctrl_trk_quota.core)) || core_ok);
-      assert (!((usage.io < IoReserve) && (usage.io < ctrl_trk_quota.io)) || io_ok);
-      assert (!((usage.evict < EvictReserve) && (usage.evict < ctrl_trk_quota.evict)) || evict_ok);
+      if (!released_q) begin
+        assert (!((usage.core < CoreReserve) && (usage.core < ctrl_trk_quota.core)) || core_ok);
+        assert (!((usage.io < IoReserve) && (usage.io < ctrl_trk_quota.io)) || io_ok);
+        assert (!((usage.evict < EvictReserve) && (usage.evict < ctrl_trk_quota.evict)) ||
+                evict_ok);
+      end
 
-      // class checks and the ingress free count are exact
-      assert (core_ok == ((usage.core < ctrl_trk_quota.core) && (free_count > owed_not_core)));
-      assert (io_ok == ((usage.io < ctrl_trk_quota.io) && (free_count > owed_not_io)));
-      assert (evict_ok == ((usage.evict < ctrl_trk_quota.evict) && (free_count > owed_not_evict)));
-      if (!first_q) begin
+      // The class checks and the ingress free count are exact, except in the cycle after a
+      // release, which they see one cycle late and in which they can only be short.
+      if (!released_q) begin
+        assert (core_ok == ((usage.core < ctrl_trk_quota.core) && (free_count > owed_not_core)));
+        assert (io_ok == ((usage.io < ctrl_trk_quota.io) && (free_count > owed_not_io)));
+        assert (evict_ok == ((usage.evict < ctrl_trk_quota.evict) &&
+                             (free_count > owed_not_evict)));
+      end else begin
+        assert (!core_ok || ((usage.core < ctrl_trk_quota.core) && (free_count > owed_not_core)));
+        assert (!io_ok || ((usage.io < ctrl_trk_quota.io) && (free_count > owed_not_io)));
+        assert (!evict_ok || ((usage.evict < ctrl_trk_quota.evict) &&
+                              (free_count > owed_not_evict)));
+      end
+      if (!first_q && !released_q) begin
         assert (core_free == core_free_expected);
+      end
+      if (!first_q && released_q) begin
+        assert (core_free <= core_free_expected);
       end
 
       // the offered spare is a held eviction tracker that nothing uses yet
