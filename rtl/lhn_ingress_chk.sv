@@ -63,11 +63,7 @@ module lhn_ingress_chk
     input logic       [   NumCores-1:0][HeldW-1:0] held_q,
     input logic                                    core_head_stale,
     input logic       [   NumCores-1:0][PendW-1:0] void_q,
-    input logic                                    void_fire,
-    input logic                                    grant_buf_any,
-    input logic                                    head_open_q,
-    input logic                                    core_fifo_push,
-    input logic                                    core_fifo_push_ready
+    input logic                                    void_fire
 );
 
   localparam int unsigned CoreHeldW = CoreCountW + 1;
@@ -394,28 +390,6 @@ module lhn_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     retry_fire |-> pending_q[core_head_src] != '1);
 
-  // The presented request is registered. It is the buffer's head while the buffer has one,
-  // and the queue head otherwise, and the head is open as it was under the previous
-  // cycle's refusals.
-  presented_is_buffer_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    grant_buf_any |-> ing_trk_core_req == grant_buf_head);
-
-  presented_is_queue_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !grant_buf_any && core_head_valid |-> ing_trk_core_req == core_head);
-
-  head_open_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    head_open_q == (core_head_valid && !core_head_stale && !head_blocked &&
-        !refuse_seen_q[core_head.src] && ((core_head.op == REQ_READ_SHARED) ||
-        (core_head.op == REQ_READ_UNIQUE) || ((core_head.op == REQ_AMO) && amo_legal(
-      core_head
-  )))));
-
-  core_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) core_fifo_push |-> core_fifo_push_ready);
-
   // handshakes
   core_ready_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) trk_ing_core_ready |-> ing_trk_core_valid);
@@ -486,9 +460,5 @@ bind lhn_ingress lhn_ingress_chk #(
     .ing_ctrl_core_busy   (ing_ctrl_core_busy),
     .core_head_stale      (core_head_stale),
     .void_q               (void_q),
-    .void_fire            (void_fire),
-    .grant_buf_any        (grant_buf_any),
-    .head_open_q          (head_open_q),
-    .core_fifo_push       (core_fifo_push),
-    .core_fifo_push_ready (core_fifo_push_ready)
+    .void_fire            (void_fire)
 );

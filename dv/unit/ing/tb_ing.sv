@@ -884,8 +884,7 @@ module tb_ing;
       if (!got.granted && resends_waiting() != 0 && !block_prev_valid) begin
         fail($sformatf("new request issued ahead of %0d buffered resends", resends_waiting()));
       end
-      // the ingress presents under the previous cycle's refusals
-      if (refused[c] && refused_at[c] < cycle) begin
+      if (refused[c] && (!got.granted || refused_at[c] < cycle)) begin
         fail($sformatf("request of refused core %0d issued", c));
       end
       if (set_blocked(got.addr, block_valid, block_set)) begin

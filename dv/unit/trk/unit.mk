@@ -50,4 +50,4 @@ TESTS += trk_quota_live
 trk_quota_live_TOP   := tb_trk
 trk_quota_live_BUILD := trk
 trk_quota_live_FILES := $(TRK_FILES)
-trk_quota_live_ARGS  := +test=trk_quota_live +mode=quota_live +seed=4 +reqs=6000 +delay=300
+trk_quota_live_ARGS  := +test=trk_quota_live +mode=quota_live +seed=4 +reqs=9000 +delay=300
