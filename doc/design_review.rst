@@ -410,19 +410,16 @@ fault found while the units were designed.
        request would add a cycle to the idle latency, which is at its limit
        of eight.
      - Serious
-     - The presented request is a register loaded one cycle ahead. The
-       ingress prepares the next request both as if the tracker unit takes
-       the current one and as if it does not, and the take selects. The core
-       queue has a head register in front of its fifo, and the
-       granted-request buffer registers its head. The tracker pool registers
-       its class checks and the free count offered to the ingress, which
-       therefore see a release and a quota write one cycle late, and a core
-       queue head of a refused core can still issue in the first cycle of the
-       refusal. The idle latency stays at eight cycles.
-     - ``top_idle_latency``, ``ing_ample`` (issue in the cycle after
-       arrival), every ``ing_`` and ``trk_`` test, ``top_read_bw``,
-       ``top_load_undisturbed``, ``top_load_sweep``, ``top_load_leave``,
-       ``top_hot_load_1``, ``make synth``
+     - Open. The tracker pool registers its class checks and the free count
+       offered to the ingress, which therefore see a release and a quota
+       write one cycle late. A presented-request register in the ingress,
+       prepared a cycle ahead for both outcomes of the take, closed the path
+       (-168.8 ps left, inside the tracker unit) with the idle latency at
+       eight cycles, but it let the queue head of a core be issued in the
+       first cycle of the core's refusal, against the leave rule of the
+       register chapter (``top_leave_transit``), so it is not in this build.
+     - ``make synth``, ``top_leave_transit``, ``top_leave_transit_new``,
+       ``trk_quota_live``, ``trk_pool_prove``
    * - C7
      - The bridge's write buffer offer kept its line while the I/O class was
        refused, at its reserve with the shared lines taken. The core class

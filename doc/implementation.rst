@@ -100,68 +100,73 @@ Results
 -------
 
 The figures below were taken at the slow corner (WC), without wire parasitics
-and with high-fanout nets not yet buffered. ``make synth`` ran to the end on
-revision ``677bae2``, whose RTL is that of this build, so every unit of
-``lhn_top``, the tracker and all of its units included, was synthesized and
-the netlists were timed connected. The tracker units were started by hand in
-parallel with the same flow command and configuration, and the script then
-found them up to date.
+and with high-fanout nets not yet buffered. The RTL of this build has not been
+synthesized. Its ingress is that of ``d5eb6b8``, whose full run failed on the
+path from the ingress to the tracker unit, and its tracker pool registers its
+class checks, which shortens that path's share in the pool.
+
+Revision ``2c4f939`` also had a presented-request register in the ingress.
+Its run closed the ingress-to-tracker path, but that ingress change let the
+queue head of a refused core issue in the first cycle of the refusal
+(design review C6) and was withdrawn. Units whose RTL had changed since
+``d5eb6b8`` (``lhn_ingress``, ``lhn_mem_if``, ``lhn_trk_pool``,
+``lhn_trk_state``, ``lhn_io_bridge`` and ``lhn_out_arb``) and both shells were
+synthesized again for that run. The other units were kept from the full run of
+``d5eb6b8``, because their only change is that ``lhn_rr_arb`` now takes its
+pick from ``lhn_rr_pick``. The two arbiters were shown equal by a Yosys
+sequential equivalence check (``miter`` and ``sat -tempinduct``) at widths 2 to
+8, 12, 16, 32, 64 and 96, and the check fails on a planted change of the mask
+update. The run of ``d5eb6b8`` gave the same figures as that of ``677bae2``,
+which has the same RTL.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - ``677bae2`` (this build)
-     - ``fa12b3b`` with the lock of ``343cf86``
+     - ``2c4f939`` (ingress change withdrawn since)
+     - ``d5eb6b8``
    * - Worst setup slack, data paths
+     - -168.8 ps (``u_tracker/u_issue`` to ``u_tracker/u_state``)
      - -452.7 ps (``u_ingress`` to ``u_tracker``)
-     - -617.7 ps (``u_ingress`` through ``u_tracker`` back to ``u_ingress``)
    * - Failing endpoints
+     - 1,545
      - 2,000 or more (every one examined)
-     - 222
    * - Total negative slack
+     - -46,259 ps
      - -1,923,428 ps
-     - -76,880 ps
    * - Worst hold slack
      - 2.2 ps
      - 2.2 ps
    * - Cells, macros included
+     - 742,630
      - 732,829
-     - 714,855
    * - Flops
+     - 86,089
      - 85,828
-     - 85,728
    * - Macros
      - 40 ``fakeram7_256x256``, 13 ``fakeregfile_128x64``,
        12 ``fakeregfile_64x64``
      - the same
 
-The first run, on ``fa12b3b`` with the and-or lock, failed on one round trip
-in a cycle. About 880 ps passed in the ingress while it selected and
-presented a request from the granted-request buffer, about 500 ps in the
-tracker's compare of the presented request against a held set, and about
-1,000 ps back in the ingress, where the answer steered the eviction-notice
-offer and its round-robin mask (-617.7 ps). The same start also failed by
-278.9 ps to the tracker's notice claim registers and by 19.8 ps to the I/O
-bridge.
-
-This build computes the next notice offer both as if the tracker takes the
-current one and as if it does not, and the tracker's answer only selects
-between the two (``lhn_ing_notice``). The return half is gone from the
-failing paths. What remains is the forward path from the granted-request
+In ``d5eb6b8`` every failing path ran from the ingress's granted-request
 buffer to a tracker's state in one cycle: about 830 ps in the ingress to the
-presented request, about 680 ps in ``lhn_trk_issue`` (issue choice among the
-sources), about 480 ps in ``lhn_trk_pool`` (allocation) and about 230 ps in
-``lhn_trk_home`` and ``lhn_trk_state``, where the new transaction's phase and
-ack count are written. Every one of the 2,000 worst endpoints is on this
-path, so the report lists no other failing pair of units. Closing it needs a
-register between the presented request and the allocation, and the cycle it
-adds on the way to the first snoop or memory request must be taken out
-elsewhere, because the idle latency is at its limit of 8 cycles. This has not
-been done.
+presented request, about 680 ps in ``lhn_trk_issue``, about 480 ps in the
+allocation of ``lhn_trk_pool`` and about 230 ps to the new transaction's phase
+and ack count.
+
+In ``2c4f939`` no path from the ingress was among the failing ones. What
+remained is a path inside the tracker that the old one hid. It starts at the
+issue register of D1 (``trk_dir_issue_d1``), whose set is compared with the
+sets of the candidates in ``lhn_trk_issue``, and runs through the issue choice
+(to about 1,200 ps), the allocation in ``lhn_trk_pool`` (about 510 ps) and the
+write of the new transaction's ack count in ``lhn_trk_state`` or phase in
+``lhn_trk_home``. In the run of ``d5eb6b8`` this path had -50.2 ps. Closing
+the design needs a presented-request register that honours a refusal in its
+first cycle, and the set-hazard compare or the allocation taken out of the
+issue cycle. This has not been done.
 
 The worst path between each pair of units that appears among the 2,000 worst
-endpoints of each path group in the run of this build is given below.
+endpoints of each path group in the run of ``2c4f939`` is given below.
 
 .. list-table::
    :header-rows: 1
@@ -169,15 +174,18 @@ endpoints of each path group in the run of this build is given below.
    * - From
      - To
      - Slack (ps)
-   * - ``u_ingress``
-     - ``u_tracker``
-     - -452.7
+   * - ``u_tracker/u_issue``
+     - ``u_tracker/u_state``
+     - -168.8
+   * - ``u_tracker/u_issue``
+     - ``u_tracker/u_home``
+     - -143.4
    * - inputs
      - ``u_mem_if``
-     - 194.2
+     - 287.6
    * - inputs
      - ``u_ingress``
-     - 221.8
+     - 310.1
    * - inputs
      - outputs (``hn_apb_pslverr``)
      - 528.6
@@ -185,14 +193,11 @@ endpoints of each path group in the run of this build is given below.
      - outputs
      - 932.8
 
-Wires are not in these figures. Because the failing endpoints fill the list,
-pairs with a small positive margin cannot be read from this run. In the first
-run, with fewer failing endpoints, the pairs with less than a tenth of the
-period (188 ps) in hand were the failing ones and ``u_tracker`` to
-``u_tracker`` (7.6 ps, from the operation's tracker number in D5 to the ack
-counts of ``lhn_trk_state``). These, the input paths to ``u_mem_if``
-(194.2 ps) and ``u_ingress`` (221.8 ps) are the paths that layout will test
-first.
+Wires are not in these figures. Pairs of units with a small positive margin
+cannot be read from this run, because the failing endpoints take most of the
+list of each path group. The same tracker path had -157.0 ps in a run that
+differed only in ``lhn_trk_state`` (before its ``Trackers`` parameter), which
+gives an idea of the spread between synthesis runs of equivalent RTL.
 
 The directory pipeline's D4 path, which failed by 249.6 ps in the connected
 run of ``cd831d9`` (tracker left out), no longer appears among the failing
@@ -441,7 +446,11 @@ placed instances, macros included. The first three rows were laid out from
 the RTL of revision ``4267b66``, before the hold margin and the port-driven die
 size were added to the flow, and their RTL is unchanged since. ``lhn_amo`` and
 ``lhn_trk_busy`` were laid out with the hold margin from the RTL of
-``d5eb6b8``, also unchanged since, at 40% utilization.
+``d5eb6b8`` at 40% utilization, and so was ``lhn_bi_engine``, whose run was
+stopped in detailed routing and resumed from the flow's last saved step.
+``lhn_trk_busy`` is unchanged since. In ``lhn_amo`` and ``lhn_bi_engine``
+only the round-robin arbiter has changed, to take its pick from
+``lhn_rr_pick``, which was shown equal to the old arbiter (see Results).
 
 .. list-table::
    :header-rows: 1
@@ -506,6 +515,16 @@ size were added to the flow, and their RTL is unchanged since. ``lhn_amo`` and
      - 42.0
      - 0
      - ``make pnr PNR_UNITS=lhn_trk_busy``
+   * - ``lhn_bi_engine``
+     - full
+     - 14,944
+     - 2,020.3
+     - 351.5
+     - 47.6
+     - 903.6
+     - 36.2
+     - 0
+     - ``make pnr PNR_UNITS=lhn_bi_engine``
 
 Every layout above has every net routed and every port bit with a minimum
 and a maximum delay, and meets its figures.
@@ -543,7 +562,7 @@ smallest first.
      - Synthesized cells
      - Reason
    * - ``lhn_trk_walk``, ``lhn_dir_resolve``,
-       ``lhn_dir_ecc``, ``lhn_trk_issue``, ``lhn_bi_engine``,
+       ``lhn_dir_ecc``, ``lhn_trk_issue``,
        ``lhn_io_bridge``, ``lhn_trk_notice``, ``lhn_ing_grant_buf``,
        ``lhn_trk_home``, ``lhn_snoop_issue``, ``lhn_ing_notice``,
        ``lhn_trk_pool``

@@ -94,40 +94,41 @@ units, `doc/verification.rst` the testbench and the test plan, and
 | `make test` | Every unit and top-level test; the last line reads `N passed, N failed` |
 | `make sim T=<test>` | One test, for example `top_read_bw`; the tests are declared in `dv/tests/tests.mk`, `dv/ref/ref_tests.mk` and `dv/unit/*/unit.mk` |
 | `make coverage` | Every test built with line, branch and cover-point coverage, merged and reported per unit and bin by bin (`doc/verification.rst`) |
-| `make formal` | SymbiYosys proofs of the arbiters, the output arbiter, snoop issue, the sharer encoder, the back-invalidation walker, the write buffer and the line lock at small sizes |
+| `make formal` | SymbiYosys proofs of the arbiters, the output arbiter, snoop issue, the sharer encoder, the back-invalidation walker, the write buffer, the tracker pool and the line lock, some at small sizes |
 | `make ci` | Lint, elaboration, every test built with coverage, the protocol models, the formal proofs, the mutants and their proofs as targets of one make under one job limit, then the coverage report; this is what `.ci/run` calls |
 | `make ci MUTANTS=0 CI_COVERAGE=0` | As `make ci`, without the mutants and their proofs and without coverage |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` applied to a copy of the source and run against its test (`doc/implementation.rst`) |
 | `make sim T=<test> SIM_OPT=-O0 BUILD=build/debug` | One test on a debug build in its own directory, which compiles several times faster and runs slower |
 | `make synth` | ASAP7 synthesis of every unit and slow-corner timing of the connected netlists of `lhn_top` (`doc/implementation.rst`) |
 | `make pnr` | Layout of the units named in `PNR_UNITS` through the OpenROAD flow, with the figures of each at both corners (`make pnr-report` prints them again) |
-| `make netlist-sim`, `make netlist-reset` | `top_smoke` on the synthesized netlist in Verilator, and the netlist leaving reset with every control output known in Icarus |
+| `make netlist-sim`, `make netlist-reset` | `top_smoke` (or the test named by `NETLIST_TEST`) on the synthesized netlist in Verilator, each unit netlist built alone, and the netlist leaving reset with every control output known in Icarus |
 
 ## Results
 
 Figures were measured with the make target named, in the clean-clone run of
-`.ci/run` on revision `e01e955` unless the row says otherwise. Synthesis and
+`.ci/run` on revision `f14ba57` unless the row says otherwise. Synthesis and
 layout are run outside continuous integration.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Idle latency, request accepted to first snoop or ARVALID | 8 cycles or fewer | 8 cycles (read miss and snoop) | `make sim T=top_idle_latency` |
-| Read bandwidth on the data-out channel, 64 cores, 120-cycle memory | 0.45 lines per cycle or more | 0.471 lines per cycle (1,799 retries in the run) | `make sim T=top_read_bw` |
-| Workload mix, seed 2: reads, writes, mean sharers seen by writes, broadcast fraction of writes | 2/3, 1/3, 4, 0.1, each within a tenth | 0.683, 0.317, 4.00, 0.100, with 628 counted and 54 full-ack broadcasts | `make sim T=top_mix_2` |
-| Accepted request rate with a way sweep at 60% load, against the undisturbed run on the same seed | 80% or more, no request over 2,000 cycles | 100.0% (0.2293 against 0.2294 requests per cycle, sweep of 8,250 cycles), longest wait 484 cycles | `make sim T=top_load_sweep` |
-| Accepted request rate with a core leaving the domain at 60% load, against the undisturbed run | 80% or more, no request over 2,000 cycles | 100.0% (0.2293 against 0.2294 requests per cycle, leave of 8,501 cycles), longest wait 438 cycles | `make sim T=top_load_leave` |
-| Saturation and 60% load, mix of the load tests, seed 1 | load is defined against the saturation rate | saturation 0.3823 accepted requests per cycle, 60% load 0.2293 offered and 0.2294 accepted, longest wait 646 cycles | `make sim T=top_load_undisturbed` |
-| One set hammered by 24 cores beside the workload mix at 60% load on the other 40 | no request over 2,000 cycles, other cores at 80% or more of their rate | other cores at 100.0% and 100.1% of their rate on seeds 1 and 2, longest wait 1,477 and 1,568 cycles (hot cores) | `make sim T=top_hot_load_1` |
-| Same-ID full-line I/O writes, 64 in a row | none stated | 0.082 lines per cycle with one ID, 0.311 with four IDs | `make sim T=top_io_stream` |
-| Line and branch coverage of the RTL over the suite | 90% or more, per unit and in total | 99.3% of lines and 99.0% of branches, every unit at 93.0% or more, three exclusions (`doc/verification.rst`) | `make coverage` |
-| Cover points of the test plan | every bin hit, or a reason listed | 172 of 182 bins hit, the other 10 listed with reasons, 8 of them open | `make coverage` |
-| Formal proofs, 9 runs | every run proved | 7 unbounded, `trk_lock` bounded at depth 18 and `mem_wr` at depth 10 (`doc/verification.rst`) | `make formal` |
+| Read bandwidth on the data-out channel, 64 cores, 120-cycle memory | 0.45 lines per cycle or more | 0.468 lines per cycle (1,792 retries in the run) | `make sim T=top_read_bw` |
+| Workload mix, seed 2: reads, writes, mean sharers seen by writes, broadcast fraction of writes | 2/3, 1/3, 4, 0.1, each within a tenth | 0.682, 0.318, 4.00, 0.100, with 632 counted and 54 full-ack broadcasts | `make sim T=top_mix_2` |
+| Accepted request rate with a way sweep at 60% load, against the undisturbed run on the same seed | 80% or more, no request over 2,000 cycles | 100.1% (0.2339 against 0.2336 requests per cycle, sweep of 8,270 cycles), longest wait 522 cycles | `make sim T=top_load_sweep` |
+| Accepted request rate with a core leaving the domain at 60% load, against the undisturbed run | 80% or more, no request over 2,000 cycles | 100.1% (0.2339 against 0.2336 requests per cycle, leave of 8,436 cycles), longest wait 553 cycles | `make sim T=top_load_leave` |
+| Saturation and 60% load, mix of the load tests, seed 1 | load is defined against the saturation rate | saturation 0.3899 accepted requests per cycle (longest wait 2,028 cycles in that overload phase), 60% load 0.2339 offered and 0.2336 accepted, longest wait 644 cycles | `make sim T=top_load_undisturbed` |
+| One set hammered by 24 cores beside the workload mix at 60% load on the other 40 | no request over 2,000 cycles, other cores at 80% or more of their rate | other cores at 100.1% and 99.8% of their rate on seeds 1 and 2, longest wait 1,572 and 1,776 cycles (hot cores) | `make sim T=top_hot_load_1` |
+| Same-ID full-line I/O writes, 64 in a row | none stated | 0.090 lines per cycle with one ID, 0.335 with four IDs | `make sim T=top_io_stream` |
+| Line and branch coverage of the RTL over the suite | 90% or more, per unit and in total | 99.3% of lines and 99.1% of branches, every unit at 93.0% or more, three exclusions (`doc/verification.rst`) | `make coverage` |
+| Cover points of the test plan | every bin hit, or a reason listed | 179 of 182 bins hit, the other 3 listed with reasons, 1 of them open | `make coverage` |
+| Formal proofs, 12 runs | every run proved | 9 unbounded (among them the tracker pool at 8 trackers and the write-buffer offers at 32 lines), `trk_lock` bounded at depth 18, `mem_wr_aw` bounded at depth 16 with 4 lines, and a cover run reaching a full tracker pool at step 9 (`doc/verification.rst`) | `make formal` |
 | Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_leave_join` 876,040 states and `pipe_two_lines` 4,989,699 states | `make protocol` |
 | Mutants, 33 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 28 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
-| Continuous integration, clean clone, eight jobs | half an hour | 16.2 minutes while a synthesis run shared the machine, 5,506 s of processor time in its targets, 186 passed, 0 failed, 5 known failures run, every model run, proof and mutant as expected | `bash .ci/run` |
-| Worst setup slack of the full design, slow corner, no wires | 0 ps or more | −452.7 ps on `677bae2` (the RTL of this build), 2,000 or more failing endpoints, hold +2.2 ps, 732,829 cells, every unit timed. Every failing path runs from the ingress's granted-request buffer to a tracker's state in one cycle. −617.7 ps on `fa12b3b` with the new lock before the notice-offer change (`doc/implementation.rst`). A miss after two attempts | `make synth` |
-| Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect`, `lhn_out_arb` and `lhn_ctrl` laid out at full size and met every figure (worst setup +300.9 ps WC, worst hold +6.1 ps WC). `lhn_amo` laid out at full size fails hold at BC by 16.0 ps. The other units were not laid out (`doc/implementation.rst`). RTL of `4267b66`, unchanged since in these units | `make pnr` |
-| Synthesized netlist out of reset, Icarus, from X | every control output known | every valid, ready, credit, interrupt and handshake output known in the last reset cycle and the 200 cycles after it, on the netlist of `fa12b3b` with the lock of `343cf86` | `make netlist-reset` |
+| Continuous integration, clean clone, eight jobs | half an hour | 18.5 minutes, 7,922 s of processor time in its targets, 210 passed, 0 failed, 5 known failures run, every model run, proof and mutant as expected. The coverage report then failed on one unhit bin without a reason, which `dv/cov/waivers.txt` now lists; the report passed on the same run's data with it | `bash .ci/run` |
+| Worst setup slack of the full design, slow corner, no wires | 0 ps or more | Not measured on the RTL of this build, whose ingress is that of `d5eb6b8`: −452.7 ps there, 2,000 or more failing endpoints, every one from the ingress's granted-request buffer to a tracker's state in one cycle. With a presented-request register in the ingress (`2c4f939`, since withdrawn, see Known issues) −168.8 ps, 1,545 failing endpoints, all inside the tracker unit, hold +2.2 ps, 742,630 cells (`doc/implementation.rst`). A miss | `make synth` |
+| Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect`, `lhn_out_arb` and `lhn_ctrl` (RTL of `4267b66`), `lhn_amo`, `lhn_trk_busy` and `lhn_bi_engine` (RTL of `d5eb6b8`) laid out at full size and met every figure: worst setup +300.9 ps (WC), worst hold +6.1 ps (WC) and +12.9 ps (BC, `lhn_amo`, which failed by 16.0 ps before hold was repaired to a 20 ps margin). The other units were not laid out (`doc/implementation.rst`) | `make pnr` |
+| Synthesized netlist, top-level tests in Verilator | `top_smoke` passes | `top_smoke`, `top_random_1`, `top_amo_io_wide_1` and `top_idle_latency` (8 cycles) passed on the full netlist of `677bae2` (732,829 cells, the RTL of `d5eb6b8`, before this build's changes to the ingress, tracker pool, memory interface and output arbiter); build 50 minutes at two jobs, at most 4.8 GB | `make netlist-sim` |
+| Synthesized netlist out of reset, Icarus, from X | every control output known | every valid, ready, credit, interrupt and handshake output known in the last reset cycle and the 200 cycles after it, on the same netlist of `677bae2` (5 minutes, 8.3 GB) | `make netlist-reset` |
 
 The model runs and their known-bad variants (each of which must find its named
 error) are described in `doc/protocol.rst`. The load definition and the phases
@@ -139,60 +140,60 @@ of the load tests are given in `doc/verification.rst`.
 but do not fail it.
 
 - `top_amo_io_mix_1`, `_2`, `_3`, `_6` and `_8`. The random mix of core
-  traffic, atomics and I/O on 64 lines has two or three requests per seed
-  waiting over 2,000 cycles, with no reference-model error. The 64 lines fall
-  in four directory sets, so the set hazard holds the pipeline near one pass
-  per set every five cycles, and hot lines are handed on one transaction at a
-  time. Core traffic alone on these lines waits as long, and the same mix on
-  256 lines (`top_amo_io_wide_1` to `_3`) passes. No specified bound covers
-  this load, and the design was not changed to meet it.
+  traffic, atomics and I/O on 64 lines in four directory sets has core
+  requests waiting over 2,000 cycles, with no reference-model error. The
+  tracker unit's re-issue stage serves each of its preferences (woken chain
+  heads, then re-issues whose set is clear) with a round-robin pointer that
+  passes over a tracker whose set is busy at its turn, so the wait of a
+  re-issue has no bound. Most long waiters had their re-issue request set for
+  800 to 1,500 cycles while other trackers were staged. A change that stages
+  a re-issue first once it has waited 255 cycles of an open stage removed the
+  long waits of seeds 2 to 8 but left one on seed 1, and made the tracker unit
+  test `trk_bcast_s2` fail on an ack beyond the expected count, so it is not
+  in this build. Which seeds show long waits moves with any change to the
+  testbench. No specified bound covers this load (the 2,000-cycle bound is
+  stated for the workload mix at 60% load), but the unbounded re-issue wait is
+  a defect of the design.
 
 The following limits of this build are known.
 
-- The full design misses timing by 452.7 ps at the slow corner before wires.
-  Every failing path runs from the ingress's granted-request buffer through
-  the presented request, the tracker's issue choice and allocation to the new
-  transaction's state in one cycle. Closing it needs a register on that path,
-  with the cycle paid back elsewhere because the idle latency is at its limit
-  of 8 cycles.
-- Layout (`make pnr`) has been run on four small units only, and `lhn_amo`
-  fails hold at the fast corner by 16.0 ps. The failing path has not been
-  traced. The other units,
-  and the four above 40,000 cells (`lhn_dir_pipe`, `lhn_mem_if`,
-  `lhn_ingress` and `lhn_tracker`, to be laid out as their sub-units or at
-  reduced sizes), have not been laid out. `make netlist-sim` read and
-  elaborated the full netlist but was stopped before it compiled; `top_smoke`
-  passed on a build that mixes six unit netlists with the RTL.
+- The full design misses timing at the slow corner before wires, by
+  452.7 ps on the ingress of this build (path from the granted-request buffer
+  through the tracker unit's issue choice and allocation to the new
+  transaction's state). A presented-request register in the ingress closed
+  that path and left −168.8 ps inside the tracker unit (D1 issue register,
+  set-hazard compare and issue choice of `lhn_trk_issue`, allocation of
+  `lhn_trk_pool`), but it let the queue head of a refused core issue in the
+  first cycle of the refusal (`top_leave_transit`), so it was withdrawn. The
+  tracker pool keeps its registered class checks.
+- Layout (`make pnr`) has been run on six units, which meet every figure.
+  The other units, and the reduced-size layouts planned for the units above
+  40,000 cells, have not been laid out (`doc/implementation.rst`).
 - The idle latency is 8 cycles, at its limit.
-- `lhn_mem_wr.sv` (712 lines) is past the size at which a module is split,
-  and `lhn_trk_lock.sv` (679 lines), `lhn_tracker.sv` (658 lines, connections
-  only) and `lhn_trk_state.sv` (607 lines) are near it.
+- `lhn_trk_lock.sv` (679 lines), `lhn_tracker.sv` (658 lines, connections
+  only) and `lhn_trk_state.sv` (607 lines) are near the size at which a
+  module is split.
 - Same-ID I/O writes are passed to the home one at a time, each once the one
-  ahead holds its line, which gives 0.082 lines per cycle for a stream of one
+  ahead holds its line, which gives 0.090 lines per cycle for a stream of one
   ID. Writes with different IDs are not affected.
-- The output arbiter lets a stream of atomic results pass a waiting memory
-  read beat in every cycle that has no response credit, so memory read data
-  has no wait bound while the mesh returns credits one at a time. The formal
-  wait bound counts from the last cycle without a credit.
-- The tracker pool has no formal proof (its reserves need at least 18
-  trackers, and no run at 32 finished in five minutes), and the write-buffer
-  proof is bounded at depth 10, at which a planted fault (the directory
-  offering the line the bridge keeps) survives. Both are checked in
-  simulation by their bound checkers.
-- Eight cover-point bins are open: back-invalidation of an unknown entry by a
-  sweep is seen at the snoop port but not by its cover point, no test evicts
-  an unknown entry by conflict, and no test of this build has a holder of an
-  unknown entry send its notice before the full-ack broadcast leaves.
+- The tracker pool is proved at 8 trackers with reserves of 2, 1 and 2. At
+  the package reserves (18 trackers or more) the induction did not finish
+  within five minutes. A live write-buffer line's single write address is
+  proved only to depth 16 with 4 lines. Two pool properties (the generation of
+  a tracker handed out and the spare's home tag) have no concurrent
+  assertion.
+- The tracker pool's class checks and the free count offered to the ingress
+  see a release and a quota write one cycle late. This never allocates past a
+  quota, but it costs a little read bandwidth and lengthens the longest waits
+  of the load tests slightly.
 - A granted resend that is still on the mesh when its core leaves and joins
   again, and the core has been granted again meanwhile, uses the new grant,
   and the core's real resend is answered `RSPO_ERROR`. The join sequence in
   `doc/registers.rst` has software make sure the core has no request
   outstanding, which excludes this.
-- The reference model guesses which request a memory read belongs to and
-  undoes wrong guesses, although the specification now ties the read's ARID
-  to the home tag. Its victim check leaves out lines with a request that has
-  arrived but has not been seen to start, and broadcast snoops' `comp_follows`
-  is not checked.
+- The reference model's victim check leaves out lines with a request that has
+  arrived but has not been seen to start, because nothing at the ports tells
+  when such a request holds its line's lock.
 - The random directory-pipeline test (`dir_pipe`) injects errors through the
   RAM model rather than through the injection port, which the top-level ECC
   tests drive.
@@ -201,8 +202,9 @@ The following limits of this build are known.
   taken from the source by hand. Mutant m34 is waived as equivalent on a
   written argument, without a formal proof. Rows m05 and m11 left the mutant
   table because the tracker split removed their lines.
-- The end-of-test check of credits and pools reads internal signals of the
-  slice through a list in `tb_top.sv`, so a renamed instance breaks the
-  testbench build until the list follows.
+- The netlist simulation builds each unit netlist with Verilator's internal
+  hierarchical-block options, which are checked on Verilator 5.052 only. On a
+  netlist the testbench does not read the slice's end state (credits and
+  pools), only the mesh's.
 - A design assertion stops the simulation without a `RESULT` line. The run
   still counts as failed.
