@@ -2530,14 +2530,16 @@ bin that cannot occur appears in the data and is given a reason below.
 Cover-point results
 ~~~~~~~~~~~~~~~~~~~
 
-The tables give every bin with its hits over the suite in the run of the
-results above, in which 172 of the 182 bins were hit. The eight bins that were
-open in that run are given with the hits of the three tests written for them
+The tables give every bin with its hits over the suite in an earlier run, in
+which 172 of the 182 bins were hit. The eight bins that were open in that run
+are given with the hits of the three tests written for them
 (``top_cov_victim_unknown``, ``top_cov_sweep_held_unknown`` and
-``top_cov_notice_first_full``), each run alone on a coverage build of this
-revision. The suite has not been run again with them. Since that run
-``cg_back_inv`` is also sampled at the D5 claim of a pass, so its counts over
-the suite will rise.
+``top_cov_notice_first_full``), each run alone on a coverage build. In the
+clean-clone run of ``f14ba57`` the suite hit 179 of the 182 bins. The two bins
+listed as unreachable stay unhit, and ``cg_victim.mode_x_waiters.counted_x_one``,
+which random tests hit before, was not hit. It is listed in
+``dv/cov/waivers.txt`` as open. The hit counts in the tables were not updated
+from that run.
 
 ``top_cov_sweep_modes`` was written for the back-invalidation of counted and
 unknown entries by a sweep. It builds a line with six counted sharers and a
