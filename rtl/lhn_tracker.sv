@@ -131,6 +131,9 @@ module lhn_tracker
   logic     [ NumTrk-1:0]                         trk_needs_compack;
   logic     [ NumTrk-1:0]                         trk_req_valid;
   logic     [ NumTrk-1:0]                         trk_alloc;
+  logic     [ NumTrk-1:0]                         trk_held;
+  logic     [ NumTrk-1:0]                         trk_held_req_valid;
+  logic     [ NumTrk-1:0][  CoreW-1:0]            trk_held_core;
   logic     [ QuotaW-1:0]                         used_evict;
   logic                                           core_ok;
   logic                                           evict_ok;
@@ -281,6 +284,9 @@ module lhn_tracker
       .pool_needs_compack      (trk_needs_compack),
       .pool_req_valid          (trk_req_valid),
       .pool_alloc              (trk_alloc),
+      .pool_held               (trk_held),
+      .pool_held_req_valid     (trk_held_req_valid),
+      .pool_held_core          (trk_held_core),
       .lock_pool_head          (lock_head),
       .lock_pool_wake          (lock_wake),
       .lock_pool_block         (lock_block),
@@ -375,10 +381,10 @@ module lhn_tracker
   lhn_trk_busy u_busy (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .pool_busy_valid        (trk_valid),
+      .pool_busy_valid        (trk_held),
       .pool_busy_gen          (trk_gen),
-      .pool_busy_req_valid    (trk_req_valid),
-      .pool_busy_core         (trk_core),
+      .pool_busy_req_valid    (trk_held_req_valid),
+      .pool_busy_core         (trk_held_core),
       .pool_busy_needs_compack(trk_needs_compack),
       .pool_busy_alloc        (trk_alloc),
       .lock_busy_move_valid   (lock_move_valid),

@@ -84,6 +84,13 @@ module lhn_trk_home
   logic       [NumTrk-1:0]             full_q;
   logic       [NumTrk-1:0][IoTagW-1:0] tag_q;
 
+  // i/o fields of the allocation, written with the tracker a cycle later
+  logic                                new_io_q;
+  logic                                new_write_q;
+  logic                                new_full_q;
+  logic       [  WdbW-1:0]             new_slot_q;
+  logic       [IoTagW-1:0]             new_tag_q;
+
   // kinds
   logic       [NumTrk-1:0]             is_amo;
   logic       [NumTrk-1:0]             is_io_read;
@@ -146,6 +153,22 @@ module lhn_trk_home
   // i/o operation fields, kept for re-issue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      new_io_q <= 1'b0;
+      new_write_q <= 1'b0;
+      new_full_q <= 1'b0;
+      new_slot_q <= '0;
+      new_tag_q <= '0;
+    end else begin
+      new_io_q <= pool_home_io_take;
+      new_write_q <= pool_home_io_req.write;
+      new_full_q <= pool_home_io_req.full;
+      new_slot_q <= pool_home_io_req.slot;
+      new_tag_q <= pool_home_io_req.tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       slot_valid_q <= '0;
       slot_q <= '0;
       full_q <= '0;
@@ -153,10 +176,10 @@ module lhn_trk_home
     end else begin
       for (int t = 0; t < NumTrk; t++) begin
         if (pool_home_alloc[t]) begin
-          slot_valid_q[t] <= pool_home_io_take && pool_home_io_req.write;
-          slot_q[t] <= pool_home_io_take ? pool_home_io_req.slot : '0;
-          full_q[t] <= pool_home_io_take && pool_home_io_req.full;
-          tag_q[t] <= pool_home_io_take ? pool_home_io_req.tag : '0;
+          slot_valid_q[t] <= new_io_q && new_write_q;
+          slot_q[t] <= new_io_q ? new_slot_q : '0;
+          full_q[t] <= new_io_q && new_full_q;
+          tag_q[t] <= new_io_q ? new_tag_q : '0;
         end
       end
     end

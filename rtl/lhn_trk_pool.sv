@@ -53,6 +53,11 @@ module lhn_trk_pool
     output logic    [Trackers-1:0]            pool_req_valid,
     output logic    [Trackers-1:0]            pool_alloc,
 
+    // trackers held, those being written included, for the core busy report
+    output logic [Trackers-1:0]            pool_held,
+    output logic [Trackers-1:0]            pool_held_req_valid,
+    output logic [Trackers-1:0][CoreW-1:0] pool_held_core,
+
     // lock events
     input logic [Trackers-1:0] lock_pool_head,
     input logic [Trackers-1:0] lock_pool_wake,
@@ -121,6 +126,10 @@ module lhn_trk_pool
   room_t                             room_next;
   room_t                             room_q;
   logic                              spare_ok;
+  logic    [  QuotaW-1:0]            used_core_up;
+  logic    [  QuotaW-1:0]            used_io_up;
+  logic    [  QuotaW-1:0]            used_evict_up;
+  logic    [  QuotaW-1:0]            free_count_down;
 
   // allocation
   logic                              alloc_now;
@@ -129,9 +138,20 @@ module lhn_trk_pool
   logic    [Trackers-1:0]            alloc_able_rev;
   logic    [Trackers-1:0]            alloc_high_rev;
   logic    [Trackers-1:0]            alloc_high;
-  logic    [Trackers-1:0]            spare_alloc;
   logic                              alloc_any;
   logic    [    IdxW-1:0]            alloc_high_idx;
+
+  // allocation of the cycle before, written to its tracker in this cycle
+  logic                              new_issue_q;
+  logic                              new_spare_q;
+  logic    [Trackers-1:0]            new_low_q;
+  logic    [Trackers-1:0]            new_high_q;
+  logic    [    IdxW-1:0]            new_high_idx_q;
+  cls_e                              new_cls_q;
+  dir_op_e                           new_op_q;
+  logic    [     LaW-1:0]            new_line_q;
+  logic    [   CoreW-1:0]            new_core_q;
+  logic    [    TxnW-1:0]            new_txn_q;
 
   // back-invalidation spare
   logic                              spare_valid_q;
@@ -227,12 +247,12 @@ module lhn_trk_pool
   assign pool_issue_core_ok = (used_core_q < ctrl_trk_quota.core) && room_q.core;
   assign pool_issue_evict_ok = (used_evict_q < ctrl_trk_quota.evict) && room_q.evict;
   assign pool_issue_io_ok = (used_io_q < ctrl_trk_quota.io) && room_q.io;
-  assign spare_ok = !spare_valid_q &&
+  assign spare_ok = !spare_valid_q && !new_spare_q &&
       ((SumW'(used_evict_q) + SumW'(EvictKeep)) < SumW'(ctrl_trk_quota.evict)) && room_q.evict;
   assign trk_ing_core_free = room_q.core_free;
 
   // lowest free index for issue, highest for the spare
-  assign alloc_able = ~trk_valid_q & ~lock_pool_block;
+  assign alloc_able = ~trk_valid_q & ~lock_pool_block & ~trk_alloc;
   assign alloc_any = |alloc_able;
   assign alloc_low = alloc_able & (~alloc_able + 1'b1);
   assign alloc_able_rev = {<<{alloc_able}};
@@ -247,9 +267,36 @@ module lhn_trk_pool
   assign pool_issue_alloc_trk = index_of(alloc_low);
   assign pool_issue_alloc_gen = |(alloc_low & ~trk_gen_q);
 
-  // the allocation arrives late and only selects between the two choices
-  assign spare_alloc = spare_ready ? alloc_high : '0;
-  assign trk_alloc = alloc_now ? alloc_low : spare_alloc;
+  // The allocation arrives late in the cycle, so it is only registered here with both
+  // candidates, and the tracker is written in the next cycle. Until then the written tracker
+  // is kept out of the candidates. Nothing reads a new tracker before its lookup reaches D5.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_issue_q <= 1'b0;
+      new_spare_q <= 1'b0;
+      new_low_q <= '0;
+      new_high_q <= '0;
+      new_high_idx_q <= '0;
+      new_cls_q <= CLS_CORE;
+      new_op_q <= OP_READ_SHARED;
+      new_line_q <= '0;
+      new_core_q <= '0;
+      new_txn_q <= '0;
+    end else begin
+      new_issue_q <= alloc_now;
+      new_spare_q <= spare_fill;
+      new_low_q <= alloc_low;
+      new_high_q <= alloc_high;
+      new_high_idx_q <= alloc_high_idx;
+      new_cls_q <= issue_pool_cls;
+      new_op_q <= issue_pool_op;
+      new_line_q <= issue_pool_line;
+      new_core_q <= issue_pool_core_id;
+      new_txn_q <= issue_pool_txn;
+    end
+  end
+
+  assign trk_alloc = ({Trackers{new_issue_q}} & new_low_q) | ({Trackers{new_spare_q}} & new_high_q);
 
   // tracker state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -297,13 +344,13 @@ module lhn_trk_pool
       trk_txn_q  <= '0;
     end else begin
       for (int t = 0; t < Trackers; t++) begin
-        if (alloc_now && alloc_low[t]) begin
-          trk_cls_q[t]  <= issue_pool_cls;
-          trk_op_q[t]   <= issue_pool_op;
-          trk_line_q[t] <= issue_pool_line;
-          trk_core_q[t] <= issue_pool_core_id;
-          trk_txn_q[t]  <= issue_pool_txn;
-        end else if (spare_fill && alloc_high[t]) begin
+        if (new_issue_q && new_low_q[t]) begin
+          trk_cls_q[t]  <= new_cls_q;
+          trk_op_q[t]   <= new_op_q;
+          trk_line_q[t] <= new_line_q;
+          trk_core_q[t] <= new_core_q;
+          trk_txn_q[t]  <= new_txn_q;
+        end else if (new_spare_q && new_high_q[t]) begin
           trk_cls_q[t]  <= CLS_EVICT;
           trk_op_q[t]   <= OP_BACK_INV;
           trk_core_q[t] <= '0;
@@ -334,9 +381,9 @@ module lhn_trk_pool
     if (!rst_n) begin
       spare_valid_q <= 1'b0;
       spare_trk_q   <= '0;
-    end else if (spare_fill) begin
+    end else if (new_spare_q) begin
       spare_valid_q <= 1'b1;
-      spare_trk_q   <= alloc_high_idx;
+      spare_trk_q   <= new_high_idx_q;
     end else if (dir_trk_bi_claim_d5 || walk_pool_queue) begin
       spare_valid_q <= 1'b0;
     end
@@ -359,10 +406,15 @@ module lhn_trk_pool
   assign free_count_base = free_count_q + QuotaW'(lock_pool_rel_valid) +
       QuotaW'(lock_pool_move_valid);
 
-  assign used_core_next = used_core_base + QuotaW'(add_core);
-  assign used_io_next = used_io_base + QuotaW'(add_io);
-  assign used_evict_next = used_evict_base + QuotaW'(add_evict);
-  assign free_count_next = free_count_base - QuotaW'(add_core || add_io || add_evict);
+  // the allocation comes last, as a select
+  assign used_core_up = used_core_base + 1'b1;
+  assign used_io_up = used_io_base + 1'b1;
+  assign used_evict_up = used_evict_base + 1'b1;
+  assign free_count_down = free_count_base - 1'b1;
+  assign used_core_next = add_core ? used_core_up : used_core_base;
+  assign used_io_next = add_io ? used_io_up : used_io_base;
+  assign used_evict_next = add_evict ? used_evict_up : used_evict_base;
+  assign free_count_next = (add_core || add_io || add_evict) ? free_count_down : free_count_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -391,6 +443,16 @@ module lhn_trk_pool
   assign pool_core = trk_core_q;
   assign pool_txn = trk_txn_q;
   assign pool_alloc = trk_alloc;
+
+  // a tracker is reported from the cycle it is written, as if it had been written in d0
+  always_comb begin
+    for (int t = 0; t < Trackers; t++) begin
+      pool_held[t] = trk_valid_q[t] || trk_alloc[t];
+      pool_held_req_valid[t] = trk_alloc[t] ? (new_issue_q && (new_cls_q == CLS_CORE)) :
+          pool_req_valid[t];
+      pool_held_core[t] = trk_alloc[t] ? new_core_q : trk_core_q[t];
+    end
+  end
   assign pool_issue_reissue = trk_reissue_q;
   assign pool_issue_reissue_owned = trk_reissue_owned_q;
 

@@ -19,7 +19,15 @@ module lhn_trk_pool_chk
     input logic                          issue_pool_io,
     input logic                          issue_pool_evict,
     input logic                          spare_fill,
+    input logic   [        Trackers-1:0] alloc_low,
+    input logic   [        Trackers-1:0] alloc_high,
+    input logic   [$clog2(Trackers)-1:0] pool_issue_alloc_trk,
+    input logic                          pool_issue_alloc_gen,
+    input logic                          new_issue,
+    input logic                          new_spare,
+    input cls_e                          new_cls,
     input logic   [        Trackers-1:0] trk_alloc,
+    input logic   [        Trackers-1:0] lock_pool_free,
     input logic                          lock_pool_rel_valid,
     input logic   [$clog2(Trackers)-1:0] lock_pool_rel_trk,
     input logic                          lock_pool_move_valid,
@@ -27,10 +35,12 @@ module lhn_trk_pool_chk
     input logic   [        Trackers-1:0] lock_pool_block,
     input logic                          spare_valid,
     input logic   [$clog2(Trackers)-1:0] spare_trk,
+    input logic   [  $clog2(Trackers):0] trk_dir_bi_htag,
     input logic                          pool_issue_core_ok,
     input logic                          pool_issue_evict_ok,
     input logic                          pool_issue_io_ok,
     input logic   [        Trackers-1:0] trk_valid,
+    input logic   [        Trackers-1:0] trk_gen,
     input cls_e   [        Trackers-1:0] trk_cls,
     input logic   [          QuotaW-1:0] used_core,
     input logic   [          QuotaW-1:0] used_io,
@@ -38,29 +48,58 @@ module lhn_trk_pool_chk
     input logic   [          QuotaW-1:0] free_count
 );
 
-  logic [QuotaW-1:0] count_core;
-  logic [QuotaW-1:0] count_io;
-  logic [QuotaW-1:0] count_evict;
-  logic [QuotaW-1:0] count_valid;
-  logic              started_q;
-  logic [QuotaW-1:0] quota_core_q;
-  int                owed_core_ref;
-  int                owed_io_ref;
-  int                owed_evict_ref;
-  int                pool_room_ref;
-  int                quota_room_ref;
-  int                core_free_ref;
-  logic              core_ok_ref;
-  logic              core_ok_now;
-  int                released_core_q;
-  int                released_io_q;
-  int                released_evict_q;
-  int                seen_core;
-  int                seen_io;
-  int                seen_evict;
-  int                seen_free;
-  logic              evict_ok_ref;
-  logic              io_ok_ref;
+  localparam int unsigned IdxW = $clog2(Trackers);
+
+  logic [  QuotaW-1:0] count_core;
+  logic [  QuotaW-1:0] count_io;
+  logic [  QuotaW-1:0] count_evict;
+  logic [  QuotaW-1:0] count_valid;
+  logic                started_q;
+  logic [  QuotaW-1:0] quota_core_q;
+  int                  owed_core_ref;
+  int                  owed_io_ref;
+  int                  owed_evict_ref;
+  int                  pool_room_ref;
+  int                  quota_room_ref;
+  int                  core_free_ref;
+  logic                core_ok_ref;
+  logic                core_ok_now;
+  int                  released_core_q;
+  int                  released_io_q;
+  int                  released_evict_q;
+  int                  seen_core;
+  int                  seen_io;
+  int                  seen_evict;
+  int                  seen_free;
+  logic                evict_ok_ref;
+  logic                io_ok_ref;
+
+  // allocation ledger
+  logic                issue_now;
+  logic [Trackers-1:0] pick;
+  logic [Trackers-1:0] pick_q;
+  logic [Trackers-1:0] issue_onehot;
+  cls_e                new_trk_cls;
+  logic [Trackers-1:0] gen_handed_q;
+  logic [    IdxW-1:0] spare_pick;
+  logic [    IdxW-1:0] spare_pick_q;
+
+  // The tracker chosen in a cycle is written in the next. Usage counts from the choice, so a
+  // tracker being written counts with the class it is written with.
+  assign issue_now = issue_pool_core || issue_pool_io || issue_pool_evict;
+  assign pick = issue_now ? alloc_low : (spare_fill ? alloc_high : '0);
+  assign new_trk_cls = new_issue ? new_cls : CLS_EVICT;
+
+  always_comb begin
+    issue_onehot = '0;
+    issue_onehot[pool_issue_alloc_trk] = 1'b1;
+    spare_pick = '0;
+    for (int t = 0; t < Trackers; t++) begin
+      if (alloc_high[t]) begin
+        spare_pick = IdxW'(t);
+      end
+    end
+  end
 
   // usage counters against the pool
   always_comb begin
@@ -69,10 +108,13 @@ module lhn_trk_pool_chk
     count_evict = '0;
     count_valid = '0;
     for (int t = 0; t < Trackers; t++) begin
-      count_valid = count_valid + QuotaW'(trk_valid[t]);
-      count_core  = count_core + QuotaW'(trk_valid[t] && (trk_cls[t] == CLS_CORE));
-      count_io    = count_io + QuotaW'(trk_valid[t] && (trk_cls[t] == CLS_IO));
-      count_evict = count_evict + QuotaW'(trk_valid[t] && (trk_cls[t] == CLS_EVICT));
+      count_valid = count_valid + QuotaW'(trk_valid[t] || trk_alloc[t]);
+      count_core = count_core + QuotaW'((trk_valid[t] && (trk_cls[t] == CLS_CORE)) ||
+                                        (trk_alloc[t] && (new_trk_cls == CLS_CORE)));
+      count_io = count_io + QuotaW'((trk_valid[t] && (trk_cls[t] == CLS_IO)) ||
+                                    (trk_alloc[t] && (new_trk_cls == CLS_IO)));
+      count_evict = count_evict + QuotaW'((trk_valid[t] && (trk_cls[t] == CLS_EVICT)) ||
+                                          (trk_alloc[t] && (new_trk_cls == CLS_EVICT)));
     end
   end
 
@@ -193,22 +235,66 @@ module lhn_trk_pool_chk
 
   // allocation and the back-invalidation spare
   alloc_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) (trk_alloc & (trk_valid | lock_pool_block)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      pick
+  ) && ((pick & (trk_valid | lock_pool_block | trk_alloc)) == '0));
+
+  issue_takes_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_now |-> (pick == issue_onehot));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_q <= '0;
+      gen_handed_q <= '0;
+      spare_pick_q <= '0;
+    end else begin
+      pick_q <= pick;
+      gen_handed_q <= gen_handed_q ^ pick;
+      if (spare_fill) begin
+        spare_pick_q <= spare_pick;
+      end
+    end
+  end
+
+  alloc_written_next :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_alloc == pick_q);
+
+  // the lock frees a tracker only after its lookup, never in the cycle it is written
+  alloc_not_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_alloc & lock_pool_free) == '0);
+
+  // every allocation hands out the other generation, which the tracker then carries
+  alloc_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_now |-> pool_issue_alloc_gen != gen_handed_q[pool_issue_alloc_trk]);
+
+  generation_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) ((trk_gen ^ gen_handed_q) & trk_valid) == '0);
 
   spare_is_evict :
   assert property (@(posedge clk) disable iff (!rst_n)
     spare_valid |-> trk_valid[spare_trk] && (trk_cls[spare_trk] == CLS_EVICT));
 
+  // the spare's home tag names the tracker and generation handed out with it
+  spare_home_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spare_valid |-> (spare_trk == spare_pick_q) &&
+        (trk_dir_bi_htag == {gen_handed_q[spare_pick_q], spare_pick_q}));
+
   spare_keeps_last :
   assert property (@(posedge clk) disable iff (!rst_n)
     spare_fill |-> 32'(used_evict) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict));
 
-  // a free tracker becomes the spare in one cycle when nothing allocates and the class has room
-  spare_offered :
+  // a free tracker is chosen for the spare when nothing allocates and the class has room, and
+  // it is offered once written
+  spare_chosen :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !spare_valid && ((~trk_valid & ~lock_pool_block) != '0) && !issue_pool_core &&
-        !issue_pool_io && !issue_pool_evict && pool_issue_evict_ok &&
-        (32'(used_evict) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict)) |=> spare_valid);
+    !spare_valid && !new_spare && ((~trk_valid & ~lock_pool_block & ~trk_alloc) != '0) &&
+        !issue_now && pool_issue_evict_ok &&
+        (32'(used_evict) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict)) |=> new_spare);
+
+  spare_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) new_spare |=> spare_valid);
 
   // the issue check uses the quota of its own cycle
   core_alloc_within_free :
@@ -234,7 +320,15 @@ bind lhn_trk_pool lhn_trk_pool_chk #(
     .issue_pool_io       (issue_pool_io),
     .issue_pool_evict    (issue_pool_evict),
     .spare_fill          (spare_fill),
+    .alloc_low           (alloc_low),
+    .alloc_high          (alloc_high),
+    .pool_issue_alloc_trk(pool_issue_alloc_trk),
+    .pool_issue_alloc_gen(pool_issue_alloc_gen),
+    .new_issue           (new_issue_q),
+    .new_spare           (new_spare_q),
+    .new_cls             (new_cls_q),
     .trk_alloc           (trk_alloc),
+    .lock_pool_free      (lock_pool_free),
     .lock_pool_rel_valid (lock_pool_rel_valid),
     .lock_pool_rel_trk   (lock_pool_rel_trk),
     .lock_pool_move_valid(lock_pool_move_valid),
@@ -242,10 +336,12 @@ bind lhn_trk_pool lhn_trk_pool_chk #(
     .lock_pool_block     (lock_pool_block),
     .spare_valid         (spare_valid_q),
     .spare_trk           (spare_trk_q),
+    .trk_dir_bi_htag     (trk_dir_bi_htag),
     .pool_issue_core_ok  (pool_issue_core_ok),
     .pool_issue_evict_ok (pool_issue_evict_ok),
     .pool_issue_io_ok    (pool_issue_io_ok),
     .trk_valid           (trk_valid_q),
+    .trk_gen             (trk_gen_q),
     .trk_cls             (trk_cls_q),
     .used_core           (used_core_q),
     .used_io             (used_io_q),

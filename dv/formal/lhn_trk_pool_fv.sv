@@ -67,6 +67,7 @@ module lhn_trk_pool_fv
   logic    [Trackers-1:0] needs_compack;
   logic    [Trackers-1:0] req_valid;
   logic    [Trackers-1:0] pool_alloc;
+  logic    [Trackers-1:0] pool_held;
   logic    [Trackers-1:0] lock_free;
   logic                   bi_avail;
   logic    [      IdxW:0] bi_htag;
@@ -127,6 +128,9 @@ module lhn_trk_pool_fv
       .pool_needs_compack      (needs_compack),
       .pool_req_valid          (req_valid),
       .pool_alloc              (pool_alloc),
+      .pool_held               (pool_held),
+      .pool_held_req_valid     (),
+      .pool_held_core          (),
       .lock_pool_head          (lock_head),
       .lock_pool_wake          (lock_wake),
       .lock_pool_block         (lock_block),
@@ -145,39 +149,56 @@ module lhn_trk_pool_fv
       .walk_pool_queue_core    (walk_queue_core)
   );
 
-  // Ledger of the surroundings: a tracker is held from its allocation until the lock frees it,
-  // and the spare back-invalidation tracker is held but not yet in use.
+  // Ledger of the surroundings: a tracker is held from the cycle it is chosen until the lock
+  // frees it, and the spare back-invalidation tracker is held but not yet in use. The pool
+  // writes a chosen tracker in the next cycle.
   logic [Trackers-1:0] held_q;
   cls_e [Trackers-1:0] held_cls_q;
   logic [Trackers-1:0] held_gen_q;
   logic [Trackers-1:0] in_use;
   logic [Trackers-1:0] spare_mask;
+  logic [Trackers-1:0] chosen;
+  logic [Trackers-1:0] chosen_q;
   logic [  QuotaW-1:0] held_core;
   logic [  QuotaW-1:0] held_io;
   logic [  QuotaW-1:0] held_evict;
   logic [  QuotaW-1:0] held_all;
   logic [  QuotaW-1:0] free_count;
   cls_e                alloc_cls;
+  logic                issue_any;
+
+  assign issue_any = issue_core || issue_evict || issue_io;
+
+  always_comb begin
+    chosen = '0;
+    if (issue_any) begin
+      chosen[alloc_trk] = 1'b1;
+    end else if (u_dut.spare_fill) begin
+      chosen = u_dut.alloc_high;
+    end
+  end
 
   always_comb begin
     spare_mask = '0;
     spare_mask[spare_trk] = bi_avail;
-    in_use = held_q & ~spare_mask;
+    in_use = held_q & ~spare_mask & ~chosen_q;
   end
 
-  assign alloc_cls = (issue_core || issue_evict || issue_io) ? issue_cls : CLS_EVICT;
+  assign alloc_cls = issue_any ? issue_cls : CLS_EVICT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
       held_cls_q <= {Trackers{CLS_CORE}};
       held_gen_q <= '0;
+      chosen_q <= '0;
     end else begin
+      chosen_q <= chosen;
       for (int t = 0; t < Trackers; t++) begin
         if (lock_free[t]) begin
           held_q[t] <= 1'b0;
         end
-        if (pool_alloc[t]) begin
+        if (chosen[t]) begin
           held_q[t] <= 1'b1;
           held_cls_q[t] <= alloc_cls;
           held_gen_q[t] <= !held_gen_q[t];
@@ -240,7 +261,9 @@ module lhn_trk_pool_fv
 
   // Issue allocates one class at a time and only where the pool allows it, the lock frees two
   // different trackers in use, and the spare is claimed or queued only while it is offered.
-  // Quotas change at any time but never below their class reserve.
+  // A tracker in use excludes one chosen in the cycle before, because the lock frees a tracker
+  // only after its lookup has passed D5. Quotas change at any time but never below their class
+  // reserve.
   always_comb begin
     if (rst_n) begin
       assume ((32'(issue_core) + 32'(issue_evict) + 32'(issue_io)) <= 1);
@@ -263,21 +286,28 @@ module lhn_trk_pool_fv
   always_comb begin
     if (rst_n) begin
       // no tracker is handed out twice or while a completion entry holds its last generation,
-      // and at most one a cycle
-      assert ((pool_alloc & (pool_alloc - 1'b1)) == '0);
-      assert ((pool_alloc & held_q) == '0);
-      assert ((pool_alloc & lock_block) == '0);
-      assert (!(issue_core || issue_evict || issue_io) || pool_alloc[alloc_trk]);
-      assert (!(issue_core || issue_evict || issue_io) || (alloc_gen != held_gen_q[alloc_trk]));
+      // at most one a cycle, and each is written in the cycle after it is chosen
+      assert ((chosen & (chosen - 1'b1)) == '0);
+      assert ((chosen & held_q) == '0);
+      assert ((chosen & lock_block) == '0);
+      assert (!u_dut.spare_fill || !issue_any);
+      assert (!issue_any || (alloc_gen != held_gen_q[alloc_trk]));
+      assert (pool_alloc == chosen_q);
+      assert ((chosen_q & ~held_q) == '0);
 
-      // nothing lost: the pool holds exactly the trackers allocated and not yet freed
-      assert (pool_valid == held_q);
-      assert (pool_gen == held_gen_q);
+      // nothing lost: the pool holds exactly the trackers chosen and not yet freed, the ones
+      // chosen in the cycle before being written now with the other generation
+      assert (pool_valid == (held_q & ~chosen_q));
+      assert (pool_held == held_q);
+      assert ((pool_gen ^ chosen_q) == held_gen_q);
       assert (32'(free_count) + 32'(held_all) == Trackers);
 
       // class usage counts the trackers held in each class
       for (int t = 0; t < Trackers; t++) begin
-        assert (!held_q[t] || ((held_cls_q[t] != ClsUnused) && (pool_cls[t] == held_cls_q[t])));
+        assert (!held_q[t] || (held_cls_q[t] != ClsUnused));
+        assert (!pool_valid[t] || (pool_cls[t] == held_cls_q[t]));
+        assert (!(chosen_q[t] && u_dut.new_issue_q) || (u_dut.new_cls_q == held_cls_q[t]));
+        assert (!(chosen_q[t] && u_dut.new_spare_q) || (held_cls_q[t] == CLS_EVICT));
       end
       assert (usage.core == held_core);
       assert (usage.io == held_io);
@@ -321,27 +351,55 @@ module lhn_trk_pool_fv
         assert (core_free <= core_free_expected);
       end
 
-      // the offered spare is a held eviction tracker that nothing uses yet
+      // the offered spare is a written eviction tracker that nothing uses yet
       assert (!bi_avail || (32'(spare_trk) < Trackers));
-      assert (!bi_avail || (held_q[spare_trk] && (held_cls_q[spare_trk] == CLS_EVICT)));
+      assert (!bi_avail || (pool_valid[spare_trk] && (held_cls_q[spare_trk] == CLS_EVICT)));
       assert (!bi_avail || (bi_htag == {held_gen_q[spare_trk], spare_trk}));
+      assert (!(bi_avail && u_dut.new_spare_q));
+      assert (!u_dut.new_spare_q || (chosen_q == (Trackers'(1) << u_dut.new_high_idx_q)));
     end
   end
 
-  // the spare is offered in the cycle after one may be taken and no request takes it
+  // the spare is chosen in the cycle after one may be taken and no request takes it, and
+  // offered in the cycle after that
   logic spare_due_q;
+  logic spare_chosen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spare_due_q <= 1'b0;
+      spare_chosen_q <= 1'b0;
     end else begin
-      spare_due_q <= !bi_avail && alloc_any && !(issue_core || issue_evict || issue_io) &&
+      spare_due_q <= !bi_avail && !u_dut.new_spare_q && alloc_any && !issue_any &&
           (32'(usage.evict) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict)) && evict_ok;
+      spare_chosen_q <= u_dut.spare_fill;
     end
   end
 
   always_comb begin
     if (rst_n && spare_due_q) begin
+      assert (u_dut.new_spare_q);
+    end
+    if (rst_n && spare_chosen_q) begin
+      assert (u_dut.new_spare_q);
+    end
+    if (rst_n && u_dut.new_spare_q) begin
+      assert (!bi_avail);
+    end
+  end
+
+  logic spare_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_written_q <= 1'b0;
+    end else begin
+      spare_written_q <= u_dut.new_spare_q;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && spare_written_q) begin
       assert (bi_avail);
     end
   end
