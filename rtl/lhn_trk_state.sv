@@ -160,8 +160,16 @@ module lhn_trk_state
   logic          [Trackers-1:0]                         head_hit;
   logic                                                 park_ack_in_d5;
   logic          [Trackers-1:0]                         park_ack_hit;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic          [Trackers-1:0][        1:0]            acks_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [Trackers-1:0][   AckW-1:0]            acks_added;
+  logic          [Trackers-1:0]                         acks_change;
+  logic          [Trackers-1:0][   AckW-1:0]            acks_next;
+  logic          [Trackers-1:0][   AckW-1:0]            acks_next_less;
+  logic          [Trackers-1:0]                         head_dec_sel;
+  logic          [Trackers-1:0]                         head_dec;
 
   // answer register
   logic                                                 rsp_valid_q;
@@ -217,6 +225,15 @@ module lhn_trk_state
       acks_taken[t] = 2'(ack_hit[t]) + 2'(claim_hit[t] && notice_state_claim_dec) +
           2'(head_hit[t] && notice_state_res_dec_d5);
       acks_added[t] = bcast_hit[t] ? snp_trk_bcast_acks : '0;
+
+      // The head's notice in d5 comes late from the lock result, so the count is worked out
+      // without it and one lower, and the notice selects.
+      head_dec_sel[t] = notice_state_res_dec_d5 && (notice_state_res_trk_d5 == TrkW'(t));
+      head_dec[t] = lock_state_notice_d5 && head_dec_sel[t];
+      acks_change[t] = ack_hit[t] || (claim_hit[t] && notice_state_claim_dec) || bcast_hit[t];
+      acks_next[t] = acks_left_q[t] + acks_added[t] - AckW'(ack_hit[t]) -
+          AckW'(claim_hit[t] && notice_state_claim_dec);
+      acks_next_less[t] = acks_next[t] - 1'b1;
       park_ack_hit[t] = rsp_trk_ack_valid && rsp_trk_ack.evict_pending &&
           (rsp_trk_ack.htag == answer_htag_q[t]) && (rsp_trk_ack.src == pool_state_core[t]);
     end
@@ -408,8 +425,8 @@ module lhn_trk_state
           park_q[t] <= 1'b0;
         end
 
-        if (|acks_taken[t] || bcast_hit[t]) begin
-          acks_left_q[t] <= acks_left_q[t] + acks_added[t] - AckW'(acks_taken[t]);
+        if (acks_change[t] || head_dec[t]) begin
+          acks_left_q[t] <= head_dec[t] ? acks_next_less[t] : acks_next[t];
         end
 
         if (bcast_hit[t]) begin
