@@ -56,7 +56,8 @@ because the set hazard and the bank port choice in D1 depend on them.
    * - c1
      - D0
      - Tracker allocation and issue arbitration in ``lhn_tracker``. The chosen
-       operation is registered as ``trk_dir_issue_d1``.
+       operation is registered as ``trk_dir_issue_d1``, and the allocated
+       tracker is written in the next cycle.
    * - c2
      - D1
      - Bank address presented to the macros. Set hazard check. Line-lock
@@ -196,6 +197,42 @@ from ``ctrl_trk_quota``. The bound checkers ``lhn_trk_pool_chk`` and
      - ``lhn_trk_pool``
      - ``EvictKeepFromBi`` (4)
      - Trackers of the eviction quota that the back-invalidation spare never takes
+
+Tracker allocation
+~~~~~~~~~~~~~~~~~~
+
+In every cycle ``lhn_trk_pool`` offers the lowest free tracker to issue
+(``pool_issue_alloc_trk``, with the generation it will carry on
+``pool_issue_alloc_gen``) and the highest free tracker to the
+back-invalidation spare. A tracker is free when it is not valid, is not being
+written, and no completion entry holds the home tag it would receive. Both
+offers are formed from flops.
+
+Issue arbitration decides late in D0 whether an operation takes the offered
+tracker, so the pool registers the decision, the operation's fields and both
+offers, and writes the tracker's registers in D1. In the same cycle
+``pool_alloc`` names the tracker to the state, lock, home and busy units,
+which clear their per-tracker state. The I/O fields of a new I/O operation
+(write data slot, full-line flag and bridge tag) are registered in
+``lhn_trk_home`` in D0 and written with the tracker. A tracker being written
+is not offered again, so one tracker can still be allocated in every cycle.
+The usage counters, the free count and the class checks take the allocation
+in D0, so the class accounting does not lag the decision.
+
+Nothing reads the fields of a new tracker before they are written. The
+operation travels down the pipeline in ``trk_dir_issue_d1``, its lock entry
+is written in D5 at the earliest, and no message can carry its new home tag
+before its dispatch in D6. The lock therefore never frees a tracker in the
+cycle it is written, which ``lhn_trk_pool_chk`` asserts. The core busy report
+reads the pool through a view that includes the tracker being written, so a
+request handed over from the ingress is reported without a gap.
+
+The spare is chosen only in a cycle without an issue allocation, because the
+registered class checks are prepared for one allocation a cycle. It is
+written in D1 like any tracker and offered to the pipeline
+(``trk_dir_bi_avail`` and ``trk_dir_bi_htag``) from the next cycle, so the
+offered home tag is always that of a written tracker. After a claim or queue
+the next spare is offered in the third cycle at the earliest.
 
 Line lock
 ---------
@@ -652,13 +689,14 @@ The allocator's own compare with the quota is not delayed.
 ``trk_ctrl_usage`` gives the usage counters of the three classes, from flops.
 
 ``trk_ctrl_core_busy`` is a flop that is set in cycle t+1 when the core named
-by ``ctrl_query_core`` in cycle t is the requester of a valid core-class
-tracker at the start of cycle t, or of a completion entry whose CompAck or
-broadcast delivery report has not arrived. A shadow keeps one entry per home
-tag (generation and tracker), filled when the tracker moves into a completion
-entry, because the completion entries themselves do not keep the requester. The
-shadow entry is dropped when both messages are in, and the lock unit frees the
-completion entry a few cycles later. The line stays locked until then.
+by ``ctrl_query_core`` in cycle t is the requester of a core-class tracker
+that is valid or being written in cycle t, or of a completion entry whose
+CompAck or broadcast delivery report has not arrived. A shadow keeps one entry
+per home tag (generation and tracker), filled when the tracker moves into a
+completion entry, because the completion entries themselves do not keep the
+requester. The shadow entry is dropped when both messages are in, and the lock
+unit frees the completion entry a few cycles later. The line stays locked
+until then.
 
 Ingress
 -------
@@ -2245,7 +2283,12 @@ and notice logic, beside the handshake and FIFO checks of every unit.
        grows only under its quota, and the reserves fit the pool. The class
        checks equal their definition from the counts of the same cycle, and
        the free count offered to the ingress equals its definition with the
-       previous cycle's quota.
+       previous cycle's quota. At most one free tracker is chosen a cycle,
+       issue takes the offered one, and it is written in the next cycle and
+       not freed in that cycle. Every allocation hands out the other
+       generation of its tracker, a valid tracker carries the generation last
+       handed out, and the spare's home tag names the tracker and generation
+       chosen for it.
    * - ``lhn_trk_issue_chk``
      - An issue is made only while snoop issue has room, and a disposition
        arrives in D6 exactly for an operation issued six cycles before.
