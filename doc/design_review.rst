@@ -408,18 +408,36 @@ fault found while the units were designed.
        transaction's phase and ack count did not fit in one cycle at the slow
        corner (``make synth``: -452.7 ps). A plain register on the presented
        request would add a cycle to the idle latency, which is at its limit
-       of eight.
+       of eight. With the ingress part registered, the tracker unit alone
+       still failed by 168.8 ps, from the D1 issue register through the set
+       compare and issue choice (about 1,200 ps) and the pool's allocation
+       (about 510 ps) to the new transaction's state.
      - Serious
-     - Open. The tracker pool registers its class checks and the free count
-       offered to the ingress, which therefore see a release and a quota
-       write one cycle late. A presented-request register in the ingress,
-       prepared a cycle ahead for both outcomes of the take, closed the path
-       (-168.8 ps left, inside the tracker unit) with the idle latency at
-       eight cycles, but it let the queue head of a core be issued in the
-       first cycle of the core's refusal, against the leave rule of the
-       register chapter (``top_leave_transit``), so it is not in this build.
-     - ``make synth``, ``top_leave_transit``, ``top_leave_transit_new``,
-       ``trk_quota_live``, ``trk_pool_prove``
+     - Tracker part fixed. The pool registers the allocation, the operation's
+       fields and both offered trackers in D0, and writes the tracker in D1,
+       when the state, lock, home and busy units also clear their per-tracker
+       state. A tracker being written is not offered, so one allocation a
+       cycle and the idle latency are kept. The class accounting still takes
+       the allocation in D0, nothing reads a new tracker before its lookup
+       reaches D5, and the core busy report counts the tracker being written.
+       The issue choice now ends at flops, with +141.0 ps left from the D1
+       issue register to the notice unit's claim register and +308.6 ps to
+       the pool (``make synth``, slow corner, no wires). That run also showed
+       -52.5 ps on a D5 path, present before behind the D0 path, from the
+       operation's tracker through the lock result to the head's ack count.
+       The state unit now prepares the count with and without the head's
+       notice, and the lock result selects. Ingress part open.
+       The tracker pool registers its class checks and the free count offered
+       to the ingress, which therefore see a release and a quota write one
+       cycle late. A presented-request register in the ingress, prepared a
+       cycle ahead for both outcomes of the take, closed the ingress part
+       with the idle latency at eight cycles, but it let the queue head of a
+       core be issued in the first cycle of the core's refusal, against the
+       leave rule of the register chapter (``top_leave_transit``), so it is
+       not in this build.
+     - ``make synth``, ``trk_pool_prove``, ``top_idle_latency``,
+       ``top_read_bw``, ``top_leave_transit``, ``top_leave_transit_new``,
+       ``trk_quota_live``
    * - C7
      - The bridge's write buffer offer kept its line while the I/O class was
        refused, at its reserve with the shared lines taken. The core class
