@@ -420,13 +420,15 @@ fault found while the units were designed.
        cycle and the idle latency are kept. The class accounting still takes
        the allocation in D0, nothing reads a new tracker before its lookup
        reaches D5, and the core busy report counts the tracker being written.
-       The issue choice now ends at flops, with +141.0 ps left from the D1
-       issue register to the notice unit's claim register and +308.6 ps to
-       the pool (``make synth``, slow corner, no wires). That run also showed
-       -52.5 ps on a D5 path, present before behind the D0 path, from the
-       operation's tracker through the lock result to the head's ack count.
-       The state unit now prepares the count with and without the head's
-       notice, and the lock result selects. Ingress part open.
+       The issue choice now ends at flops. A D5 path, failing before behind
+       the D0 path (-52.5 ps), ran from the operation's tracker through the
+       lock result to the head's ack count. The state unit now prepares the
+       count with and without the head's notice, and the lock result
+       selects. ``make synth`` of ``11cb935`` at the slow corner without
+       wires leaves +141.0 ps on the worst path inside the tracker unit,
+       from the D1 issue register through the issue choice to the notice
+       unit's claim register, +308.6 ps from the issue choice to the pool
+       and +291.6 ps on the D5 path. Ingress part open.
        The tracker pool registers its class checks and the free count offered
        to the ingress, which therefore see a release and a quota write one
        cycle late. A presented-request register in the ingress, prepared a
