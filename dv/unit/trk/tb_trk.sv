@@ -662,6 +662,10 @@ module tb_trk;
   // this line, so that transaction must not broadcast
   function automatic bit line_notice_pending(int li);
     for (int c = 0; c < NumCores; c++) if (evq_v[c] && evq_li[c] == li) return 1;
+    // a notice taken from the queue in the last cycle has left evq_v but is not an op yet
+    if (alloc_pend && alloc_pend_cls == CLS_EVICT &&
+        idx_of(alloc_pend_req.addr[PaW-1:LineOffW]) == li)
+      return 1;
     foreach (ops[k]) begin
       if ((ops[k].kind == K_EVICT || ops[k].kind == K_WB) && ops[k].line_idx == li && !op_done(k))
         return 1;
