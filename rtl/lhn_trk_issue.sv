@@ -1,6 +1,10 @@
 module lhn_trk_issue
   import lhn_pkg::*;
-(
+#(
+    // a re-issue is overdue after 2**AgeW - 1 ticks of 2**AgeTickW issue cycles
+    parameter int unsigned AgeTickW = 5,
+    parameter int unsigned AgeW = 3
+) (
     input logic clk,
     input logic rst_n,
     input logic dir_trk_init_done,
@@ -86,6 +90,12 @@ module lhn_trk_issue
 );
 
   localparam logic [1:0] NoticeTurn = 2'd3;
+  localparam logic [AgeW-1:0] AgeOverdue = '1;
+  localparam int unsigned StageWaitW = 4;
+
+  typedef logic [AgeW-1:0] age_t;
+  typedef logic [AgeTickW-1:0] age_tick_t;
+  typedef logic [StageWaitW-1:0] wait_cnt_t;
 
   // issue arbitration, d0
   logic                              issue_en;
@@ -114,6 +124,7 @@ module lhn_trk_issue
   dir_issue_t                        stage_issue_q;
   logic                              stage_load;
   logic       [NumTrk-1:0]           reissue_grant;
+  logic       [NumTrk-1:0]           reissue_pref_grant;
   logic       [NumTrk-1:0]           reissue_set_busy;
   logic       [NumTrk-1:0]           reissue_clear;
   logic       [NumTrk-1:0]           reissue_owned;
@@ -124,6 +135,15 @@ module lhn_trk_issue
   logic                              reissue_take_head;
   logic       [       1:0]           reissue_skip_q;
   logic       [       1:0]           reissue_run_q;
+  age_tick_t                         age_tick_q;
+  logic                              age_tick;
+  age_t       [NumTrk-1:0]           reissue_age_q;
+  logic       [NumTrk-1:0]           reissue_overdue;
+  logic       [NumTrk-1:0]           reissue_overdue_grant;
+  logic                              reissue_overdue_any;
+  logic                              stage_urgent_q;
+  wait_cnt_t                         stage_wait_q;
+  logic                              stage_urgent;
   dir_issue_t [NumTrk-1:0]           reissue_cand;
   dir_issue_t                        reissue_pick;
 
@@ -180,6 +200,7 @@ module lhn_trk_issue
   logic                              walk_cand;
   logic                              walk_conflict;
   logic                              walk_turn_q;
+  logic                              walk_turn_ok;
   logic                              walk_first;
   logic                              req_cand;
   logic                              pick_walk;
@@ -248,11 +269,13 @@ module lhn_trk_issue
       ing_trk_evict_req.addr[PaW-1:LineOffW]
   ) == stage_set);
 
-  // walk passes take turns with requests, and a pass waits while its set is ahead
+  // Walk passes take turns with requests, and a pass waits while its set is ahead. A pass of
+  // the set of an urgent staged re-issue gives up its turn, so it cannot hold that set again.
   assign walk_cand = bi_trk_walk_valid && !walk_conflict;
-  assign walk_first = walk_cand && walk_turn_q;
+  assign walk_turn_ok = walk_turn_q && !(stage_urgent && (walk_set == stage_set));
+  assign walk_first = walk_cand && walk_turn_ok;
   assign req_cand = core_cand || evict_cand || io_cand || (stage_valid_q && !stage_conflict);
-  assign pick_walk = issue_en && walk_cand && (walk_turn_q || !req_cand);
+  assign pick_walk = issue_en && walk_cand && (walk_turn_ok || !req_cand);
   assign trk_bi_walk_ready = pick_walk;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -356,13 +379,13 @@ module lhn_trk_issue
   assign reissue_head_req = reissue_owned_first ? reissue_owned : pool_issue_reissue;
   assign reissue_take_head = ((reissue_head & reissue_clear) != '0) || (reissue_clear == '0) ||
       (reissue_skip_q == 2'd3);
-  assign reissue_grant = reissue_take_head ? reissue_head : reissue_other;
+  assign reissue_pref_grant = reissue_take_head ? reissue_head : reissue_other;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reissue_skip_q <= '0;
       reissue_run_q  <= '0;
-    end else if (stage_load) begin
+    end else if (stage_load && !reissue_overdue_any) begin
       reissue_skip_q <= reissue_take_head ? 2'd0 : reissue_skip_q + 2'd1;
       if (reissue_take_head) begin
         reissue_run_q <= (reissue_owned_first && (reissue_owned != pool_issue_reissue)) ?
@@ -377,7 +400,7 @@ module lhn_trk_issue
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (reissue_head_req),
-      .advance(stage_load && reissue_take_head),
+      .advance(stage_load && reissue_take_head && !reissue_overdue_any),
       .grant  (reissue_head)
   );
 
@@ -387,11 +410,87 @@ module lhn_trk_issue
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (reissue_clear),
-      .advance(stage_load && !reissue_take_head),
+      .advance(stage_load && !reissue_take_head && !reissue_overdue_any),
       .grant  (reissue_other)
   );
 
+  // re-issue age
+  // The preferences above can pass over one re-issue for ever, because its set can be busy at
+  // each of its turns. Every waiting re-issue therefore counts ticks of issue cycles, and one
+  // that has counted AgeOverdue ticks is overdue. Overdue re-issues are staged ahead of all
+  // others, round-robin among themselves and whatever their set.
+  assign age_tick = issue_en && (age_tick_q == '1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_tick_q <= '0;
+    end else if (issue_en) begin
+      age_tick_q <= age_tick_q + 1'b1;
+    end
+  end
+
+  // a staged tracker has dropped its request by the next cycle, so the age needs no grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reissue_age_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTrk; t++) begin
+        if (!pool_issue_reissue[t]) begin
+          reissue_age_q[t] <= '0;
+        end else if (age_tick && (reissue_age_q[t] != AgeOverdue)) begin
+          reissue_age_q[t] <= reissue_age_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      reissue_overdue[t] = pool_issue_reissue[t] && (reissue_age_q[t] == AgeOverdue);
+    end
+  end
+
+  assign reissue_overdue_any = |reissue_overdue;
+
+  lhn_rr_arb #(
+      .Width(NumTrk)
+  ) u_reissue_overdue_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (reissue_overdue),
+      .advance(stage_load),
+      .grant  (reissue_overdue_grant)
+  );
+
+  assign reissue_grant = reissue_overdue_any ? reissue_overdue_grant : reissue_pref_grant;
   assign stage_load = (|pool_issue_reissue) && (!stage_valid_q || pick_stage);
+
+  // The stage is urgent while it holds an overdue re-issue, while one waits behind it, or once
+  // it has waited 2**StageWaitW - 1 issue cycles. A walk pass of its set then cannot take the
+  // set ahead of it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_urgent_q <= 1'b0;
+    end else if (stage_load) begin
+      stage_urgent_q <= reissue_overdue_any;
+    end else if (pick_stage) begin
+      stage_urgent_q <= 1'b0;
+    end else if (reissue_overdue_any) begin
+      stage_urgent_q <= stage_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_wait_q <= '0;
+    end else if (stage_load) begin
+      stage_wait_q <= '0;
+    end else if (issue_en && stage_valid_q && (stage_wait_q != '1)) begin
+      stage_wait_q <= stage_wait_q + 1'b1;
+    end
+  end
+
+  assign stage_urgent = stage_valid_q && (stage_urgent_q || (stage_wait_q == '1));
 
   // staged re-issue, an and-or over the grant
   always_comb begin
