@@ -127,13 +127,10 @@ module lhn_trk_issue
   logic       [NumTrk-1:0]           reissue_pref_grant;
   logic       [NumTrk-1:0]           reissue_set_busy;
   logic       [NumTrk-1:0]           reissue_clear;
-  logic       [NumTrk-1:0]           reissue_owned;
-  logic       [NumTrk-1:0]           reissue_head_req;
-  logic       [NumTrk-1:0]           reissue_head;
-  logic       [NumTrk-1:0]           reissue_other;
+  logic       [NumTrk-1:0]           reissue_pool;
+  logic       [NumTrk-1:0]           reissue_pool_owned;
+  logic       [NumTrk-1:0]           reissue_pref;
   logic                              reissue_owned_first;
-  logic                              reissue_take_head;
-  logic       [       1:0]           reissue_skip_q;
   logic       [       1:0]           reissue_run_q;
   age_tick_t                         age_tick_q;
   logic                              age_tick;
@@ -359,11 +356,11 @@ module lhn_trk_issue
   end
 
 
-  // Every chain hand-off and every replay passes through the one re-issue stage, which waits
-  // there for its set. Woken chain heads go first, because each holds its line's waiters, but
-  // at most three head picks in a row pass over other re-issues. When the head's set will not
-  // be clear of d2 to d5 in the next cycle, a re-issue whose set will be is staged instead, at
-  // most three times in a row, and the head keeps its turn.
+  // Every chain hand-off and every replay passes through the one re-issue stage. A re-issue
+  // whose set will be clear of d2 to d5 in the next cycle is staged ahead of one whose set
+  // will not, so the stage rarely waits. Woken chain heads go first within either group,
+  // because each holds its line's waiters, but at most three head picks in a row pass over
+  // other re-issues.
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
       reissue_set_busy[t] = stage_valid_q && (stage_set == la_set(pool_line[t]));
@@ -374,23 +371,17 @@ module lhn_trk_issue
   end
 
   assign reissue_clear = pool_issue_reissue & ~reissue_set_busy;
-  assign reissue_owned = pool_issue_reissue & pool_issue_reissue_owned;
-  assign reissue_owned_first = (reissue_owned != '0) && (reissue_run_q != 2'd3);
-  assign reissue_head_req = reissue_owned_first ? reissue_owned : pool_issue_reissue;
-  assign reissue_take_head = ((reissue_head & reissue_clear) != '0) || (reissue_clear == '0) ||
-      (reissue_skip_q == 2'd3);
-  assign reissue_pref_grant = reissue_take_head ? reissue_head : reissue_other;
+  assign reissue_pool = (reissue_clear != '0) ? reissue_clear : pool_issue_reissue;
+  assign reissue_pool_owned = reissue_pool & pool_issue_reissue_owned;
+  assign reissue_owned_first = (reissue_pool_owned != '0) && (reissue_run_q != 2'd3);
+  assign reissue_pref = reissue_owned_first ? reissue_pool_owned : reissue_pool;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reissue_skip_q <= '0;
-      reissue_run_q  <= '0;
+      reissue_run_q <= '0;
     end else if (stage_load && !reissue_overdue_any) begin
-      reissue_skip_q <= reissue_take_head ? 2'd0 : reissue_skip_q + 2'd1;
-      if (reissue_take_head) begin
-        reissue_run_q <= (reissue_owned_first && (reissue_owned != pool_issue_reissue)) ?
-            reissue_run_q + 2'd1 : 2'd0;
-      end
+      reissue_run_q <= (reissue_owned_first && (reissue_pool_owned != reissue_pool)) ?
+          reissue_run_q + 2'd1 : 2'd0;
     end
   end
 
@@ -399,19 +390,9 @@ module lhn_trk_issue
   ) u_reissue_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (reissue_head_req),
-      .advance(stage_load && reissue_take_head && !reissue_overdue_any),
-      .grant  (reissue_head)
-  );
-
-  lhn_rr_arb #(
-      .Width(NumTrk)
-  ) u_reissue_other_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (reissue_clear),
-      .advance(stage_load && !reissue_take_head && !reissue_overdue_any),
-      .grant  (reissue_other)
+      .req    (reissue_pref),
+      .advance(stage_load && !reissue_overdue_any),
+      .grant  (reissue_pref_grant)
   );
 
   // re-issue age
