@@ -515,3 +515,23 @@ design, and the fixes now in it.
        8 keep 0 to 6 waits over 2,000 cycles each.
      - ``top_amo_io_mix_1`` to ``_3``, ``_6`` and ``_8`` (failing except
        ``_3``), ``top_hot_set``
+   * - T7
+     - Under the mix of T6 single re-issues waited 800 to 1,500 cycles for
+       the stage while other trackers were staged, and core requests waited
+       over 2,000 cycles. Each preference of the stage was served by a
+       round-robin pointer, and a pointer passes over a tracker whose set is
+       busy at its turn, so no wait had a bound. A walk pass of the staged
+       set could also take the set each time it cleared.
+     - Serious
+     - Every waiting re-issue ages in ticks of 32 issue cycles and is overdue
+       after seven. While one is overdue the stage takes only overdue ones,
+       round-robin. The stage is urgent while it holds or hides an overdue
+       re-issue or after 15 issue cycles, and a walk pass of its set then
+       gives up its turn. A re-issue request issues after at most 1,112
+       issue cycles of waiting, which ``lhn_trk_issue_chk`` asserts in
+       parts. Outside the overdue rule a re-issue whose set is clear goes
+       first, with woken heads first within each group. Seed 7 of the mix,
+       which is not in the suite, keeps waits over 2,000 cycles on one hot
+       line, whose chain serves one transaction at a time.
+     - ``top_amo_io_mix_1`` to ``_3``, ``_6`` and ``_8``, every test through
+       the checker's bounds

@@ -196,6 +196,85 @@ from ``ctrl_trk_quota``. The bound checkers ``lhn_trk_pool_chk`` and
      - ``lhn_trk_pool``
      - ``EvictKeepFromBi`` (4)
      - Trackers of the eviction quota that the back-invalidation spare never takes
+   * - ``AgeTickW``
+     - ``lhn_trk_issue``
+     - 5
+     - A waiting re-issue ages by one tick every ``2**AgeTickW`` issue cycles
+   * - ``AgeW``
+     - ``lhn_trk_issue``
+     - 3
+     - Width of a re-issue's age, which makes it overdue at ``2**AgeW - 1`` ticks
+
+Re-issue stage
+--------------
+
+Every replay and every chain hand-off sets the tracker's re-issue request in
+``lhn_trk_pool``. ``lhn_trk_issue`` moves one request at a time into the stage
+register, from which it issues in D0 ahead of new core requests, notices and
+I/O operations once no operation of its set is in D1 to D5. While a re-issue
+is staged, new core requests, notices and I/O operations of its set are held
+back, and the set is named to the ingress on ``trk_ing_blocked_set_valid`` and
+``trk_ing_blocked_set``.
+
+The stage is loaded in every cycle in which it is empty or issues and a
+re-issue waits. A re-issue whose set will be clear of D2 to D5 in the next
+cycle is taken ahead of one whose set will not, so a staged re-issue normally
+issues in the cycle after it is loaded. Within either group woken chain heads
+(``lock_owned``) go first, because each holds its line's waiters, but at most
+three head picks in a row pass over other re-issues. One round-robin pointer
+serves both groups.
+
+A round-robin pointer passes over a re-issue whose set is busy at its turn,
+so these preferences alone put no bound on a wait. Every tracker therefore
+has a re-issue age of ``AgeW`` bits, which is cleared while it has no request
+and otherwise counts ticks of ``2**AgeTickW`` issue cycles. An issue cycle is
+a cycle in which the directory is initialized and snoop issue has room, the
+only cycles in which the unit can issue. A re-issue whose age has reached
+``2**AgeW - 1`` is overdue. While any re-issue is overdue the stage takes only
+overdue ones, round-robin among themselves and whatever their set, and the
+other preferences keep their state.
+
+The stage is urgent while it holds an overdue re-issue, while an overdue
+re-issue waits behind it, or once it has waited 15 issue cycles. A walk pass
+of the staged set then gives up its turn to the stage, so that no operation of
+the set can enter D1 ahead of it. Once the operations of its set already in D1
+to D5 have left, an urgent stage issues in the next issue cycle that is not
+taken by a walk pass of another set or by a notice on its turn. At most three
+such cycles can pass (a walk pass, a notice and another walk pass), because
+the notice turn comes back only after three cycles in which the stage would
+have issued, and a walk pass regains its turn only when another pick is made
+beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Wait, in issue cycles
+     - Bound
+     - Derivation
+   * - Re-issue request to overdue
+     - 224
+     - ``(2**AgeW - 1) * 2**AgeTickW``
+   * - Urgent stage to its issue
+     - 8
+     - Five cycles of the D1 to D5 window, then a walk pass, a notice and a
+       walk pass
+   * - Re-issue request to staging
+     - 1,088
+     - 224 + 96 x (8 + 1). The overdue arbiter serves every other tracker at
+       most once before it returns to a waiting one, each in a load cycle and
+       an urgent wait, and the stage that it finds occupied turns urgent
+   * - Staging to issue
+     - 23
+     - 15 cycles before the stage turns urgent, then the urgent wait
+
+A bound counts the issue cycles in which the re-issue waits, from its first
+cycle to the cycle before the event. ``lhn_trk_issue_chk`` asserts the last
+three for every tracker (``urgent_stage_in_bound``,
+``reissue_staged_in_bound`` and ``staged_issued_in_bound``), so every
+simulation checks them. They rest on no assumption about the other inputs of
+the unit, and a re-issue request therefore issues after at most
+1,088 + 1 + 23 = 1,112 issue cycles of waiting.
 
 Line lock
 ---------
