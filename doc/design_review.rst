@@ -530,8 +530,10 @@ design, and the fixes now in it.
        gives up its turn. A re-issue request issues after at most 1,112
        issue cycles of waiting, which ``lhn_trk_issue_chk`` asserts in
        parts. Outside the overdue rule a re-issue whose set is clear goes
-       first, with woken heads first within each group. Seed 7 of the mix,
-       which is not in the suite, keeps waits over 2,000 cycles on one hot
-       line, whose chain serves one transaction at a time.
+       first, with woken heads first within each group. The bound holds, but
+       the mix still overloads its four sets, so some requests on a hot line
+       wait over 2,000 cycles in runs outside the suite: seed 7 of
+       20,000 cycles (seven requests on one line) and seed 1 run for
+       60,000 cycles (two requests).
      - ``top_amo_io_mix_1`` to ``_3``, ``_6`` and ``_8``, every test through
        the checker's bounds
