@@ -1,19 +1,19 @@
 # atomic unit arithmetic
 # alu: unbounded, k-induction of depth 6, from the operand stage to the fill and result row
 # unit: unbounded, k-induction of depth 6, from allocation to the fill and the result beat
-# unit_cover: a result of each size is reached
+# cover: a result of each size is reached
 [tasks]
 alu
 unit
-unit_cover
+cover
 
 [options]
 alu: mode prove
 alu: depth 6
 unit: mode prove
 unit: depth 6
-unit_cover: mode cover
-unit_cover: depth 14
+cover: mode cover
+cover: depth 14
 
 [engines]
 smtbmc bitwuzla
