@@ -168,6 +168,11 @@ module lhn_trk_issue_fv
   // A re-issue request stays up until it is staged, with its tracker's line and owned mark.
   // The pool offers only trackers below NumTrk.
   logic [NumTrk-1:0] held_q;
+  logic [NumTrk-1:0] owned_q;
+
+  always_ff @(posedge clk) begin
+    owned_q <= pool_issue_reissue_owned;
+  end
   logic [NumTrk-1:0] staged;
   logic issue_en;
 
@@ -185,6 +190,7 @@ module lhn_trk_issue_fv
   always_comb begin
     if (rst_n) begin
       assume ((pool_issue_reissue & held_q) == held_q);
+      assume (((pool_issue_reissue_owned ^ owned_q) & held_q) == '0);
       assume (32'(pool_issue_alloc_trk) < NumTrk);
     end
   end
