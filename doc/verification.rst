@@ -2018,6 +2018,51 @@ passed all 12 runs in 394 s of wall clock on a shared eight-core machine with
 a load average of about 23. Most of the processor time went to ``mem_wr_aw``
 (113 s), ``trk_lock`` (30 s) and ``trk_pool_prove`` (29 s).
 
+The runs for the atomic and I/O paths were timed through their own make
+targets on the same machine at a load average of about 24, two at a time.
+``trk_issue_bound`` was run directly with sby on the RTL that adds the
+re-issue ages, and its times are the ones sby reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Wall clock (s)
+     - Processor (s)
+   * - ``amo_arith_alu``
+     - PASS
+     - 39
+     - 8
+   * - ``amo_arith_unit``
+     - PASS
+     - 172
+     - 39
+   * - ``amo_arith_cover``
+     - PASS
+     - 25
+     - 6
+   * - ``ingress_amo_prove``
+     - PASS
+     - 34
+     - 9
+   * - ``ingress_amo_cover``
+     - PASS
+     - 37
+     - 13
+   * - ``io_wr_prove``
+     - PASS
+     - 337
+     - 126
+   * - ``io_wr_cover``
+     - PASS
+     - 80
+     - 21
+   * - ``trk_issue_bound``
+     - PASS
+     - 616
+     - 200
+
 Each property is also a concurrent assertion in a bound checker, except where
 the limits below say otherwise, so it is checked in every top-level and unit
 test that builds the checker. Verilator
@@ -2151,6 +2196,85 @@ by a small counter in the checker and asserted as a plain expression.
      - unbounded (abc pdr)
      - ``lhn_bi_engine_chk``: ``walk_pass_gap``, ``walk_pass_paced``,
        ``walk_limit_range``, ``walk_pass_progress``
+   * - ``amo_arith_alu``
+     - ``lhn_amo``
+     - Every atomic that leaves the operand stage gives a fill four cycles
+       later and no other cycle gives one. The fill names the tracker's slot
+       and the operand's beat, sets the strobes of exactly the operand's bytes
+       and carries in them the value that the RISC-V A extension defines for
+       the operation and size, and the result row holds the old value (a word
+       sign-extended) with the requester's core, ``txn`` and generation. The
+       expected values come from a reference function in the harness, written
+       from the interface chapter, applied to the operand row and beat that
+       the operand stage holds. Every operation, both sizes and every aligned
+       offset are covered, because the operands are free.
+     - unbounded (k-induction, depth 6)
+     - none
+   * - ``amo_arith_unit``
+     - ``lhn_amo``, one tracker watched
+     - From the allocation to the fill and the result beat: the fill of the
+       watched tracker's atomic leaves four cycles after the beat that holds
+       its operand, with the bytes and value above computed from the request
+       and the beat at the ports, and the line's other beat gives no fill.
+       The result beat leaves once, after the fill, carrying the old value,
+       ``dst``, ``txn`` and the home tag, with every other field zero. The
+       other trackers allocate, read and send freely meanwhile.
+     - unbounded (k-induction, depth 6)
+     - none
+   * - ``amo_arith_cover``
+     - as ``amo_arith_unit``
+     - A result of each size at a nonzero offset is sent (step 9).
+     - cover, depth 14
+     - none
+   * - ``ingress_amo_prove``
+     - ``lhn_ingress``
+     - An atomic that is misaligned or has an undefined operation is never
+       offered to the trackers, the granted-request buffer never holds one,
+       and it leaves the core queue only together with an ``RSPO_ERROR`` to its
+       requester with its ``txn``. It therefore allocates no tracker and
+       reaches neither the atomic unit nor memory.
+     - unbounded (k-induction, depth 1)
+     - ``lhn_amo_chk``: ``alloc_defined_op``, ``alloc_aligned`` (the atomic
+       unit's side only)
+   * - ``ingress_amo_cover``
+     - as ``ingress_amo_prove``
+     - A refused atomic is answered (step 2) and a granted atomic is offered
+       (step 5).
+     - cover, depth 16
+     - none
+   * - ``io_wr_prove``
+     - ``lhn_io_wr``, 4 operation numbers, 4 bursts, 2 IDs
+     - Line operations start where the interface splits a burst. A tracker
+       request names a served operation whose beats are all in, once, with its
+       line, slot and full mark. Go is given only to a served operation that
+       the trackers have reported, whose fills have all been written, and
+       whose ID has no older operation left, so writes of one ID become
+       visible in AW order. A B response names an ID with a burst
+       outstanding, is sent only after every line operation of its oldest
+       burst is done (or every beat of a refused burst is taken), in AW order
+       of its ID, with SLVERR exactly for a burst that the interface refuses,
+       so none is sent twice. A refused burst takes no write data buffer
+       line, writes no byte and issues no line operation.
+     - unbounded (k-induction, depth 3)
+     - none
+   * - ``io_wr_cover``
+     - as ``io_wr_prove``
+     - A refused burst is answered (step 5), a go follows a done write of its
+       ID (step 11) and a second OKAY burst of one ID is answered (step 11).
+     - cover, depth 14
+     - none
+   * - ``trk_issue_bound``
+     - ``lhn_trk_issue``, ``AgeTickW`` 1, ``AgeW`` 1, re-issues from 2
+       trackers
+     - A re-issue request is staged within ``(2**AgeW - 1) * 2**AgeTickW``
+       plus 9 issue cycles for each tracker that can ask, here 20, a staged
+       re-issue issues within 23 issue cycles, and an urgent stage within 8.
+       The bounds follow the derivation of the microarchitecture chapter,
+       Re-issue stage, with the number of trackers that ask in place of
+       ``NumTrk``. Every other input is free.
+     - bounded, depth 28
+     - ``lhn_trk_issue_chk``: ``reissue_staged_in_bound``,
+       ``staged_issued_in_bound``, ``urgent_stage_in_bound``
 
 Every proof was checked against planted faults in a copy of the source (a
 round-robin mask that keeps the winner, a missing turn for atomic results, a
@@ -2174,6 +2298,30 @@ pass a waiting read beat in every cycle without a credit fails
 ``lhn_out_arb_chk``, ``walk_pass_progress`` and ``aw_once_a`` the faults tried
 were stopped first by a testbench check or by an older assertion, so these
 have not been seen to fire.
+
+The new runs were checked the same way. In ``amo_arith_alu`` a maximum
+compared unsigned, word strobes shifted by eight bytes a word, a word result
+returned without sign extension and a carry lost between the two halves of
+the add each fail at step 5. With ``amo_arith_unit`` run bounded to depth 11,
+a compare value stored from ``amo_data`` fails at step 2 and a result beat
+carrying the core number as ``txn`` fails at step 9. With
+``ingress_amo_prove`` run bounded to depth 8, a granted resend of a refused
+atomic placed in the buffer fails at step 5 and a queue head offered without
+the operand check fails at step 2. With ``io_wr_prove`` run bounded to depth
+14, an OKAY response for a refused burst fails at step 5 and a write data
+buffer line taken by a refused burst fails at step 3. A go that ignores the
+older writes of its ID was not found by a bounded run within nine minutes,
+and it fails the induction of ``io_wr_prove``.
+
+Before the re-issue ages were added, ``lhn_trk_issue`` could pass over one
+re-issue for ever. A cover run of depth 30 on that version (322 s) drove a
+quiet slice with re-issues from the first eight trackers alone, each on a set
+of its own, every request held with its owned mark until staged. It reached
+the same state of the unit twice while the request of tracker 0, not a chain
+head, waited throughout. From step 8 to step 14 trackers 7, 3, 6, 4, 5 and 1
+were staged in turn, so the six-cycle loop can repeat without end. The run
+compared every register of the unit and of the harness's request shadow, so
+the loop is exact.
 
 Assumptions and limits
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2221,6 +2369,38 @@ Assumptions and limits
   where yices took about 2 minutes at 6. At 18 trackers with the package
   reserves, the least that they allow, the induction did not finish within
   five minutes.
+* ``amo_arith`` takes allocations of defined, naturally aligned atomics
+  only, because ``ingress_amo_prove`` shows that the ingress offers no other,
+  and trackers numbered below ``NumTrk``. A tracker is allocated again only
+  after its result is sent, memory or the fetch returns each beat of the line
+  once per atomic, and the slot of the watched tracker stays put while it is
+  allocated. ``amo_arith_alu`` reads the operand row in the operand stage,
+  where the induction leaves it free, so it holds the row to what an
+  allocation writes. The fill's strobes are checked, but the byte-masked
+  write of the write data buffer, which keeps the other bytes of the line, is
+  outside these runs. The induction of ``amo_arith_unit`` rests on
+  assertions about the watched tracker's operand row, its result row, the
+  result read and the result queue, which the harness states beside the
+  properties.
+* ``io_wr_prove`` lets the trackers report a write only after taking its
+  request, and done only after its go, once each. Bursts use IDs 0 and 1 and
+  the lowest 8 KiB, so every refusal rule including the 4 KiB crossing is
+  reached, and write data, which no property reads, is zero. Visibility is
+  taken at the trackers' done report, which follows the commit. The
+  induction rests on assertions that tie the harness's record of bursts,
+  operations, fills and responses to the unit's queues and tables, stated
+  beside the properties. A refused operation leaves the table without a port
+  event, so the harness reads that release from the unit.
+* ``trk_issue_bound`` holds a re-issue request until it is staged and drops
+  it in the next cycle, as the pool does. The small ages and the two trackers
+  bring the bounds within reach of a bounded run. Depth 28 lets each count
+  pass its bound, for a re-issue wait that starts by step 6, a stage loaded
+  by step 3 and an urgent stage by step 18, and says nothing of waits that
+  start later. A run with abc pdr at four trackers did not finish within 25
+  minutes. The bound at ``NumTrk`` trackers and the package ages rests on the
+  derivation alone.
+* The properties of ``amo_arith``, ``ingress_amo`` and ``io_wr`` have no
+  concurrent assertion in a bound checker yet.
 
 Coverage
 --------

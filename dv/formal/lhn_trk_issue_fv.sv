@@ -1,9 +1,9 @@
 module lhn_trk_issue_fv
   import lhn_pkg::*;
 #(
-    parameter bit          CheckBound  = 1'b1,
-    parameter int unsigned Bound       = 1088,
-    parameter bit          CoverStarve = 1'b0
+    parameter int unsigned AgeTickW  = 1,
+    parameter int unsigned AgeW      = 1,
+    parameter int unsigned ActiveTrk = 2
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -38,11 +38,15 @@ module lhn_trk_issue_fv
     input logic       [NumTrk-1:0]            home_issue_full,
     input disp_e                              dir_trk_disp_kind_d6,
     input logic                               lock_issue_replay_d5,
-    input logic       [  TrkW-1:0]            watch_trk,
-    input logic                               snap
+    input logic       [  TrkW-1:0]            watch_trk
 );
 
-  localparam int unsigned WaitW = $clog2(Bound + 2);
+  // bounds in issue cycles, derived as in the microarchitecture for ActiveTrk trackers
+  localparam int unsigned OverdueWait = ((2 ** AgeW) - 1) * (2 ** AgeTickW);
+  localparam int unsigned UrgentWait = 5 + 3;
+  localparam int unsigned ReissueWait = OverdueWait + ActiveTrk * (UrgentWait + 1);
+  localparam int unsigned StageWait = 15 + UrgentWait;
+  localparam int unsigned WaitW = $clog2(ReissueWait + 2);
 
   logic                    trk_ing_core_ready;
   logic                    trk_ing_evict_ready;
@@ -80,7 +84,10 @@ module lhn_trk_issue_fv
   logic                    issue_op_owned_d5;
   logic                    issue_op_notice_d5;
 
-  lhn_trk_issue u_dut (
+  lhn_trk_issue #(
+      .AgeTickW(AgeTickW),
+      .AgeW    (AgeW)
+  ) u_dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .dir_trk_init_done        (dir_trk_init_done),
@@ -165,32 +172,33 @@ module lhn_trk_issue_fv
     assume (rst_n == !start_q);
   end
 
-  // A re-issue request stays up until it is staged, with its tracker's line and owned mark.
-  // The pool offers only trackers below NumTrk.
+  // A re-issue request stays up until it is staged and drops in the next cycle, as the pool's
+  // flag does. Only the first ActiveTrk trackers ask for re-issues, and the pool allocates only
+  // trackers below NumTrk.
   logic [NumTrk-1:0] held_q;
-  logic [NumTrk-1:0] owned_q;
-
-  always_ff @(posedge clk) begin
-    owned_q <= pool_issue_reissue_owned;
-  end
   logic [NumTrk-1:0] staged;
   logic issue_en;
 
   assign staged   = issue_pool_stage_load ? issue_pool_stage_grant : '0;
   assign issue_en = dir_trk_init_done && snp_trk_ready;
 
+  logic [NumTrk-1:0] staged_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q <= '0;
+      held_q   <= '0;
+      staged_q <= '0;
     end else begin
-      held_q <= pool_issue_reissue & ~staged;
+      held_q   <= pool_issue_reissue & ~staged;
+      staged_q <= staged;
     end
   end
 
   always_comb begin
     if (rst_n) begin
       assume ((pool_issue_reissue & held_q) == held_q);
-      assume (((pool_issue_reissue_owned ^ owned_q) & held_q) == '0);
+      assume ((pool_issue_reissue & staged_q) == '0);
+      assume (pool_issue_reissue[NumTrk-1:ActiveTrk] == '0);
       assume (32'(pool_issue_alloc_trk) < NumTrk);
     end
   end
@@ -208,7 +216,7 @@ module lhn_trk_issue_fv
 
   always_comb begin
     if (rst_n) begin
-      assume (32'(watch_q) < NumTrk);
+      assume (32'(watch_q) < ActiveTrk);
     end
   end
 
@@ -219,121 +227,38 @@ module lhn_trk_issue_fv
       wait_q <= '0;
     end else if (!waiting) begin
       wait_q <= '0;
-    end else if (issue_en && (wait_q <= WaitW'(Bound))) begin
+    end else if (issue_en && (wait_q <= WaitW'(ReissueWait))) begin
       wait_q <= wait_q + 1'b1;
     end
   end
 
-  always_comb begin
-    if (rst_n && CheckBound) begin
-      assert (wait_q <= WaitW'(Bound));
+  // issue cycles that the staged re-issue has waited, in all and since it turned urgent
+  logic [WaitW-1:0] stage_wait_q;
+  logic [WaitW-1:0] urgent_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_wait_q  <= '0;
+      urgent_wait_q <= '0;
+    end else begin
+      if (!u_dut.stage_valid_q || u_dut.pick_stage) begin
+        stage_wait_q <= '0;
+      end else if (issue_en && (stage_wait_q <= WaitW'(StageWait))) begin
+        stage_wait_q <= stage_wait_q + 1'b1;
+      end
+      if (!u_dut.stage_urgent || u_dut.pick_stage) begin
+        urgent_wait_q <= '0;
+      end else if (issue_en && (urgent_wait_q <= WaitW'(UrgentWait))) begin
+        urgent_wait_q <= urgent_wait_q + 1'b1;
+      end
     end
   end
 
-  // A quiet slice with re-issue requests of the first eight trackers alone, each tracker on a
-  // set of its own. The
-  // state of the unit is taken once while the watched request waits, and the cover asks for
-  // the same state again, with the request waiting throughout and some other re-issue staged
-  // in between. The loop between the two can then repeat for ever.
-  if (CoverStarve) begin : g_starve
-    localparam int unsigned StateW = 1024;
-    localparam int unsigned StarveTrk = 8;
-
-    logic [StateW-1:0] state_now;
-    logic [StateW-1:0] state_snap_q;
-    logic snapped_q;
-    logic kept_waiting_q;
-    logic other_staged_q;
-
-    assign state_now = StateW'({
-      u_dut.stage_valid_q,
-      u_dut.stage_issue_q,
-      u_dut.reissue_skip_q,
-      u_dut.reissue_run_q,
-      u_dut.u_reissue_arb.mask_q,
-      u_dut.u_reissue_other_arb.mask_q,
-      u_dut.notice_wait_q,
-      u_dut.io_turn_q,
-      u_dut.walk_turn_q,
-      u_dut.hold_d2_q,
-      u_dut.hold_d3_q,
-      u_dut.hold_d4_q,
-      u_dut.hold_d5_q,
-      u_dut.trk_dir_issue_valid_d1,
-      u_dut.trk_dir_pass_valid_d1,
-      u_dut.trk_dir_issue_d1,
-      u_dut.op_valid_d2_q,
-      u_dut.op_valid_d3_q,
-      u_dut.op_valid_d4_q,
-      u_dut.op_valid_d5_q,
-      u_dut.op_valid_d6_q,
-      u_dut.op_trk_d2_q,
-      u_dut.op_trk_d3_q,
-      u_dut.op_trk_d4_q,
-      u_dut.op_trk_d5_q,
-      u_dut.op_trk_d6_q,
-      u_dut.op_owned_d2_q,
-      u_dut.op_owned_d3_q,
-      u_dut.op_owned_d4_q,
-      u_dut.op_owned_d5_q,
-      u_dut.op_notice_d2_q,
-      u_dut.op_notice_d3_q,
-      u_dut.op_notice_d4_q,
-      u_dut.op_notice_d5_q,
-      u_dut.op_core_d2_q,
-      u_dut.op_core_d3_q,
-      u_dut.op_core_d4_q,
-      u_dut.op_wb_d2_q,
-      u_dut.op_wb_d3_q,
-      u_dut.op_wb_d4_q,
-      u_dut.op_replay_d6_q,
-      u_dut.op_set_d2_q,
-      u_dut.op_set_d3_q,
-      u_dut.op_set_d4_q,
-      u_dut.op_set_d5_q,
-      held_q
-    });
-
-    always_comb begin
-      if (rst_n) begin
-        assume (dir_trk_init_done && snp_trk_ready);
-        assume (!ing_trk_core_valid && !ing_trk_evict_valid && !io_trk_req_valid);
-        assume (!bi_trk_walk_valid && !lock_issue_replay_d5);
-        assume (pool_issue_reissue[NumTrk-1:StarveTrk] == '0);
-        for (int t = 0; t < NumTrk; t++) begin
-          assume (la_set(pool_line[t]) == SetW'(t));
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        snapped_q <= 1'b0;
-        kept_waiting_q <= 1'b0;
-        other_staged_q <= 1'b0;
-      end else if (!snapped_q) begin
-        if (snap && waiting) begin
-          snapped_q <= 1'b1;
-          kept_waiting_q <= 1'b1;
-          other_staged_q <= 1'b0;
-        end
-      end else begin
-        kept_waiting_q <= kept_waiting_q && waiting;
-        other_staged_q <= other_staged_q || (staged != '0);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!snapped_q && snap && waiting) begin
-        state_snap_q <= state_now;
-      end
-    end
-
-    always_comb begin
-      if (rst_n) begin
-        cover (snapped_q && kept_waiting_q && waiting && other_staged_q &&
-               (state_now == state_snap_q));
-      end
+  always_comb begin
+    if (rst_n) begin
+      assert (wait_q <= WaitW'(ReissueWait));
+      assert (stage_wait_q <= WaitW'(StageWait));
+      assert (urgent_wait_q <= WaitW'(UrgentWait));
     end
   end
 

@@ -1,18 +1,17 @@
-# re-issue wait of the tracker issue unit
-# starve: cover, depth 30, a loop in which a waiting re-issue is never staged
+# re-issue waits of the tracker issue unit, ages of one tick of two issue cycles, two trackers
+# bound: bounded, depth 28
 [tasks]
-starve
+bound
 
 [options]
-starve: mode cover
-starve: depth 30
-vcd_sim on
+bound: mode bmc
+bound: depth 28
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-starve: read_slang lhn_pkg.sv lhn_rr_pick.sv lhn_rr_arb.sv lhn_trk_issue.sv lhn_trk_issue_fv.sv --top lhn_trk_issue_fv -G CheckBound=0 -G CoverStarve=1
+read_slang lhn_pkg.sv lhn_rr_pick.sv lhn_rr_arb.sv lhn_trk_issue.sv lhn_trk_issue_fv.sv --top lhn_trk_issue_fv -G AgeTickW=1 -G AgeW=1 -G ActiveTrk=2
 prep -flatten -top lhn_trk_issue_fv
 
 [files]
