@@ -2311,7 +2311,10 @@ the operand check fails at step 2. With ``io_wr_prove`` run bounded to depth
 14, an OKAY response for a refused burst fails at step 5 and a write data
 buffer line taken by a refused burst fails at step 3. A go that ignores the
 older writes of its ID was not found by a bounded run within nine minutes,
-and it fails the induction of ``io_wr_prove``.
+and it fails the induction of ``io_wr_prove``. In a copy of the RTL with the
+re-issue ages, ``trk_issue_bound`` fails at step 22 on the re-issue bound
+when the overdue re-issues are not staged first, and at step 13 on the
+urgent-stage bound when a walk pass of the urgent stage's set keeps its turn.
 
 Before the re-issue ages were added, ``lhn_trk_issue`` could pass over one
 re-issue for ever. A cover run of depth 30 on that version (322 s) drove a

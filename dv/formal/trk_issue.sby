@@ -6,6 +6,7 @@ bound
 [options]
 bound: mode bmc
 bound: depth 28
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
