@@ -68,12 +68,17 @@ module lhn_dir_resolve
     output dir_trk_disp_t            op_disp_d5
 );
 
+  typedef struct packed {
+    logic            owner;
+    logic [TagW-1:0] tag;
+    dir_shr_t        shr;
+  } victim_data_t;
+
   localparam dir_shr_t UnknownShr = '{state: DST_S, mode: MODE_UNKNOWN, count: '0, ptr: '0};
 
   // check bits and tags of the d4 row are only carried to the write-back
   /* verilator lint_off UNUSEDSIGNAL */
   dir_code_t     [DirWays-1:0]            row_code_d4;
-  dir_code_t                              victim_code_d4;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // hit select and allocation
@@ -93,7 +98,10 @@ module lhn_dir_resolve
   logic          [   WayW-1:0]            victim_way_d4;
   logic                                   victim_valid_d4;
   logic                                   victim_owner_d4;
-  logic          [   WayW-1:0]            bi_way_d4;
+  victim_data_t  [DirWays-1:0]            way_data_d4;
+  victim_data_t                           victim_data_d4;
+  victim_data_t                           pass_data_d4;
+  victim_data_t                           bi_data_d4;
   logic                                   needs_bi_d4;
   logic                                   victim_slot_d4;
   logic                                   walk_bi_d4;
@@ -152,9 +160,19 @@ module lhn_dir_resolve
   assign alloc_d4 = marked_miss_d4 ? (op_entry_write_d4 && op_entry_keep_d4) : op_alloc_d4;
   assign entry_write_d4 = alloc_d4 || op_entry_write_d4;
 
+  // tag, sharers and owner flag of every way, for the victim choice
+  always_comb begin
+    for (int way = 0; way < DirWays; way++) begin
+      way_data_d4[way].owner = owner_d4[way];
+      way_data_d4[way].tag   = row_code_d4[way].tag_word.data.tag;
+      way_data_d4[way].shr   = row_code_d4[way].shr_word.data;
+    end
+  end
+
   // d4 victim, its start advanced by the allocation in d5
   lhn_dir_victim #(
-      .HoldersW(HoldersW)
+      .HoldersW(HoldersW),
+      .DataW   ($bits(victim_data_t))
   ) u_victim (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -162,16 +180,18 @@ module lhn_dir_resolve
       .way_locked  (locked_d4),
       .way_retired (retired_d4 | marker_d4),
       .way_holders (holders_d4),
+      .way_data    (way_data_d4),
       .advance     (active_d5 && alloc_d5),
       .advance_way (victim_way_d5),
       .found       (victim_found_d4),
       .way         (victim_way_d4),
+      .data        (victim_data_d4),
       .victim_valid(victim_valid_d4)
   );
 
-  assign bi_way_d4 = pass_d4 ? pass_way_d4 : victim_way_d4;
-  assign victim_code_d4 = row_code_d4[bi_way_d4];
-  assign victim_owner_d4 = owner_d4[bi_way_d4];
+  assign pass_data_d4 = way_data_d4[pass_way_d4];
+  assign bi_data_d4 = pass_d4 ? pass_data_d4 : victim_data_d4;
+  assign victim_owner_d4 = bi_data_d4.owner;
 
   // a queued back-invalidation reaches the encoder as one, and only while its entry matches
   assign walk_bi_d4 = !pass_d4 && ((issue_d4.op == OP_SWEEP) || (issue_d4.op == OP_SCAN));
@@ -297,8 +317,8 @@ module lhn_dir_resolve
       needs_bi_d5 <= needs_bi_d4;
       victim_slot_d5 <= victim_slot_d4;
       victim_owner_d5 <= victim_owner_d4;
-      victim_line_d5 <= la_from(victim_code_d4.tag_word.data.tag, set_d4);
-      victim_shr_d5 <= victim_code_d4.shr_word.data;
+      victim_line_d5 <= la_from(bi_data_d4.tag, set_d4);
+      victim_shr_d5 <= bi_data_d4.shr;
       pass_found_d5 <= pass_found_d4;
       pass_way_d5 <= pass_way_d4;
       pass_locked_d5 <= pass_locked_d4;

@@ -6,6 +6,7 @@ module tb_dir_victim;
 
   localparam int unsigned HoldersW = CountW + 1;
   localparam int unsigned Cycles = 20000;
+  localparam int unsigned DataW = 40;
 
   logic                             clk;
   logic                             rst_n;
@@ -16,10 +17,13 @@ module tb_dir_victim;
   logic                             advance;
   logic                             found;
   logic [   WayW-1:0]               way;
+  logic [DirWays-1:0][   DataW-1:0] way_data;
+  logic [  DataW-1:0]               data;
   logic                             victim_valid;
 
   lhn_dir_victim #(
-      .HoldersW(HoldersW)
+      .HoldersW(HoldersW),
+      .DataW   (DataW)
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -27,10 +31,12 @@ module tb_dir_victim;
       .way_locked  (way_locked),
       .way_retired (way_retired),
       .way_holders (way_holders),
+      .way_data    (way_data),
       .advance     (advance && found),
       .advance_way (way),
       .found       (found),
       .way         (way),
+      .data        (data),
       .victim_valid(victim_valid)
   );
 
@@ -71,6 +77,7 @@ module tb_dir_victim;
     way_locked = '0;
     way_retired = '0;
     way_holders = '0;
+    way_data = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -93,6 +100,7 @@ module tb_dir_victim;
         else if ($urandom_range(1) == 0) shr.count = CountW'($urandom_range(3));
         holders[w] = ref_holders(shr);
         way_holders[w] = HoldersW'(holders[w]);
+        way_data[w] = {$urandom(), $urandom()};
       end
       advance = ($urandom_range(1) == 0);
       #1;
@@ -105,6 +113,11 @@ module tb_dir_victim;
         if (int'(way) != expected) begin
           $display("cycle %0d way %0d expected %0d valid %h locked %h retired %h start %0d", cycle,
                    way, expected, way_valid, way_locked, way_retired, start);
+          errors++;
+        end
+        if (data != way_data[expected]) begin
+          $display("cycle %0d data %h expected that of way %0d, %h", cycle, data, expected,
+                   way_data[expected]);
           errors++;
         end
         if (victim_valid != way_valid[expected]) begin
