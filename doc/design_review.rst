@@ -430,6 +430,19 @@ fault found while the units were designed.
      - The bridge's offer is withdrawn while the I/O class may not take a
        line, and that line becomes a candidate for the pipeline's offer.
      - ``mem_wdb``, ``mem_wr_offers``
+   * - C8
+     - Laid out alone, ``lhn_dir_resolve`` missed setup at the slow corner by
+       68.8 ps. The path ran from the retired-way markers through the victim
+       key and compare tree, then selected the tag and sharer words of the
+       chosen way out of the 16-way row for the D5 victim registers.
+     - Moderate
+     - The victim unit carries each way's tag, sharer word and owner flag
+       along with its key through the compare tree, so the data of the chosen
+       way leaves the tree with it. Only the walk pass, whose way comes from
+       the lookup, still selects from the row. Unit synthesis of the stage
+       alone gives +100.3 ps before wires (``syn/synth.sh lhn_dir_resolve``).
+     - ``dir_victim`` (data of the chosen way checked), ``dir_pipe``,
+       ``dir_pipe_bank``
 
 Findings of the top-level tests
 -------------------------------
