@@ -17,7 +17,10 @@ module lhn_ing_grant_buf_chk
     input req_flit_t              head,
     input logic                   head_issue,
     input logic                   head_answer,
-    input logic      [LevelW-1:0] count
+    input logic      [LevelW-1:0] count,
+    input logic      [ Depth-1:0] stall_q,
+    input logic      [ Depth-1:0] refused_q,
+    input req_flit_t [ Depth-1:0] req_q
 );
 
   // shadow entries, kept from the ports in arrival order
@@ -27,7 +30,27 @@ module lhn_ing_grant_buf_chk
   logic      [Depth-1:0] shadow_fill;
   logic                  head_leave;
 
+  // the head as picked from the entries in the cycle itself
+  logic      [Depth-1:0] ref_cand;
+  logic      [Depth-1:0] ref_pick;
+  req_flit_t             ref_head;
+
   assign head_leave = head_issue || head_answer;
+
+  always_comb begin
+    for (int index = 0; index < Depth; index++) begin
+      ref_cand[index] = (32'(index) < 32'(count)) && (!stall_q[index] || refused_q[index]);
+    end
+    ref_pick = '0;
+    ref_head = '0;
+    for (int index = Depth - 1; index >= 0; index--) begin
+      if (ref_cand[index]) begin
+        ref_pick = Depth'(1) << index;
+        ref_head = req_q[index];
+      end
+    end
+    ref_head.granted = 1'b1;
+  end
 
   // the oldest shadow entry equal to the head, and the lowest free entry
   always_comb begin
@@ -90,6 +113,12 @@ module lhn_ing_grant_buf_chk
   answer_needs_refused_head :
   assert property (@(posedge clk) disable iff (!rst_n) head_answer |-> head_any && head_refused);
 
+  // the registered head is the one picked from the entries in its own cycle
+  head_registered_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_any == (ref_cand != '0) && head_refused == ((ref_pick & refused_q) != '0) &&
+        (!head_any || head == ref_head));
+
   empty_presents_nothing :
   assert property (@(posedge clk) disable iff (!rst_n) count == '0 |-> !head_any);
 
@@ -111,5 +140,8 @@ bind lhn_ing_grant_buf lhn_ing_grant_buf_chk #(
     .head        (head),
     .head_issue  (head_issue),
     .head_answer (head_answer),
-    .count       (count)
+    .count       (count),
+    .stall_q     (stall_q),
+    .refused_q   (refused_q),
+    .req_q       (req_q)
 );

@@ -51,6 +51,8 @@ module lhn_ingress
   localparam int unsigned QueueW = ReqW + 1;
   localparam int unsigned RspW = $bits(rspo_flit_t);
   localparam int unsigned CoreCountW = $clog2(CoreQueueDepth + 1);
+  localparam int unsigned CoreFifoDepth = CoreQueueDepth - 1;
+  localparam int unsigned CoreFifoCountW = $clog2(CoreFifoDepth + 1);
   localparam int unsigned GrantCountW = $clog2(GrantBufDepth + 1);
   localparam int unsigned RetryListDepth = NumCores + 1;
   localparam int unsigned RetryCountW = $clog2(RetryListDepth + 1);
@@ -65,119 +67,150 @@ module lhn_ingress
   localparam int unsigned DwordOffW = 3;
 
   // request class split
-  logic                                    req_is_evict;
-  logic                                    core_queue_push;
-  logic                                    core_queue_pop;
-  logic                                    core_head_valid;
-  req_flit_t                               core_head;
-  logic                                    core_head_stale;
-  logic                                    arrival_stale;
-  logic       [     QueueW-1:0]            core_queue_data;
+  logic                                       req_is_evict;
+  logic                                       core_queue_push;
+  logic                                       core_queue_pop;
+  logic                                       core_head_valid;
+  req_flit_t                                  core_head;
+  logic                                       core_head_stale;
+  logic                                       arrival_stale;
+
+  // core queue, a head register in front of a fifo
+  logic                                       core_front_valid_q;
+  logic       [        QueueW-1:0]            core_front_q;
+  logic                                       core_front_fill;
+  logic                                       core_front_hold;
+  logic                                       core_fill_valid;
+  logic       [        QueueW-1:0]            core_fill_data;
+  logic                                       core_fifo_push;
+  logic                                       core_fifo_pop;
+  logic                                       core_fifo_valid;
+  logic       [        QueueW-1:0]            core_fifo_data;
 
   // head decode and tracker headroom
-  logic                                    arrival_amo_legal;
-  logic                                    head_amo_legal;
-  logic                                    head_is_core_op;
-  logic                                    head_is_refused;
-  logic                                    head_core_refused;
-  logic                                    head_is_live;
-  logic                                    blocked_valid_q;
-  logic       [       SetW-1:0]            blocked_set_q;
-  logic                                    head_blocked;
-  logic       [       SumW-1:0]            free_wide;
-  logic       [       SumW-1:0]            buffered_wide;
-  logic       [       SumW-1:0]            promised_wide;
-  logic                                    new_has_tracker;
+  logic                                       arrival_amo_legal;
+  logic                                       head_amo_legal;
+  logic                                       head_is_core_op;
+  logic                                       head_is_refused;
+  logic                                       head_core_refused;
+  logic                                       head_is_live;
+  logic                                       blocked_valid_q;
+  logic       [          SetW-1:0]            blocked_set_q;
+  logic                                       head_blocked;
+  logic       [          SumW-1:0]            free_wide;
+  logic       [          SumW-1:0]            buffered_wide;
+  logic       [          SumW-1:0]            promised_wide;
+  logic                                       new_has_tracker;
 
   // presentation to the trackers
-  logic                                    present_buffer;
-  logic                                    present_head;
-  logic                                    core_taken;
-  logic                                    head_issued;
+  logic                                       present_buffer;
+  logic                                       present_head;
+  logic                                       core_taken;
+  logic                                       head_issued;
+  logic                                       head_open_q;
+  logic                                       front_open;
+  logic                                       fill_open;
+  req_flit_t                                  present_q;
+  logic       [      NumCores-1:0]            present_core_q;
+  logic                                       present_refused;
+  req_flit_t                                  present_kept;
+  req_flit_t                                  present_after_buffer;
+  req_flit_t                                  present_after_head;
+  req_flit_t                                  front_kept;
+  req_flit_t                                  fill_head;
 
   // granted-request buffer, oldest first
-  logic                                    grant_buf_push;
-  logic                                    grant_buf_push_ready;
-  logic                                    grant_buf_any;
-  logic                                    grant_buf_valid;
-  logic                                    grant_buf_refused;
-  req_flit_t                               grant_buf_head;
-  logic                                    grant_buf_pop;
-  logic       [GrantCountW-1:0]            grant_buf_count;
-  logic                                    grant_buf_remove;
+  logic                                       grant_buf_push;
+  logic                                       grant_buf_push_ready;
+  logic                                       grant_buf_any;
+  logic                                       grant_buf_valid;
+  logic                                       grant_buf_refused;
+  // the answers read the requester fields, the bound checker the rest
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_flit_t                                  grant_buf_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       grant_buf_pop;
+  logic       [   GrantCountW-1:0]            grant_buf_count;
+  logic                                       grant_buf_remove;
+  logic                                       grant_buf_keep_any;
+  req_flit_t                                  grant_buf_keep_head;
+  logic                                       grant_buf_issue_any;
+  req_flit_t                                  grant_buf_issue_head;
 
   // refusals and grants
-  logic                                    head_retry;
-  logic                                    head_answer;
-  logic                                    head_answer_go;
-  logic                                    buf_answer;
-  logic                                    buf_answer_go;
-  logic                                    retry_fire;
-  logic                                    refused_granted;
-  logic                                    grant_room;
-  logic                                    req_is_resend;
-  logic                                    grant_go;
+  logic                                       head_retry;
+  logic                                       head_answer;
+  logic                                       head_answer_go;
+  logic                                       buf_answer;
+  logic                                       buf_answer_go;
+  logic                                       retry_fire;
+  logic                                       refused_granted;
+  logic                                       grant_room;
+  logic                                       req_is_resend;
+  logic                                       grant_go;
 
   // grants outstanding plus buffer entries
-  logic       [   PromiseW-1:0]            promised_q;
-  logic       [   PromiseW-1:0]            promised_next;
-  logic                                    promised_change;
+  logic       [      PromiseW-1:0]            promised_q;
+  logic       [      PromiseW-1:0]            promised_next;
+  logic                                       promised_change;
 
   // retry list
-  logic       [   NumCores-1:0][PendW-1:0] pending_q;
-  logic                                    retry_list_push;
-  logic       [      CoreW-1:0]            retry_list_push_core;
-  logic                                    retry_list_valid;
-  logic       [      CoreW-1:0]            retry_list_head;
-  logic       [   NumCores-1:0]            listed_q;
-  logic                                    list_head_live;
-  logic                                    list_skip;
-  logic                                    list_pop;
-  logic       [      PendW-1:0]            list_head_after;
-  logic                                    list_requeue;
-  logic                                    list_new_push;
+  logic       [      NumCores-1:0][PendW-1:0] pending_q;
+  logic                                       retry_list_push;
+  logic       [         CoreW-1:0]            retry_list_push_core;
+  logic                                       retry_list_valid;
+  logic       [         CoreW-1:0]            retry_list_head;
+  logic       [      NumCores-1:0]            listed_q;
+  logic                                       list_head_live;
+  logic                                       list_skip;
+  logic                                       list_pop;
+  logic       [         PendW-1:0]            list_head_after;
+  logic                                       list_requeue;
+  logic                                       list_new_push;
 
   // per-core activity for the leave sequence
-  logic       [   NumCores-1:0][HeldW-1:0] held_q;
-  logic       [   NumCores-1:0][PendW-1:0] granted_q;
-  logic       [   NumCores-1:0]            core_busy;
-  logic                                    core_arrive;
-  logic                                    arrival_grant_used;
+  logic       [      NumCores-1:0][HeldW-1:0] held_q;
+  logic       [      NumCores-1:0][PendW-1:0] granted_q;
+  logic       [      NumCores-1:0]            core_busy;
+  logic                                       core_arrive;
+  logic                                       arrival_grant_used;
 
   // grants given back by refused cores, returned to the promised count one per cycle
-  logic       [   NumCores-1:0][PendW-1:0] void_q;
-  logic       [   NumCores-1:0]            void_cand;
-  logic       [   NumCores-1:0]            void_pick;
-  logic                                    void_fire;
+  logic       [      NumCores-1:0][PendW-1:0] void_q;
+  logic       [      NumCores-1:0]            void_cand;
+  logic       [      NumCores-1:0]            void_pick;
+  logic                                       void_fire;
 
   // eviction notices and their claimed answers
-  logic                                    notice_arrive;
-  logic                                    notice_credit;
-  logic                                    answer_valid;
-  logic                                    answer_go;
-  rspo_flit_t                              answer_flit;
+  logic                                       notice_arrive;
+  logic                                       notice_credit;
+  logic                                       answer_valid;
+  logic                                       answer_go;
+  rspo_flit_t                                 answer_flit;
 
   // response queue and its two requesters
-  logic                                    rsp_push;
-  logic                                    rsp_push_ready;
-  rspo_flit_t                              rsp_flit;
-  logic                                    core_rsp_want;
-  logic                                    core_rsp_allow;
-  logic                                    answer_turn_q;
+  logic                                       rsp_push;
+  logic                                       rsp_push_ready;
+  rspo_flit_t                                 rsp_flit;
+  logic                                       core_rsp_want;
+  logic                                       core_rsp_allow;
+  logic                                       answer_turn_q;
 
   // link credits
-  logic       [ CoreCountW-1:0]            core_owed_q;
-  logic                                    core_credit_send;
-  logic                                    core_credit_q;
+  logic       [    CoreCountW-1:0]            core_owed_q;
+  logic                                       core_credit_send;
+  logic                                       core_credit_q;
 
   // checker observation points, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    core_queue_push_ready;
-  logic       [ CoreCountW-1:0]            core_queue_count;
-  logic                                    grant_buf_blocked;
-  logic                                    retry_list_push_ready;
-  logic       [RetryCountW-1:0]            retry_list_count;
-  logic       [  RspCountW-1:0]            rsp_count;
+  logic                                       core_queue_push_ready;
+  logic       [    CoreCountW-1:0]            core_queue_count;
+  logic       [CoreFifoCountW-1:0]            core_fifo_count;
+  logic                                       core_fifo_push_ready;
+  logic                                       grant_buf_blocked;
+  logic                                       retry_list_push_ready;
+  logic       [   RetryCountW-1:0]            retry_list_count;
+  logic       [     RspCountW-1:0]            rsp_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // naturally aligned and a defined operation
@@ -186,6 +219,26 @@ module lhn_ingress
     logic aligned;
     aligned = (size == AMO_SIZE_D) ? (offset == '0) : (offset[WordOffW-1:0] == '0);
     return aligned && (op <= AMO_CAS);
+  endfunction
+
+  // a legal request, not stale and outside the blocked set, of which only the decoded fields
+  // are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic open_request(input req_flit_t req, input logic stale,
+                                        input logic blocked_valid,
+                                        input logic [SetW-1:0] blocked_set);
+    logic core_op;
+    core_op = (req.op == REQ_READ_SHARED) || (req.op == REQ_READ_UNIQUE) ||
+        ((req.op == REQ_AMO) && amo_legal(req.amo_op, req.amo_size, req.addr[DwordOffW-1:0]));
+    return core_op && !stale && !(blocked_valid && (la_set(
+        req.addr[PaW-1:LineOffW]
+    ) == blocked_set));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [NumCores-1:0] core_onehot(input logic [CoreW-1:0] core);
+    core_onehot = '0;
+    core_onehot[core] = 1'b1;
   endfunction
 
   // request class split
@@ -209,23 +262,49 @@ module lhn_ingress
   assign core_queue_push = mesh_hn_req_valid && !req_is_evict && !req_is_resend;
   assign notice_arrive = mesh_hn_req_valid && req_is_evict;
 
+  // core queue
+  // The head is a register of its own, loaded from the fifo or straight from the link when
+  // the fifo is empty, so an arrival reaches the head in the next cycle.
+  assign core_front_fill = !core_front_valid_q || core_queue_pop;
+  assign core_fill_valid = core_fifo_valid || core_queue_push;
+  assign core_fill_data = core_fifo_valid ? core_fifo_data : {arrival_stale, mesh_hn_req_flit};
+  assign core_fifo_push = core_queue_push && !(core_front_fill && !core_fifo_valid);
+  assign core_fifo_pop = core_front_fill && core_fifo_valid;
+
   lhn_fifo #(
       .Width(QueueW),
-      .Depth(CoreQueueDepth)
+      .Depth(CoreFifoDepth)
   ) u_core_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(core_queue_push),
+      .push_valid(core_fifo_push),
       .push_data ({arrival_stale, mesh_hn_req_flit}),
-      .push_ready(core_queue_push_ready),
-      .pop_valid (core_head_valid),
-      .pop_data  (core_queue_data),
-      .pop_ready (core_queue_pop),
-      .count     (core_queue_count)
+      .push_ready(core_fifo_push_ready),
+      .pop_valid (core_fifo_valid),
+      .pop_data  (core_fifo_data),
+      .pop_ready (core_fifo_pop),
+      .count     (core_fifo_count)
   );
 
-  assign core_head_stale = core_queue_data[ReqW];
-  assign core_head = core_queue_data[ReqW-1:0];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_front_valid_q <= 1'b0;
+    end else if (core_front_fill) begin
+      core_front_valid_q <= core_fill_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (core_front_fill && core_fill_valid) begin
+      core_front_q <= core_fill_data;
+    end
+  end
+
+  assign core_head_valid = core_front_valid_q;
+  assign core_head_stale = core_front_q[ReqW];
+  assign core_head = core_front_q[ReqW-1:0];
+  assign core_queue_count = CoreCountW'(core_fifo_count) + CoreCountW'(core_front_valid_q);
+  assign core_queue_push_ready = (core_queue_count != CoreCountW'(CoreQueueDepth));
 
   // eviction notices
   lhn_ing_notice u_notice (
@@ -296,13 +375,59 @@ module lhn_ingress
   assign new_has_tracker = free_wide > buffered_wide;
 
   // presentation, granted resends first
-  assign present_buffer = grant_buf_valid;
-  assign present_head = !grant_buf_any && head_is_live && new_has_tracker && !head_blocked;
+  // The request and the head's open flag are registered from the next cycle's buffer and
+  // queue head, both as if the tracker takes the request and as if it does not, so the
+  // tracker's issue cycle starts from registers. Refusals are left out of the open flag and
+  // applied in the cycle itself, with the presented core held one-hot beside the request,
+  // so the late part is an and-or of two flops. The buffer's own refused flag is a cycle
+  // late, and this also holds back a buffered resend in the first cycle of its refusal. The
+  // tracker headroom is compared in the cycle itself.
+  assign present_refused = |(present_core_q & ctrl_ing_refuse);
+  assign present_buffer = grant_buf_valid && !present_refused;
+  assign present_head = head_open_q && !grant_buf_any && new_has_tracker && !present_refused;
   assign ing_trk_core_valid = present_buffer || present_head;
-  assign ing_trk_core_req = present_buffer ? grant_buf_head : core_head;
+  assign ing_trk_core_req = present_q;
   assign core_taken = ing_trk_core_valid && trk_ing_core_ready;
   assign grant_buf_pop = core_taken && present_buffer;
   assign head_issued = core_taken && present_head;
+
+  // head as kept when nothing is issued from it
+  assign core_front_hold = core_front_valid_q && !head_answer_go;
+  assign front_kept = core_front_hold ? core_head : fill_head;
+  assign fill_head = core_fill_data[ReqW-1:0];
+  assign front_open = core_front_valid_q && open_request(
+      core_head, core_head_stale, trk_ing_blocked_set_valid, trk_ing_blocked_set
+  );
+  assign fill_open = core_fill_valid && open_request(
+      fill_head, core_fill_data[ReqW], trk_ing_blocked_set_valid, trk_ing_blocked_set
+  );
+
+  assign present_kept = grant_buf_keep_any ? grant_buf_keep_head : front_kept;
+  assign present_after_buffer = grant_buf_issue_any ? grant_buf_issue_head : front_kept;
+  assign present_after_head = grant_buf_keep_any ? grant_buf_keep_head : fill_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_open_q <= 1'b0;
+    end else if (head_issued || !core_front_hold) begin
+      head_open_q <= fill_open;
+    end else begin
+      head_open_q <= front_open;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!core_taken) begin
+      present_q      <= present_kept;
+      present_core_q <= core_onehot(present_kept.src);
+    end else if (present_buffer) begin
+      present_q      <= present_after_buffer;
+      present_core_q <= core_onehot(present_after_buffer.src);
+    end else begin
+      present_q      <= present_after_head;
+      present_core_q <= core_onehot(present_after_head.src);
+    end
+  end
 
   // granted-request buffer
   assign grant_buf_push = req_is_resend;
@@ -325,7 +450,11 @@ module lhn_ingress
       .head                     (grant_buf_head),
       .head_issue               (grant_buf_pop),
       .head_answer              (buf_answer_go),
-      .count                    (grant_buf_count)
+      .count                    (grant_buf_count),
+      .keep_any                 (grant_buf_keep_any),
+      .keep_head                (grant_buf_keep_head),
+      .issue_any                (grant_buf_issue_any),
+      .issue_head               (grant_buf_issue_head)
   );
 
   // response path turns

@@ -63,7 +63,13 @@ module lhn_ingress_chk
     input logic       [   NumCores-1:0][HeldW-1:0] held_q,
     input logic                                    core_head_stale,
     input logic       [   NumCores-1:0][PendW-1:0] void_q,
-    input logic                                    void_fire
+    input logic                                    void_fire,
+    input logic                                    grant_buf_any,
+    input logic                                    grant_buf_valid,
+    input logic                                    head_open_q,
+    input logic       [   NumCores-1:0]            present_core_q,
+    input logic                                    core_fifo_push,
+    input logic                                    core_fifo_push_ready
 );
 
   localparam int unsigned CoreHeldW = CoreCountW + 1;
@@ -286,10 +292,10 @@ module lhn_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     retry_fire |-> !ctrl_ing_refuse[core_head_src]);
 
-  refused_not_issued :
+  // from the first cycle of the refusal, so nothing of the core is taken either
+  refused_not_presented :
   assert property (@(posedge clk) disable iff (!rst_n)
-    core_issue |-> !(ctrl_ing_refuse[ing_trk_core_req.src] &&
-        refuse_seen_q[ing_trk_core_req.src]));
+    ing_trk_core_valid |-> !ctrl_ing_refuse[ing_trk_core_req.src]);
 
   refused_pending_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) (pending_live & refuse_seen_q) == '0);
@@ -390,6 +396,45 @@ module lhn_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     retry_fire |-> pending_q[core_head_src] != '1);
 
+  // The presented request is registered. It is the buffer's head while the buffer has one,
+  // and the queue head otherwise.
+  presented_is_buffer_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_buf_any |-> ing_trk_core_req == grant_buf_head);
+
+  presented_is_queue_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !grant_buf_any && core_head_valid |-> ing_trk_core_req == core_head);
+
+  present_core_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    present_core_q == (NumCores'(1) << ing_trk_core_req.src));
+
+  // the same valid as picked from the heads and the refusals of the cycle itself
+  presented_valid_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_core_valid == ((grant_buf_valid && !ctrl_ing_refuse[grant_buf_head.src]) ||
+        (!grant_buf_any && core_head_valid && !core_head_stale && !head_blocked &&
+        !ctrl_ing_refuse[core_head.src] && (32'(trk_ing_core_free) > 32'(grant_buf_count)) &&
+        ((core_head.op == REQ_READ_SHARED) || (core_head.op == REQ_READ_UNIQUE) ||
+        ((core_head.op == REQ_AMO) && amo_legal(
+      core_head
+  ))))));
+
+  head_issued_or_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) !(head_issued && head_answer_go));
+
+  head_open_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_open_q == (core_head_valid && !core_head_stale && !head_blocked &&
+        ((core_head.op == REQ_READ_SHARED) ||
+        (core_head.op == REQ_READ_UNIQUE) || ((core_head.op == REQ_AMO) && amo_legal(
+      core_head
+  )))));
+
+  core_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) core_fifo_push |-> core_fifo_push_ready);
+
   // handshakes
   core_ready_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) trk_ing_core_ready |-> ing_trk_core_valid);
@@ -460,5 +505,11 @@ bind lhn_ingress lhn_ingress_chk #(
     .ing_ctrl_core_busy   (ing_ctrl_core_busy),
     .core_head_stale      (core_head_stale),
     .void_q               (void_q),
-    .void_fire            (void_fire)
+    .void_fire            (void_fire),
+    .grant_buf_any        (grant_buf_any),
+    .grant_buf_valid      (grant_buf_valid),
+    .head_open_q          (head_open_q),
+    .present_core_q       (present_core_q),
+    .core_fifo_push       (core_fifo_push),
+    .core_fifo_push_ready (core_fifo_push_ready)
 );

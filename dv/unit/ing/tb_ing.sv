@@ -126,6 +126,8 @@ module tb_ing;
   int unsigned              resend_delay;
   int unsigned              stale_join;
   int unsigned              need_stale;
+  int unsigned              first_pct;
+  int unsigned              need_first;
 
   // domain leave: refused cores and the busy query
   bit                       refused               [NumCores];
@@ -135,6 +137,12 @@ module tb_ing;
   bit                       rsp_hist              [       2];
   longint                   query_since;
   int                       refused_new_count;
+
+  // refusals timed to the first cycle of a request in the presented register
+  req_flit_t                present_prev;
+  bit                       taken_prev;
+  int                       first_head_count;
+  int                       first_buffer_count;
 
   // atomics: issued new and from the buffer, retried, refused for their operands
   int                       amo_new_count;
@@ -784,12 +792,32 @@ module tb_ing;
 
     check_notice_ports();
 
+    // nothing of a refused core is presented, from the first cycle of its refusal
+    if (ing_trk_core_valid && refused[int'(ing_trk_core_req.src)]) begin
+      fail($sformatf(
+           "request of core %0d presented %0d cycles into its refusal",
+           ing_trk_core_req.src,
+           cycle - refused_at[int'(ing_trk_core_req.src)]
+           ));
+    end
+
     // granted resends: oldest unblocked first, new requests only behind blocked ones
+    // A resend whose core is refused in this cycle is still the buffer's pick, but is held
+    // back, and so is everything behind it.
     begin
       int oldest_any;
       bit pick_refused;
       int want = expected_resend(oldest_any, pick_refused);
-      if (want >= 0 && pick_refused) begin
+      if (want >= 0 && !pick_refused && refused[want/NumTxn]) begin
+        if (ing_trk_core_valid) begin
+          fail($sformatf(
+               "request core %0d txn %0d presented while resend %0d of a core refused in this cycle is the pick",
+               ing_trk_core_req.src,
+               ing_trk_core_req.txn,
+               want
+               ));
+        end
+      end else if (want >= 0 && pick_refused) begin
         if (ing_trk_core_valid) begin
           fail($sformatf(
                "request core %0d txn %0d granted %0d presented while refused resend %0d is the oldest candidate, refused at %0d",
@@ -884,7 +912,7 @@ module tb_ing;
       if (!got.granted && resends_waiting() != 0 && !block_prev_valid) begin
         fail($sformatf("new request issued ahead of %0d buffered resends", resends_waiting()));
       end
-      if (refused[c] && (!got.granted || refused_at[c] < cycle)) begin
+      if (refused[c]) begin
         fail($sformatf("request of refused core %0d issued", c));
       end
       if (set_blocked(got.addr, block_valid, block_set)) begin
@@ -1104,53 +1132,78 @@ module tb_ing;
       model_granted[int'(u_dut.retry_list_head)]++;
     end
 
+    present_prev = u_dut.present_q;
+    taken_prev = ing_trk_core_valid && trk_ing_core_ready;
     init_prev = dir_ing_init_done;
     block_prev_valid = block_valid;
     block_prev_set = block_set;
+  endtask
+
+  // refuse core c from this cycle, with the model's grants and retries of c given back
+  task automatic refuse_core(int c);
+    refused[c] = 1'b1;
+    refused_at[c] = cycle;
+    refused_count++;
+    ctrl_ing_refuse[c] = 1'b1;
+    ctrl_query_core = CoreW'(c);
+    query_since = cycle;
+    busy_low_seen = 0;
+    model_pending[c] = 0;
+    promised -= model_granted[c];
+    model_granted[c] = 0;
+    // a stopped core may never use the grants it holds
+    for (int i = resend_queue.size() - 1; i >= 0; i--) begin
+      int key = resend_queue[i];
+      if (key / NumTxn == c && chance(abandon_pct)) begin
+        resend_queue.delete(i);
+        txn_state[c][key%NumTxn] = TXN_IDLE;
+        outstanding--;
+        abandoned_count++;
+        abandoned_phase++;
+      end
+    end
+    while (retried[c].size() != 0) begin
+      int t = retried[c].pop_front();
+      txn_state[c][t] = TXN_IDLE;
+      outstanding--;
+      dropped_count++;
+      dropped_phase++;
+    end
   endtask
 
   // domain leave: a core is refused while the response queue is empty, so that every
   // response still to come was pushed under the refusal, and joins again once the
   // ingress has reported it idle for a few cycles
   task automatic drive_refuse();
-    if (leave_permil == 0 || !init_seen || probe_armed || probe_wait) begin
+    if ((leave_permil == 0 && first_pct == 0) || !init_seen || probe_armed || probe_wait) begin
       return;
     end
-    if (refused_count < 2 && !ing_out_rsp_valid && ($urandom % 1000) < leave_permil) begin
+    if (refused_count < 2 && !ing_out_rsp_valid && first_pct != 0) begin
+      req_flit_t held = u_dut.present_q;
+      int c = int'(held.src);
+      bit fresh = taken_prev || (held != present_prev);
+      bit buffer_open = u_dut.grant_buf_valid;
+      bit head_open = u_dut.head_open_q && !u_dut.grant_buf_any &&
+          (int'(trk_ing_core_free) > int'(u_dut.grant_buf_count));
+      if (fresh && (buffer_open || head_open) && !refused[c] && chance(first_pct)) begin
+        if (buffer_open) begin
+          first_buffer_count++;
+        end else begin
+          first_head_count++;
+        end
+        refuse_core(c);
+        return;
+      end
+    end
+    if (refused_count < 2 && !ing_out_rsp_valid && first_pct == 0 &&
+        ($urandom % 1000) < leave_permil) begin
       int c = $urandom % NumCores;
       // with unused grants under test, mostly refuse a core that holds grants
       if (abandon_pct != 0 && resend_queue.size() != 0 && chance(80)) begin
         c = resend_queue[$urandom%resend_queue.size()] / NumTxn;
       end
       if (!refused[c]) begin
-        refused[c] = 1'b1;
-        refused_at[c] = cycle;
-        refused_count++;
-        ctrl_ing_refuse[c] = 1'b1;
-        ctrl_query_core = CoreW'(c);
-        query_since = cycle;
-        busy_low_seen = 0;
-        model_pending[c] = 0;
-        promised -= model_granted[c];
-        model_granted[c] = 0;
-        // a stopped core may never use the grants it holds
-        for (int i = resend_queue.size() - 1; i >= 0; i--) begin
-          int key = resend_queue[i];
-          if (key / NumTxn == c && chance(abandon_pct)) begin
-            resend_queue.delete(i);
-            txn_state[c][key%NumTxn] = TXN_IDLE;
-            outstanding--;
-            abandoned_count++;
-            abandoned_phase++;
-          end
-        end
-        while (retried[c].size() != 0) begin
-          int t = retried[c].pop_front();
-          txn_state[c][t] = TXN_IDLE;
-          outstanding--;
-          dropped_count++;
-          dropped_phase++;
-        end
+        refuse_core(c);
         return;
       end
     end
@@ -1301,6 +1354,12 @@ module tb_ing;
     resend_delay = arg_or("resend_delay=%d", 0);
     stale_join = arg_or("stale_join=%d", 0);
     need_stale = arg_or("need_stale=%d", 0);
+    first_pct = arg_or("first=%d", 0);
+    need_first = arg_or("need_first=%d", 0);
+    first_head_count = 0;
+    first_buffer_count = 0;
+    present_prev = '0;
+    taken_prev = 1'b0;
     stale_count = 0;
     abandoned_count = 0;
     stale_after_join = 0;
@@ -1432,6 +1491,12 @@ module tb_ing;
     if (need_refused != 0 && (refused_new_count < int'(need_refused) ||
                               refused_resend_count == 0 || dropped_count == 0 || join_count < 2)) begin
       fail($sformatf("refusal coverage short of %0d", need_refused));
+    end
+    $display("%s: %0d queue heads and %0d buffered resends refused in their first presented cycle",
+             name, first_head_count, first_buffer_count);
+    if (first_pct != 0 && (first_head_count < int'(need_first) ||
+                           first_buffer_count < int'(need_first))) begin
+      fail($sformatf("first-cycle refusals short of %0d", need_first));
     end
     $display("%s: %0d grants never used, %0d stale resends answered (%0d after a join)", name,
              abandoned_count, stale_count, stale_after_join);

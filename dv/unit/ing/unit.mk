@@ -136,3 +136,14 @@ ing_leave_stale_join_FILES := $(ING_FILES)
 ing_leave_stale_join_ARGS := +name=ing_leave_stale_join +seed=32 +trackers=5 +accept=60 \
 	+release=10 +leave=8 +abandon=30 +resend_delay=150 +leave_hold=20 +stale_join=1 \
 	+cycles=30000 +need_stale=10
+
+# every refusal timed to the first cycle in which the presented register holds a request
+# that the ingress would present, a queue head or a buffered resend, and the tracker model
+# takes whatever is presented
+TESTS += ing_leave_first
+ing_leave_first_TOP := tb_ing
+ing_leave_first_BUILD := ing_tb
+ing_leave_first_FILES := $(ING_FILES)
+ing_leave_first_ARGS := +name=ing_leave_first +seed=41 +trackers=12 +accept=100 +release=30 \
+	+load=70 +rsp_ready=100 +hot_sets=4 +block=10 +block_len=6 +first=30 +leave_hold=30 \
+	+cycles=30000 +need_first=50
