@@ -745,7 +745,9 @@ Core requests
 ``ing_trk_core_valid`` presents one core request, a granted resend from the
 granted-request buffer ahead of the head of the core queue.
 ``trk_ing_core_ready`` is asserted in the cycle the tracker unit allocates a
-tracker for it and issues it. A granted resend (``granted`` set) goes straight
+tracker for it and issues it. ``ing_trk_core_req`` is a register, and
+``ing_trk_core_valid`` is a few gates on registers (see Presentation register
+below). A granted resend (``granted`` set) goes straight
 into the granted-request buffer when it arrives, and its link credit is
 returned at once. A stale resend goes to the core queue instead (see Domain
 leave). A new request at the core queue head is presented when no
@@ -786,6 +788,65 @@ queue instead and is answered with ``RSPO_ERROR`` at the head, which retires
 its grant as for a refused core. A well-behaved core never sends one, because
 only a legal AMO is retried.
 
+Presentation register
+~~~~~~~~~~~~~~~~~~~~~
+
+The tracker unit chooses among its sources, allocates a tracker and writes the
+new transaction's state in the cycle a request is presented, so the presented
+request must come from registers. The ingress therefore works out one cycle
+ahead what it will present and loads it into ``present_q`` at the edge at
+which it becomes current. An arrival reaches the register at the same edge at
+which it would reach the head of a queue, so an idle request is still
+presented in the cycle after it arrives.
+
+The next value depends on whether the tracker unit takes the current request,
+which is known late in the cycle. Every candidate is prepared both ways and the
+take only selects between them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle's outcome
+     - Next presented request
+   * - Nothing taken
+     - The buffer's next head if it has one, else the core queue head, or the
+       request behind it when the head is answered in this cycle
+   * - Buffered resend taken
+     - The buffer's next head after removing the taken resend, else the core
+       queue head as above
+   * - Core queue head taken
+     - The buffer's next head, else the request behind the head
+
+The core queue is a head register in front of a fifo of
+``CoreQueueDepth`` - 1 entries. The head register is loaded from the fifo, or
+from the link when the fifo is empty, so the request behind the head is always
+at hand in the fifo's output or on the link. The granted-request buffer
+registers its head and the head's flags in the same way. It picks its next head
+from the entries and the arrival in their present order, both with and without
+the entry that leaves, so the issue selects between two one-hot picks while the
+entries close up in parallel.
+
+A register ``head_open_q`` holds, for the next head of the core queue, whether
+it is a legal read or AMO, not stale and not of the set that the tracker unit
+blocks. ``ing_trk_core_valid`` is the buffer's valid head, or ``head_open_q``
+when the buffer has no head and ``trk_ing_core_free`` exceeds the buffered
+resends. The headroom compare uses two registers and is made in the cycle
+itself, because the free count depends on the allocation of the cycle before.
+
+A refusal holds from the cycle in which the core's bit of ``ctrl_ing_refuse``
+rises, and that cycle's value is not known when ``present_q`` is loaded. The
+presented core is therefore kept one-hot in ``present_core_q`` beside the
+request, and ``ing_trk_core_valid`` is held low while
+``present_core_q & ctrl_ing_refuse`` is not zero. Both operands are flops, so
+the late part of the check is one AND-OR over the cores. Refusals are left out
+of ``head_open_q``, so a join also takes effect at the head in its own cycle.
+The buffer's refused flag follows the refusals one cycle late, and in the first
+cycle of a refusal the same check holds back a buffered resend of the core.
+The presentation is then the same, cycle for cycle, as a pick from the two
+heads with the refusals of the cycle itself. Answers to the core queue head use
+the refusal of the cycle itself as well, so a head is either presented or
+answered, never both.
+
 Blocked sets
 ~~~~~~~~~~~~
 
@@ -813,7 +874,8 @@ request needs more free trackers than there are buffered resends, so the
 resends keep trackers of their own.
 
 The core queue head is compared with the blocked set of the previous cycle,
-held in a register. A new ReadShared or ReadUnique of that set is not
+held in a register, and the same compare is made one cycle ahead for
+``head_open_q``. A new ReadShared or ReadUnique of that set is not
 presented. It is answered with ``RSPO_RETRY`` and its core is placed on the
 retry list as when no tracker is free, and the requests behind it
 move up. Its resend later waits in the granted-request buffer until the set is
@@ -844,10 +906,11 @@ no effect.
      - From the cycle the core's bit is set. A refused head is never presented
        or retried.
    * - In the granted-request buffer
-     - From the cycle after the bit is set. The oldest refused resend is picked
-       even when its set is blocked and answered on the response path instead of
-       being presented, and its grant is retired. No request is presented from
-       the buffer or the core queue while it waits for the response path.
+     - Never presented from the cycle the bit is set. From the cycle after,
+       the oldest refused resend is picked even when its set is blocked and
+       answered on the response path, and its grant is retired. No request is
+       presented from the buffer or the core queue while a refused resend is
+       the buffer's head, in the first cycle of the refusal included.
    * - Resend arriving for a grant already sent
      - Enters the core queue marked stale, and is answered at the head. Its
        grant was cancelled when the refusal started, so it takes no buffer
@@ -2224,10 +2287,16 @@ and notice logic, beside the handshake and FIFO checks of every unit.
    * - ``lhn_ing_grant_buf_chk``
      - The buffer holds only granted resends, its count matches a shadow kept
        from its ports, and an entry leaves, issued or refused, exactly as it
-       arrived.
+       arrived. The registered head and its flags equal the pick from the
+       entries in the same cycle.
    * - ``lhn_ingress_chk``
      - A granted request issues only from the granted-request buffer, and a
-       notice answer leaves on the response path unchanged.
+       notice answer leaves on the response path unchanged. The presented
+       request is the buffer's head while it has one and the core queue head
+       otherwise, ``present_core_q`` names its core, and
+       ``ing_trk_core_valid`` equals the pick from the two heads with the
+       refusals of the cycle itself. No request of a refused core is
+       presented, and no head is both issued and answered.
    * - ``lhn_tracker_chk``
      - The expected ack count never falls below zero. A tracker leaves with
        every awaited notice in. A claim names a queued notice of its head's
