@@ -103,15 +103,14 @@ module lhn_ingress
   logic                                       new_has_tracker;
 
   // presentation to the trackers
-  logic                                       present_buffer;
   logic                                       present_head;
-  logic                                       core_taken;
   logic                                       head_issued;
   logic                                       head_open_q;
   logic                                       front_open;
   logic                                       fill_open;
   req_flit_t                                  present_q;
   logic       [      NumCores-1:0]            present_core_q;
+  logic       [      NumCores-1:0]            refuse_seen_q;
   logic                                       present_refused;
   req_flit_t                                  present_kept;
   req_flit_t                                  present_after_buffer;
@@ -379,17 +378,19 @@ module lhn_ingress
   // queue head, both as if the tracker takes the request and as if it does not, so the
   // tracker's issue cycle starts from registers. Refusals are left out of the open flag and
   // applied in the cycle itself, with the presented core held one-hot beside the request,
-  // so the late part is an and-or of two flops. The buffer's own refused flag is a cycle
-  // late, and this also holds back a buffered resend in the first cycle of its refusal. The
-  // tracker headroom is compared in the cycle itself.
+  // so the late part is an and-or of two flops. The buffer's own refused flag is late, and
+  // this also holds back a buffered resend until the flag is set. The tracker headroom is
+  // compared in the cycle itself.
   assign present_refused = |(present_core_q & ctrl_ing_refuse);
-  assign present_buffer = grant_buf_valid && !present_refused;
-  assign present_head = head_open_q && !grant_buf_any && new_has_tracker && !present_refused;
-  assign ing_trk_core_valid = present_buffer || present_head;
+  assign present_head = head_open_q && !grant_buf_any && new_has_tracker;
+  assign ing_trk_core_valid = !present_refused && (grant_buf_valid || present_head);
   assign ing_trk_core_req = present_q;
-  assign core_taken = ing_trk_core_valid && trk_ing_core_ready;
-  assign grant_buf_pop = core_taken && present_buffer;
-  assign head_issued = core_taken && present_head;
+
+  // The tracker unit takes only a presented request, and while the buffer has a head only
+  // that head can be presented. The take logic therefore reads the ready and the buffer's
+  // head flag, and the late valid drives nothing but the port.
+  assign grant_buf_pop = trk_ing_core_ready && grant_buf_any;
+  assign head_issued = trk_ing_core_ready && !grant_buf_any;
 
   // head as kept when nothing is issued from it
   assign core_front_hold = core_front_valid_q && !head_answer_go;
@@ -417,10 +418,10 @@ module lhn_ingress
   end
 
   always_ff @(posedge clk) begin
-    if (!core_taken) begin
+    if (!trk_ing_core_ready) begin
       present_q      <= present_kept;
       present_core_q <= core_onehot(present_kept.src);
-    end else if (present_buffer) begin
+    end else if (grant_buf_any) begin
       present_q      <= present_after_buffer;
       present_core_q <= core_onehot(present_after_buffer.src);
     end else begin
@@ -430,6 +431,18 @@ module lhn_ingress
   end
 
   // granted-request buffer
+  // The buffer's per-entry refusal selects read a copy of the refusals one cycle late, so
+  // the refusal net that the presentation check reads stays lightly loaded. A resend of a
+  // newly refused core is held back by that check for two cycles and answered from the
+  // third.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refuse_seen_q <= '0;
+    end else begin
+      refuse_seen_q <= ctrl_ing_refuse;
+    end
+  end
+
   assign grant_buf_push = req_is_resend;
   assign grant_buf_blocked = req_is_resend && !grant_buf_push_ready;
   assign grant_buf_remove = grant_buf_pop || buf_answer_go;
@@ -443,7 +456,7 @@ module lhn_ingress
       .push_ready               (grant_buf_push_ready),
       .trk_ing_blocked_set_valid(trk_ing_blocked_set_valid),
       .trk_ing_blocked_set      (trk_ing_blocked_set),
-      .ctrl_ing_refuse          (ctrl_ing_refuse),
+      .ctrl_ing_refuse          (refuse_seen_q),
       .head_any                 (grant_buf_any),
       .head_valid               (grant_buf_valid),
       .head_refused             (grant_buf_refused),

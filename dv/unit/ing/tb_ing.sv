@@ -328,9 +328,9 @@ module tb_ing;
     return valid && (la_set(addr[PaW-1:LineOffW]) == set);
   endfunction
 
-  // a buffered resend of a core refused since an earlier cycle is answered, not presented
+  // a buffered resend of a core refused two cycles ago or earlier is answered, not presented
   function automatic bit resend_refused(int c);
-    return refused[c] && refused_at[c] < cycle;
+    return refused[c] && refused_at[c] < cycle - 1;
   endfunction
 
   // the resend the buffer must present: the oldest in the buffer whose set was not
@@ -802,8 +802,8 @@ module tb_ing;
     end
 
     // granted resends: oldest unblocked first, new requests only behind blocked ones
-    // A resend whose core is refused in this cycle is still the buffer's pick, but is held
-    // back, and so is everything behind it.
+    // A resend whose core was refused in this cycle or the one before is still the buffer's
+    // pick, but is held back, and so is everything behind it.
     begin
       int oldest_any;
       bit pick_refused;
@@ -811,7 +811,7 @@ module tb_ing;
       if (want >= 0 && !pick_refused && refused[want/NumTxn]) begin
         if (ing_trk_core_valid) begin
           fail($sformatf(
-               "request core %0d txn %0d presented while resend %0d of a core refused in this cycle is the pick",
+               "request core %0d txn %0d presented while resend %0d of a newly refused core is the pick",
                ing_trk_core_req.src,
                ing_trk_core_req.txn,
                want
