@@ -840,12 +840,20 @@ request, and ``ing_trk_core_valid`` is held low while
 ``present_core_q & ctrl_ing_refuse`` is not zero. Both operands are flops, so
 the late part of the check is one AND-OR over the cores. Refusals are left out
 of ``head_open_q``, so a join also takes effect at the head in its own cycle.
-The buffer's refused flag follows the refusals one cycle late, and in the first
-cycle of a refusal the same check holds back a buffered resend of the core.
-The presentation is then the same, cycle for cycle, as a pick from the two
-heads with the refusals of the cycle itself. Answers to the core queue head use
-the refusal of the cycle itself as well, so a head is either presented or
-answered, never both.
+The buffer's per-entry refusal selects read ``refuse_seen_q``, a copy of
+``ctrl_ing_refuse`` one cycle late, which keeps sixteen loads per core off the
+net that the presentation check reads. Its refused flags therefore follow a
+refusal two cycles late, and until then the same check holds back a buffered
+resend of the core. The presentation is the same, cycle for cycle, as a pick
+from the two heads with the refusals of the cycle itself. Answers to the core
+queue head use the refusal of the cycle itself as well, so a head is either
+presented or answered, never both.
+
+The tracker unit takes only a presented request, and while the buffer has a
+head nothing else can be presented. The take logic (the buffer's issue, the
+core queue pop and the select of the next ``present_q``) therefore reads
+``trk_ing_core_ready`` and the buffer's head flag, and ``ing_trk_core_valid``
+drives only the port.
 
 Blocked sets
 ~~~~~~~~~~~~
@@ -906,11 +914,11 @@ no effect.
      - From the cycle the core's bit is set. A refused head is never presented
        or retried.
    * - In the granted-request buffer
-     - Never presented from the cycle the bit is set. From the cycle after,
-       the oldest refused resend is picked even when its set is blocked and
-       answered on the response path, and its grant is retired. No request is
-       presented from the buffer or the core queue while a refused resend is
-       the buffer's head, in the first cycle of the refusal included.
+     - Never presented from the cycle the bit is set. From two cycles
+       after, the oldest refused resend is picked even when its set is blocked
+       and answered on the response path, and its grant is retired. No request
+       is presented from the buffer or the core queue while a resend of a
+       refused core is the buffer's head.
    * - Resend arriving for a grant already sent
      - Enters the core queue marked stale, and is answered at the head. Its
        grant was cancelled when the refusal started, so it takes no buffer
