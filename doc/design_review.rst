@@ -410,15 +410,25 @@ fault found while the units were designed.
        request would add a cycle to the idle latency, which is at its limit
        of eight.
      - Serious
-     - Open. The tracker pool registers its class checks and the free count
-       offered to the ingress, which therefore see a release and a quota
-       write one cycle late. A presented-request register in the ingress,
-       prepared a cycle ahead for both outcomes of the take, closed the path
-       (-168.8 ps left, inside the tracker unit) with the idle latency at
-       eight cycles, but it let the queue head of a core be issued in the
-       first cycle of the core's refusal, against the leave rule of the
-       register chapter (``top_leave_transit``), so it is not in this build.
+     - Open for the tracker unit. The tracker pool registers its class checks
+       and the free count offered to the ingress, which therefore see a
+       release and a quota write one cycle late. The ingress presents from a
+       register prepared a cycle ahead for both outcomes of the take, so the
+       idle latency stays at eight cycles. A first form of this register used
+       the previous cycle's refusals and let the queue head of a core issue in
+       the first cycle of the core's refusal, against the leave rule of the
+       register chapter (``top_leave_transit``). The refusal is now applied in
+       the presented cycle, from a one-hot register of the presented core
+       against ``ctrl_ing_refuse``, so no request of a refused core is
+       presented from the cycle its bit is set, a buffered resend included.
+       The take logic reads ``trk_ing_core_ready`` rather than the late valid,
+       and the buffer's refusal flags read a copy of the refusals one cycle
+       late, which keeps the refusal net lightly loaded. In ``make synth`` the
+       worst path (-168.8 ps) is inside the tracker unit, and the worst path
+       through ``ing_trk_core_valid`` has -11.9 ps, from the buffer's head
+       flag through the refusal check, before wires.
      - ``make synth``, ``top_leave_transit``, ``top_leave_transit_new``,
+       ``ing_leave_first``, ``top_idle_latency``, ``top_read_bw``,
        ``trk_quota_live``, ``trk_pool_prove``
    * - C7
      - The bridge's write buffer offer kept its line while the I/O class was
