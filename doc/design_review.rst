@@ -420,26 +420,34 @@ fault found while the units were designed.
        cycle and the idle latency are kept. The class accounting still takes
        the allocation in D0, nothing reads a new tracker before its lookup
        reaches D5, and the core busy report counts the tracker being written.
-       The issue choice now ends at flops. A D5 path, failing before behind
-       the D0 path (-52.5 ps), ran from the operation's tracker through the
-       lock result to the head's ack count. The state unit now prepares the
-       count with and without the head's notice, and the lock result
-       selects. ``make synth`` of ``11cb935`` at the slow corner without
-       wires leaves +141.0 ps on the worst path inside the tracker unit,
-       from the D1 issue register through the issue choice to the notice
-       unit's claim register, +308.6 ps from the issue choice to the pool
-       and +291.6 ps on the D5 path. Ingress part open.
-       The tracker pool registers its class checks and the free count offered
-       to the ingress, which therefore see a release and a quota write one
-       cycle late. A presented-request register in the ingress, prepared a
-       cycle ahead for both outcomes of the take, closed the ingress part
-       with the idle latency at eight cycles, but it let the queue head of a
-       core be issued in the first cycle of the core's refusal, against the
-       leave rule of the register chapter (``top_leave_transit``), so it is
-       not in this build.
+       A D5 path, hidden before behind the D0 path (-52.5 ps), ran from the
+       operation's tracker through the lock result to the head's ack count.
+       The state unit now prepares the count with and without the head's
+       notice, and the lock result selects. The tracker pool registers its
+       class checks and the free count offered to the ingress, which
+       therefore see a release and a quota write one cycle late.
+       Ingress part nearly closed. The ingress presents from a register
+       prepared a cycle ahead for both outcomes of the take, so the idle
+       latency stays at eight cycles. A first form of this register used the
+       previous cycle's refusals and let the queue head of a core issue in
+       the first cycle of the core's refusal, against the leave rule of the
+       register chapter (``top_leave_transit``). The refusal is now applied
+       in the presented cycle, from a one-hot register of the presented core
+       against ``ctrl_ing_refuse``, so no request of a refused core is
+       presented from the cycle its bit is set, a buffered resend included.
+       The take logic reads ``trk_ing_core_ready`` rather than the late
+       valid, and the buffer's refusal flags read a copy of the refusals one
+       cycle late. Measured apart, before wires at the slow corner
+       (``make synth``): the worst path inside the tracker unit on the
+       tracker change alone has +141.0 ps (D1 issue register through the
+       issue choice to the notice unit's claim register), and the worst path
+       through ``ing_trk_core_valid`` on the ingress change alone has
+       -11.9 ps (buffer head flag through the refusal check). Registering the
+       refusal check would need the next value of the refusal register from
+       ``lhn_ctrl_seq``.
      - ``make synth``, ``trk_pool_prove``, ``top_idle_latency``,
        ``top_read_bw``, ``top_leave_transit``, ``top_leave_transit_new``,
-       ``trk_quota_live``
+       ``ing_leave_first``, ``trk_quota_live``
    * - C7
      - The bridge's write buffer offer kept its line while the I/O class was
        refused, at its reserve with the shared lines taken. The core class
