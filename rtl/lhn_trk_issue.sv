@@ -110,6 +110,8 @@ module lhn_trk_issue
   logic                              io_wins;
   logic                              io_stage_set;
   logic                              io_turn_q;
+  logic                              new_turn_q;
+  logic                              new_turn;
   req_flit_t                         io_as_req;
   logic                              alloc_now;
   cls_e                              alloc_cls;
@@ -293,13 +295,27 @@ module lhn_trk_issue
 
   assign pick_evict = issue_en && evict_cand && !walk_first &&
       ((notice_wait_q == NoticeTurn) || ((!stage_valid_q || stage_conflict) && !core_cand));
-  assign pick_stage = issue_en && stage_valid_q && !stage_conflict && !pick_evict && !walk_first;
-  assign pick_core = issue_en && core_cand && (!stage_valid_q || stage_conflict) && !pick_evict &&
-      !io_wins && !walk_first;
-  assign pick_io = issue_en && io_wins && (!stage_valid_q || stage_conflict) && !pick_evict &&
-      !walk_first;
+  // A staged re-issue that is not urgent takes turns with new core and i/o requests, so that
+  // trackers replaying for a buffer line or a spare cannot keep new requests out.
+  assign new_turn = new_turn_q && (core_cand || io_cand) && !stage_urgent;
+  assign pick_stage = issue_en && stage_valid_q && !stage_conflict && !pick_evict && !walk_first &&
+      !new_turn;
+  assign pick_core = issue_en && core_cand && (!stage_valid_q || stage_conflict || new_turn) &&
+      !pick_evict && !io_wins && !walk_first;
+  assign pick_io = issue_en && io_wins && (!stage_valid_q || stage_conflict || new_turn) &&
+      !pick_evict && !walk_first;
   assign alloc_now = pick_core || pick_evict || pick_io;
   assign trk_io_req_ready = pick_io;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_turn_q <= 1'b0;
+    end else if (pick_core || pick_io) begin
+      new_turn_q <= 1'b0;
+    end else if (pick_stage && (core_cand || io_cand)) begin
+      new_turn_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
