@@ -570,3 +570,16 @@ design, and the fixes now in it.
        60,000 cycles (two requests).
      - ``top_amo_io_mix_1`` to ``_3``, ``_6`` and ``_8``, every test through
        the checker's bounds
+   * - T8
+     - With eight or more trackers replaying in D5 for want of an
+       eviction-class buffer line, each came back to the re-issue stage every
+       eighth cycle and the stage was never empty. A new core request or I/O
+       operation issued only while the stage was empty or its set was in D1 to
+       D5, so atomics of other cores waited as long as the replays lasted,
+       although the core class had free reserved lines (``top_io_wdb_full``,
+       phase 1).
+     - Moderate
+     - A staged re-issue that is not urgent takes turns with waiting new core
+       and I/O requests of other sets. An urgent stage does not, so the bounds
+       of the re-issue stage are unchanged.
+     - ``trk_*`` unit tests, ``top_io_wdb_full``, ``trk_issue_bound``

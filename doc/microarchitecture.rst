@@ -235,6 +235,13 @@ only cycles in which the unit can issue. A re-issue whose age has reached
 overdue ones, round-robin among themselves and whatever their set, and the
 other preferences keep their state.
 
+A staged re-issue that is not urgent takes turns with new core requests and
+I/O operations of other sets. After the stage issues while such a request
+waits, the next issue cycle goes to the request. Without the turn, trackers
+that replay in D5 for want of a buffer line or a spare return to the stage
+every eighth cycle, and eight of them keep the stage full, so new requests of
+a class with free reserved lines would wait as long as the replays last.
+
 The stage is urgent while it holds an overdue re-issue, while an overdue
 re-issue waits behind it, or once it has waited 15 issue cycles. A walk pass
 of the staged set then gives up its turn to the stage, so that no operation of
