@@ -331,6 +331,17 @@ recalls (an AMO then reads no memory), and it is not written on its own. A
 WriteBack pulled during any other full-ack broadcast is a captured line of its
 own.
 
+Two rules guard the visibility of I/O writes beyond their acks. A line
+operation whose B response leaves before memory has taken its write is
+remembered, and a memory read of its line before that write is an error,
+because the B response promises that every later read returns the written
+bytes. A write that holds its line lock meets this rule anyway, but one that
+the bridge had not yet handed to a tracker would not. A line operation that
+reaches memory while an earlier operation of the same ID on the same line
+still owes its own write is also an error, since the earlier bytes would then
+be laid over the later ones. The acks of the earlier operation alone do not
+show this order.
+
 The model has the following known weaknesses.
 
 - Two I/O reads waiting on one line are alike to the model, so an open read
@@ -456,6 +467,16 @@ renamed module fails the check instead of passing it.
      - ``lhn_io_wr``, ``op_valid_q``, and ``lhn_io_rd``, ``op_busy_q`` and
        ``valid_q``
      - 0
+
+The data is checked first. For every line that the global checker, the
+memory model or a core model has seen, every cached copy must equal the
+line's latest value, at most one core may hold the line in M or O, and memory
+must equal the latest value when no core holds the line in M or O. This
+covers lines touched only by I/O writes, by partial writes or by AMOs, whose
+latest value is formed when memory takes the write. A test whose data differs
+fails with ``end data`` and the first lines that differ. ``top_ref_checker_selftest``
+gives one line a latest value that memory does not hold and fails unless the
+check finds exactly that line.
 
 A test that fails before it reaches ``finish_test`` is not checked, because
 its traffic has not drained.
@@ -1178,6 +1199,85 @@ every line's latest value and that no core holds a line it should not.
      -
      - As on seed 1.
 
+Atomic and I/O corner cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests place atomics and I/O where corruption could hide behind a long
+wait: settings changed under traffic, an owner's write-back in flight, heavy
+backpressure, a full write data buffer and same-line write streams. Each
+checks its data with the end-of-test data check, and the directed ones also
+with expectations of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 16 28
+
+   * - Test
+     - What it covers
+     - Finding or corner case
+     - Pass criterion
+   * - ``top_amo_io_settings_1``, ``_2``
+     - The random workload, AMOs and I/O bursts on 256 lines. Meanwhile the
+       I/O quota goes to its reserve, then to 40, the core quota to 16, then
+       to 96, the eviction quota to its reserve, then to 32, core 40 leaves
+       and joins, ways 4 and 9 are retired, swept and returned, and the
+       quotas are restored. Eight further lines, one per set, are taken in
+       turn through pointer, counted (six or seven sharers, with and without
+       an owner in O) and unknown entries, each with an AMO, a partial or
+       full I/O write, or an I/O read and an AMO.
+     - Every setting changed while atomics and I/O run
+     - Memory holds the latest value of every random line, at least 16 rounds
+       on the mode lines, and AMOs, I/O writes and I/O reads all occurred.
+   * - ``top_io_owner_wb``
+     - Thirty-six cases of a line dirty at core 4 (alone, in O with two
+       pointer sharers, in O with six counted sharers) whose WriteBack is
+       held for 100 to 400 cycles, either its pulled data in the mesh or
+       the notice itself. Meanwhile an I/O read and an AMO add, a partial
+       I/O write and an AMO add, or an I/O read and a partial I/O write
+       reach the line up to 20 cycles apart.
+     - I/O read and AMO of a line whose owner's write-back is in flight
+     - The AMO returns the owner's value, or the written one when the write
+       went first, memory matches the same order, the read returns the
+       owner's line or the line after the other operation, and no holder
+       and no entry remain.
+   * - ``top_amo_io_backpressure_1``, ``_2``
+     - 15,000 cycles of core traffic, AMOs from sixteen cores and I/O bursts
+       on 128 lines, with 75% R and B backpressure, 40% backpressure on
+       every memory channel, memory latency of 80 to 300 cycles and 30% of
+       the mesh credits held back. The 2,000-cycle wait check of the core
+       models is off, because the requirements set that limit for the
+       unthrottled mix, and the reference model's limit on open transactions
+       stays.
+     - Backpressure on R, B and memory with atomics
+     - Memory holds the latest value of every line, and AMOs, I/O writes and
+       I/O reads all occurred.
+   * - ``top_io_wdb_full``
+     - Sixteen partial I/O writes wait at owners whose snoops are held while
+       twenty WriteBacks are pulled with their data held, then four AMOs run.
+       After both are released, 28 WriteBacks are pulled with their data
+       held, then eight I/O writes to lines no core holds and four AMOs run.
+     - Write data buffer full with the core, I/O and eviction classes and
+       their reserves
+     - No I/O write is answered while its owner is held. The AMOs complete
+       within 3,000 cycles and the eight I/O writes within 4,000 on their
+       reserves, and at most 24 WriteBacks are pulled. Memory holds every
+       write merged under its owner's line and every written-back line.
+   * - ``top_io_same_line``
+     - Twelve rounds of eight writes of one ID to one line and the next,
+       single beats, whole lines and three-beat bursts over both, with
+       random and full strobes. The first line is dirty at core 4 (in O
+       with a sharer in some rounds) and the second at core 6, and in every
+       other round core 4's snoops are held for 200 to 400 cycles.
+     - Same-ID writes to one line with overlapping strobes
+     - No write is answered while the first one waits, both lines hold the
+       bytes of every write laid over the earlier ones in AW order, and no
+       holder and no entry remain.
+   * - ``top_amo_io_long_11``, ``_12``
+     - ``top_amo_io_wide`` run for 60,000 cycles (``+cycles=60000``) on
+       seeds 11 and 12.
+     - Long runs of the mix on new seeds
+     - As ``top_amo_io_wide``.
+
 Atomic and I/O checklist
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1237,6 +1337,20 @@ and the global checker, besides the test's own checks.
      - ``top_io_burst_cross``
    * - AMOs and I/O traffic during a core leave and a way sweep
      - ``top_amo_io_leave_sweep``
+   * - AMOs and I/O traffic while every setting changes (quotas, a leave
+       and a join, a way sweep, pointer, counted and unknown entries)
+     - ``top_amo_io_settings_1``, ``_2``
+   * - I/O read, partial write and AMO of a line whose owner's write-back is
+       in flight
+     - ``top_io_owner_wb``
+   * - Backpressure on R, B and every memory channel with atomics
+     - ``top_amo_io_backpressure_1``, ``_2``
+   * - Write data buffer full with each class and its reserve
+     - ``top_io_wdb_full``
+   * - Same-ID writes to one line with overlapping strobes
+     - ``top_io_same_line``
+   * - Long runs of the mix on new seeds
+     - ``top_amo_io_long_11``, ``_12``
 
 Protocol model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -549,6 +549,13 @@ module lhn_directed_tests;
     if (lhn_tb_chk_pkg::ref_errors == ref_before)
       lhn_tb_chk_pkg::chk_error("directed: reference model missed a Grant that answers nothing");
     else lhn_tb_chk_pkg::chk_errors = chk_before;
+
+    // the end-of-test data check, on a line whose memory and latest value differ
+    tb_top.wait_quiet();
+    lhn_tb_chk_pkg::latest[fake+2] = ~lhn_tb_chk_pkg::mem_init_line(fake + 2);
+    if (tb_top.end_data_mismatches(0) != 1)
+      lhn_tb_chk_pkg::chk_error("directed: end data check missed a stale memory line");
+    lhn_tb_chk_pkg::latest.delete(fake + 2);
     tb_top.finish_test();
   endtask
 

@@ -218,6 +218,7 @@ module lhn_ref_model
   wburst_t         w_data;
   int              w_beat;
   read_t           reads             [int];
+  ref_txn          b_ahead           [         $];
 
   // control registers as seen at the APB port: domain, retired ways, quotas, markers
   core_mask_t      dom_mask;
@@ -1461,6 +1462,7 @@ module lhn_ref_model
            "line %h: AR burst addr %h len %0d size %0d burst %0d", line, addr, len, size, burst));
     if ((write_busy.exists(line) && write_busy[line] > 0))
       fail($sformatf("line %h: memory read while a write awaits BRESP", line));
+    check_b_ahead(line);
     t = active_on(line);
     foreach (write_due[i])
     if (write_due[i].line == line && (t == null || write_due[i].txn != t))
@@ -1962,6 +1964,28 @@ module lhn_ref_model
     return -1;
   endfunction
 
+  // the memory write of an AMO or I/O write that has not been taken yet
+  function automatic bit write_owed(ref_txn t);
+    if (!t.started) return 1'b1;
+    foreach (write_due[i]) if (write_due[i].txn == t) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A line operation answered on B is visible, so no read of its line may reach memory until
+  // memory has taken its write. A write that holds its line lock meets this anyway, but one that
+  // the bridge had not passed to a tracker at the B response would not.
+  function automatic void check_b_ahead(chk_line_t line);
+    for (int i = b_ahead.size() - 1; i >= 0; i--) begin
+      if (!write_owed(b_ahead[i])) begin
+        b_ahead.delete(i);
+        continue;
+      end
+      if (b_ahead[i].line == line)
+        fail($sformatf("line %h: memory read after the B response of %s, whose write memory has not taken",
+                       line, b_ahead[i].name()));
+    end
+  endfunction
+
   // a line operation reaches memory only once it is visible, and it is visible only after
   // every earlier line operation of its burst and of earlier bursts of its ID, each of which
   // must therefore have invalidated every copy
@@ -1979,6 +2003,11 @@ module lhn_ref_model
         if (e == t || (io_wr[r].burst_no == t.io_burst && k > t.io_op)) continue;
         if (!e.io_data_in) begin
           fail($sformatf("%s: written to memory before the data of %s, earlier in its ID's order",
+                         t.name(), e.name()));
+          continue;
+        end
+        if (e.line == t.line && write_owed(e)) begin
+          fail($sformatf("%s: written to memory ahead of %s, earlier in its ID's order on the same line",
                          t.name(), e.name()));
           continue;
         end
@@ -2181,6 +2210,7 @@ module lhn_ref_model
             fail($sformatf("%s: BRESP while waiting for%s", t.name(), t.waiting()));
           if (!t.started && dir.exists(t.line))
             fail($sformatf("%s: BRESP before any snoop, entry %s", t.name(), dir[t.line].show()));
+          if (write_owed(t)) b_ahead.push_back(t);
         end
       end
       io_wr.delete(i);
@@ -2331,6 +2361,7 @@ module lhn_ref_model
     w_q.delete();
     w_beat = 0;
     reads.delete();
+    b_ahead.delete();
     io_wr.delete();
     io_rd.delete();
     io_wbeats.delete();

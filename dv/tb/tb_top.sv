@@ -666,12 +666,68 @@ module tb_top;
     end
   endtask
 
-  // drain, let the checkers close, check the end state and print the one result line
+  // Every line that a core, a port or memory has seen, against its latest value on an idle
+  // slice: a dirty holder's copy, every clean copy, and memory when no core holds the line
+  // dirty. Returns the number of lines that differ and prints the first few.
+  function automatic int end_data_mismatches(int print_limit = 8);
+    bit lines[line_t];
+    line_data_t expected;
+    int dirty;
+    int bad;
+    bit line_bad;
+    foreach (lhn_tb_chk_pkg::latest[line]) lines[line] = 1'b1;
+    foreach (u_mem.mem[line]) lines[line] = 1'b1;
+    for (int c = 0; c < NumCores; c++) foreach (core_h[c].cache[line]) lines[line] = 1'b1;
+    bad = 0;
+    foreach (lines[line]) begin
+      expected = lhn_tb_chk_pkg::latest_value(line);
+      dirty = 0;
+      line_bad = 1'b0;
+      for (int c = 0; c < NumCores; c++) begin
+        if (!core_h[c].cache.exists(line)) continue;
+        if (core_h[c].cache[line].state inside {ST_M, ST_O}) dirty++;
+        if (core_h[c].cache[line].data !== expected) begin
+          if (bad < print_limit)
+            $display("[%0d] end data: core %0d line %h in state %s holds %h, latest %h", cyc, c,
+                     line, core_h[c].cache[line].state.name(), core_h[c].cache[line].data[63:0],
+                     expected[63:0]);
+          line_bad = 1'b1;
+        end
+      end
+      if (dirty == 0 && u_mem.read_line(line) !== expected) begin
+        if (bad < print_limit)
+          $display("[%0d] end data: memory of line %h is %h, latest %h", cyc, line,
+                   u_mem.read_line(line), expected);
+        line_bad = 1'b1;
+      end
+      if (dirty > 1) begin
+        if (bad < print_limit) $display("[%0d] end data: line %h dirty in %0d cores", cyc, line, dirty);
+        line_bad = 1'b1;
+      end
+      if (line_bad) bad++;
+    end
+    end_data_lines = lines.num();
+    return bad;
+  endfunction
+
+  int end_data_lines;
+
+  task automatic check_end_data();
+    int bad;
+    bad = end_data_mismatches();
+    if (bad != 0) fail_test($sformatf("end data: %0d of %0d lines differ from their latest value",
+                                      bad, end_data_lines));
+    $display("end data: %0d lines in memory and caches at their latest value", end_data_lines);
+  endtask
+
+  // drain, let the checkers close, check the data and the end state and print the one result
+  // line
   task automatic finish_test(int drain_limit = 20000);
     stop_random();
     wait_quiet(drain_limit);
     lhn_tb_chk_pkg::ref_final();
     if (errors() != 0) fail_test($sformatf("%0d errors", errors()));
+    check_end_data();
     check_end_state();
     pass_test();
   endtask
@@ -713,6 +769,10 @@ module tb_top;
 
   // atomics and I/O racing each other and the cores, with data checked
   `include "tests/lhn_amo_io_data_tests.svh"
+
+  // atomics and I/O against setting changes, write-backs in flight, backpressure and a full
+  // write data buffer
+  `include "tests/lhn_amo_io_corner_tests.svh"
 
   initial begin
     @(posedge clk);

@@ -240,3 +240,22 @@ $(foreach t,amo_io_bytes amo_cas_race amo_evict_cross io_burst_cross,\
 
 # probes of the slice's pools for the end-of-test check, bound by module name
 $(BUILD)/sim/top/sim: dv/tb/lhn_tb_slice_probe.sv
+
+# atomics and I/O against setting changes, owners' write-backs in flight, backpressure, a full
+# write data buffer and same-line write streams, a counted conflict victim, and the mix on 256
+# lines run three times as long on new seeds
+$(BUILD)/sim/top/sim: dv/tests/lhn_amo_io_corner_tests.svh
+
+$(foreach t,io_owner_wb io_wdb_full io_same_line cov_victim_counted,$(eval $(call top_vhome_test,$(t))))
+$(foreach k,1 2,$(eval $(call top_seeded,amo_io_settings,$(k))))
+$(foreach k,1 2,$(eval $(call top_seeded,amo_io_backpressure,$(k))))
+
+define top_amo_io_long
+TESTS += top_amo_io_long_$(1)
+top_amo_io_long_$(1)_TOP   := tb_top
+top_amo_io_long_$(1)_BUILD := top
+top_amo_io_long_$(1)_FILES = $$(TB_FILES)
+top_amo_io_long_$(1)_ARGS  := +test=amo_io_mix +seed=$(1) +mix_lines=256 +cycles=60000 +name=top_amo_io_long_$(1)
+endef
+
+$(foreach k,11 12,$(eval $(call top_amo_io_long,$(k))))
