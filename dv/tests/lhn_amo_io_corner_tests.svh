@@ -512,6 +512,7 @@ task automatic test_cov_victim_counted();
   logic [63:0] counted;
   longint start;
   longint at;
+  int waiters;
   begin_directed(200000);
   counted = set_line_addr(Set, 0);
   build_shared(counted, span(1, 5));
@@ -524,12 +525,24 @@ task automatic test_cov_victim_counted();
   end
   wait_quiet();
 
-  // one miss, alone on the set, takes the counted entry as its victim
+  // one miss, alone on the set, takes the counted entry as its victim; the requests that the
+  // reference model holds on other lines of the set are counted as the cover point counts them
   start = cyc;
-  tc(20, TC_READ_SHARED, set_line_addr(Set, 16));
-  expect_cstate(20, set_line_addr(Set, 16), ST_E, "miss that takes a counted victim");
+  tc_start(20, TC_READ_SHARED, set_line_addr(Set, 16));
   expect_broadcast(counted, SNP_BCAST_COUNTED, start, DomainMask, "counted back-invalidation",
                    at);
+  waiters = 0;
+  foreach (u_ref.model.pend[i])
+    if (la_set(u_ref.model.pend[i].line) == Set && u_ref.model.pend[i].line != set_line(Set, 0))
+      waiters++;
+  foreach (u_ref.model.act[i])
+    if (la_set(u_ref.model.act[i].line) == Set && u_ref.model.act[i].line != set_line(Set, 0))
+      waiters++;
+  if (waiters != 1)
+    tb_error($sformatf("%0d requests on the set at the back-invalidation, expected the miss alone",
+                       waiters));
+  wait_core_line(20, set_line_addr(Set, 16), 4000, "miss that takes a counted victim");
+  expect_cstate(20, set_line_addr(Set, 16), ST_E, "miss that takes a counted victim");
   for (int c = 1; c <= 5; c++) expect_cstate(c, counted, ST_I, "sharer of the counted victim");
   if (dir_peek(set_line(Set, 0)).found)
     tb_error($sformatf("counted victim still in the directory: %s", dir_show(set_line(Set, 0))));
