@@ -352,6 +352,11 @@ task automatic test_io_wdb_full();
   begin_directed(300000);
   write_reg(TRK_QUOTA, {22'd0, EVICT_CLASS, 8'd40}, "eviction quota raised to 40");
 
+  // the held notices and writes stay open for longer than the wait limit of the core models and
+  // the I/O master on purpose, and the reference model's limit pauses while the holds last
+  lhn_tb_core_pkg::core_model::wait_unchecked = 1'b1;
+  io.timeout = 20000;
+
   // sixteen partial I/O writes wait at owners whose snoops are held
   for (int k = 0; k < 16; k++) begin
     core_steps::store(30 + k, corner_addr(k));
@@ -437,6 +442,7 @@ task automatic test_io_wdb_full();
   for (int k = 0; k < 8; k++)
     expect_memory_latest(corner_addr(128 + k), "I/O write beside a full eviction share");
   write_reg(TRK_QUOTA, {22'd0, EVICT_CLASS, 8'(QuotaEvictDefault)}, "eviction quota restored");
+  lhn_tb_core_pkg::core_model::wait_unchecked = 1'b0;
   finish_test();
 endtask
 
