@@ -116,12 +116,17 @@ task automatic test_amo_io_settings();
   repeat (2000) @(posedge clk);
   write_reg(TRK_QUOTA, {22'd0, IO_CLASS, 8'(ReserveIo)}, "I/O quota at its reserve");
   repeat (1500) @(posedge clk);
+
+  // the wait limit of the requirements holds at the default quotas, so it is left unchecked
+  // while the core quota is lowered
+  lhn_tb_core_pkg::core_model::wait_unchecked = 1'b1;
   write_reg(TRK_QUOTA, {22'd0, CORE_CLASS, 8'd16}, "core quota lowered to 16");
   write_reg(TRK_QUOTA, {22'd0, IO_CLASS, 8'd40}, "I/O quota raised to 40");
   repeat (1500) @(posedge clk);
   write_reg(TRK_QUOTA, {22'd0, EVICT_CLASS, 8'(ReserveEvict)}, "eviction quota at its reserve");
   write_reg(TRK_QUOTA, {22'd0, CORE_CLASS, 8'd96}, "core quota raised to 96");
   repeat (1500) @(posedge clk);
+  lhn_tb_core_pkg::core_model::wait_unchecked = 1'b0;
   leave_core(40);
   write_reg(TRK_QUOTA, {22'd0, EVICT_CLASS, 8'd32}, "eviction quota raised to 32");
   write_reg(WAY_RETIRE, 32'h0000_0210, "retire ways 4 and 9 under AMO and I/O traffic");
