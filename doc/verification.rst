@@ -1224,7 +1224,8 @@ with expectations of their own.
        quotas are restored. Eight further lines, one per set, are taken in
        turn through pointer, counted (six or seven sharers, with and without
        an owner in O) and unknown entries, each with an AMO, a partial or
-       full I/O write, or an I/O read and an AMO.
+       full I/O write, or an I/O read and an AMO. The 2,000-cycle wait check
+       of the core models is off while the core quota is below its default.
      - Every setting changed while atomics and I/O run
      - Memory holds the latest value of every random line, at least 16 rounds
        on the mode lines, and AMOs, I/O writes and I/O reads all occurred.
@@ -1256,6 +1257,8 @@ with expectations of their own.
        twenty WriteBacks are pulled with their data held, then four AMOs run.
        After both are released, 28 WriteBacks are pulled with their data
        held, then eight I/O writes to lines no core holds and four AMOs run.
+       The wait checks of the core models and the I/O master are off, because
+       the holds outlast them on purpose.
      - Write data buffer full with the core, I/O and eviction classes and
        their reserves
      - No I/O write is answered while its owner is held. The AMOs complete
