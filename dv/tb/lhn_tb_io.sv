@@ -94,6 +94,17 @@ module lhn_tb_io
   int unsigned cancelled_count;
   int unsigned reads_checked;
 
+  // the read burst whose beats are being returned, and the responses held last cycle
+  io_burst r_active;
+  bit b_was_held;
+  logic [IoIdW-1:0] b_held_id;
+  logic [1:0] b_held_resp;
+  bit r_was_held;
+  logic [IoIdW-1:0] r_held_id;
+  logic [AxiDataW-1:0] r_held_data;
+  logic [1:0] r_held_resp;
+  logic r_held_last;
+
   // burst geometry
   function automatic logic [AxiAddrW-1:0] beat_addr(io_burst b, int n);
     logic [AxiAddrW-1:0] bytes;
@@ -322,6 +333,9 @@ module lhn_tb_io
     foreach (rd_open[i]) cancel(rd_open[i]);
     aw_cur = null;
     ar_cur = null;
+    r_active = null;
+    b_was_held = 1'b0;
+    r_was_held = 1'b0;
     w_q.delete();
     wr_open.delete();
     rd_open.delete();
@@ -417,6 +431,21 @@ module lhn_tb_io
         end
       end
 
+      // a response that was not accepted stays unchanged until it is
+      if (b_was_held && (!hn_io_bvalid || hn_io_bid != b_held_id || hn_io_bresp != b_held_resp))
+        tb_error($sformatf("B response of id %0d changed before it was accepted", b_held_id));
+      if (r_was_held && (!hn_io_rvalid || hn_io_rid != r_held_id || hn_io_rdata != r_held_data ||
+                         hn_io_rresp != r_held_resp || hn_io_rlast != r_held_last))
+        tb_error($sformatf("R beat of id %0d changed before it was accepted", r_held_id));
+      b_was_held = hn_io_bvalid && !io_hn_bready;
+      b_held_id = hn_io_bid;
+      b_held_resp = hn_io_bresp;
+      r_was_held = hn_io_rvalid && !io_hn_rready;
+      r_held_id = hn_io_rid;
+      r_held_data = hn_io_rdata;
+      r_held_resp = hn_io_rresp;
+      r_held_last = hn_io_rlast;
+
       // write responses, in order per id
       if (hn_io_bvalid && io_hn_bready) begin
         i = oldest(wr_open, hn_io_bid);
@@ -452,13 +481,17 @@ module lhn_tb_io
         end
       end
 
-      // read data, in order per id, any interleaving across ids
+      // read data, in order per id, and the beats of one burst together
       if (hn_io_rvalid && io_hn_rready) begin
         i = oldest(rd_open, hn_io_rid);
         if (i < 0) begin
           tb_error($sformatf("read data for id %0d with no read open", hn_io_rid));
         end else begin
           b = rd_open[i];
+          if (r_active != null && r_active != b)
+            tb_error($sformatf("%s: beat inside %s, whose last beat has not been returned", show(b),
+                               show(r_active)));
+          r_active = b;
           b.data.push_back(hn_io_rdata);
           if (hn_io_rresp != RespOkay) b.resp = hn_io_rresp;
           if (hn_io_rlast != (b.rbeats == b.len))
@@ -469,6 +502,7 @@ module lhn_tb_io
             tb_error($sformatf("%s: SLVERR beat %0d with data", show(b), b.rbeats));
           b.rbeats++;
           if (b.rbeats > b.len || hn_io_rlast) begin
+            r_active = null;
             check_read_line(b);
             rd_open.delete(i);
             finish(b);
