@@ -157,7 +157,9 @@ of a write follows in AW order once its address is presented.
 Every B response and R beat is matched to the oldest open burst of its ID.
 The following are errors: a response for an ID with no open burst, RLAST on
 the wrong beat, a B response before the last W beat, a response code other
-than the one the test expects, data on a SLVERR read beat, and a burst open
+than the one the test expects, data on a SLVERR read beat, an R beat of
+another burst before the last beat of the burst being returned, a B or R
+response that changes or drops before it is accepted, and a burst open
 for more than ``timeout`` cycles (4,000). The OKAY read data of each line is
 handed to the global checker with the bytes it carries, once the burst has
 moved past the line. A reset cancels every burst already presented. Bursts
