@@ -334,11 +334,12 @@ WriteBack pulled during any other full-ack broadcast is a captured line of its
 own.
 
 Two rules guard the visibility of I/O writes beyond their acks. A line
-operation whose B response leaves before memory has taken its write is
-remembered, and a memory read of its line before that write is an error,
-because the B response promises that every later read returns the written
-bytes. A write that holds its line lock meets this rule anyway, but one that
-the bridge had not yet handed to a tracker would not. A line operation that
+operation is visible once its B response has left, or once a later line
+operation of its burst or of its ID has reached memory. A visible operation
+whose write memory has not yet taken is remembered, and a memory read of its
+line before that write is an error, because every later read must return the
+written bytes. A write that holds its line lock meets this rule anyway, but
+one that the bridge had not yet handed to a tracker would not. A line operation that
 reaches memory while an earlier operation of the same ID on the same line
 still owes its own write is also an error, since the earlier bytes would then
 be laid over the later ones. The acks of the earlier operation alone do not

@@ -218,7 +218,7 @@ module lhn_ref_model
   wburst_t         w_data;
   int              w_beat;
   read_t           reads             [int];
-  ref_txn          b_ahead           [         $];
+  ref_txn          visible_owed           [         $];
 
   // control registers as seen at the APB port: domain, retired ways, quotas, markers
   core_mask_t      dom_mask;
@@ -1462,7 +1462,7 @@ module lhn_ref_model
            "line %h: AR burst addr %h len %0d size %0d burst %0d", line, addr, len, size, burst));
     if ((write_busy.exists(line) && write_busy[line] > 0))
       fail($sformatf("line %h: memory read while a write awaits BRESP", line));
-    check_b_ahead(line);
+    check_visible_owed(line);
     t = active_on(line);
     foreach (write_due[i])
     if (write_due[i].line == line && (t == null || write_due[i].txn != t))
@@ -1971,18 +1971,24 @@ module lhn_ref_model
     return 1'b0;
   endfunction
 
-  // A line operation answered on B is visible, so no read of its line may reach memory until
-  // memory has taken its write. A write that holds its line lock meets this anyway, but one that
-  // the bridge had not passed to a tracker at the B response would not.
-  function automatic void check_b_ahead(chk_line_t line);
-    for (int i = b_ahead.size() - 1; i >= 0; i--) begin
-      if (!write_owed(b_ahead[i])) begin
-        b_ahead.delete(i);
+  function automatic void owe_visible(ref_txn t);
+    foreach (visible_owed[i]) if (visible_owed[i] == t) return;
+    visible_owed.push_back(t);
+  endfunction
+
+  // A line operation answered on B, or followed to memory by a later operation of its ID, is
+  // visible, so no read of its line may reach memory until memory has taken its write. A write
+  // that holds its line lock meets this anyway, but one that the bridge had not passed to a
+  // tracker would not.
+  function automatic void check_visible_owed(chk_line_t line);
+    for (int i = visible_owed.size() - 1; i >= 0; i--) begin
+      if (!write_owed(visible_owed[i])) begin
+        visible_owed.delete(i);
         continue;
       end
-      if (b_ahead[i].line == line)
-        fail($sformatf("line %h: memory read after the B response of %s, whose write memory has not taken",
-                       line, b_ahead[i].name()));
+      if (visible_owed[i].line == line)
+        fail($sformatf("line %h: memory read while %s, visible by its B response or ID order, owes its write",
+                       line, visible_owed[i].name()));
     end
   endfunction
 
@@ -2016,6 +2022,7 @@ module lhn_ref_model
             (e.inv_left != 0 || e.home_left != 0 || e.bc_form != BC_NONE))
           fail($sformatf("%s: written to memory while %s, earlier in its ID's order, waits for%s",
                          t.name(), e.name(), e.started ? e.waiting() : " its snoops"));
+        if (write_owed(e)) owe_visible(e);
       end
     end
   endfunction
@@ -2210,7 +2217,7 @@ module lhn_ref_model
             fail($sformatf("%s: BRESP while waiting for%s", t.name(), t.waiting()));
           if (!t.started && dir.exists(t.line))
             fail($sformatf("%s: BRESP before any snoop, entry %s", t.name(), dir[t.line].show()));
-          if (write_owed(t)) b_ahead.push_back(t);
+          if (write_owed(t)) owe_visible(t);
         end
       end
       io_wr.delete(i);
@@ -2361,7 +2368,7 @@ module lhn_ref_model
     w_q.delete();
     w_beat = 0;
     reads.delete();
-    b_ahead.delete();
+    visible_owed.delete();
     io_wr.delete();
     io_rd.delete();
     io_wbeats.delete();
