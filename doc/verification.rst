@@ -339,11 +339,11 @@ operation of its burst or of its ID has reached memory. A visible operation
 whose write memory has not yet taken is remembered, and a memory read of its
 line before that write is an error, because every later read must return the
 written bytes. A write that holds its line lock meets this rule anyway, but
-one that the bridge had not yet handed to a tracker would not. A line operation that
-reaches memory while an earlier operation of the same ID on the same line
-still owes its own write is also an error, since the earlier bytes would then
-be laid over the later ones. The acks of the earlier operation alone do not
-show this order.
+one that the bridge had not yet handed to a tracker would not. A line
+operation that reaches memory while an earlier operation of the same ID on
+the same line still owes its own write is also an error, since the earlier
+bytes would then be laid over the later ones. The acks of the earlier
+operation alone do not show this order.
 
 The model has the following known weaknesses.
 
