@@ -1257,17 +1257,19 @@ with expectations of their own.
        I/O reads all occurred.
    * - ``top_io_wdb_full``
      - Sixteen partial I/O writes wait at owners whose snoops are held while
-       twenty WriteBacks are pulled with their data held, then four AMOs run.
-       After both are released, 28 WriteBacks are pulled with their data
-       held, then eight I/O writes to lines no core holds and four AMOs run.
+       twenty WriteBacks are pulled with their data held, then four reads
+       and four AMOs of lines no core holds run. After both are released, 28
+       WriteBacks are pulled with their data held, then eight I/O writes to
+       lines no core holds, four reads and four AMOs run.
        The wait checks of the core models and the I/O master are off, because
        the holds outlast them on purpose.
      - Write data buffer full with the core, I/O and eviction classes and
        their reserves
-     - No I/O write is answered while its owner is held. The AMOs complete
-       within 3,000 cycles and the eight I/O writes within 4,000 on their
-       reserves, and at most 24 WriteBacks are pulled. Memory holds every
-       write merged under its owner's line and every written-back line.
+     - No I/O write is answered while its owner is held. The reads and the
+       AMOs complete within 3,000 cycles each and the eight I/O writes within
+       4,000 on their reserves, and at most 24 WriteBacks are pulled. Memory
+       holds every write merged under its owner's line and every
+       written-back line.
    * - ``top_io_same_line``
      - Twelve rounds of eight writes of one ID to one line and the next,
        single beats, whole lines and three-beat bursts over both, with

@@ -326,8 +326,8 @@ task automatic test_amo_io_backpressure();
   finish_test(60000);
 endtask
 
-// wait for a count of handles or AMOs to finish, or fail
-task automatic corner_wait_amos(int first, int count, int limit, string what);
+// wait until the requests of some cores have finished, or fail
+task automatic corner_wait_cores(int first, int count, int limit, string what);
   int n;
   bit all_done;
   n = 0;
@@ -339,7 +339,8 @@ task automatic corner_wait_amos(int first, int count, int limit, string what);
     for (int c = first; c < first + count; c++)
       if (core_h[c].pend.num() != 0) all_done = 1'b0;
   end
-  if (!all_done) tb_error($sformatf("%s: AMOs still open after %0d cycles", what, limit));
+  $display("[%0d] %s: %0d cycles", cyc, what, n);
+  if (!all_done) tb_error($sformatf("%s: requests still open after %0d cycles", what, limit));
 endtask
 
 // The write data buffer filled by one class up to its reserve and the shared lines, while the
@@ -382,19 +383,23 @@ task automatic test_io_wdb_full();
   hold(CH_DATI, int'(DAT_WRITEBACK), -1);
   for (int c = 0; c < 20; c++) core_steps::evict_nb(c, corner_addr(32 + c));
   repeat (1500) @(posedge clk);
-  n = pev_count(PE_RSPO, int'(RSPO_WB_PULL), -1, '1, start);
+  n = 0;
+  for (int c = 0; c < 20; c++)
+    n += pev_count(PE_RSPO, int'(RSPO_WB_PULL), c, corner_line(32 + c), start);
   $display("[%0d] wdb full: %0d write-backs pulled beside 16 waiting I/O writes", cyc, n);
   for (int k = 0; k < 16; k++)
     if (io.done(io_handle[k])) tb_error($sformatf("I/O write %0d answered at a held owner", k));
 
-  // the core class still has its reserve
+  // reads need no buffer line, and the core class still has its reserve for the AMOs
+  for (int c = 58; c < 62; c++) core_steps::rd_shared_nb(c, corner_addr(64 + c));
+  corner_wait_cores(58, 4, 3000, "reads beside a full I/O and eviction share");
   for (int c = 50; c < 54; c++) begin
     automatic int core_index = c;
     fork
       amo_steps::run(core_index, AMO_ADD, corner_addr(64 + core_index, 8), 64'd3);
     join_none
   end
-  corner_wait_amos(50, 4, 3000, "AMOs beside a full I/O and eviction share");
+  corner_wait_cores(50, 4, 3000, "AMOs beside a full I/O and eviction share");
   for (int c = 50; c < 54; c++)
     expect_amo(c, init_line(corner_line(64 + c)) [64+:64], "AMO beside a full buffer");
 
@@ -416,13 +421,17 @@ task automatic test_io_wdb_full();
   hold(CH_DATI, int'(DAT_WRITEBACK), -1);
   for (int c = 0; c < 28; c++) core_steps::evict_nb(c, corner_addr(96 + c));
   repeat (1500) @(posedge clk);
-  n = pev_count(PE_RSPO, int'(RSPO_WB_PULL), -1, '1, start);
+  n = 0;
+  for (int c = 0; c < 28; c++)
+    n += pev_count(PE_RSPO, int'(RSPO_WB_PULL), c, corner_line(96 + c), start);
   $display("[%0d] wdb full: %0d write-backs pulled with their data held", cyc, n);
   if (n > int'(NumWdb) - 8)
     tb_error($sformatf("%0d write-backs pulled, more than the buffer less two reserves", n));
   for (int k = 0; k < 8; k++)
     free_handle[k] = io.axi_wr_start(.id(k % 4), .addr(corner_addr(128 + k)), .len(1),
                                      .byte_mask(k % 2 == 0 ? '1 : {$urandom, $urandom}));
+  for (int c = 58; c < 62; c++) core_steps::rd_shared_nb(c, corner_addr(80 + c));
+  corner_wait_cores(58, 4, 3000, "reads beside a full eviction share");
   for (int c = 54; c < 58; c++) begin
     automatic int core_index = c;
     fork
@@ -439,7 +448,7 @@ task automatic test_io_wdb_full();
   end
   if (done_count < 8)
     tb_error($sformatf("%0d of 8 I/O writes done beside a full eviction share", done_count));
-  corner_wait_amos(54, 4, 3000, "AMOs beside a full eviction share");
+  corner_wait_cores(54, 4, 3000, "AMOs beside a full eviction share");
   release_hold(CH_DATI, int'(DAT_WRITEBACK), -1);
   wait_quiet();
   for (int c = 0; c < 28; c++)
