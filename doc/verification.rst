@@ -709,7 +709,8 @@ that a test makes on top of these.
 A test that fails and is not yet expected to pass is listed with its reason in
 ``dv/tests/known_failures.txt``. It still runs, but does not fail the suite.
 On the current build the list holds the five seeds of the mixed AMO and I/O
-test on 64 lines, each with its first failure.
+test on 64 lines, each with its first failure, and ``top_io_wdb_full`` (see
+Atomic and I/O corner cases).
 
 Ordering races
 ~~~~~~~~~~~~~~
@@ -1285,6 +1286,13 @@ with expectations of their own.
        seeds 11 and 12.
      - Long runs of the mix on new seeds
      - As ``top_amo_io_wide``.
+
+``top_io_wdb_full`` is a known failure. While the eviction class holds its
+reserve and every shared line, with further WriteBacks waiting for a line,
+the AMOs of lines with no entry get no result within 3,000 cycles, although
+the core class has its reserved lines free. They complete once the held
+write-back data is released, and no data error is seen. The other tests in
+the table pass.
 
 Atomic and I/O checklist
 ~~~~~~~~~~~~~~~~~~~~~~~~
