@@ -2669,7 +2669,13 @@ clean-clone run of ``f14ba57`` the suite hit 179 of the 182 bins. The two bins
 listed as unreachable stay unhit, and ``cg_victim.mode_x_waiters.counted_x_one``,
 which random tests hit before, was not hit. It is listed in
 ``dv/cov/waivers.txt`` as open. The hit counts in the tables were not updated
-from that run.
+from that run. ``top_cov_victim_counted`` was written for that bin. It fills
+one set with fifteen unknown entries, which count as 64 holders each, and a
+counted entry with five sharers, then sends one miss to the set. It fails
+unless the counted entry is back-invalidated with a counted broadcast to the
+domain mask while the reference model holds the miss as the only request on
+the set, and no unknown entry is. The test passes, but it has not yet run on a
+coverage build, so the bin stays listed as open.
 
 ``top_cov_sweep_modes`` was written for the back-invalidation of counted and
 unknown entries by a sweep. It builds a line with six counted sharers and a
