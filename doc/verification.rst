@@ -1287,12 +1287,16 @@ with expectations of their own.
      - Long runs of the mix on new seeds
      - As ``top_amo_io_wide``.
 
-``top_io_wdb_full`` is a known failure. While the eviction class holds its
-reserve and every shared line, with further WriteBacks waiting for a line,
-the AMOs of lines with no entry get no result within 3,000 cycles, although
-the core class has its reserved lines free. They complete once the held
-write-back data is released, and no data error is seen. The other tests in
-the table pass.
+``top_io_wdb_full`` is a known failure. In its first part, with the I/O
+and eviction classes holding every shared line and eight WriteBacks waiting
+for a line, the AMOs of lines with no entry get no result within 3,000
+cycles, although the core class has its reserved lines free. The likely
+cause, not yet confirmed by a run, is that the WriteBacks waiting for a line
+are replayed and keep the re-issue stage of the tracker unit busy, so new
+core requests wait for it. The AMOs complete once the holds are released, and
+no data error is seen. The AMOs of the second part used lines of held
+WriteBacks in the run on ``285f13b`` and waited behind them as they must,
+which was a fault of the test. The other tests in the table pass.
 
 Atomic and I/O checklist
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -9,7 +9,9 @@ module tb_top;
   import lhn_tb_pkg::*;
   import lhn_tb_core_pkg::*;
 
-  logic                       clk;
+  // starts low, because a random start at 1 would make the first assignment a falling edge at
+  // time 0, which the reference model would sample as a cycle out of reset
+  logic                       clk = 1'b0;
   logic                       rst_n;
 
   // top-level nets, named as the ports of lhn_top

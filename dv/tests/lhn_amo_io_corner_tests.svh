@@ -435,7 +435,7 @@ task automatic test_io_wdb_full();
   for (int c = 54; c < 58; c++) begin
     automatic int core_index = c;
     fork
-      amo_steps::run(core_index, AMO_SWAP, corner_addr(64 + core_index, 16), 64'd5);
+      amo_steps::run(core_index, AMO_SWAP, corner_addr(90 + core_index, 16), 64'd5);
     join_none
   end
   n = 0;
