@@ -709,8 +709,10 @@ that a test makes on top of these.
 A test that fails and is not yet expected to pass is listed with its reason in
 ``dv/tests/known_failures.txt``. It still runs, but does not fail the suite.
 On the current build the list holds the five seeds of the mixed AMO and I/O
-test on 64 lines, each with its first failure, and ``top_io_wdb_full`` (see
-Atomic and I/O corner cases).
+test on 64 lines, each with its first failure, ``top_io_wdb_full`` (see
+Atomic and I/O corner cases) and ``top_hot_line_4``, whose random streams
+moved with the testbench and now show the same long waits as the 64-line
+mixed tests.
 
 Ordering races
 ~~~~~~~~~~~~~~
