@@ -157,7 +157,9 @@ of a write follows in AW order once its address is presented.
 Every B response and R beat is matched to the oldest open burst of its ID.
 The following are errors: a response for an ID with no open burst, RLAST on
 the wrong beat, a B response before the last W beat, a response code other
-than the one the test expects, data on a SLVERR read beat, and a burst open
+than the one the test expects, data on a SLVERR read beat, an R beat of
+another burst before the last beat of the burst being returned, a B or R
+response that changes or drops before it is accepted, and a burst open
 for more than ``timeout`` cycles (4,000). The OKAY read data of each line is
 handed to the global checker with the bytes it carries, once the burst has
 moved past the line. A reset cancels every burst already presented. Bursts
@@ -331,6 +333,18 @@ recalls (an AMO then reads no memory), and it is not written on its own. A
 WriteBack pulled during any other full-ack broadcast is a captured line of its
 own.
 
+Two rules guard the visibility of I/O writes beyond their acks. A line
+operation is visible once its B response has left, or once a later line
+operation of its burst or of its ID has reached memory. A visible operation
+whose write memory has not yet taken is remembered, and a memory read of its
+line before that write is an error, because every later read must return the
+written bytes. A write that holds its line lock meets this rule anyway, but
+one that the bridge had not yet handed to a tracker would not. A line
+operation that reaches memory while an earlier operation of the same ID on
+the same line still owes its own write is also an error, since the earlier
+bytes would then be laid over the later ones. The acks of the earlier
+operation alone do not show this order.
+
 The model has the following known weaknesses.
 
 - Two I/O reads waiting on one line are alike to the model, so an open read
@@ -456,6 +470,16 @@ renamed module fails the check instead of passing it.
      - ``lhn_io_wr``, ``op_valid_q``, and ``lhn_io_rd``, ``op_busy_q`` and
        ``valid_q``
      - 0
+
+The data is checked first. For every line that the global checker, the
+memory model or a core model has seen, every cached copy must equal the
+line's latest value, at most one core may hold the line in M or O, and memory
+must equal the latest value when no core holds the line in M or O. This
+covers lines touched only by I/O writes, by partial writes or by AMOs, whose
+latest value is formed when memory takes the write. A test whose data differs
+fails with ``end data`` and the first lines that differ. ``top_ref_checker_selftest``
+gives one line a latest value that memory does not hold and fails unless the
+check finds exactly that line.
 
 A test that fails before it reaches ``finish_test`` is not checked, because
 its traffic has not drained.
@@ -685,7 +709,10 @@ that a test makes on top of these.
 A test that fails and is not yet expected to pass is listed with its reason in
 ``dv/tests/known_failures.txt``. It still runs, but does not fail the suite.
 On the current build the list holds the five seeds of the mixed AMO and I/O
-test on 64 lines, each with its first failure.
+test on 64 lines, each with its first failure, ``top_io_wdb_full`` (see
+Atomic and I/O corner cases) and ``top_hot_line_4``, whose random streams
+moved with the testbench and now show the same long waits as the 64-line
+mixed tests.
 
 Ordering races
 ~~~~~~~~~~~~~~
@@ -1178,6 +1205,101 @@ every line's latest value and that no core holds a line it should not.
      -
      - As on seed 1.
 
+Atomic and I/O corner cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests place atomics and I/O where corruption could hide behind a long
+wait: settings changed under traffic, an owner's write-back in flight, heavy
+backpressure, a full write data buffer and same-line write streams. Each
+checks its data with the end-of-test data check, and the directed ones also
+with expectations of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 16 28
+
+   * - Test
+     - What it covers
+     - Finding or corner case
+     - Pass criterion
+   * - ``top_amo_io_settings_1``, ``_2``
+     - The random workload, AMOs and I/O bursts on 256 lines. Meanwhile the
+       I/O quota goes to its reserve, then to 40, the core quota to 16, then
+       to 96, the eviction quota to its reserve, then to 32, core 40 leaves
+       and joins, ways 4 and 9 are retired, swept and returned, and the
+       quotas are restored. Eight further lines, one per set, are taken in
+       turn through pointer, counted (six or seven sharers, with and without
+       an owner in O) and unknown entries, each with an AMO, a partial or
+       full I/O write, or an I/O read and an AMO. The 2,000-cycle wait check
+       of the core models is off while the core quota is below its default.
+     - Every setting changed while atomics and I/O run
+     - Memory holds the latest value of every random line, at least 16 rounds
+       on the mode lines, and AMOs, I/O writes and I/O reads all occurred.
+   * - ``top_io_owner_wb``
+     - Thirty-six cases of a line dirty at core 4 (alone, in O with two
+       pointer sharers, in O with six counted sharers) whose WriteBack is
+       held for 100 to 400 cycles, either its pulled data in the mesh or
+       the notice itself. Meanwhile an I/O read and an AMO add, a partial
+       I/O write and an AMO add, or an I/O read and a partial I/O write
+       reach the line up to 20 cycles apart.
+     - I/O read and AMO of a line whose owner's write-back is in flight
+     - The AMO returns the owner's value, or the written one when the write
+       went first, memory matches the same order, the read returns the
+       owner's line or the line after the other operation, and no holder
+       and no entry remain.
+   * - ``top_amo_io_backpressure_1``, ``_2``
+     - 15,000 cycles of core traffic, AMOs from sixteen cores and I/O bursts
+       on 128 lines, with 75% R and B backpressure, 40% backpressure on
+       every memory channel, memory latency of 80 to 300 cycles and 30% of
+       the mesh credits held back. The 2,000-cycle wait check of the core
+       models is off, because the requirements set that limit for the
+       unthrottled mix, and the reference model's limit on open transactions
+       stays.
+     - Backpressure on R, B and memory with atomics
+     - Memory holds the latest value of every line, and AMOs, I/O writes and
+       I/O reads all occurred.
+   * - ``top_io_wdb_full``
+     - Sixteen partial I/O writes wait at owners whose snoops are held while
+       twenty WriteBacks are pulled with their data held, then four reads
+       and four AMOs of lines no core holds run. After both are released, 28
+       WriteBacks are pulled with their data held, then eight I/O writes to
+       lines no core holds, four reads and four AMOs run.
+       The wait checks of the core models and the I/O master are off, because
+       the holds outlast them on purpose.
+     - Write data buffer full with the core, I/O and eviction classes and
+       their reserves
+     - No I/O write is answered while its owner is held. The reads and the
+       AMOs complete within 3,000 cycles each and the eight I/O writes within
+       4,000 on their reserves, and at most 24 WriteBacks are pulled. Memory
+       holds every write merged under its owner's line and every
+       written-back line.
+   * - ``top_io_same_line``
+     - Twelve rounds of eight writes of one ID to one line and the next,
+       single beats, whole lines and three-beat bursts over both, with
+       random and full strobes. The first line is dirty at core 4 (in O
+       with a sharer in some rounds) and the second at core 6, and in every
+       other round core 4's snoops are held for 200 to 400 cycles.
+     - Same-ID writes to one line with overlapping strobes
+     - No write is answered while the first one waits, both lines hold the
+       bytes of every write laid over the earlier ones in AW order, and no
+       holder and no entry remain.
+   * - ``top_amo_io_long_11``, ``_12``
+     - ``top_amo_io_wide`` run for 60,000 cycles (``+cycles=60000``) on
+       seeds 11 and 12.
+     - Long runs of the mix on new seeds
+     - As ``top_amo_io_wide``.
+
+``top_io_wdb_full`` is a known failure. In its first part, with the I/O
+and eviction classes holding every shared line and eight WriteBacks waiting
+for a line, the AMOs of lines with no entry get no result within 3,000
+cycles, although the core class has its reserved lines free. The likely
+cause, not yet confirmed by a run, is that the WriteBacks waiting for a line
+are replayed and keep the re-issue stage of the tracker unit busy, so new
+core requests wait for it. The AMOs complete once the holds are released, and
+no data error is seen. The AMOs of the second part used lines of held
+WriteBacks in the run on ``285f13b`` and waited behind them as they must,
+which was a fault of the test. The other tests in the table pass.
+
 Atomic and I/O checklist
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1237,6 +1359,20 @@ and the global checker, besides the test's own checks.
      - ``top_io_burst_cross``
    * - AMOs and I/O traffic during a core leave and a way sweep
      - ``top_amo_io_leave_sweep``
+   * - AMOs and I/O traffic while every setting changes (quotas, a leave
+       and a join, a way sweep, pointer, counted and unknown entries)
+     - ``top_amo_io_settings_1``, ``_2``
+   * - I/O read, partial write and AMO of a line whose owner's write-back is
+       in flight
+     - ``top_io_owner_wb``
+   * - Backpressure on R, B and every memory channel with atomics
+     - ``top_amo_io_backpressure_1``, ``_2``
+   * - Write data buffer full with each class and its reserve
+     - ``top_io_wdb_full``
+   * - Same-ID writes to one line with overlapping strobes
+     - ``top_io_same_line``
+   * - Long runs of the mix on new seeds
+     - ``top_amo_io_long_11``, ``_12``
 
 Protocol model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2722,7 +2858,13 @@ clean-clone run of ``f14ba57`` the suite hit 179 of the 182 bins. The two bins
 listed as unreachable stay unhit, and ``cg_victim.mode_x_waiters.counted_x_one``,
 which random tests hit before, was not hit. It is listed in
 ``dv/cov/waivers.txt`` as open. The hit counts in the tables were not updated
-from that run.
+from that run. ``top_cov_victim_counted`` was written for that bin. It fills
+one set with fifteen unknown entries, which count as 64 holders each, and a
+counted entry with five sharers, then sends one miss to the set. It fails
+unless the counted entry is back-invalidated with a counted broadcast to the
+domain mask while the reference model holds the miss as the only request on
+the set, and no unknown entry is. The test passes, but it has not yet run on a
+coverage build, so the bin stays listed as open.
 
 ``top_cov_sweep_modes`` was written for the back-invalidation of counted and
 unknown entries by a sweep. It builds a line with six counted sharers and a
