@@ -1,7 +1,8 @@
 module lhn_dir_lookup
   import lhn_pkg::*;
 #(
-    parameter int unsigned HoldersW = CountW + 1
+    parameter int unsigned HoldersW = CountW + 1,
+    parameter int unsigned Banks = DirBanks
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,15 +29,15 @@ module lhn_dir_lookup
     input logic            post_valid_d5,
 
     // bank ports
-    output logic                              init_valid,
-    output logic     [    RowW-1:0]           init_row,
-    output logic     [DirBanks-1:0]           bank_lookup_valid,
-    output logic     [    RowW-1:0]           row_d1,
-    output logic     [DirBanks-1:0]           bank_post_valid,
-    output logic     [    RowW-1:0]           post_row_d5,
-    input  logic     [DirBanks-1:0]           bank_slot_valid,
-    input  logic     [DirBanks-1:0][RowW-1:0] bank_slot_row,
-    input  dir_row_t [DirBanks-1:0]           bank_read_data,
+    output logic                           init_valid,
+    output logic     [ RowW-1:0]           init_row,
+    output logic     [Banks-1:0]           bank_lookup_valid,
+    output logic     [ RowW-1:0]           row_d1,
+    output logic     [Banks-1:0]           bank_post_valid,
+    output logic     [ RowW-1:0]           post_row_d5,
+    input  logic     [Banks-1:0]           bank_slot_valid,
+    input  logic     [Banks-1:0][RowW-1:0] bank_slot_row,
+    input  dir_row_t [Banks-1:0]           bank_read_data,
 
     // d4 row, tag compare and error flags
     output logic                                    valid_d4,
@@ -70,6 +71,12 @@ module lhn_dir_lookup
 );
 
   localparam logic [HoldersW-1:0] HoldersUnknown = HoldersW'(NumCores);
+  localparam int unsigned BankSelW = (Banks > 1) ? $clog2(Banks) : 1;
+
+  // A smaller Banks is for a reduced layout only, because sets then alias in the banks.
+  if ((Banks < 2) || (Banks > DirBanks) || ((Banks & (Banks - 1)) != 0)) begin : g_banks_check
+    $error("Banks must be a power of two from 2 to DirBanks");
+  end
 
   // victim weight: pointers, or counted sharers plus the owner, or every core
   function automatic logic [HoldersW-1:0] holders_of(input dir_mode_e mode, input dir_state_e state,
@@ -82,61 +89,61 @@ module lhn_dir_lookup
   endfunction
 
   // directory clear
-  logic                                       init_done_q;
-  logic          [   RowW-1:0]                init_row_q;
+  logic                                        init_done_q;
+  logic          [    RowW-1:0]                init_row_q;
 
   // d1
-  logic                                       issue_valid_d1;
-  logic          [   SetW-1:0]                set_d1;
-  logic          [  BankW-1:0]                bank_d1;
-  logic                                       set_match_d1;
-  logic                                       port_conflict_d1;
-  logic                                       replay_d1;
+  logic                                        issue_valid_d1;
+  logic          [    SetW-1:0]                set_d1;
+  logic          [BankSelW-1:0]                bank_d1;
+  logic                                        set_match_d1;
+  logic                                        port_conflict_d1;
+  logic                                        replay_d1;
 
   // bank of the posted write
-  logic          [  BankW-1:0]                post_bank_d5;
+  logic          [BankSelW-1:0]                post_bank_d5;
 
   // d2
-  logic                                       valid_d2;
-  logic                                       pass_d2;
-  logic                                       hazard_d2;
-  dir_issue_t                                 issue_d2;
-  logic          [   SetW-1:0]                set_d2;
-  dir_tag_word_t [DirWays-1:0]                held_word_d2;
-  logic          [DirWays-1:0]                held_hit_d2;
+  logic                                        valid_d2;
+  logic                                        pass_d2;
+  logic                                        hazard_d2;
+  dir_issue_t                                  issue_d2;
+  logic          [    SetW-1:0]                set_d2;
+  dir_tag_word_t [ DirWays-1:0]                held_word_d2;
+  logic          [ DirWays-1:0]                held_hit_d2;
 
   // d3
-  logic                                       valid_d3;
-  logic                                       pass_d3;
-  logic                                       hazard_d3;
-  dir_issue_t                                 issue_d3;
-  logic          [   SetW-1:0]                set_d3;
-  dir_row_t                                   row_d3;
-  logic          [DirWays-1:0]                locked_d3;
-  logic          [DirWays-1:0]                walk_ways_d3;
-  logic          [DirWays-1:0]                held_d3;
-  dir_tag_word_t [DirWays-1:0]                held_word_d3;
-  logic          [DirWays-1:0]                held_hit_d3;
-  dir_row_t                                   row_repaired_d3;
-  logic          [DirWays-1:0]                rebuilt_d3;
-  logic          [DirWays-1:0]                marker_read_d3;
-  logic          [DirWays-1:0]                marker_d3;
-  dir_tag_t      [DirWays-1:0]                tag_d3;
-  dir_shr_t      [DirWays-1:0]                shr_d3;
-  logic          [DirWays-1:0]                tag_bad_d3;
-  logic          [DirWays-1:0]                shr_bad_d3;
-  logic          [DirWays-1:0]                tag_corr_d3;
-  logic          [DirWays-1:0]                shr_corr_d3;
-  logic          [DirWays-1:0][TagCheckW-1:0] tag_syn_d3;
-  logic          [DirWays-1:0][ShrCheckW-1:0] shr_syn_d3;
-  logic          [DirWays-1:0]                hit_d3;
-  logic          [DirWays-1:0]                occupied_d3;
-  logic          [DirWays-1:0]                owner_d3;
-  logic          [DirWays-1:0][ HoldersW-1:0] holders_d3;
-  logic                                       unknown_tag_d3;
+  logic                                        valid_d3;
+  logic                                        pass_d3;
+  logic                                        hazard_d3;
+  dir_issue_t                                  issue_d3;
+  logic          [    SetW-1:0]                set_d3;
+  dir_row_t                                    row_d3;
+  logic          [ DirWays-1:0]                locked_d3;
+  logic          [ DirWays-1:0]                walk_ways_d3;
+  logic          [ DirWays-1:0]                held_d3;
+  dir_tag_word_t [ DirWays-1:0]                held_word_d3;
+  logic          [ DirWays-1:0]                held_hit_d3;
+  dir_row_t                                    row_repaired_d3;
+  logic          [ DirWays-1:0]                rebuilt_d3;
+  logic          [ DirWays-1:0]                marker_read_d3;
+  logic          [ DirWays-1:0]                marker_d3;
+  dir_tag_t      [ DirWays-1:0]                tag_d3;
+  dir_shr_t      [ DirWays-1:0]                shr_d3;
+  logic          [ DirWays-1:0]                tag_bad_d3;
+  logic          [ DirWays-1:0]                shr_bad_d3;
+  logic          [ DirWays-1:0]                tag_corr_d3;
+  logic          [ DirWays-1:0]                shr_corr_d3;
+  logic          [ DirWays-1:0][TagCheckW-1:0] tag_syn_d3;
+  logic          [ DirWays-1:0][ShrCheckW-1:0] shr_syn_d3;
+  logic          [ DirWays-1:0]                hit_d3;
+  logic          [ DirWays-1:0]                occupied_d3;
+  logic          [ DirWays-1:0]                owner_d3;
+  logic          [ DirWays-1:0][ HoldersW-1:0] holders_d3;
+  logic                                        unknown_tag_d3;
 
   // d4 walk ways
-  logic          [DirWays-1:0]                walk_ways_d4;
+  logic          [ DirWays-1:0]                walk_ways_d4;
 
   // directory clear, all banks in parallel
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,7 +165,7 @@ module lhn_dir_lookup
   // d1 set hazard and port conflict
   assign issue_valid_d1 = trk_dir_issue_valid_d1 || trk_dir_pass_valid_d1;
   assign set_d1 = la_set(trk_dir_issue_d1.line);
-  assign bank_d1 = set_bank(set_d1);
+  assign bank_d1 = BankSelW'(set_bank(set_d1));
   assign row_d1 = set_row(set_d1);
 
   // A replayed operation reads and writes nothing, so it does not hold its set. Counting
@@ -178,9 +185,9 @@ module lhn_dir_lookup
   assign replay_d1 = set_match_d1 || port_conflict_d1;
 
   always_comb begin
-    for (int unsigned bank = 0; bank < DirBanks; bank++) begin
-      bank_lookup_valid[bank] = issue_valid_d1 && !replay_d1 && (bank_d1 == BankW'(bank));
-      bank_post_valid[bank]   = post_valid_d5 && (post_bank_d5 == BankW'(bank));
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      bank_lookup_valid[bank] = issue_valid_d1 && !replay_d1 && (bank_d1 == BankSelW'(bank));
+      bank_post_valid[bank]   = post_valid_d5 && (post_bank_d5 == BankSelW'(bank));
     end
   end
 
@@ -247,7 +254,7 @@ module lhn_dir_lookup
       held_hit_d3 <= held_hit_d2 & trk_dir_held_ways_d2;
     end
     if (valid_d2 && !hazard_d2) begin
-      row_d3 <= bank_read_data[set_bank(set_d2)];
+      row_d3 <= bank_read_data[BankSelW'(set_bank(set_d2))];
     end
   end
 
@@ -353,7 +360,7 @@ module lhn_dir_lookup
       .hit_match_d4 (pass_hit_match_d4)
   );
 
-  assign post_bank_d5 = set_bank(set_d5);
+  assign post_bank_d5 = BankSelW'(set_bank(set_d5));
   assign post_row_d5  = set_row(set_d5);
 
 endmodule

@@ -18,6 +18,7 @@ case $unit in
   lhn_trk_state) params="Trackers 24" ;;
   lhn_mem_rd) params="Trackers 24" ;;
   lhn_mem_wr_buf) params="Lines 16" ;;
+  lhn_dir_lookup) params="Banks 2" ;;
 esac
 variant=base
 if [ -n "$params" ]; then
