@@ -428,13 +428,27 @@ the full unit, while its hold, routing and DRC figures carry over.
        ``lhn_mem_wr_buf`` at ``Lines=16`` (43,783 at full size)
    * - ``lhn_dir_lookup``
      - 46,110
-     - Its unit ``lhn_dir_ecc`` (11,746 cells) alone. The remaining 34,364
-       cells, the D1 to D3 row path and the small ``lhn_bi_walk_match``, are
-       not a unit of their own and are sized by the package (``DirWays``,
-       ``DirBanks``), so they are not laid out.
+     - ``Banks=2`` (2 bank read ports of 8), 30,564 cells after the flow's
+       synthesis. Its unit ``lhn_dir_ecc`` (11,746 cells) is also laid out
+       alone at full size.
 
 Cell counts in this table are those of the flow's synthesis of each unit
 alone, from the RTL of this revision and before port and hold buffers.
+
+``lhn_dir_lookup`` receives the read data of every bank, 1,280 bits each, and
+selects one row in D2, so its ports and the bank multiplexer grow with the
+number of banks. At full size it has 12,902 port bits, and a die whose edge
+takes them is about 370 micrometres a side, for 5,583 square micrometres of
+cells. Its ``Banks`` parameter defaults to ``DirBanks`` and sets the number of
+bank ports, which cuts the port bits to 5,156 at ``Banks=2``. With fewer banks
+than the package gives, sets alias in the banks, so the reduced unit is used
+by the layout only. An elaboration check accepts a power of two from 2 to
+``DirBanks``. At full size the RTL with the parameter was shown equal to the
+RTL before it by a Yosys equivalence check of the flattened unit
+(``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct``), which proved
+all 22,381 compared signal bits. With a planted change of the D2 bank select
+the same check failed to prove the error-correction inputs that the D3 row
+feeds, and was stopped after 41 such failures.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -683,11 +697,9 @@ ignores them while their valid is low.
 Results
 ~~~~~~~
 
-Both targets read the netlists of ``make synth`` of revision ``677bae2``,
-whose RTL is that of this build (732,829 cells with the 65 macros, 111 MB of
-Verilog), with ``SYN_WORK`` pointing at that run, except where the table
-names another. ``make synth`` of ``d5eb6b8`` wrote the same netlists, which
-differ only in the source paths of their ``src`` attributes.
+Both targets read the netlists of ``make synth`` of revision ``4fe28bd``
+(738,653 cells with the 65 macros, 112 MB of Verilog), with ``SYN_WORK``
+pointing at that run. The testbench was that of the same revision.
 
 .. list-table::
    :header-rows: 1
@@ -697,31 +709,40 @@ differ only in the source paths of their ``src`` attributes.
    * - ``make netlist-sim``
      - Passed. ``top_smoke`` checked 8 transactions, 4 snoops, 2 read lines
        and 1 memory write against the reference model in 1,000 cycles, which
-       took 12.1 s.
+       took 12.0 s.
    * - ``make netlist-sim NETLIST_TEST=top_random_1``
-     - Passed. 12,976 transactions, 3,931 snoops, 4,105 read lines and 2,359
-       memory writes were checked in 20,500 cycles, which took 391 s.
+     - Passed. 12,929 transactions, 3,762 snoops, 4,095 read lines and 2,382
+       memory writes were checked in 20,500 cycles, which took 349 s.
    * - ``make netlist-sim NETLIST_TEST=top_amo_io_wide_1``
-     - Passed. 12,479 transactions, 501 atomics, 990 I/O read beats and 675
-       I/O line writes were checked in 20,500 cycles, which took 383 s.
+     - Passed. 12,368 transactions, 484 atomics, 983 I/O read beats and 691
+       I/O line writes were checked in 20,500 cycles, which took 363 s.
    * - ``make netlist-sim NETLIST_TEST=top_idle_latency``
      - Passed, with an idle latency of 8 cycles for a read miss and for a
        snoop, as on the RTL.
+   * - ``make netlist-sim NETLIST_TEST=top_io_stream``
+     - Passed. The 64 same-ID line writes took 713 cycles and the 64 writes
+       on four IDs 191 cycles, as on the RTL.
    * - ``make netlist-reset``
-     - Passed. Every control output was unknown before reset, and all 20
-       control output bits were known in the last reset cycle and in each of
-       the 200 cycles after it. The run took 5.4 minutes, and the Icarus
-       compile of the netlist took 8.3 GB.
+     - Not run on this netlist, because its Icarus compile takes about
+       8.3 GB and less than that was free while the layouts ran. Its last
+       run, on the netlist of ``677bae2``, passed.
 
-The build of ``make netlist-sim`` took 49.9 minutes with ``JOBS=2`` on a
-shared machine whose load average was about 20, and 2,856 s of processor
-time. Its largest process, a C++ compile, took 4.6 GB, and the build as a
-whole took at most 4.8 GB (sampled every 5 s). Verilator's own count for the
-largest blocks was 2.5 GB for ``lhn_trk_lock``, 2.2 GB for ``lhn_mem_if``
-and ``lhn_trk_state`` and 1.9 GB for ``lhn_dir_pipe``, and the longest
-verilation took 10.4 minutes. Each step writes its wall time and the peak
-size of its largest process next to its log (``verilate.time``,
-``compile.time`` and ``build.time``).
+The traffic of a random test on the netlist differs from that on the RTL with
+the same seeds (7,445 requests and 81 retries in ``top_random_1`` against
+7,500 and 57 on the RTL), so the counts of the random tests are not compared
+with the RTL. The RTL run gave the same traffic with
+``+verilator+rand+reset+0`` and with another ``+verilator+seed`` value, so the
+initial state of the design does not reach the traffic there. The cause of the
+difference was not traced further.
+
+The build of ``make netlist-sim`` took 59.2 minutes with ``JOBS=2`` on a
+shared machine whose load average was about 20, and 2,726 s of processor
+time. Its largest process, the C++ compile of ``lhn_ingress``, took 4.9 GB.
+The largest Verilator processes took 2.5 GB (``lhn_trk_lock``), 2.3 GB
+(``lhn_trk_state``), 2.2 GB (``lhn_mem_if``) and 1.9 GB (``lhn_dir_pipe``),
+and the longest verilation (``lhn_mem_if``) took 17.3 minutes. Each step
+writes its wall time and the peak size of its largest process next to its log
+(``verilate.time``, ``compile.time`` and ``build.time``).
 
 The build was checked against a planted fault. A copy of the
 ``fakeram7_256x256`` model that reads the neighbouring row was built into
