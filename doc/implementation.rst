@@ -723,9 +723,10 @@ pointing at that run. The testbench was that of the same revision.
      - Passed. The 64 same-ID line writes took 713 cycles and the 64 writes
        on four IDs 191 cycles, as on the RTL.
    * - ``make netlist-reset``
-     - Not run on this netlist, because its Icarus compile takes about
-       8.3 GB and less than that was free while the layouts ran. Its last
-       run, on the netlist of ``677bae2``, passed.
+     - Passed. Every control output was unknown before reset, and all 20
+       control output bits were known in the last reset cycle and in each of
+       the 200 cycles after it. The Icarus compile took 2.5 minutes and
+       8.4 GB, and the run 3.1 minutes.
 
 The traffic of a random test on the netlist differs from that on the RTL with
 the same seeds (7,445 requests and 81 retries in ``top_random_1`` against
