@@ -725,7 +725,7 @@ pointing at that run. The testbench was that of the same revision.
    * - ``make netlist-reset``
      - Passed. Every control output was unknown before reset, and all 20
        control output bits were known in the last reset cycle and in each of
-       the 200 cycles after it. The Icarus compile took 2.5 minutes and
+       the 200 cycles after it. The Icarus compile took 2.6 minutes and
        8.4 GB, and the run 3.1 minutes.
 
 The traffic of a random test on the netlist differs from that on the RTL with
