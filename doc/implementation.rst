@@ -745,11 +745,11 @@ and the longest verilation (``lhn_mem_if``) took 17.3 minutes. Each step
 writes its wall time and the peak size of its largest process next to its log
 (``verilate.time``, ``compile.time`` and ``build.time``).
 
-The build was checked against a planted fault. A copy of the
-``fakeram7_256x256`` model that reads the neighbouring row was built into
-``lhn_dir_pipe`` alone, with the commands of ``make netlist-sim``, and
-``top_smoke`` then failed with 48 testbench errors, the first a memory read
-that no request needs.
+The build was checked against a planted fault on the netlist of ``677bae2``.
+A copy of the ``fakeram7_256x256`` model that reads the neighbouring row was
+built into ``lhn_dir_pipe`` alone, with the commands of ``make netlist-sim``,
+and ``top_smoke`` then failed with 48 testbench errors, the first a memory
+read that no request needs.
 
 Tracker synthesis
 -----------------
