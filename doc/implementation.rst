@@ -442,20 +442,21 @@ Layout results
 Each unit below was laid out by ``syn/pnr.sh``, the step that ``make pnr``
 runs for each unit, and its figures were printed by ``make pnr-report``. Cells
 are standard cells after layout, fill cells left out. Area is the area of the
-placed instances, macros included. The first three rows were laid out from
-the RTL of revision ``4267b66``, before the hold margin and the port-driven die
-size were added to the flow, and their RTL is unchanged since. ``lhn_amo`` and
-``lhn_trk_busy`` were laid out with the hold margin from the RTL of
-``d5eb6b8`` at 40% utilization, and so was ``lhn_bi_engine``, whose run was
-stopped in detailed routing and resumed from the flow's last saved step.
-``lhn_trk_busy`` is unchanged since. In ``lhn_amo`` and ``lhn_bi_engine``
-only the round-robin arbiter has changed, to take its pick from
-``lhn_rr_pick``, which was shown equal to the old arbiter (see Results).
+placed instances, macros included. The RTL column gives the revision whose RTL
+was laid out. ``lhn_rsp_collect`` and ``lhn_ctrl`` were laid out before the
+hold margin and the port-driven die size were added to the flow, and their RTL
+is unchanged since. ``lhn_amo``, ``lhn_trk_busy`` and ``lhn_bi_engine`` were
+laid out with the hold margin at 40% utilization, and the run of
+``lhn_bi_engine`` was stopped in detailed routing and resumed from the flow's
+last saved step. ``lhn_trk_busy`` is unchanged since. In ``lhn_amo`` and
+``lhn_bi_engine`` only the round-robin arbiter has changed, to take its pick
+from ``lhn_rr_pick``, which was shown equal to the old arbiter (see Results).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - RTL
      - Size
      - Cells
      - Area (square micrometres)
@@ -466,6 +467,7 @@ only the round-robin arbiter has changed, to take its pick from
      - DRC
      - Target
    * - ``lhn_rsp_collect``
+     - ``4267b66``
      - full
      - 1,916
      - 239.9
@@ -475,17 +477,8 @@ only the round-robin arbiter has changed, to take its pick from
      - 26.1
      - 0
      - ``make pnr PNR_UNITS=lhn_rsp_collect``
-   * - ``lhn_out_arb``
-     - full
-     - 3,187
-     - 367.7
-     - 928.5
-     - 6.1
-     - 1,034.9
-     - 32.3
-     - 0
-     - ``make pnr PNR_UNITS=lhn_out_arb``
    * - ``lhn_ctrl``
+     - ``4267b66``
      - full
      - 3,784
      - 434.1
@@ -496,6 +489,7 @@ only the round-robin arbiter has changed, to take its pick from
      - 0
      - ``make pnr PNR_UNITS=lhn_ctrl``
    * - ``lhn_amo``
+     - ``d5eb6b8``
      - full
      - 14,403, 5 macros
      - 2,922.2
@@ -506,6 +500,7 @@ only the round-robin arbiter has changed, to take its pick from
      - 0
      - ``make pnr PNR_UNITS=lhn_amo``
    * - ``lhn_trk_busy``
+     - ``d5eb6b8``
      - full
      - 17,329
      - 2,105.3
@@ -516,6 +511,7 @@ only the round-robin arbiter has changed, to take its pick from
      - 0
      - ``make pnr PNR_UNITS=lhn_trk_busy``
    * - ``lhn_bi_engine``
+     - ``d5eb6b8``
      - full
      - 14,944
      - 2,020.3
@@ -525,6 +521,28 @@ only the round-robin arbiter has changed, to take its pick from
      - 36.2
      - 0
      - ``make pnr PNR_UNITS=lhn_bi_engine``
+   * - ``lhn_out_arb``
+     - ``4fe28bd``
+     - full
+     - 3,476
+     - 384.0
+     - 795.2
+     - 25.3
+     - 1,008.9
+     - 33.5
+     - 0
+     - ``make pnr PNR_UNITS=lhn_out_arb``
+   * - ``lhn_mem_wr_alloc``
+     - ``4fe28bd``
+     - full
+     - 2,068
+     - 230.3
+     - 409.3
+     - 47.2
+     - 949.6
+     - 18.9
+     - 0
+     - ``make pnr PNR_UNITS=lhn_mem_wr_alloc``
 
 Every layout above has every net routed and every port bit with a minimum
 and a maximum delay, and meets its figures.
@@ -545,8 +563,9 @@ endpoints to the margin with 4,410 buffers. The routed hold slack came out at
 41.9 ps at WC (input ``pool_busy_core`` to ``cmp_core_q``) and 42.0 ps at BC
 (the hold loop of a ``cmp_bdone_q`` flop).
 
-``make pnr`` lays out the first three units again, because the repair
-settings are an input of the clock tree and global routing steps.
+``make pnr`` lays out ``lhn_rsp_collect`` and ``lhn_ctrl`` again with the
+hold margin, because the repair settings are an input of the clock tree and
+global routing steps.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -570,7 +589,7 @@ smallest first.
      - Under the limit and in ``PNR_UNITS``, without results at this
        revision.
    * - ``lhn_trk_lock``, ``lhn_trk_state``, ``lhn_mem_rd``,
-       ``lhn_mem_wr_alloc``, ``lhn_mem_wr_order``, ``lhn_mem_wr_buf``
+       ``lhn_mem_wr_order``, ``lhn_mem_wr_buf``
      - see Reduced sizes
      - In ``PNR_UNITS``, without results at this revision.
    * - ``lhn_dir_lookup`` outside ``lhn_dir_ecc``
