@@ -543,9 +543,32 @@ from ``lhn_rr_pick``, which was shown equal to the old arbiter (see Results).
      - 18.9
      - 0
      - ``make pnr PNR_UNITS=lhn_mem_wr_alloc``
+   * - ``lhn_dir_resolve``
+     - ``4fe28bd``
+     - full
+     - 9,498
+     - 960.8
+     - -68.8
+     - 40.7
+     - 601.0
+     - 36.9
+     - 0
+     - ``make pnr PNR_UNITS=lhn_dir_resolve``
 
 Every layout above has every net routed and every port bit with a minimum
-and a maximum delay, and meets its figures.
+and a maximum delay. Every one meets its figures except ``lhn_dir_resolve``,
+which misses setup at WC.
+
+``lhn_dir_resolve`` fails setup at WC by 68.8 ps. Its worst paths start at the
+``marker_d4`` inputs, which mark ways as retired for the victim choice, and
+run through the key build and the four-level compare tree of ``u_victim`` to
+the victim way, which then selects the tag and sharer words of the victim from
+the 16 ways of the row (a net of 62 loads) into ``victim_line_d5`` and
+``victim_shr_d5``. After routing the path takes 1,684 ps from the input pin
+to the flop, on top of the 375 ps input budget. It was already 25.1 ps short after clock tree synthesis and 86.7 ps
+short after global routing, so the repairer could not close it. The fix
+belongs in the RTL, for example by selecting the victim's words from the D5
+row register with ``victim_way_d5`` instead of in D4.
 
 ``lhn_amo`` had failed hold at BC by 16.0 ps with a repair target of 0 ps. With
 the 20 ps margin, the repair after clock tree synthesis brought 852 short
@@ -580,7 +603,7 @@ smallest first.
    * - Unit
      - Synthesized cells
      - Reason
-   * - ``lhn_trk_walk``, ``lhn_dir_resolve``,
+   * - ``lhn_trk_walk``,
        ``lhn_dir_ecc``, ``lhn_trk_issue``,
        ``lhn_io_bridge``, ``lhn_trk_notice``, ``lhn_ing_grant_buf``,
        ``lhn_trk_home``, ``lhn_snoop_issue``, ``lhn_ing_notice``,
