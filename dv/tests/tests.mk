@@ -179,7 +179,7 @@ $(foreach t,amo_owner_o amo_states amo_ops amo_refused,$(eval $(call top_vhome_t
 $(foreach t,io_same_id io_quota io_partial io_full io_read io_bursts io_backpressure io_reset,\
 	$(eval $(call top_vhome_test,$(t))))
 
-# the mixed random test on three seeds
+# the mixed random test on eight seeds
 define top_amo_io_mix
 TESTS += top_amo_io_mix_$(1)
 top_amo_io_mix_$(1)_TOP   := tb_top
@@ -188,7 +188,7 @@ top_amo_io_mix_$(1)_FILES = $$(TB_FILES)
 top_amo_io_mix_$(1)_ARGS  := +test=amo_io_mix +seed=$(1) +name=top_amo_io_mix_$(1)
 endef
 
-$(foreach k,1 2 3 6 8,$(eval $(call top_amo_io_mix,$(k))))
+$(foreach k,1 2 3 4 5 6 7 8,$(eval $(call top_amo_io_mix,$(k))))
 
 # the same mix spread over 256 lines in 16 directory sets
 define top_amo_io_wide
