@@ -714,6 +714,9 @@ module tb_top;
   // atomics and I/O racing each other and the cores, with data checked
   `include "tests/lhn_amo_io_data_tests.svh"
 
+  // orders of waiting operations on one line that the checker must tell apart
+  `include "tests/lhn_chain_order_tests.svh"
+
   initial begin
     @(posedge clk);
     run_amo_test();

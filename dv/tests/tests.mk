@@ -238,5 +238,10 @@ $(foreach k,2 3 4 5,$(eval $(call top_seeded,io_reset,$(k))))
 $(foreach t,amo_io_bytes amo_cas_race amo_evict_cross io_burst_cross,\
 	$(foreach k,2 3,$(eval $(call top_seeded,$(t),$(k)))))
 
+# an I/O write woken ahead of a ReadUnique of core 0 txn 0 on one counted line
+$(BUILD)/sim/top/sim: dv/tests/lhn_chain_order_tests.svh
+
+$(foreach t,chain_io_core0,$(eval $(call top_vhome_test,$(t))))
+
 # probes of the slice's pools for the end-of-test check, bound by module name
 $(BUILD)/sim/top/sim: dv/tb/lhn_tb_slice_probe.sv
