@@ -515,3 +515,19 @@ design, and the fixes now in it.
        8 keep 0 to 6 waits over 2,000 cycles each.
      - ``top_amo_io_mix_1`` to ``_3``, ``_6`` and ``_8`` (failing except
        ``_3``), ``top_hot_set``
+
+   * - T7
+     - With a changed re-issue order, ``top_amo_io_mix_1`` reported a memory
+       write that no transaction produced, a ReadUnique named by two trackers
+       and an I/O write answered before its snoops, all on one line. The
+       design was correct. A woken Evict wrote the counted entry in D5 and
+       released the line, the woken I/O write read that entry in D4 ten
+       cycles later, invalidated it and sent a counted broadcast, and core 0's
+       ReadUnique, chained behind the write, then missed and read the written
+       line. The reference model gave the write's broadcast to the
+       ReadUnique, because an I/O operation names core 0 with transaction 0
+       and the two broadcasts are identical at the flit.
+     - Checker only
+     - None in the design. The reference model must keep both candidates
+       until an output tells them apart, which it does not yet do.
+     - ``top_chain_io_core0`` (failing)

@@ -1167,6 +1167,16 @@ every line's latest value and that no core holds a line it should not.
      - AMOs and I/O during a leave and a way sweep
      - Memory holds the latest value of every line, and AMOs, I/O writes
        and I/O reads all occurred.
+   * - ``top_chain_io_core0``
+     - Two rounds on a counted line with six sharers and no owner. Core 8
+       reads the line with its CompAck held, so the lock waits in a
+       completion entry, while a full-line I/O write and then a ReadUnique of
+       core 0 (transaction 0) join the chain. The CompAck is then released.
+     - I/O write woken ahead of a ReadUnique whose counted broadcast would
+       name the same requester (core 0, transaction 0)
+     - Neither the write nor the read completes while the lock is held, core
+       0 reads the written data, and memory holds it after core 0 evicts.
+       The reference model must give the write's broadcast to the write.
    * - ``top_io_reset_2`` to ``_5``
      - ``top_io_reset`` on seeds 2 to 5.
      - Reset with AMOs and I/O in flight

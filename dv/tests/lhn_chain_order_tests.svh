@@ -17,12 +17,11 @@ task automatic test_chain_io_core0();
     line = line_of(addr[PaW-1:0]);
 
     // six sharers and no owner, so the entry is counted
-    for (int c = 1; c <= 6; c++) core_steps::rd_shared(c, addr);
-    wait_quiet();
+    make_shared(addr, 1, 6);
 
-    // the lock stays in a completion entry until core 7's CompAck
-    hold(CH_RSPI, int'(RSPI_COMP_ACK), 7);
-    core_steps::rd_shared_nb(7, addr);
+    // the lock stays in a completion entry until core 8's CompAck
+    hold(CH_RSPI, int'(RSPI_COMP_ACK), 8);
+    core_steps::rd_shared_nb(8, addr);
     repeat (200) @(posedge clk);
 
     write = io.axi_wr_start(.id(1), .addr(addr), .len(1));
@@ -38,7 +37,7 @@ task automatic test_chain_io_core0();
                          round));
     io_data = io_merged(lhn_tb_chk_pkg::latest_value(line), write, line);
 
-    release_hold(CH_RSPI, int'(RSPI_COMP_ACK), 7);
+    release_hold(CH_RSPI, int'(RSPI_COMP_ACK), 8);
     io.wait_done(write);
     n = 0;
     while (core[0].pending(addr) && n < 5000) begin
