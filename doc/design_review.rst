@@ -521,7 +521,7 @@ design, and the fixes now in it.
        write that no transaction produced, a ReadUnique named by two trackers
        and an I/O write answered before its snoops, all on one line. The
        design was correct. A woken Evict wrote the counted entry in D5 and
-       released the line, the woken I/O write read that entry in D4 ten
+       released the line, the woken I/O write read that entry in D1 eleven
        cycles later, invalidated it and sent a counted broadcast, and core 0's
        ReadUnique, chained behind the write, then missed and read the written
        line. The reference model gave the write's broadcast to the
