@@ -591,3 +591,18 @@ design, and the fixes now in it.
        and I/O requests of other sets. An urgent stage does not, so the bounds
        of the re-issue stage are unchanged.
      - ``trk_*`` unit tests, ``top_io_wdb_full``, ``trk_issue_bound``
+   * - T9
+     - With a changed re-issue order, ``top_amo_io_mix_1`` reported a memory
+       write that no transaction produced, a ReadUnique named by two trackers
+       and an I/O write answered before its snoops, all on one line. The
+       design was correct. A woken Evict wrote the counted entry in D5 and
+       released the line, the woken I/O write read that entry in D1 eleven
+       cycles later, invalidated it and sent a counted broadcast, and core 0's
+       ReadUnique, chained behind the write, then missed and read the written
+       line. The reference model gave the write's broadcast to the
+       ReadUnique, because an I/O operation names core 0 with transaction 0
+       and the two broadcasts are identical at the flit.
+     - Checker only
+     - None in the design. The reference model must keep both candidates
+       until an output tells them apart, which it does not yet do.
+     - ``top_chain_io_core0`` (failing)

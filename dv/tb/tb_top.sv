@@ -776,6 +776,9 @@ module tb_top;
   // write data buffer
   `include "tests/lhn_amo_io_corner_tests.svh"
 
+  // orders of waiting operations on one line that the checker must tell apart
+  `include "tests/lhn_chain_order_tests.svh"
+
   initial begin
     @(posedge clk);
     run_amo_test();
