@@ -2086,6 +2086,11 @@ microarchitecture chapter, with the unit's bound checker attached.
        late, and joins while stale resends of the joined core are still to
        come.
      -
+   * - ``ing_leave_first``
+     - Every refusal timed to the first cycle in which the presented register
+       holds a request the ingress would present, a queue head or a buffered
+       resend, with the tracker model taking whatever is presented.
+     -
    * - ``ing_amo``, ``ing_amo_leave``
      - Atomics retried and waiting in the granted-request buffer, granted
        resends whose operands fail the check, and atomics beside refusals,
@@ -2303,17 +2308,22 @@ by a small counter in the checker and asserted as a plain expression.
        the pool. The class checks and the ingress free count are exact, and a
        class below its reserve and its quota is never refused, except in the
        cycle after a release, which they see one cycle late and in which they
-       can only be short. The spare
+       can only be short. Each tracker is written in the cycle after it is
+       chosen, and is not offered again meanwhile. The spare
        back-invalidation tracker is a held eviction tracker, is taken only
        while the eviction class has room beyond its kept tracker, and is
-       offered in the cycle after it can be taken.
+       offered in the cycle after it is written. The harness assumes that
+       the lock never frees a tracker in the cycle it is written, which
+       ``alloc_not_freed`` checks in simulation.
      - unbounded (k-induction, depth 1)
      - ``lhn_trk_pool_chk``: ``alloc_fresh``, ``one_allocation``,
        ``usage_core_matches``, ``usage_io_matches``, ``usage_evict_matches``,
        ``free_count_matches``, ``core_within_quota``, ``io_within_quota``,
        ``evict_within_quota``, ``reserves_kept``, ``class_checks_exact``,
        ``core_free_exact``, ``spare_is_evict``, ``spare_keeps_last``,
-       ``spare_offered``
+       ``spare_offered``, ``alloc_generation``, ``generation_kept``,
+       ``spare_home_tag``, ``alloc_written_next``, ``alloc_not_freed``,
+       ``issue_takes_offered``, ``spare_chosen``
    * - ``trk_pool_cover``
      - as ``trk_pool_prove``
      - A full pool, and the spare offered with no tracker free, are reached
@@ -2428,11 +2438,13 @@ broadcast slot freed on the wrong index, wrong counts and owner states in the
 encoder's updates, a notice-order link for requests, a missing search
 correction and a completion entry picked twice in the lock, a shortened pass
 gap and a missing response-in limit in the walk, a lost discard release in the
-buffer), and each fault makes its run fail. Five faults in the pool (a spare
+buffer), and each fault makes its run fail. Eight faults in the pool (a spare
 taken without lowering the free count, a tracker handed out while a completion
 entry holds its last generation, a spare taken without the kept eviction
 tracker, an eviction check that leaves out the I/O reserve, the class of a
-freed tracker read at the other freed index) each fail ``trk_pool_prove``, and
+freed tracker read at the other freed index, a written tracker offered
+again, a second spare chosen while the first is still being written, an
+inverted spare generation) each fail ``trk_pool_prove``, and
 a bounded run of depth 12 at the same size finds each within six steps. The
 directory offering the line that the bridge keeps fails ``mem_wr_offers`` and
 fails ``mem_wr_aw`` at step 4. The output arbiter that let an atomic result
