@@ -100,73 +100,59 @@ Results
 -------
 
 The figures below were taken at the slow corner (WC), without wire parasitics
-and with high-fanout nets not yet buffered. The RTL of this build has not been
-synthesized. Its ingress is that of ``d5eb6b8``, whose full run failed on the
-path from the ingress to the tracker unit, and its tracker pool registers its
-class checks, which shortens that path's share in the pool.
-
-Revision ``2c4f939`` also had a presented-request register in the ingress.
-Its run closed the ingress-to-tracker path, but that ingress change let the
-queue head of a refused core issue in the first cycle of the refusal
-(design review C6) and was withdrawn. Units whose RTL had changed since
-``d5eb6b8`` (``lhn_ingress``, ``lhn_mem_if``, ``lhn_trk_pool``,
-``lhn_trk_state``, ``lhn_io_bridge`` and ``lhn_out_arb``) and both shells were
-synthesized again for that run. The other units were kept from the full run of
-``d5eb6b8``, because their only change is that ``lhn_rr_arb`` now takes its
-pick from ``lhn_rr_pick``. The two arbiters were shown equal by a Yosys
-sequential equivalence check (``miter`` and ``sat -tempinduct``) at widths 2 to
-8, 12, 16, 32, 64 and 96, and the check fails on a planted change of the mask
-update. The run of ``d5eb6b8`` gave the same figures as that of ``677bae2``,
-which has the same RTL.
+and with high-fanout nets not yet buffered. The run of this build (``b3205aa``)
+was made on a copy of the run of the previous build (``4fe28bd``). Units whose
+RTL is the same in both were kept. ``lhn_dir_pipe``, ``lhn_trk_issue`` and the
+top shell were synthesized again. ``lhn_ingress`` and the changed tracker
+units (``lhn_trk_pool``, ``lhn_trk_state``, ``lhn_trk_home`` and the tracker
+shell) were taken from runs of ``6d864e5`` and ``11cb935``, whose files for
+those units are identical to this build's. ``source.txt`` records the hashes
+of every RTL file that the timing run read.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - ``2c4f939`` (ingress change withdrawn since)
-     - ``d5eb6b8``
+     - ``b3205aa`` (this build)
+     - ``4fe28bd`` (previous build)
    * - Worst setup slack, data paths
-     - -168.8 ps (``u_tracker/u_issue`` to ``u_tracker/u_state``)
-     - -452.7 ps (``u_ingress`` to ``u_tracker``)
+     - +154.1 ps (``u_tracker/u_pool`` to ``u_tracker/u_issue``)
+     - -652.5 ps (``u_ingress`` to ``u_tracker``)
    * - Failing endpoints
-     - 1,545
+     - 0
      - 2,000 or more (every one examined)
    * - Total negative slack
-     - -46,259 ps
-     - -1,923,428 ps
+     - 0 ps
+     - -3,784,488 ps
    * - Worst hold slack
      - 2.2 ps
      - 2.2 ps
    * - Cells, macros included
-     - 742,630
-     - 732,829
+     - 747,840
+     - 738,653
    * - Flops
-     - 86,089
-     - 85,828
+     - 86,786
+     - 85,839
    * - Macros
      - 40 ``fakeram7_256x256``, 13 ``fakeregfile_128x64``,
        12 ``fakeregfile_64x64``
      - the same
 
-In ``d5eb6b8`` every failing path ran from the ingress's granted-request
-buffer to a tracker's state in one cycle: about 830 ps in the ingress to the
-presented request, about 680 ps in ``lhn_trk_issue``, about 480 ps in the
-allocation of ``lhn_trk_pool`` and about 230 ps to the new transaction's phase
-and ack count.
-
-In ``2c4f939`` no path from the ingress was among the failing ones. What
-remained is a path inside the tracker that the old one hid. It starts at the
-issue register of D1 (``trk_dir_issue_d1``), whose set is compared with the
-sets of the candidates in ``lhn_trk_issue``, and runs through the issue choice
-(to about 1,200 ps), the allocation in ``lhn_trk_pool`` (about 510 ps) and the
-write of the new transaction's ack count in ``lhn_trk_state`` or phase in
-``lhn_trk_home``. In the run of ``d5eb6b8`` this path had -50.2 ps. Closing
-the design needs a presented-request register that honours a refusal in its
-first cycle, and the set-hazard compare or the allocation taken out of the
-issue cycle. This has not been done.
+In ``4fe28bd`` every failing path ran from the ingress's granted-request
+buffer to a tracker's state in one cycle: about 920 ps in the ingress to the
+presented request, about 710 ps through the set compare and issue choice of
+``lhn_trk_issue``, about 510 ps through the allocation of ``lhn_trk_pool`` and
+about 370 ps to the new transaction's ack count or phase. This build presents
+the request from a register in the ingress, writes a new tracker in the cycle
+after its allocation, and prepares the head's ack count with and without its
+notice (design review C6). The worst path left starts at a tracker's line in
+the pool and ends at the mask of the re-issue arbiter, through the set compare
+of the staged re-issue.
 
 The worst path between each pair of units that appears among the 2,000 worst
-endpoints of each path group in the run of ``2c4f939`` is given below.
+endpoints of each path group in the run of ``b3205aa`` is given below. Pairs
+that do not appear, among them the ingress to the tracker unit, have more
+margin than the 2,000th endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -174,34 +160,35 @@ endpoints of each path group in the run of ``2c4f939`` is given below.
    * - From
      - To
      - Slack (ps)
-   * - ``u_tracker/u_issue``
-     - ``u_tracker/u_state``
-     - -168.8
-   * - ``u_tracker/u_issue``
-     - ``u_tracker/u_home``
-     - -143.4
+   * - ``u_tracker``
+     - ``u_tracker``
+     - 154.1
+   * - inputs
+     - ``u_ingress``
+     - 159.1
+   * - ``u_io_bridge``
+     - ``u_mem_if``
+     - 207.0
+   * - ``u_mem_if``
+     - ``u_io_bridge``
+     - 279.1
    * - inputs
      - ``u_mem_if``
      - 287.6
-   * - inputs
+   * - ``u_tracker``
      - ``u_ingress``
-     - 310.1
+     - 349.1
    * - inputs
      - outputs (``hn_apb_pslverr``)
      - 528.6
-   * - ``u_ctrl``
-     - outputs
-     - 932.8
 
-Wires are not in these figures. Pairs of units with a small positive margin
-cannot be read from this run, because the failing endpoints take most of the
-list of each path group. The same tracker path had -157.0 ps in a run that
-differed only in ``lhn_trk_state`` (before its ``Trackers`` parameter), which
-gives an idea of the spread between synthesis runs of equivalent RTL.
-
-The directory pipeline's D4 path, which failed by 249.6 ps in the connected
-run of ``cd831d9`` (tracker left out), no longer appears among the failing
-paths after the D4 register split.
+Wires are not in these figures, and the margin of 154.1 ps is what wires and
+clock skew of a full layout would have to fit in. A run of ``11cb935`` (the
+tracker change alone) gave +141.0 ps inside the tracker and one of ``6d864e5``
+(the ingress change alone, with the tracker of ``4fe28bd``) -11.9 ps on the
+worst path through ``ing_trk_core_valid``, from the buffer's head flag through
+the refusal check into the tracker. In the run of this build no path from the
+ingress to the tracker unit is among the 2,000 worst endpoints.
 
 Each unit was also timed alone on ``cd831d9``, with the port budgets of
 ``syn/constraints.sdc`` on its own ports (``syn/synth.sh <unit>``). A unit
