@@ -450,6 +450,16 @@ all 22,381 compared signal bits. With a planted change of the D2 bank select
 the same check failed to prove the error-correction inputs that the D3 row
 feeds, and was stopped after 41 such failures.
 
+A layout of ``lhn_dir_lookup`` at ``Banks=2`` (``syn/pnr.sh lhn_dir_lookup``,
+RTL of ``af72a41``) has no routed result. Global routing left no overflow,
+with a worst setup slack of +123.9 ps at WC. After clock tree synthesis the
+hold repair found 2,064 short endpoints, the worst at -282.5 ps, on registers
+loaded from input ports (``issue_d2``, ``held_word_d3``, ``row_d3`` and the
+reset pin of ``pass_d2`` among the first repaired), and inserted 27,799 hold
+buffers, which took the unit from 36,720 to 65,028 instances. Detailed routing
+then grew past 13 GB within the first fifth of its first pass and was stopped,
+because the shared machine had no more memory.
+
 Layout results
 ~~~~~~~~~~~~~~
 
