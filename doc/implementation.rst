@@ -554,6 +554,17 @@ from ``lhn_rr_pick``, which was shown equal to the old arbiter (see Results).
      - 36.9
      - 0
      - ``make pnr PNR_UNITS=lhn_dir_resolve``
+   * - ``lhn_dir_ecc``
+     - ``4fe28bd``
+     - full
+     - 16,898
+     - 1,608.4
+     - 43.7
+     - 95.9
+     - 600.6
+     - 45.4
+     - 0
+     - ``make pnr PNR_UNITS=lhn_dir_ecc``
 
 Every layout above has every net routed and every port bit with a minimum
 and a maximum delay. Every one meets its figures except ``lhn_dir_resolve``,
@@ -569,6 +580,12 @@ to the flop, on top of the 375 ps input budget. It was already 25.1 ps short aft
 short after global routing, so the repairer could not close it. The fix
 belongs in the RTL, for example by selecting the victim's words from the D5
 row register with ``victim_way_d5`` instead of in D4.
+
+``lhn_dir_ecc`` has no flops, so every path runs from an input to an output
+through the SECDED decoders and the row repair, within the 1,126 ps that the
+input and output budgets leave. Its worst setup path at WC, from ``row_in`` to
+``marker``, has 43.7 ps to spare. With 4,592 port bits its die was sized for
+the pins, at 7.8% utilization.
 
 ``lhn_amo`` had failed hold at BC by 16.0 ps with a repair target of 0 ps. With
 the 20 ps margin, the repair after clock tree synthesis brought 852 short
@@ -603,8 +620,7 @@ smallest first.
    * - Unit
      - Synthesized cells
      - Reason
-   * - ``lhn_trk_walk``,
-       ``lhn_dir_ecc``, ``lhn_trk_issue``,
+   * - ``lhn_trk_walk``, ``lhn_trk_issue``,
        ``lhn_io_bridge``, ``lhn_trk_notice``, ``lhn_ing_grant_buf``,
        ``lhn_trk_home``, ``lhn_snoop_issue``, ``lhn_ing_notice``,
        ``lhn_trk_pool``
