@@ -544,14 +544,14 @@ from ``lhn_rr_pick``, which was shown equal to the old arbiter (see Results).
      - 0
      - ``make pnr PNR_UNITS=lhn_mem_wr_alloc``
    * - ``lhn_dir_resolve``
-     - ``4fe28bd``
+     - ``01b8ed9``
      - full
-     - 9,498
-     - 960.8
-     - -68.8
-     - 40.7
-     - 601.0
+     - 10,397
+     - 1,052.7
+     - 27.8
      - 36.9
+     - 591.6
+     - 35.1
      - 0
      - ``make pnr PNR_UNITS=lhn_dir_resolve``
    * - ``lhn_dir_ecc``
@@ -567,19 +567,22 @@ from ``lhn_rr_pick``, which was shown equal to the old arbiter (see Results).
      - ``make pnr PNR_UNITS=lhn_dir_ecc``
 
 Every layout above has every net routed and every port bit with a minimum
-and a maximum delay. Every one meets its figures except ``lhn_dir_resolve``,
-which misses setup at WC.
+and a maximum delay, and meets its figures.
 
-``lhn_dir_resolve`` fails setup at WC by 68.8 ps. Its worst paths start at the
-``marker_d4`` inputs, which mark ways as retired for the victim choice, and
-run through the key build and the four-level compare tree of ``u_victim`` to
-the victim way, which then selects the tag and sharer words of the victim from
-the 16 ways of the row (a net of 62 loads) into ``victim_line_d5`` and
-``victim_shr_d5``. After routing the path takes 1,684 ps from the input pin
-to the flop, on top of the 375 ps input budget. It was already 25.1 ps short after clock tree synthesis and 86.7 ps
-short after global routing, so the repairer could not close it. The fix
-belongs in the RTL, for example by selecting the victim's words from the D5
-row register with ``victim_way_d5`` instead of in D4.
+The RTL of ``4fe28bd`` failed setup in ``lhn_dir_resolve`` at WC by 68.8 ps
+(9,498 cells, hold 40.7 ps at WC and 36.9 ps at BC, setup 601.0 ps at BC). Its
+worst paths started at the ``marker_d4`` inputs, which mark ways as retired
+for the victim choice, and ran through the key build and the four-level
+compare tree of ``u_victim`` to the victim way, which then selected the tag
+and sharer words of the victim from the 16 ways of the row (a net of 62 loads)
+into ``victim_line_d5`` and ``victim_shr_d5``. After routing that path took
+1,684 ps from the input pin to the flop, on top of the 375 ps input budget.
+It was 25.1 ps short after clock tree synthesis and 86.7 ps short after
+global routing, so the repairer could not close it. In ``01b8ed9`` the victim
+choice carries each way's tag, sharer word and owner flag through the compare
+tree along with its key, so the select after the tree is gone. That layout
+found no setup violation after clock tree synthesis, and its worst WC path is
+now the combinational one from ``hit_d4`` to the ``entry_d4`` outputs.
 
 ``lhn_dir_ecc`` has no flops, so every path runs from an input to an output
 through the SECDED decoders and the row repair, within the 1,126 ps that the
