@@ -623,10 +623,16 @@ smallest first.
    * - Unit
      - Synthesized cells
      - Reason
-   * - ``lhn_trk_walk``, ``lhn_trk_issue``,
-       ``lhn_io_bridge``, ``lhn_trk_notice``, ``lhn_ing_grant_buf``,
-       ``lhn_trk_home``, ``lhn_snoop_issue``, ``lhn_ing_notice``,
-       ``lhn_trk_pool``
+   * - ``lhn_trk_walk``
+     - 8,005
+     - In ``PNR_UNITS``, without results. Its 4,405 port bits give it a die
+       at 6.8% utilization, and its detailed routing has not yet finished. At
+       ``4fe28bd`` the router was stopped for lack of memory after 73
+       minutes, in its third optimization pass with 609 violations left, at
+       a peak of 7.5 GB.
+   * - ``lhn_trk_issue``, ``lhn_io_bridge``, ``lhn_trk_notice``,
+       ``lhn_ing_grant_buf``, ``lhn_trk_home``, ``lhn_snoop_issue``,
+       ``lhn_ing_notice``, ``lhn_trk_pool``
      - up to 35,001 (``lhn_trk_pool``)
      - Under the limit and in ``PNR_UNITS``, without results at this
        revision.
