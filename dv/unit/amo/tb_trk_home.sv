@@ -225,10 +225,9 @@ module tb_trk_home;
     full = (flow == FL_WR_PLAIN) && $urandom_range(1);
     clear_seen();
 
-    // allocation
+    // allocation, the i/o fields taken in d0 and the tracker written in d1
     pool_home_op[t_cur] <= op;
     pool_home_alloc <= '0;
-    pool_home_alloc[t_cur] <= 1'b1;
     pool_home_io_take <= (op != OP_AMO);
     pool_home_io_req.write <= (op == OP_IO_WRITE);
     pool_home_io_req.line <= LaW'({$urandom, $urandom});
@@ -236,8 +235,11 @@ module tb_trk_home;
     pool_home_io_req.slot <= WdbW'(slot_cur);
     pool_home_io_req.tag <= IoTagW'(tag_cur);
     @(posedge clk);
-    pool_home_alloc   <= '0;
+    pool_home_alloc[t_cur] <= 1'b1;
     pool_home_io_take <= 1'b0;
+    pool_home_io_req <= '0;
+    @(posedge clk);
+    pool_home_alloc <= '0;
     @(posedge clk);
     if (home_pool_slot_valid[t_cur] !== (op == OP_IO_WRITE)) fail("slot kept for re-issue");
     if (op == OP_IO_WRITE && (home_pool_slot[t_cur] !== WdbW'(slot_cur) ||
