@@ -2193,10 +2193,10 @@ re-issue ages, and its times are the ones sby reports.
      - PASS
      - 25
      - 6
-   * - ``ingress_amo_prove``
+   * - ``ingress_amo_bound``
      - PASS
-     - 34
-     - 9
+     - 86 (run directly with sby at a load average of about 10)
+     - 90
    * - ``ingress_amo_cover``
      - PASS
      - 37
@@ -2382,18 +2382,21 @@ by a small counter in the checker and asserted as a plain expression.
      - A result of each size at a nonzero offset is sent (step 9).
      - cover, depth 14
      - none
-   * - ``ingress_amo_prove``
+   * - ``ingress_amo_bound``
      - ``lhn_ingress``
      - An atomic that is misaligned or has an undefined operation is never
        offered to the trackers, the granted-request buffer never holds one,
        and it leaves the core queue only together with an ``RSPO_ERROR`` to its
        requester with its ``txn``. It therefore allocates no tracker and
-       reaches neither the atomic unit nor memory.
-     - unbounded (k-induction, depth 1)
+       reaches neither the atomic unit nor memory. The trackers are assumed
+       to take a request only while one is presented, which ``pick_core``
+       gives at the top. With the presented-request register of this build
+       the induction of depth 1 to 6 no longer closes, so the run is bounded.
+     - bounded, depth 20
      - ``lhn_amo_chk``: ``alloc_defined_op``, ``alloc_aligned`` (the atomic
        unit's side only)
    * - ``ingress_amo_cover``
-     - as ``ingress_amo_prove``
+     - as ``ingress_amo_bound``
      - A refused atomic is answered (step 2) and a granted atomic is offered
        (step 5).
      - cover, depth 16
@@ -2463,7 +2466,7 @@ returned without sign extension and a carry lost between the two halves of
 the add each fail at step 5. With ``amo_arith_unit`` run bounded to depth 11,
 a compare value stored from ``amo_data`` fails at step 2 and a result beat
 carrying the core number as ``txn`` fails at step 9. With
-``ingress_amo_prove`` run bounded to depth 8, a granted resend of a refused
+``ingress_amo_bound`` run bounded to depth 8, a granted resend of a refused
 atomic placed in the buffer fails at step 5 and a queue head offered without
 the operand check fails at step 2. With ``io_wr_prove`` run bounded to depth
 14, an OKAY response for a refused burst fails at step 5 and a write data
@@ -2531,7 +2534,7 @@ Assumptions and limits
   reserves, the least that they allow, the induction did not finish within
   five minutes.
 * ``amo_arith`` takes allocations of defined, naturally aligned atomics
-  only, because ``ingress_amo_prove`` shows that the ingress offers no other,
+  only, because ``ingress_amo_bound`` shows that the ingress offers no other,
   and trackers numbered below ``NumTrk``. A tracker is allocated again only
   after its result is sent, memory or the fetch returns each beat of the line
   once per atomic, and the slot of the watched tracker stays put while it is

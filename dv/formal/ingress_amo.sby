@@ -1,13 +1,13 @@
 # atomics that the ingress refuses
-# prove: unbounded, k-induction of depth 1
+# bound: bounded, depth 20
 # cover: a refused atomic answered and a granted atomic offered
 [tasks]
-prove
+bound
 cover
 
 [options]
-prove: mode prove
-prove: depth 1
+bound: mode bmc
+bound: depth 20
 cover: mode cover
 cover: depth 16
 

@@ -81,6 +81,12 @@ module lhn_ingress_fv
     assume (rst_n == !start_q);
   end
 
+  // The trackers take a request only while one is presented (pick_core needs
+  // ing_trk_core_valid), and the ingress's take logic reads the ready alone.
+  always_comb begin
+    assume (!trk_ing_core_ready || ing_trk_core_valid);
+  end
+
   // The granted-request buffer holds no refused atomic, so the trackers are never offered one.
   // A refused atomic leaves the core queue only with an error response of its own.
   always_comb begin
