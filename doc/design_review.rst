@@ -426,7 +426,7 @@ fault found while the units were designed.
        notice, and the lock result selects. The tracker pool registers its
        class checks and the free count offered to the ingress, which
        therefore see a release and a quota write one cycle late.
-       Ingress part nearly closed. The ingress presents from a register
+       Ingress part closed. The ingress presents from a register
        prepared a cycle ahead for both outcomes of the take, so the idle
        latency stays at eight cycles. A first form of this register used the
        previous cycle's refusals and let the queue head of a core issue in
@@ -442,9 +442,9 @@ fault found while the units were designed.
        tracker change alone has +141.0 ps (D1 issue register through the
        issue choice to the notice unit's claim register), and the worst path
        through ``ing_trk_core_valid`` on the ingress change alone has
-       -11.9 ps (buffer head flag through the refusal check). Registering the
-       refusal check would need the next value of the refusal register from
-       ``lhn_ctrl_seq``.
+       -11.9 ps (buffer head flag through the refusal check). Together, in
+       the full run of ``b3205aa``, no path fails (+154.1 ps before wires,
+       worst from a tracker's line in the pool to the re-issue arbiter).
      - ``make synth``, ``trk_pool_prove``, ``top_idle_latency``,
        ``top_read_bw``, ``top_leave_transit``, ``top_leave_transit_new``,
        ``ing_leave_first``, ``trk_quota_live``
