@@ -2874,22 +2874,15 @@ bin that cannot occur appears in the data and is given a reason below.
 Cover-point results
 ~~~~~~~~~~~~~~~~~~~
 
-The tables give every bin with its hits over the suite in an earlier run, in
-which 172 of the 182 bins were hit. The eight bins that were open in that run
-are given with the hits of the three tests written for them
-(``top_cov_victim_unknown``, ``top_cov_sweep_held_unknown`` and
-``top_cov_notice_first_full``), each run alone on a coverage build. In the
-clean-clone run of ``f14ba57`` the suite hit 179 of the 182 bins. The two bins
-listed as unreachable stay unhit, and ``cg_victim.mode_x_waiters.counted_x_one``,
-which random tests hit before, was not hit. It is listed in
-``dv/cov/waivers.txt`` as open. The hit counts in the tables were not updated
-from that run. ``top_cov_victim_counted`` was written for that bin. It fills
-one set with fifteen unknown entries, which count as 64 holders each, and a
-counted entry with five sharers, then sends one miss to the set. It fails
-unless the counted entry is back-invalidated with a counted broadcast to the
-domain mask while the reference model holds the miss as the only request on
-the set, and no unknown entry is. The test passes, but it has not yet run on a
-coverage build, so the bin stays listed as open.
+The tables give every bin with its hits over the suite in the clean-clone
+run of ``56e4961``, in which 180 of the 182 bins were hit. The two bins listed
+as unreachable in ``dv/cov/waivers.txt`` stay unhit.
+``cg_victim.mode_x_waiters.counted_x_one`` is hit by ``top_cov_victim_counted``,
+which was written for it. It fills one set with fifteen unknown entries, which
+count as 64 holders each, and a counted entry with five sharers, then sends
+one miss to the set. It fails unless the counted entry is back-invalidated with
+a counted broadcast to the domain mask while the reference model holds the
+miss as the only request on the set, and no unknown entry is.
 
 ``top_cov_sweep_modes`` was written for the back-invalidation of counted and
 unknown entries by a sweep. It builds a line with six counted sharers and a
@@ -2949,112 +2942,112 @@ left.
      - Hits
      - Reason when unhit
    * - ``cp_hold.exclusive``
-     - 444
+     - 2,741
      -
    * - ``cp_hold.owned``
-     - 290
+     - 2,218
      -
    * - ``cp_hold.shared``
-     - 170
+     - 1,489
      -
    * - ``cp_hold.uncached``
-     - 877
+     - 6,781
      -
    * - ``cp_op.add``
-     - 184
+     - 1,655
      -
    * - ``cp_op.bit_and``
-     - 152
+     - 1,144
      -
    * - ``cp_op.bit_or``
-     - 156
+     - 1,115
      -
    * - ``cp_op.bit_xor``
-     - 165
+     - 1,228
      -
    * - ``cp_op.cas``
-     - 182
+     - 2,040
      -
    * - ``cp_op.max``
-     - 184
+     - 1,163
      -
    * - ``cp_op.maxu``
-     - 195
+     - 1,165
      -
    * - ``cp_op.min``
-     - 154
+     - 1,042
      -
    * - ``cp_op.minu``
-     - 169
+     - 1,241
      -
    * - ``cp_op.swap``
-     - 207
+     - 1,208
      -
    * - ``cp_size.double``
-     - 928
+     - 6,734
      -
    * - ``cp_size.word``
-     - 853
+     - 6,495
      -
    * - ``op_x_size.add_x_double``
-     - 108
+     - 1,000
      -
    * - ``op_x_size.add_x_word``
-     - 76
+     - 655
      -
    * - ``op_x_size.bit_and_x_double``
-     - 73
+     - 546
      -
    * - ``op_x_size.bit_and_x_word``
-     - 79
+     - 598
      -
    * - ``op_x_size.bit_or_x_double``
-     - 77
+     - 548
      -
    * - ``op_x_size.bit_or_x_word``
-     - 79
+     - 567
      -
    * - ``op_x_size.bit_xor_x_double``
-     - 76
+     - 609
      -
    * - ``op_x_size.bit_xor_x_word``
-     - 89
+     - 619
      -
    * - ``op_x_size.cas_x_double``
-     - 84
+     - 1,011
      -
    * - ``op_x_size.cas_x_word``
-     - 98
+     - 1,029
      -
    * - ``op_x_size.max_x_double``
-     - 87
+     - 584
      -
    * - ``op_x_size.max_x_word``
-     - 97
+     - 579
      -
    * - ``op_x_size.maxu_x_double``
-     - 101
+     - 529
      -
    * - ``op_x_size.maxu_x_word``
-     - 94
+     - 636
      -
    * - ``op_x_size.min_x_double``
-     - 75
+     - 507
      -
    * - ``op_x_size.min_x_word``
-     - 79
+     - 535
      -
    * - ``op_x_size.minu_x_double``
-     - 95
+     - 656
      -
    * - ``op_x_size.minu_x_word``
-     - 74
+     - 585
      -
    * - ``op_x_size.swap_x_double``
-     - 129
+     - 623
      -
    * - ``op_x_size.swap_x_word``
-     - 78
+     - 585
      -
 
 ``cg_back_inv``
@@ -3067,34 +3060,34 @@ left.
      - Hits
      - Reason when unhit
    * - ``cp_mode.counted``
-     - 4
+     - 6
      -
    * - ``cp_mode.pointer``
-     - 19
+     - 313
      -
    * - ``cp_mode.unknown``
-     - 4
+     - 5
      - hit by top_cov_sweep_held_unknown alone
    * - ``cp_waiters.none``
-     - 21
+     - 164
      -
    * - ``cp_waiters.some``
-     - 2
+     - 160
      -
    * - ``mode_x_waiters.counted_x_none``
      - 3
      -
    * - ``mode_x_waiters.counted_x_some``
-     - 1
+     - 3
      -
    * - ``mode_x_waiters.pointer_x_none``
-     - 18
+     - 158
      -
    * - ``mode_x_waiters.pointer_x_some``
-     - 1
+     - 155
      -
    * - ``mode_x_waiters.unknown_x_none``
-     - 2
+     - 3
      - hit by top_cov_sweep_held_unknown alone
    * - ``mode_x_waiters.unknown_x_some``
      - 2
@@ -3110,31 +3103,31 @@ left.
      - Hits
      - Reason when unhit
    * - ``cp_kind.check_bit``
-     - 11
+     - 14
      -
    * - ``cp_kind.data_bit``
-     - 68
+     - 64
      -
    * - ``cp_kind.double``
      - 13
      -
    * - ``cp_word.sharer``
-     - 57
+     - 46
      -
    * - ``cp_word.tag``
-     - 35
+     - 45
      -
    * - ``kind_x_word.check_bit_x_sharer``
-     - 9
+     - 5
      -
    * - ``kind_x_word.check_bit_x_tag``
-     - 2
+     - 9
      -
    * - ``kind_x_word.data_bit_x_sharer``
-     - 37
+     - 30
      -
    * - ``kind_x_word.data_bit_x_tag``
-     - 31
+     - 34
      -
    * - ``kind_x_word.double_x_sharer``
      - 11
@@ -3153,7 +3146,7 @@ left.
      - Hits
      - Reason when unhit
    * - ``cp_op.evict``
-     - 20
+     - 30
      -
    * - ``cp_op.writeback``
      - 0
@@ -3169,40 +3162,40 @@ left.
      - Hits
      - Reason when unhit
    * - ``cp_dir.read``
-     - 3,043
+     - 15,837
      -
    * - ``cp_dir.write``
-     - 2,200
+     - 11,274
      -
    * - ``cp_kind.cross_4k``
-     - 16
+     - 55
      -
    * - ``cp_kind.fixed``
      - 12
      -
    * - ``cp_kind.lines``
-     - 472
+     - 2,628
      -
    * - ``cp_kind.narrow``
-     - 278
+     - 1,361
      -
    * - ``cp_kind.one_line``
-     - 4,147
+     - 21,678
      -
    * - ``cp_kind.too_long``
      - 32
      -
    * - ``cp_kind.unaligned``
-     - 264
+     - 1,323
      -
    * - ``cp_kind.wrap``
      - 22
      -
    * - ``kind_x_dir.cross_4k_x_read``
-     - 7
+     - 29
      -
    * - ``kind_x_dir.cross_4k_x_write``
-     - 9
+     - 26
      -
    * - ``kind_x_dir.fixed_x_read``
      - 6
@@ -3211,22 +3204,22 @@ left.
      - 6
      -
    * - ``kind_x_dir.lines_x_read``
-     - 255
+     - 1,223
      -
    * - ``kind_x_dir.lines_x_write``
-     - 217
+     - 1,405
      -
    * - ``kind_x_dir.narrow_x_read``
      - 31
      -
    * - ``kind_x_dir.narrow_x_write``
-     - 247
+     - 1,330
      -
    * - ``kind_x_dir.one_line_x_read``
-     - 2,469
+     - 13,214
      -
    * - ``kind_x_dir.one_line_x_write``
-     - 1,678
+     - 8,464
      -
    * - ``kind_x_dir.too_long_x_read``
      - 16
@@ -3235,7 +3228,7 @@ left.
      - 16
      -
    * - ``kind_x_dir.unaligned_x_read``
-     - 248
+     - 1,307
      -
    * - ``kind_x_dir.unaligned_x_write``
      - 16
@@ -3257,46 +3250,46 @@ left.
      - Hits
      - Reason when unhit
    * - ``cp_same_id.behind``
-     - 830
+     - 3,656
      -
    * - ``cp_same_id.first``
-     - 1,370
+     - 7,618
      -
    * - ``cp_sharers.counted``
-     - 36
+     - 172
      -
    * - ``cp_sharers.forty``
-     - 1
+     - 3
      -
    * - ``cp_sharers.none``
-     - 1,140
+     - 5,629
      -
    * - ``cp_sharers.pointers``
-     - 1,023
+     - 5,470
      -
    * - ``same_id_x_sharers.behind_x_counted``
-     - 30
+     - 37
      -
    * - ``same_id_x_sharers.behind_x_forty``
-     - 1
+     - 3
      -
    * - ``same_id_x_sharers.behind_x_none``
-     - 463
+     - 1,792
      -
    * - ``same_id_x_sharers.behind_x_pointers``
-     - 336
+     - 1,824
      -
    * - ``same_id_x_sharers.first_x_counted``
-     - 6
+     - 135
      -
    * - ``same_id_x_sharers.first_x_forty``
      - 0
      - the corner case is the second write of an ID to a line with 40 sharers (behind_x_forty), and no test makes such a line the first write of its ID
    * - ``same_id_x_sharers.first_x_none``
-     - 677
+     - 3,837
      -
    * - ``same_id_x_sharers.first_x_pointers``
-     - 687
+     - 3,646
      -
 
 ``cg_leave``
@@ -3309,7 +3302,7 @@ left.
      - Hits
      - Reason when unhit
    * - ``cp_kind.bcast_during_leave``
-     - 99
+     - 227
      -
    * - ``cp_kind.leave_over_bcast``
      - 1
@@ -3325,109 +3318,109 @@ left.
      - Hits
      - Reason when unhit
    * - ``cp_mode.counted``
-     - 70,069
+     - 70,903
      -
    * - ``cp_mode.pointer``
-     - 614,361
+     - 729,695
      -
    * - ``cp_mode.unknown``
-     - 488
+     - 507
      -
    * - ``cp_op.amo``
-     - 1,291
+     - 8,476
      -
    * - ``cp_op.back_inv``
-     - 23
+     - 29
      -
    * - ``cp_op.evict``
-     - 123,565
+     - 148,556
      -
    * - ``cp_op.io_read``
-     - 2,445
+     - 13,388
      -
    * - ``cp_op.io_write``
-     - 1,540
+     - 9,535
      -
    * - ``cp_op.read_shared``
-     - 362,639
+     - 383,816
      -
    * - ``cp_op.read_unique``
-     - 112,395
+     - 132,450
      -
    * - ``cp_op.writeback``
-     - 81,020
+     - 104,855
      -
    * - ``mode_x_op.counted_x_amo``
-     - 18
+     - 327
      -
    * - ``mode_x_op.counted_x_back_inv``
-     - 4
+     - 1
      -
    * - ``mode_x_op.counted_x_evict``
-     - 18,779
+     - 19,784
      -
    * - ``mode_x_op.counted_x_io_read``
-     - 20
+     - 278
      -
    * - ``mode_x_op.counted_x_io_write``
-     - 16
+     - 248
      -
    * - ``mode_x_op.counted_x_read_shared``
-     - 41,613
+     - 40,199
      -
    * - ``mode_x_op.counted_x_read_unique``
-     - 7,792
+     - 7,780
      -
    * - ``mode_x_op.counted_x_writeback``
-     - 1,827
+     - 2,286
      -
    * - ``mode_x_op.pointer_x_amo``
-     - 1,271
+     - 8,078
      -
    * - ``mode_x_op.pointer_x_back_inv``
-     - 19
+     - 24
      -
    * - ``mode_x_op.pointer_x_evict``
-     - 104,688
+     - 128,705
      -
    * - ``mode_x_op.pointer_x_io_read``
-     - 2,424
+     - 13,101
      -
    * - ``mode_x_op.pointer_x_io_write``
-     - 1,522
+     - 9,265
      -
    * - ``mode_x_op.pointer_x_read_shared``
-     - 320,704
+     - 343,347
      -
    * - ``mode_x_op.pointer_x_read_unique``
-     - 104,558
+     - 124,629
      -
    * - ``mode_x_op.pointer_x_writeback``
-     - 79,175
+     - 102,546
      -
    * - ``mode_x_op.unknown_x_amo``
-     - 2
+     - 71
      -
    * - ``mode_x_op.unknown_x_back_inv``
      - 4
      - hit by top_cov_sweep_held_unknown alone
    * - ``mode_x_op.unknown_x_evict``
-     - 98
+     - 67
      -
    * - ``mode_x_op.unknown_x_io_read``
-     - 1
+     - 9
      -
    * - ``mode_x_op.unknown_x_io_write``
-     - 2
+     - 22
      -
    * - ``mode_x_op.unknown_x_read_shared``
-     - 322
+     - 270
      -
    * - ``mode_x_op.unknown_x_read_unique``
-     - 45
+     - 41
      -
    * - ``mode_x_op.unknown_x_writeback``
-     - 18
+     - 23
      -
 
 ``cg_notice_cross``
@@ -3440,22 +3433,22 @@ left.
      - Hits
      - Reason when unhit
    * - ``cp_form.counted``
-     - 128
+     - 822
      -
    * - ``cp_form.full``
-     - 8
+     - 46
      -
    * - ``cp_kind.after_acks``
      - 4
      -
    * - ``cp_kind.before_acks``
-     - 37
+     - 102
      -
    * - ``cp_kind.during_acks``
-     - 10
+     - 17
      -
    * - ``cp_kind.notice_first``
-     - 85
+     - 745
      -
    * - ``kind_x_form.after_acks_x_counted``
      - 2
@@ -3464,22 +3457,22 @@ left.
      - 2
      -
    * - ``kind_x_form.before_acks_x_counted``
-     - 34
+     - 82
      -
    * - ``kind_x_form.before_acks_x_full``
-     - 3
+     - 20
      -
    * - ``kind_x_form.during_acks_x_counted``
-     - 7
+     - 13
      -
    * - ``kind_x_form.during_acks_x_full``
-     - 3
+     - 4
      -
    * - ``kind_x_form.notice_first_x_counted``
-     - 85
+     - 725
      -
    * - ``kind_x_form.notice_first_x_full``
-     - 1
+     - 20
      - hit by top_cov_notice_first_full alone
 
 ``cg_reconf``
@@ -3492,64 +3485,64 @@ left.
      - Hits
      - Reason when unhit
    * - ``cp_op.core_join``
-     - 27
+     - 32
      -
    * - ``cp_op.core_leave``
-     - 50
+     - 55
      -
    * - ``cp_op.quota_core``
-     - 15
+     - 23
      -
    * - ``cp_op.quota_evict``
-     - 7
+     - 17
      -
    * - ``cp_op.quota_io``
-     - 8
+     - 14
      -
    * - ``cp_op.retire``
-     - 29
+     - 35
      -
    * - ``cp_traffic.busy``
-     - 64
+     - 99
      -
    * - ``cp_traffic.idle``
-     - 72
+     - 77
      -
    * - ``op_x_traffic.core_join_x_busy``
-     - 4
+     - 9
      -
    * - ``op_x_traffic.core_join_x_idle``
      - 23
      -
    * - ``op_x_traffic.core_leave_x_busy``
-     - 34
+     - 39
      -
    * - ``op_x_traffic.core_leave_x_idle``
      - 16
      -
    * - ``op_x_traffic.quota_core_x_busy``
-     - 7
+     - 13
      -
    * - ``op_x_traffic.quota_core_x_idle``
-     - 8
+     - 10
      -
    * - ``op_x_traffic.quota_evict_x_busy``
-     - 4
+     - 12
      -
    * - ``op_x_traffic.quota_evict_x_idle``
-     - 3
+     - 5
      -
    * - ``op_x_traffic.quota_io_x_busy``
-     - 2
+     - 8
      -
    * - ``op_x_traffic.quota_io_x_idle``
      - 6
      -
    * - ``op_x_traffic.retire_x_busy``
-     - 13
+     - 18
      -
    * - ``op_x_traffic.retire_x_idle``
-     - 16
+     - 17
      -
 
 ``cg_victim``
@@ -3562,31 +3555,31 @@ left.
      - Hits
      - Reason when unhit
    * - ``cp_mode.counted``
-     - 3
+     - 2
      -
    * - ``cp_mode.pointer``
-     - 2,731
+     - 2,314
      -
    * - ``cp_mode.unknown``
      - 4
      - hit by top_cov_victim_unknown alone
    * - ``cp_waiters.one``
-     - 490
+     - 465
      -
    * - ``cp_waiters.several``
-     - 2,244
+     - 1,855
      -
    * - ``mode_x_waiters.counted_x_one``
      - 1
      -
    * - ``mode_x_waiters.counted_x_several``
-     - 2
+     - 1
      -
    * - ``mode_x_waiters.pointer_x_one``
-     - 489
+     - 463
      -
    * - ``mode_x_waiters.pointer_x_several``
-     - 2,242
+     - 1,851
      -
    * - ``mode_x_waiters.unknown_x_one``
      - 1
