@@ -576,6 +576,17 @@ from ``lhn_rr_pick``, which was shown equal to the old arbiter (see Results).
      - 45.4
      - 0
      - ``make pnr PNR_UNITS=lhn_dir_ecc``
+   * - ``lhn_trk_walk``
+     - ``4fe28bd``
+     - full
+     - 12,178
+     - 1,272.9
+     - 596.8
+     - 29.6
+     - 894.9
+     - 30.0
+     - 0
+     - ``make pnr PNR_UNITS=lhn_trk_walk``
 
 Every layout above has every net routed and every port bit with a minimum
 and a maximum delay, and meets its figures.
@@ -594,6 +605,11 @@ choice carries each way's tag, sharer word and owner flag through the compare
 tree along with its key, so the select after the tree is gone. That layout
 found no setup violation after clock tree synthesis, and its worst WC path is
 now the combinational one from ``hit_d4`` to the ``entry_d4`` outputs.
+
+``lhn_trk_walk`` has 4,404 port bits, which give it a die of 16,089 square
+micrometres at 6.8% utilization. Its first detailed routing was stopped for
+lack of memory after 73 minutes at a peak of 7.5 GB. It was resumed from its
+global route and then finished.
 
 ``lhn_dir_ecc`` has no flops, so every path runs from an input to an output
 through the SECDED decoders and the row repair, within the 1,126 ps that the
@@ -634,13 +650,6 @@ smallest first.
    * - Unit
      - Synthesized cells
      - Reason
-   * - ``lhn_trk_walk``
-     - 8,005
-     - In ``PNR_UNITS``, without results. Its 4,405 port bits give it a die
-       at 6.8% utilization, and its detailed routing has not yet finished. At
-       ``4fe28bd`` the router was stopped for lack of memory after 73
-       minutes, in its third optimization pass with 609 violations left, at
-       a peak of 7.5 GB.
    * - ``lhn_trk_issue``, ``lhn_io_bridge``, ``lhn_trk_notice``,
        ``lhn_ing_grant_buf``, ``lhn_trk_home``, ``lhn_snoop_issue``,
        ``lhn_ing_notice``, ``lhn_trk_pool``
