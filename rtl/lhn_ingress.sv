@@ -88,8 +88,7 @@ module lhn_ingress
   logic       [        QueueW-1:0]            core_fifo_data;
 
   // head decode and tracker headroom
-  logic                                       arrival_amo_legal;
-  logic                                       head_amo_legal;
+  logic                                       arrival_core_op;
   logic                                       head_is_core_op;
   logic                                       head_is_refused;
   logic                                       head_core_refused;
@@ -220,18 +219,20 @@ module lhn_ingress
     return aligned && (op <= AMO_CAS);
   endfunction
 
-  // a legal request, not stale and outside the blocked set, of which only the decoded fields
-  // are read
+  // A read, or an atomic that is naturally aligned and defined. The functions below read
+  // only the decoded fields of the request.
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic core_op(input req_flit_t req);
+    return (req.op == REQ_READ_SHARED) || (req.op == REQ_READ_UNIQUE) ||
+        ((req.op == REQ_AMO) && amo_legal(req.amo_op, req.amo_size, req.addr[DwordOffW-1:0]));
+  endfunction
+
+  // a legal request, not stale and outside the blocked set
   function automatic logic open_request(input req_flit_t req, input logic stale,
                                         input logic blocked_valid,
                                         input logic [SetW-1:0] blocked_set);
-    logic core_op;
-    core_op = (req.op == REQ_READ_SHARED) || (req.op == REQ_READ_UNIQUE) ||
-        ((req.op == REQ_AMO) && amo_legal(req.amo_op, req.amo_size, req.addr[DwordOffW-1:0]));
-    return core_op && !stale && !(blocked_valid && (la_set(
-        req.addr[PaW-1:LineOffW]
-    ) == blocked_set));
+    return core_op(req) && !stale &&
+        !(blocked_valid && (la_set(req.addr[PaW-1:LineOffW]) == blocked_set));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -242,22 +243,18 @@ module lhn_ingress
 
   // request class split
   assign req_is_evict = (mesh_hn_req_flit.op == REQ_EVICT) || (mesh_hn_req_flit.op == REQ_WRITEBACK);
-  // A granted resend goes straight into the granted-request buffer, whose room its
-  // grant reserved, so it never waits behind new requests in the core queue. A granted
-  // atomic that fails the operand check goes to the core queue instead, where its error
-  // retires the grant.
-  assign arrival_amo_legal = amo_legal(
-      mesh_hn_req_flit.amo_op, mesh_hn_req_flit.amo_size, mesh_hn_req_flit.addr[DwordOffW-1:0]
-  );
   // A granted request whose core is refused, or whose core has no grant outstanding, holds
   // no place in the buffer, because a refusal gives the core's grants back. It goes to the
   // core queue marked stale and is answered with an error there, even after a join.
   assign arrival_stale = mesh_hn_req_flit.granted &&
       (ctrl_ing_refuse[mesh_hn_req_flit.src] || (granted_q[mesh_hn_req_flit.src] == '0));
+  // A granted resend goes straight into the granted-request buffer, whose room its
+  // grant reserved, so it never waits behind new requests in the core queue. A granted
+  // atomic that fails the operand check goes to the core queue instead, where its error
+  // retires the grant.
+  assign arrival_core_op = core_op(mesh_hn_req_flit);
   assign req_is_resend = mesh_hn_req_valid && !req_is_evict && mesh_hn_req_flit.granted &&
-      !arrival_stale &&
-      ((mesh_hn_req_flit.op == REQ_READ_SHARED) || (mesh_hn_req_flit.op == REQ_READ_UNIQUE) ||
-       ((mesh_hn_req_flit.op == REQ_AMO) && arrival_amo_legal));
+      arrival_core_op && !arrival_stale;
   assign core_queue_push = mesh_hn_req_valid && !req_is_evict && !req_is_resend;
   assign notice_arrive = mesh_hn_req_valid && req_is_evict;
 
@@ -333,12 +330,7 @@ module lhn_ingress
   // A request of a refused core, and an atomic that is misaligned or undefined, is
   // answered with an error, whatever its set or class room. A legal atomic is handled as
   // a read.
-  assign head_amo_legal = amo_legal(
-      core_head.amo_op, core_head.amo_size, core_head.addr[DwordOffW-1:0]
-  );
-  assign head_is_core_op = core_head_valid &&
-      ((core_head.op == REQ_READ_SHARED) || (core_head.op == REQ_READ_UNIQUE) ||
-       ((core_head.op == REQ_AMO) && head_amo_legal));
+  assign head_is_core_op = core_head_valid && core_op(core_head);
   assign head_core_refused = ctrl_ing_refuse[core_head.src];
   assign head_is_live = head_is_core_op && !head_core_refused && !core_head_stale;
   assign head_is_refused = core_head_valid &&
