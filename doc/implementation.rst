@@ -106,8 +106,12 @@ RTL is the same in both were kept. ``lhn_dir_pipe``, ``lhn_trk_issue`` and the
 top shell were synthesized again. ``lhn_ingress`` and the changed tracker
 units (``lhn_trk_pool``, ``lhn_trk_state``, ``lhn_trk_home`` and the tracker
 shell) were taken from runs of ``6d864e5`` and ``11cb935``, whose files for
-those units are identical to this build's. ``source.txt`` records the hashes
-of every RTL file that the timing run read.
+those units are identical to those of ``b3205aa``. ``source.txt`` records the
+hashes of every RTL file that the timing run read. After the run, the
+request decode of ``lhn_ingress`` was written as one function in place of
+three copies, and a Yosys equivalence check (``equiv_make``,
+``equiv_simple``) proved every one of its 27,279 compared bits equal to the
+synthesized version.
 
 .. list-table::
    :header-rows: 1

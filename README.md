@@ -125,7 +125,7 @@ layout are run outside continuous integration.
 | Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_leave_join` 876,040 states and `pipe_two_lines` 4,989,699 states | `make protocol` |
 | Mutants, 33 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 28 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
 | Continuous integration, clean clone, eight jobs | half an hour | 28.5 minutes, 11,485 s of processor time in its targets, 225 passed, 0 failed, 5 known failures run, every model run, formal run and mutant as expected, coverage report passed | `bash .ci/run` |
-| Worst setup slack of the full design, slow corner, no wires | 0 ps or more | +154.1 ps, no failing endpoint, hold +2.2 ps, 747,840 cells with the 65 macros, on the RTL of `b3205aa` (the RTL of this build), worst path from a tracker's line in the pool to the re-issue arbiter's mask. Units whose RTL was unchanged were kept from earlier runs of identical files (`doc/implementation.rst`). The previous build gave -652.5 ps | `make synth` |
+| Worst setup slack of the full design, slow corner, no wires | 0 ps or more | +154.1 ps, no failing endpoint, hold +2.2 ps, 747,840 cells with the 65 macros, on the RTL of `b3205aa` (the RTL of this build, except a later rewrite of the ingress's request decode that a Yosys equivalence check shows equal), worst path from a tracker's line in the pool to the re-issue arbiter's mask. Units whose RTL was unchanged were kept from earlier runs of identical files (`doc/implementation.rst`). The previous build gave -652.5 ps | `make synth` |
 | Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect` and `lhn_ctrl` (RTL of `4267b66`, before the hold margin), `lhn_amo`, `lhn_trk_busy` and `lhn_bi_engine` (RTL of `d5eb6b8`), `lhn_out_arb`, `lhn_mem_wr_alloc`, `lhn_dir_ecc` and `lhn_trk_walk` (RTL of `4fe28bd`, unchanged since) and `lhn_dir_resolve` (RTL of this build, second attempt) laid out alone at full size and met every figure: worst setup +27.8 ps (WC, `lhn_dir_resolve`), worst hold +6.3 ps (WC, `lhn_ctrl`) and +12.9 ps (BC, `lhn_amo`). The other units have no layout result (`doc/implementation.rst`) | `make pnr` |
 | Synthesized netlist, top-level tests in Verilator | `top_smoke` passes | `top_smoke`, `top_random_1`, `top_amo_io_wide_1`, `top_idle_latency` (8 cycles) and `top_io_stream` (713 and 191 cycles, as on the RTL) passed on the full netlist of `4fe28bd` (738,653 cells with the 65 macros, the previous build's RTL); build 59 minutes at two jobs, largest process 4.9 GB | `make netlist-sim` |
 | Synthesized netlist out of reset, Icarus, from X | every control output known | every valid, ready, credit, interrupt and handshake output known in the last reset cycle and the 200 cycles after it, on the same netlist of `4fe28bd` (6 minutes, 8.4 GB) | `make netlist-reset` |
