@@ -4,7 +4,11 @@ Interface
 Longitude-HN is the home node of one address slice. It is seen through four
 credited mesh channels, a 256-bit AXI4 memory master, a 256-bit AXI4 I/O slave,
 an APB register block and one interrupt. All ports are synchronous to ``clk``.
-The types named below are defined in ``rtl/lhn_pkg.sv``.
+The types named below are defined in ``rtl/lhn_pkg.sv``. The reduced layout
+configuration (``LHN_LAYOUT_REDUCED``) has 8 trackers, 4 completion entries,
+``CoreQueueDepth`` and ``GrantBufDepth`` of 2, default quotas of 4, 2 and 2,
+reserves of 1, 1 and 1 and ``EvictKeepFromBi`` of 1. Everything else is as in
+this chapter.
 
 Clock and reset
 ---------------
@@ -328,7 +332,8 @@ Response, core to home (``rspi_flit_t``):
      - Snoop ack only. Two data beats for the home follow on the data channel.
    * - ``bslot``
      - 3
-     - ``RSPI_BCAST_DONE`` only. Sent by the mesh, not a core.
+     - ``RSPI_BCAST_DONE`` only. Sent by the mesh, not a core. The home ignores
+       the other fields of ``RSPI_BCAST_DONE``.
 
 Response, home to core (``rspo_flit_t``):
 
@@ -396,7 +401,9 @@ Data (``dat_flit_t``), both directions, two beats per line:
      - The requester must also wait for ``RSPO_COMP``.
    * - ``beat``
      - 1
-     - Beat 0 holds line bytes 0 to 31, beat 1 bytes 32 to 63.
+     - Beat 0 holds line bytes 0 to 31, beat 1 bytes 32 to 63. The home
+       accepts the two beats of data sent to it apart, in either order and
+       between other flits.
    * - ``data``
      - 256
      - Line data, byte 0 in bits [7:0].
@@ -408,7 +415,9 @@ The ``hn_mem_*`` and ``mem_hn_*`` ports are an AXI4 master with 48-bit
 addresses, 256-bit data and 7-bit IDs. Every transfer is one 64-byte line, an
 INCR burst of two beats (``AxLEN`` 1, ``AxSIZE`` 5). ARID is the tracker number,
 bits [6:0] of the transaction's ``htag``, and ``hn_mem_rready`` is held high, so the memory may return read data of
-different IDs in any order and interleaved. AWID is the write data buffer
+different IDs in any order and interleaved. ``hn_mem_rready`` is high from the
+third rising edge of ``clk`` after ``rst_n`` rises, as the I/O address
+readies. AWID is the write data buffer
 slot. WSTRB marks the bytes written into that slot (a partial I/O write
 without an owner leaves the other bytes clear), and the memory must keep the
 bytes whose strobe is clear. Writes to one line are issued one at a time, and a read of a line waits while
@@ -589,7 +598,8 @@ Outstanding transfers and backpressure
      - Value
    * - Write bursts accepted and not yet answered on B
      - ``IoWrBursts`` (16)
-   * - Read bursts accepted and not yet returned in full on R
+   * - Read bursts accepted whose last beat has not yet moved to the R output
+       queue
      - ``IoRdBursts`` (8)
    * - Write line operations in flight
      - ``NumIoOps`` / 2 (16)
@@ -603,8 +613,10 @@ included) can wait for their data, so ``hn_io_awready`` can also be low while
 write data lags.
 ``hn_io_wready`` can be low between beats while the block waits for a write
 data buffer line or a line operation number. The block never waits for a B or
-R handshake before it accepts an address or data on another channel, but a
-held B or R response keeps its burst counted against the limits above. B and
+R handshake before it accepts an address or data on another channel. The R
+output queue holds three beats, so up to 11 read bursts can be accepted and
+not yet returned in full on R. A held B response keeps its burst counted
+against the write limit. B and
 R outputs follow AXI4 and stay unchanged until accepted. The I/O traffic
 shares the home's trackers with the cores and is limited by the I/O quota
 (``TRK_QUOTA``) and the I/O share of the write data buffer.
@@ -732,6 +744,7 @@ sharers other than the owner.
      - ``RSPO_EVICT_ACK`` or ``RSPO_WB_DONE``
      - Unchanged
 
+The set of a line is line address bits [14:4], physical address bits [20:10].
 A request that misses allocates a way in its set: an invalid way if there is
 one, otherwise the way that is neither locked by a transaction nor retired and
 has the fewest holders, ties broken round-robin. A counted entry has its
