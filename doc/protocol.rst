@@ -69,7 +69,7 @@ A core accepts a snoop only when it processes it. Race rule 1 below limits the r
      - SNP_INV or counted broadcast
      - snoop ack
      - IM
-   * - O (OM)
+   * - E, M, O (OM)
      - SNP_INV
      - snoop ack, data dropped
      - I (IM)
@@ -101,7 +101,11 @@ A core accepts a snoop only when it processes it. Race rule 1 below limits the r
      - SNP_FWD_UNIQUE, SNP_TO_HOME
      - DAT_FWD or data to the home from the buffer, ack with evict_pending
      - EV_INV
-   * - EV_S, EV_O, EV_INV
+   * - E, M, O (OM), EV_E, EV_M, EV_O
+     - SNP_COPY
+     - snoop ack with data_follows and two DAT_SNOOP beats to ``slot``, with evict_pending from an EV state
+     - unchanged
+   * - EV_S, EV_E, EV_M, EV_O, EV_INV
      - SNP_INV
      - ack with evict_pending
      - EV_INV
@@ -134,7 +138,7 @@ A core accepts a snoop only when it processes it. Race rule 1 below limits the r
      - buffer freed
      - I
 
-SNP_INV reaches an owner only in O, OM or EV_O, when the requester is a listed sharer that already holds the same data, so the owner's copy is dropped and a WriteBack of it is answered with RSPO_WB_DONE.
+SNP_INV reaches an owner only in O, OM or EV_O, when the requester is a listed sharer that already holds the same data, or in any owner state for a full-line I/O write, whose bytes replace the line, so the owner's copy is dropped and a WriteBack of it is answered with RSPO_WB_DONE.
 
 Any other combination of state and message is a protocol error. In particular, RSPO_WB_DONE never reaches a buffer that still holds the data, RSPO_WB_PULL never reaches a buffer without data, and RSPO_GRANT never reaches a core in IM.
 
