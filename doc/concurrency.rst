@@ -42,7 +42,7 @@ Control registers against traffic
    * - ``DOMAIN_CTL`` leave while the core has requests active or chained
      - They complete normally, and the scan starts only after the last of
        them has left its completion entry.
-     - Not built
+     - Built
    * - ``DOMAIN_CTL`` leave while a named snoop or a broadcast to the core is
        in flight
      - The mask bit is cleared only after the core's named snoops have been
@@ -66,12 +66,11 @@ Control registers against traffic
      - The clear is one directory pass, ordered against the requests by the
        set hazard. A request ordered before it is served as an unknown entry,
        and one ordered after it is served normally. The order is free.
-     - Built (the clear pass; the ``ECC_CTL`` register and its walk are not
-       built)
+     - Built
    * - ``ECC_INJECT`` write in the cycle of a row write
      - The row posted in the cycle of the write is not changed. The next row
        posted is.
-     - Built (the row change; the ``ECC_INJECT`` register is not built)
+     - Built
    * - Status event and W1C write to the same ``IRQ_STS`` or ``ECC_LOG.VALID``
        bit in one cycle
      - The bit stays set, and ``ECC_LOG`` holds the new error.
@@ -419,8 +418,9 @@ cycles, T is 536 cycles and N is 64 cycles.
 
 The rule gives no bound on the wait of an I/O operation, because a write of
 one ID waits for the writes ahead of it in AW order, which may be on other
-lines. It does not cover a request refused during a domain leave, or a mesh
-that holds back a message longer than D.
+lines. It does not cover a request refused during a domain leave, a mesh that
+holds back a message longer than D, or an eviction notice's wait for an
+eviction-class tracker.
 
 Reset
 ~~~~~
