@@ -415,8 +415,8 @@ until ``VALID`` has been cleared.
      - ``VALID``
      - W1C
      - 0
-     - The other fields hold a logged error. Writing 1 clears it and allows
-       the next error to be logged.
+     - The other fields hold a logged error. Writing 1 clears ``VALID`` alone.
+       The other fields keep the last error until the next is logged.
 
 When one pass finds several uncorrectable codewords, the lowest way is logged,
 and within a way the tag word. The syndrome is the check bits recomputed from
