@@ -582,8 +582,7 @@ design, and the fixes now in it.
        set is not. Either preference passes over the others at most three
        times in a row. The mix runs about a third more requests, and seeds 1 to
        8 keep 0 to 6 waits over 2,000 cycles each.
-     - ``top_amo_io_mix_1`` to ``_3``, ``_6`` and ``_8`` (failing except
-       ``_3``), ``top_hot_set``
+     - ``top_amo_io_mix_1`` to ``_3``, ``_6`` and ``_8``, ``top_hot_set``
    * - T7
      - Under the mix of T6 single re-issues waited 800 to 1,500 cycles for
        the stage while other trackers were staged, and core requests waited
@@ -657,8 +656,7 @@ design, and the fixes now in it.
      - ``top_hot_load_2``, ``top_hot_set``, ``top_hot_set_2``,
        ``top_cov_victim_counted``, ``top_cov_victim_unknown``,
        ``top_cnt_backinv``, ``top_ecc_uncorr_tag``, ``trk_*`` unit tests,
-       ``top_hot_load_1`` (failing on a wait of 2,037 cycles on a hot line
-       after the change)
+       ``top_hot_load_1``
    * - T11
      - In ``top_hot_line_4`` a ReadUnique waited over 2,000 cycles on hot
        line 0x50018. Writes steered by the broadcasts seen at the port put 34
