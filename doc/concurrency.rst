@@ -183,8 +183,9 @@ Trackers and credits
      - Built
    * - Atomic results and read data on data-out
      - Read data goes first, and the two beats of a line are never separated.
-       A result that has waited goes at the next line boundary. The order is
-       otherwise free.
+       No other flit is sent between the two beats of a line, though cycles
+       without a data credit can come between them. A result that has waited
+       goes at the next line boundary. The order is otherwise free.
      - Built
    * - Sweep and leave-scan back-invalidations at issue
      - The back-invalidation engine takes turns round-robin with requests, and
