@@ -63,23 +63,25 @@ module lhn_mem_if_chk
     input logic                hn_mem_rready,
 
     // internal queues
-    input logic rd_defer_pop,
-    input logic rd_queue_push_valid,
-    input logic rd_queue_push_ready,
-    input logic rd_wake_push_valid,
-    input logic rd_wake_push_ready,
-    input logic rd_spill_push_valid,
-    input logic rd_spill_push_ready,
-    input logic rd_out_push_valid,
-    input logic rd_out_push_ready,
-    input logic wr_new_push_valid,
-    input logic wr_new_push_ready,
-    input logic wr_wake_push_valid,
-    input logic wr_wake_push_ready,
-    input logic wr_wq_push_valid,
-    input logic wr_wq_push_ready,
-    input logic wr_wout_push_valid,
-    input logic wr_wout_push_ready,
+    input logic            rd_defer_pop,
+    input logic            rd_queue_push_valid,
+    input logic            rd_queue_push_ready,
+    input logic            rd_wake_push_valid,
+    input logic            rd_wake_push_ready,
+    input logic            rd_spill_push_valid,
+    input logic            rd_spill_push_ready,
+    input logic            rd_out_push_valid,
+    input logic            rd_out_push_ready,
+    input logic [TrkW-1:0] rd_out_push_trk,
+    input logic            rd_out_push_beat,
+    input logic            wr_new_push_valid,
+    input logic            wr_new_push_ready,
+    input logic            wr_wake_push_valid,
+    input logic            wr_wake_push_ready,
+    input logic            wr_wq_push_valid,
+    input logic            wr_wq_push_ready,
+    input logic            wr_wout_push_valid,
+    input logic            wr_wout_push_ready,
 
     // buffer line freed after a fetch
     input logic            wr_fetch_release,
@@ -274,6 +276,64 @@ module lhn_mem_if_chk
     mem_out_dat_valid && !out_mem_dat_ready |=> mem_out_dat_valid && $stable(
       mem_out_dat_flit
   ));
+
+  // Lines on data out. A line starts with beat 0 between lines, and from the cycle after it
+  // leaves its beat 1 is offered with no beat of another line before it.
+  logic             dat_fire;
+  logic             dat_mid_line_q;
+  logic [HtagW-1:0] dat_line_htag_q;
+
+  assign dat_fire = mem_out_dat_valid && out_mem_dat_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dat_mid_line_q <= 1'b0;
+    end else if (dat_fire) begin
+      dat_mid_line_q <= !mem_out_dat_flit.beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dat_fire) begin
+      dat_line_htag_q <= mem_out_dat_flit.htag;
+    end
+  end
+
+  dat_out_line_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_out_dat_valid && !dat_mid_line_q |-> !mem_out_dat_flit.beat);
+
+  dat_out_line_whole_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dat_mid_line_q |-> mem_out_dat_valid && mem_out_dat_flit.beat &&
+        (mem_out_dat_flit.htag == dat_line_htag_q));
+
+  // every destination gets the beats of a line queued in consecutive cycles
+  logic            out_push_open_q;
+  logic [TrkW-1:0] out_push_trk_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_push_open_q <= 1'b0;
+    end else if (rd_out_push_valid) begin
+      out_push_open_q <= !rd_out_push_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_out_push_valid) begin
+      out_push_trk_q <= rd_out_push_trk;
+    end
+  end
+
+  rd_out_line_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_out_push_valid && !out_push_open_q |-> !rd_out_push_beat);
+
+  rd_out_line_whole_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_push_open_q |-> rd_out_push_valid && rd_out_push_beat &&
+        (rd_out_push_trk == out_push_trk_q));
 
   // ready held high once out of reset
   rready_high_a :
@@ -511,6 +571,8 @@ bind lhn_mem_if lhn_mem_if_chk u_mem_if_chk (
     .rd_spill_push_ready    (u_mem_rd.spill_push_ready),
     .rd_out_push_valid      (u_mem_rd.out_push_valid),
     .rd_out_push_ready      (u_mem_rd.out_push_ready),
+    .rd_out_push_trk        (u_mem_rd.out_push_entry.trk),
+    .rd_out_push_beat       (u_mem_rd.out_push_entry.flit.beat),
     .wr_new_push_valid      (u_mem_wr.u_order.new_push_valid),
     .wr_new_push_ready      (u_mem_wr.u_order.new_push_ready),
     .wr_wake_push_valid     (u_mem_wr.u_order.wake_push_valid),

@@ -73,7 +73,7 @@ module lhn_mem_rd
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned RdbDepth = Trackers * BeatsPerLine;
   localparam int unsigned RdbAddrW = $clog2(RdbDepth);
-  localparam int unsigned SpillCountW = $clog2(RdbDepth + 1);
+  localparam int unsigned SpillCountW = $clog2(Trackers + 1);
   localparam int unsigned TrkQueueCountW = $clog2(Trackers + 1);
   localparam int unsigned WakeCountW = $clog2(NumWdb + 1);
 
@@ -157,13 +157,22 @@ module lhn_mem_rd
   logic                                        r_beat_r1;
   logic         [         BeatW-1:0]           r_data_r1;
 
-  // spill path
+  // line assembly
+  logic                                        r_pair_next;
+  logic                                        out_idle;
+  logic                                        cut_first;
+  logic                                        cut_second_q;
   logic                                        cut_through;
+
+  // spill path
   logic                                        spill_push_valid;
-  rdb_ref_t                                    spill_push_ref;
   logic                                        spill_pop_valid;
-  rdb_ref_t                                    spill_pop_ref;
+  logic         [          TrkW-1:0]           spill_pop_trk;
   logic                                        spill_read;
+  logic                                        second_read_q;
+  logic         [          TrkW-1:0]           second_trk_q;
+  logic                                        rdb_rd_en;
+  rdb_ref_t                                    rdb_rd_ref;
   logic                                        rdb_valid_q;
   rdb_ref_t                                    rdb_ref_q;
   logic         [         BeatW-1:0]           rdb_rd_data;
@@ -344,42 +353,73 @@ module lhn_mem_rd
 
   assign hn_mem_rready = rready_q;
 
-  // cut through only when nothing older is buffered or being read back
-  assign cut_through = r_valid_r1 && !spill_pop_valid && !rdb_valid_q && out_push_ready;
-  assign spill_push_valid = r_valid_r1 && !cut_through;
-  assign spill_push_ref.trk = r_trk_r1;
-  assign spill_push_ref.beat = r_beat_r1;
+  // A line goes to the output queue only as its two beats in consecutive cycles. A beat 0
+  // whose beat 1 is on the r channel behind it cuts through with it, when nothing older is
+  // queued or being read back and the queue has room for both. Every other line is queued
+  // once its beat 1 is in and read back from the buffer, one beat per cycle.
+  assign r_pair_next = mem_hn_rvalid && rready_q && mem_hn_rlast && (TrkW'(mem_hn_rid) == r_trk_r1);
+  assign out_idle = !spill_pop_valid && !second_read_q && !rdb_valid_q;
+  assign cut_first = r_valid_r1 && !r_beat_r1 && r_pair_next && out_idle &&
+      (out_count <= OutCountW'(OutDepth - 2));
+  assign cut_through = cut_first || cut_second_q;
+  assign spill_push_valid = r_valid_r1 && r_beat_r1 && !cut_second_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_second_q <= 1'b0;
+    end else begin
+      cut_second_q <= cut_first;
+    end
+  end
 
   lhn_fifo #(
-      .Width($bits(rdb_ref_t)),
-      .Depth(RdbDepth)
+      .Width(TrkW),
+      .Depth(Trackers)
   ) u_spill_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(spill_push_valid),
-      .push_data (spill_push_ref),
+      .push_data (r_trk_r1),
       .push_ready(spill_push_ready),
       .pop_valid (spill_pop_valid),
-      .pop_data  (spill_pop_ref),
+      .pop_data  (spill_pop_trk),
       .pop_ready (spill_read),
       .count     (spill_count)
   );
 
-  // read back only with room for the data a cycle later
-  assign spill_read = spill_pop_valid &&
+  // read back only with room for both beats
+  assign spill_read = spill_pop_valid && !second_read_q &&
       ((out_count + OutCountW'(rdb_valid_q)) <= OutCountW'(OutDepth - 2));
+  assign rdb_rd_en = spill_read || second_read_q;
+  assign rdb_rd_ref.trk = second_read_q ? second_trk_q : spill_pop_trk;
+  assign rdb_rd_ref.beat = second_read_q;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_read_q <= 1'b0;
+    end else begin
+      second_read_q <= spill_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spill_read) begin
+      second_trk_q <= spill_pop_trk;
+    end
+  end
+
+  // every beat is written, which keeps the write enable off the r channel compare
   lhn_ram_1r1w #(
       .Depth(RdbDepth),
       .Width(BeatW)
   ) u_rdb_ram (
       .clk    (clk),
-      .wr_en  (spill_push_valid),
+      .wr_en  (r_valid_r1),
       .wr_addr(RdbAddrW'({r_trk_r1, r_beat_r1})),
       .wr_data(r_data_r1),
       .wr_mask({BeatW{1'b1}}),
-      .rd_en  (spill_read),
-      .rd_addr(RdbAddrW'({spill_pop_ref.trk, spill_pop_ref.beat})),
+      .rd_en  (rdb_rd_en),
+      .rd_addr(RdbAddrW'({rdb_rd_ref.trk, rdb_rd_ref.beat})),
       .rd_data(rdb_rd_data)
   );
 
@@ -387,13 +427,13 @@ module lhn_mem_rd
     if (!rst_n) begin
       rdb_valid_q <= 1'b0;
     end else begin
-      rdb_valid_q <= spill_read;
+      rdb_valid_q <= rdb_rd_en;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (spill_read) begin
-      rdb_ref_q <= spill_pop_ref;
+    if (rdb_rd_en) begin
+      rdb_ref_q <= rdb_rd_ref;
     end
   end
 
