@@ -7,6 +7,7 @@ module mem_axi_model
     input int unsigned ready_pct,
     input int unsigned lat_min,
     input int unsigned lat_max,
+    input bit          interleave,
 
     input  logic                hn_mem_awvalid,
     input  logic [  MemIdW-1:0] hn_mem_awid,
@@ -66,19 +67,20 @@ module mem_axi_model
     longint            due;
   } wr_t;
 
-  logic   [LineW-1:0] mem         [logic [LaW-1:0]];
-  int                 busy_lines  [logic [LaW-1:0]];
-  rd_t                reads       [$];
-  aw_t                aws         [$];
-  w_t                 ws          [$];
-  wr_t                writes      [$];
-  longint             now;
-  int                 r_index;
-  int                 b_index;
-  int                 errors;
-  int                 reads_done;
-  int                 writes_done;
-  int                 r_beats;
+  logic   [ LineW-1:0] mem         [logic [LaW-1:0]];
+  int                  busy_lines  [logic [LaW-1:0]];
+  rd_t                 reads       [$];
+  aw_t                 aws         [$];
+  w_t                  ws          [$];
+  wr_t                 writes      [$];
+  longint              now;
+  int                  r_index;
+  int                  b_index;
+  int                  errors;
+  int                  reads_done;
+  int                  writes_done;
+  int                  r_beats;
+  logic   [MemIdW-1:0] r_last_id;
 
   function automatic logic [LineW-1:0] init_value(logic [LaW-1:0] line);
     logic [LineW-1:0] value;
@@ -129,6 +131,7 @@ module mem_axi_model
       now = 0;
       r_index = -1;
       b_index = -1;
+      r_last_id = '0;
     end else begin
       now++;
 
@@ -244,18 +247,32 @@ module mem_axi_model
         end
         r_index = -1;
       end
+      // in interleave mode a read of another id goes first whenever one is due
       if (r_index < 0) begin
         int pick;
         int seen;
+        int other;
+        int seen_other;
         pick = -1;
         seen = 0;
+        other = -1;
+        seen_other = 0;
         for (int i = 0; i < reads.size(); i++) begin
           if (reads[i].due <= now) begin
             seen++;
             if (($urandom % seen) == 0) begin
               pick = i;
             end
+            if (reads[i].id != r_last_id) begin
+              seen_other++;
+              if (($urandom % seen_other) == 0) begin
+                other = i;
+              end
+            end
           end
+        end
+        if (interleave && other >= 0) begin
+          pick = other;
         end
         if (pick >= 0 && chance(ready_pct)) begin
           r_index = pick;
@@ -263,6 +280,7 @@ module mem_axi_model
       end
       mem_hn_rvalid <= (r_index >= 0);
       if (r_index >= 0) begin
+        r_last_id = reads[r_index].id;
         mem_hn_rid   <= reads[r_index].id;
         mem_hn_rdata <= reads[r_index].data[reads[r_index].beat*256+:256];
         mem_hn_rlast <= (reads[r_index].beat == 1);

@@ -68,6 +68,7 @@ logic                          mem_trk_fetch_ready;
 int unsigned                   mem_ready_pct;
 int unsigned                   mem_lat_min;
 int unsigned                   mem_lat_max;
+bit                            mem_interleave;
 longint                        cycle;
 
 initial begin
@@ -155,6 +156,7 @@ mem_axi_model u_mem (
     .ready_pct     (mem_ready_pct),
     .lat_min       (mem_lat_min),
     .lat_max       (mem_lat_max),
+    .interleave    (mem_interleave),
     .hn_mem_awvalid(hn_mem_awvalid),
     .hn_mem_awid   (hn_mem_awid),
     .hn_mem_awaddr (hn_mem_awaddr),

@@ -35,6 +35,15 @@ module tb_mem_rd;
   int           io_tag_trk      [NumIoOps];
   int           dest_count      [       3];
 
+  // line order on data out, and r beats that arrive inside another id's burst
+  bit           interleave;
+  int           out_open_trk;
+  bit           r_open          [  NumTrk];
+  int           r_open_count;
+  longint       r_interleaved;
+  longint       r_first_cycle;
+  longint       out_first_cycle;
+
   task automatic fail(string reason);
     $display("RESULT %s FAIL %s", name, reason);
     $fatal(1, reason);
@@ -83,8 +92,36 @@ module tb_mem_rd;
     if (sb[trk].beats[beat]) begin
       fail($sformatf("beat %0d of tracker %0d sent twice", beat, trk));
     end
+    if (beat && !sb[trk].beats[0]) begin
+      fail($sformatf("%s beat 1 of tracker %0d before its beat 0", dest.name(), trk));
+    end
     sb[trk].beats[beat] = 1'b1;
   endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_open_count = 0;
+      foreach (r_open[i]) begin
+        r_open[i] = 1'b0;
+      end
+    end else if (mem_hn_rvalid && hn_mem_rready) begin
+      int id;
+      id = int'(mem_hn_rid);
+      if (r_first_cycle < 0) begin
+        r_first_cycle = cycle;
+      end
+      if (r_open_count > (r_open[id] ? 1 : 0)) begin
+        r_interleaved++;
+      end
+      if (!mem_hn_rlast && !r_open[id]) begin
+        r_open[id] = 1'b1;
+        r_open_count++;
+      end else if (mem_hn_rlast && r_open[id]) begin
+        r_open[id] = 1'b0;
+        r_open_count--;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && mem_amo_rdat_valid) begin
@@ -120,6 +157,20 @@ module tb_mem_rd;
         fail($sformatf("beat %0d of tracker %0d sent twice", flit.beat, trk));
       end
       sb[trk].beats[flit.beat] = 1'b1;
+
+      // the two beats of a line leave in order with no other beat between them
+      if (out_open_trk >= 0 && (!flit.beat || int'(trk) != out_open_trk)) begin
+        fail($sformatf(
+             "beat %0d of tracker %0d sent between the beats of tracker %0d",
+             flit.beat,
+             trk,
+             out_open_trk
+             ));
+      end
+      if (out_open_trk < 0 && flit.beat) begin
+        fail($sformatf("beat 1 of tracker %0d sent before its beat 0", trk));
+      end
+      out_open_trk = flit.beat ? -1 : int'(trk);
     end
     if (rst_n && mem_trk_sent_valid) begin
       if (!sb[mem_trk_sent_trk].active || sb[mem_trk_sent_trk].beats != 2'b11) begin
@@ -137,6 +188,9 @@ module tb_mem_rd;
     end
     if (rst_n && hn_mem_arvalid && ar_cycle < 0) begin
       ar_cycle = cycle;
+    end
+    if (rst_n && mem_out_dat_valid && out_first_cycle < 0) begin
+      out_first_cycle = cycle;
     end
   end
 
@@ -180,14 +234,14 @@ module tb_mem_rd;
     defer_q.push_back(new_read(trk));
   endtask
 
-  task automatic dispatch(int trk);
+  task automatic dispatch(int trk, int core = -1);
     mem_rd_disp_t disp;
     pick_dest(trk, disp);
     gen[trk] = !gen[trk];
     disp.trk = TrkW'(trk);
     disp.htag = {gen[trk], TrkW'(trk)};
     disp.line = {$urandom, $urandom};
-    disp.req_core = CoreW'($urandom);
+    disp.req_core = (core < 0) ? CoreW'($urandom) : CoreW'(core);
     disp.req_txn = TxnW'($urandom);
     disp.state = grant_e'($urandom % 4);
     disp.comp_follows = 1'($urandom);
@@ -224,15 +278,24 @@ module tb_mem_rd;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
+    interleave = $test$plusargs("interleave");
+    if (interleave) begin
+      name = "mem_rd_interleave";
+    end
     $display("%s seed %0d", name, seed);
     void'($urandom(seed));
     cycle = 0;
+    out_open_trk = -1;
+    r_interleaved = 0;
+    mem_interleave = 1'b0;
     dest_mix = 1'b0;
     foreach (io_tag_trk[i]) begin
       io_tag_trk[i] = -1;
     end
     disp_cycle = -1;
     ar_cycle = -1;
+    r_first_cycle = -1;
+    out_first_cycle = -1;
     ready_pct = 100;
     defer_pct = 0;
     defer_accepted = 0;
@@ -271,6 +334,36 @@ module tb_mem_rd;
     end
     $display("idle dispatch to arvalid: %0d cycle", ar_cycle - disp_cycle);
 
+    // a line whose beats arrive together cuts through
+    if (out_first_cycle != r_first_cycle + 2) begin
+      fail($sformatf(
+           "idle read data took %0d cycles from r to data out", out_first_cycle - r_first_cycle));
+    end
+    $display("idle r beat to data out: %0d cycles", out_first_cycle - r_first_cycle);
+
+    // Two reads on consecutive cycles whose r beats come back as first id beat 0, second id
+    // beat 0, first id beat 1, second id beat 1. From here on the memory interleaves the
+    // beats of different ids wherever it can.
+    if (interleave) begin
+      longint interleaved_before;
+      mem_interleave = 1'b1;
+      interleaved_before = r_interleaved;
+      @(posedge clk);
+      dispatch(2, 2);
+      @(posedge clk);
+      dispatch(1, 1);
+      @(posedge clk);
+      dir_mem_rd_valid_d6 <= 1'b0;
+      drain(1 + 2);
+      if (r_interleaved - interleaved_before != 2) begin
+        fail($sformatf(
+             "%0d r beats of the two reads interleaved, 2 expected",
+             r_interleaved - interleaved_before
+             ));
+      end
+      $display("two interleaved bursts sent as whole lines");
+    end
+
     // pipeline reads every cycle keep priority, so two deferred reads fill the queue and wait
     defer_pct = 100;
     for (int i = 0; i < 4; i++) begin
@@ -285,7 +378,7 @@ module tb_mem_rd;
     if (defer_accepted != 2 || defer_refused == 0 || defer_with_d6 == 0) begin
       fail($sformatf("%0d deferred reads taken behind pipeline reads", defer_accepted));
     end
-    drain(1 + 12 + 4);
+    drain(1 + (interleave ? 2 : 0) + 12 + 4);
     $display("deferred reads behind pipeline reads: %0d refused cycles", defer_refused);
 
     // random latency, order and backpressure, some reads deferred, some to the
@@ -314,9 +407,13 @@ module tb_mem_rd;
     end
     @(posedge clk);
     dir_mem_rd_valid_d6 <= 1'b0;
-    drain(1 + 16 + RandomReads);
+    drain(1 + 16 + (interleave ? 2 : 0) + RandomReads);
     $display("random reads completed: %0d, %0d deferred, %0d taken beside a pipeline read",
-             completed - 17, defer_accepted, defer_with_d6);
+             completed - 17 - (interleave ? 2 : 0), defer_accepted, defer_with_d6);
+    $display("r beats inside another burst: %0d", r_interleaved);
+    if (interleave && r_interleaved < RandomReads) begin
+      fail("too few interleaved r beats");
+    end
     if (defer_accepted < RandomReads / 5 || defer_with_d6 < 50) begin
       fail("too few deferred reads");
     end

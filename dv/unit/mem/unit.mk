@@ -34,3 +34,11 @@ TESTS += mem_wdb_share
 mem_wdb_share_TOP   := tb_mem_wdb_share
 mem_wdb_share_FILES := $(MEM_IF_FILES) dv/unit/mem/tb_mem_wdb_share.sv
 mem_wdb_share_ARGS  := +seed=1
+
+# the memory interleaves the r beats of different ids wherever it can, from two reads on
+# consecutive cycles to random traffic and the sustained rate
+TESTS += mem_rd_interleave
+mem_rd_interleave_TOP   := tb_mem_rd
+mem_rd_interleave_BUILD := mem_rd
+mem_rd_interleave_FILES := $(MEM_IF_FILES) dv/unit/mem/tb_mem_rd.sv
+mem_rd_interleave_ARGS  := +seed=2 +interleave
