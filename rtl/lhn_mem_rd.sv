@@ -109,6 +109,7 @@ module lhn_mem_rd
   logic                                        spill_push_ready;
   logic         [   SpillCountW-1:0]           spill_count;
   logic         [   DeferCountW-1:0]           defer_count;
+  logic                                        out_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // deferred reads and the dispatch taken this cycle
@@ -179,7 +180,6 @@ module lhn_mem_rd
 
   // output queue
   logic                                        out_push_valid;
-  logic                                        out_push_ready;
   out_entry_t                                  out_push_entry;
   logic                                        out_pop_valid;
   out_entry_t                                  out_pop_entry;
