@@ -712,3 +712,20 @@ design, and the fixes now in it.
        outputs through copies taken at the falling edge.
      - ``+port_digest`` of ``top_random_1`` equal on the RTL and the release
        netlist, six tests equal on two builds and two simulator seeds
+   * - T15
+     - Cores 2 and 1 sent ReadShared misses on consecutive cycles, and the
+       memory returned the first ID's beat 0, the second ID's beat 0 and then
+       both beats 1. The memory interface passed R beats to data out in
+       arrival order, so the mesh saw beat 0 of core 2, beat 0 of core 1 and
+       then the two beats 1. The output arbiter takes the line boundary from
+       the last beat it sent, so with 48 cores keeping read misses in flight,
+       the memory interleaving its R beats and an AMO_ADD every 50 cycles, a
+       result waited past ``amo_dat_wait_bound`` after about 6 us.
+     - Serious
+     - ``lhn_mem_rd`` queues a line for data out only as its two beats in
+       consecutive cycles. A line whose beats arrive back to back still cuts
+       through, and any other line is queued once its beat 1 is in and read
+       back from the read data buffer in two consecutive cycles. The output
+       arbiter is unchanged. ``lhn_mem_if_chk`` asserts the pairing at the
+       output queue and on data out.
+     - ``mem_rd_interleave``, ``mem_rd``, ``top_rdata_interleave``

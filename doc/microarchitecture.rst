@@ -1717,13 +1717,26 @@ so a deferred read never delays a pipeline read.
 From then on both kinds are handled alike. A read is checked against the
 writes awaiting BRESP and waits for the youngest write to its line. One AR is
 issued per cycle with the tracker number as ARID, a 64-byte INCR burst of two
-256-bit beats. RREADY is held high. Read data passes through a four-entry
-output queue, cut through when the queue is free and otherwise held in the
-read data buffer line of that tracker. The parameter ``Trackers`` of
+256-bit beats. RREADY is held high. The parameter ``Trackers`` of
 ``lhn_mem_rd`` (default ``NumTrk``) sets the number of trackers whose reads
 it keeps, and is lowered only for a build of the read side alone, such as a
-layout at reduced size. The dispatch's ``dest`` chooses where the queue head
-goes:
+layout at reduced size.
+
+The memory may interleave the R beats of different IDs, but read data enters
+the four-entry output queue one whole line at a time, beat 0 and then beat 1
+in consecutive cycles. Every R beat is registered and written into the read
+data buffer (``lhn_ram_1r1w``, two beats per tracker). A beat 0 whose beat 1
+is on the R channel in the next cycle cuts through together with it, provided
+that no line is queued or being read back and the output queue has room for
+both beats. The beat 0 of such a line is offered at the queue head two cycles
+after it was taken from the R channel. Any other line is queued by tracker
+number (the spill queue) when its beat 1 arrives, and is read back from the
+buffer in two consecutive cycles, again only when the output queue has room
+for both beats. With nothing ahead of it, its beat 0 is offered four cycles
+after beat 1 was taken. Lines leave the spill queue one every two cycles, so
+read-back keeps the output queue fed at one beat per cycle.
+
+The dispatch's ``dest`` chooses where the queue head goes:
 
 .. list-table::
    :header-rows: 1
@@ -1745,9 +1758,18 @@ goes:
 
 The atomic and I/O ports are never refused. For every destination
 ``mem_trk_sent_valid`` names the tracker after the second beat has left.
-Beats reach each port in beat order, and beats of different trackers can
-interleave. Because the output queue is shared, atomic and I/O data can wait
-behind mesh data that the data-out channel holds.
+Data out is offered the two beats of a line back to back. Once beat 0 has
+been taken, beat 1 is offered in the next cycle and held until taken, so only
+cycles without ``out_mem_dat_ready`` can come between them, and the line
+boundary that ``lhn_out_arb`` derives from the beats it has sent is a true
+one. The atomic and I/O ports get each line in beat order as well, but a
+fetched beat (see below) can take such a port between the two beats of a
+line. Both units key the beats by tracker or tag and accept them in any
+order, so they do not rely on pairs. Because the output queue is shared,
+atomic and I/O data can wait behind mesh data that the data-out channel
+holds. ``lhn_mem_if_chk`` asserts the pairing at the output queue's input
+and on data out (``rd_out_line_start_a``, ``rd_out_line_whole_a``,
+``dat_out_line_start_a``, ``dat_out_line_whole_a``).
 
 A tracker issues its deferred read only after any captured data has been
 handed over as a write, so the read always finds that write and waits for its
@@ -1954,7 +1976,11 @@ are offered, however the mesh returns credits. Each offer has the wait bound
 below, counted in the cycles in which its channel holds a credit, from the
 cycle it is first offered. Cycles without a credit pause the count. The
 result's count also pauses while the memory interface holds a line open
-without offering its second beat.
+without offering its second beat, which ``lhn_mem_rd`` never does. The bounds
+rely on the memory interface offering the beats of a line in order and back
+to back, as described under Memory interface. The ``out_arb`` formal run
+assumes that order at its input, and ``lhn_mem_if_chk`` asserts it at the
+output of the memory interface.
 
 .. list-table::
    :header-rows: 1
