@@ -2330,6 +2330,10 @@ microarchitecture chapter, with the unit's bound checker attached.
      - Memory reads from D5 and deferred reads, writes, and reads after writes
        to one line with slow responses.
      - O5
+   * - ``mem_rd_interleave``
+     - Memory reads whose R beats the memory model interleaves across IDs,
+       with every line checked to leave as two consecutive beats.
+     - T15
    * - ``rsp_collect``
      - Routing of acks, CompAcks, delivery reports and data beats.
      -
