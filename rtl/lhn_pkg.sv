@@ -149,8 +149,14 @@ package lhn_pkg;
   localparam int unsigned EccPassW = 6;
   localparam int unsigned EntryBitW = 7;
 
-  // pipeline slack that downstream queues keep for operations already issued
-  localparam int unsigned PipeSlack = 6;
+  // directory pipeline stages of an operation, from its issue choice to its dispatch
+  localparam int unsigned IssueStage = 0;
+  localparam int unsigned DispatchStage = 6;
+  localparam int unsigned CountLag = 1;
+
+  // A queue fed in the dispatch stage owes an entry to every operation issued from the cycle
+  // after its registered count was taken up to the issue of the current cycle.
+  localparam int unsigned PipeSlack = DispatchStage - IssueStage + CountLag;
 
   // request classes
   typedef enum logic [1:0] {

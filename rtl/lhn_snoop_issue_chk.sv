@@ -4,7 +4,9 @@
 module lhn_snoop_issue_chk
   import lhn_pkg::*;
 #(
-    parameter int unsigned OutstandingW = 7
+    parameter int unsigned OutstandingW   = 7,
+    parameter int unsigned DispQueueDepth = 16,
+    parameter int unsigned DispCountW     = 5
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -13,6 +15,8 @@ module lhn_snoop_issue_chk
     input logic                                            disp_push_valid,
     input logic                                            disp_push_ready,
     input logic                                            dir_bypass,
+    input logic                                            snp_trk_ready,
+    input logic      [   DispCountW-1:0]                   disp_count,
     input logic                                            dir_consume,
     input logic                                            sel_last,
     input logic                                            send,
@@ -60,6 +64,30 @@ module lhn_snoop_issue_chk
   // dispatch queue
   disp_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) disp_push_valid |-> disp_push_ready);
+
+  // An operation may be issued in every cycle with ready high, and its dispatch is pushed in
+  // the dispatch stage and counted one cycle later. The queue must hold every one of them that
+  // its count does not show yet.
+  localparam int unsigned IssueAheadCycles = DispatchStage - IssueStage;
+  localparam int unsigned IssueWindowW = $clog2(IssueAheadCycles + 2);
+
+  logic [IssueAheadCycles-1:0] ready_hist_q;
+  logic [    IssueWindowW-1:0] issue_window;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_hist_q <= '0;
+    end else begin
+      ready_hist_q <= {ready_hist_q[IssueAheadCycles-2:0], snp_trk_ready};
+    end
+  end
+
+  assign issue_window = IssueWindowW'($countones(ready_hist_q)) + IssueWindowW'(snp_trk_ready);
+
+  disp_room_for_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((DispCountW + 1)'(disp_count) + (DispCountW + 1)'(issue_window)) <=
+      (DispCountW + 1)'(DispQueueDepth));
 
   disp_never_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -341,7 +369,9 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind lhn_snoop_issue lhn_snoop_issue_chk #(
-    .OutstandingW(OutstandingW)
+    .OutstandingW  (OutstandingW),
+    .DispQueueDepth(DispQueueDepth),
+    .DispCountW    (DispCountW)
 ) u_snoop_issue_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -350,6 +380,8 @@ bind lhn_snoop_issue lhn_snoop_issue_chk #(
     .disp_push_valid       (disp_push_valid),
     .disp_push_ready       (disp_push_ready),
     .dir_bypass            (dir_bypass),
+    .snp_trk_ready         (snp_trk_ready),
+    .disp_count            (disp_count),
     .dir_consume           (dir_consume),
     .sel_last              (sel_last),
     .send                  (send),

@@ -3,6 +3,7 @@ module lhn_snoop_issue_fv
 (
     input logic                     clk,
     input logic                     rst_n,
+    input logic                     issue_d0,
     input logic                     dir_snp_valid_d6,
     input snp_disp_t                dir_snp_disp_d6,
     input logic                     bi_snp_valid,
@@ -132,6 +133,29 @@ module lhn_snoop_issue_fv
     end
   end
 
+  // Trackers issue in d0 while ready and the directory pipeline dispatches in d6, so an
+  // operation may be issued in every cycle and only one issued six cycles earlier may dispatch.
+  localparam int unsigned IssueToDispatch = 6;
+  localparam int unsigned InFlightW = $clog2(IssueToDispatch + 1);
+
+  logic [IssueToDispatch:1] issued_q;
+  logic [    InFlightW-1:0] issued_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+    end else begin
+      issued_q <= {issued_q[IssueToDispatch-1:1], issue_d0};
+    end
+  end
+
+  always_comb begin
+    issued_count = '0;
+    for (int stage = 1; stage <= IssueToDispatch; stage++) begin
+      issued_count = issued_count + InFlightW'(issued_q[stage]);
+    end
+  end
+
   // queued dispatches, oldest first
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
@@ -189,6 +213,8 @@ module lhn_snoop_issue_fv
     if (rst_n) begin
       assume (!mesh_hn_snp_credit || (owed_q != '0));
       assume (!rsp_snp_bdone_valid || slot_out_q[rsp_snp_bdone_slot]);
+      assume (!issue_d0 || snp_trk_ready);
+      assume (!dir_snp_valid_d6 || issued_q[IssueToDispatch]);
       assume (!dir_snp_valid_d6 || !is_bcast_op(dir_snp_disp_d6.fwd_op));
       assume (!bi_snp_valid || !is_bcast_op(bi_snp_disp.fwd_op));
       assume (!dir_snp_valid_d6 || disp_watched(dir_snp_disp_d6));
@@ -212,6 +238,11 @@ module lhn_snoop_issue_fv
         assert (!slot_out_q[s] || (u_dut.bslot_htag_q[s] == slot_htag_q[s]));
       end
       assert (!port_bcast || (u_dut.bslot_htag_q[hn_mesh_snp_flit.bslot] == hn_mesh_snp_flit.htag));
+
+      // every operation issued while ready finds an entry, queued or still in the pipeline
+      assert (!u_dut.disp_push_valid || u_dut.disp_push_ready);
+      assert ((QueueCountW + 1)'(u_dut.u_disp_queue.count_q) + (QueueCountW + 1)'(issued_count) <=
+              (QueueCountW + 1)'(QueueDepth));
 
       // queued dispatches keep their forward opcodes named
       assert (u_dut.u_disp_queue.count_q <= QueueCountW'(QueueDepth));

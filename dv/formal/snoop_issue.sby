@@ -1,4 +1,5 @@
-# snoop credits, broadcast slots and the requester fields of every flit
+# snoop credits, broadcast slots, the requester fields of every flit and a dispatch queue
+# entry for every operation issued while ready
 # unbounded: k-induction of depth 3
 [options]
 mode prove
