@@ -2,8 +2,12 @@ module tb_shr_snp;
   import lhn_pkg::*;
 
   localparam int unsigned Cycles = 30000;
-  // issue is sampled at the edge that ends d0, so four more edges reach d5
-  localparam int unsigned IssueToD5 = 4;
+  // issue is sampled at the edge that ends d0, so five more edges reach d6
+  localparam int unsigned IssueToD6 = 5;
+  // dispatch queue of the unit, which a run of issues from empty fills exactly
+  localparam int unsigned DispQueueEntries = 16;
+  localparam int unsigned FloodCycles = 200;
+  localparam int unsigned FloodDrainCycles = 400;
   localparam int unsigned BiLimit = 16;
   localparam int unsigned AckBusy = 80;
   localparam int unsigned EventBusy = 400;
@@ -155,8 +159,8 @@ module tb_shr_snp;
   int unsigned                trk_acks               [       NumTrk];
   int unsigned                trk_free_count;
 
-  // tracker issue to d5 delay line, holding the tracker taken at issue
-  int                         issue_pipe             [    IssueToD5];
+  // tracker issue to d6 delay line, holding the tracker taken at issue
+  int                         issue_pipe             [    IssueToD6];
   int unsigned                issue_pct;
   int unsigned                disp_pct;
   int unsigned                bcast_pct;
@@ -167,6 +171,13 @@ module tb_shr_snp;
   int unsigned                mesh_credits_to_return;
   int unsigned                mesh_hold              [            $];
   int unsigned                credit_pct;
+  bit                         credit_held;
+
+  // issue in every cycle that ready allows, each dispatch a named forward
+  bit                         flood_issue;
+  bit                         flood_form;
+  int unsigned                flood_issued;
+  int unsigned                flits_before_flood;
 
   // responses from the cores and the mesh, one a cycle
   rsp_event_t                 events                 [            $];
@@ -654,7 +665,7 @@ module tb_shr_snp;
         void'(mesh_hold.pop_front());
         mesh_credits_to_return++;
       end
-      if (mesh_credits_to_return != 0 && $urandom_range(99) < credit_pct) begin
+      if (!credit_held && mesh_credits_to_return != 0 && $urandom_range(99) < credit_pct) begin
         mesh_credits_to_return--;
         mesh_credits_out++;
         mesh_hn_snp_credit <= 1'b1;
@@ -666,24 +677,31 @@ module tb_shr_snp;
       acks_busy = (events.size() > EventBusy);
       foreach (outstanding_model[i]) if (outstanding_model[i] >= AckBusy) acks_busy = 1;
 
-      // tracker issue, seen at d5 five cycles later
+      // tracker issue, seen at d6 six cycles later
       dir_snp_valid_d6 <= 1'b0;
-      if (issue_pipe[IssueToD5-1] >= 0) begin
+      if (issue_pipe[IssueToD6-1] >= 0) begin
         int t;
-        t = issue_pipe[IssueToD5-1];
-        if ($urandom_range(99) < disp_pct) begin
+        t = issue_pipe[IssueToD6-1];
+        if (flood_form) begin
+          dir_snp_valid_d6 <= 1'b1;
+          dir_snp_disp_d6  <= forward_disp(t);
+        end else if ($urandom_range(99) < disp_pct) begin
           dir_snp_valid_d6 <= 1'b1;
           dir_snp_disp_d6  <= random_disp(1'b0, t);
         end else begin
           release_trk(t);
         end
       end
-      for (int i = IssueToD5 - 1; i > 0; i--) issue_pipe[i] = issue_pipe[i-1];
+      for (int i = IssueToD6 - 1; i > 0; i--) issue_pipe[i] = issue_pipe[i-1];
       issue_pipe[0] = -1;
       if (traffic_on && !acks_busy && snp_trk_ready && trk_free_count > TrkSpare && ($urandom_range(
               99
           ) < issue_pct)) begin
         issue_pipe[0] = alloc_trk();
+      end
+      if (flood_issue && snp_trk_ready) begin
+        issue_pipe[0] = alloc_trk();
+        flood_issued++;
       end
       if (directed_on) begin
         dir_snp_valid_d6 <= directed_send;
@@ -736,6 +754,15 @@ module tb_shr_snp;
     return d;
   endfunction
 
+  function automatic snp_disp_t forward_disp(input int unsigned trk);
+    snp_disp_t d;
+    d = plain_disp(trk);
+    d.fwd_valid = 1'b1;
+    d.fwd_op = SNP_FWD_SHARED;
+    d.fwd_core = CoreW'($urandom);
+    return d;
+  endfunction
+
   task automatic wait_quiet();
     wait (events.size() == 0 && dir_expected.size() == 0 && bi_expected.size() == 0 &&
           mesh_hold.size() == 0 && mesh_credits_to_return == 0 && bcast_reports.size() == 0);
@@ -780,6 +807,10 @@ module tb_shr_snp;
     mesh_credits_out = 0;
     mesh_credits_to_return = mesh_buffers;
     credit_pct = 100;
+    credit_held = 0;
+    flood_issue = 0;
+    flood_form = 0;
+    flood_issued = 0;
     issue_pct = 0;
     disp_pct = 0;
     bcast_pct = 40;
@@ -950,7 +981,48 @@ module tb_shr_snp;
     end
     wait_quiet();
     mask_mode   = 0;
+
+    // credits held back: the unit spends the ones it has on single forwards
+    credit_held = 1;
+    for (int i = 0; i < mesh_buffers; i++) begin
+      d = plain_disp(alloc_trk());
+      d.fwd_valid = 1'b1;
+      d.fwd_op = SNP_FWD_SHARED;
+      d.fwd_core = CoreW'(i);
+      send_dir(d);
+    end
+    repeat (20) @(posedge clk);
+    if (mesh_credits_out != 0 || dir_expected.size() != 0) begin
+      finish_fail("snoop credits not spent before the hold");
+    end
     directed_on = 0;
+
+    // an issue in every cycle that ready allows, none of which can be sent
+    @(negedge clk);
+    flits_before_flood = flits_seen;
+    flood_form = 1;
+    flood_issue = 1;
+    repeat (FloodCycles) @(posedge clk);
+    @(negedge clk);
+    flood_issue = 0;
+    repeat (IssueToD6 + 2) @(posedge clk);
+    flood_form = 0;
+    if (flits_seen != flits_before_flood) finish_fail("flit sent during the hold");
+    if (snp_trk_ready) finish_fail("ready with the dispatch queue full");
+    if (flood_issued != DispQueueEntries) begin
+      finish_fail(
+          $sformatf(
+          "%0d dispatches issued during the hold, expected %0d", flood_issued, DispQueueEntries));
+    end
+
+    // credits back: every dispatch of the hold leaves, in issue order
+    credit_held = 0;
+    repeat (FloodDrainCycles) @(posedge clk);
+    if (dir_expected.size() != 0) begin
+      finish_fail($sformatf("%0d dispatches of the hold lost", dir_expected.size()));
+    end
+    wait_quiet();
+    $display("credit hold: %0d dispatches issued and sent", flood_issued);
     repeat (2) @(posedge clk);
     $display("directed: %0d broadcasts, %0d flits", bcast_flits_seen, flits_seen);
 
