@@ -712,3 +712,19 @@ design, and the fixes now in it.
        outputs through copies taken at the falling edge.
      - ``+port_digest`` of ``top_random_1`` equal on the RTL and the release
        netlist, six tests equal on two builds and two simulator seeds
+   * - T15
+     - The mesh returns one snoop credit after reset and then none for 3,000
+       cycles, while 64 cores each send two ReadShared to lines owned
+       elsewhere. The trackers issue the 128 forwards on consecutive cycles,
+       and ready admitted one more operation than the 16-entry dispatch queue
+       could hold, because its slack of 6 left out one of the seven
+       operations that the registered count does not yet show. The queue
+       refused the 17th dispatch, and its ReadShared never completed.
+     - Serious
+     - ``PipeSlack`` is derived from the issue stage, the dispatch stage and
+       the cycle the count takes to register, which gives 7. The bound
+       checker asserts that the count and the cycles with ready asserted in
+       that window never exceed the queue, and the ``snoop_issue`` proof
+       issues from the trackers' side in D0 and dispatches in D6.
+     - ``shr_snp`` (credit hold), ``top_snoop_credit_hold`` (planned),
+       ``snoop_issue``

@@ -1143,11 +1143,19 @@ form, and ``inv_mask`` is not used.
        ``comp_follows``, ``slot``
      - Copied from the dispatch
 
-``snp_trk_ready`` is asserted while the dispatch queue has room for
-``PipeSlack`` (6) more dispatches. A dispatch registered in D6 reaches the port
-in the next cycle when the queue is empty and a credit (and, for a broadcast,
-a slot) is available. The broadcast of a dispatch with a named snoop follows
-one cycle after it.
+Pipeline dispatches wait in order in a dispatch queue of 16 entries.
+``snp_trk_ready`` is asserted while the queue has room for ``PipeSlack`` (7)
+more dispatches, and the trackers may issue in every cycle in which it is
+asserted. An operation issued in D0 (``IssueStage``) pushes its dispatch in D6
+(``DispatchStage``), and the push appears in the registered count one cycle
+later (``CountLag``). The count that ready is taken from misses the operation
+issued in the current cycle and those of the six cycles before it, so
+``PipeSlack`` is ``DispatchStage - IssueStage + CountLag``. With no snoop
+credit held, a run of issues from an empty queue fills it with exactly 16
+dispatches, and issue then waits until an entry is freed. A dispatch
+registered in D6 reaches the port in the next cycle when the queue is empty
+and a credit (and, for a broadcast, a slot) is available. The broadcast of a
+dispatch with a named snoop follows one cycle after it.
 
 Broadcast slots
 ~~~~~~~~~~~~~~~

@@ -2960,11 +2960,15 @@ environment that the proof takes for granted.
        names the home tag that the broadcast carried. For a home tag and
        requester fields chosen freely and held, where every dispatch with
        that tag carries those fields, every flit with that tag carries them
-       too (``req_kind``, ``req_core``, ``req_txn``).
+       too (``req_kind``, ``req_core``, ``req_txn``). The trackers may issue
+       in every cycle with ``snp_trk_ready`` asserted, only an operation
+       issued six cycles earlier dispatches, and every such dispatch finds a
+       queue entry.
      - unbounded (k-induction, depth 3)
      - ``lhn_snoop_issue_chk``: ``credit_matches_port``,
        ``bslot_free_at_send``, ``bslot_busy_matches``, ``bdone_report_htag``,
-       ``snp_req_fields``
+       ``snp_req_fields``, ``disp_queue_no_overflow``,
+       ``disp_room_for_issued``
    * - ``sharer_enc``
      - ``lhn_sharer_enc``
      - One directory entry is updated by the encoder while a shadow set holds
