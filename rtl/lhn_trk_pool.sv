@@ -163,6 +163,10 @@ module lhn_trk_pool
   logic    [    IdxW-1:0]            spare_trk_q;
   logic                              spare_fill;
   logic                              spare_ready;
+  logic    [  QuotaW-1:0]            spare_rank_q;
+  logic    [  QuotaW-1:0]            spare_rank_next;
+  logic                              spare_keep_ok;
+  logic                              spare_return;
 
   function automatic logic [QuotaW-1:0] owed(input logic [QuotaW-1:0] used,
                                              input logic [QuotaW-1:0] reserve);
@@ -207,10 +211,10 @@ module lhn_trk_pool
   // The pool's share of each check is registered from this cycle's counts and allocation,
   // so only the quota compare is left in the issue cycle. Releases are left out, because
   // the class of a released tracker arrives too late for the sums, so a freed tracker
-  // counts from the cycle after it is seen in the usage counts. The free count for the
-  // ingress is registered whole, so it also follows a quota write one cycle late. The
-  // allocation arrives late, so the value is worked out for each kind of allocation and
-  // the allocation selects.
+  // counts from the cycle after it is seen in the usage counts. A returned spare is left
+  // out in the same way. The free count for the ingress is registered whole, so it also
+  // follows a quota write one cycle late. The allocation arrives late, so the value is
+  // worked out for each kind of allocation and the allocation selects.
   assign add_core = issue_pool_core;
   assign add_io = issue_pool_io;
   assign add_evict = issue_pool_evict || spare_fill;
@@ -312,7 +316,7 @@ module lhn_trk_pool
       trk_reissue_owned_q <= '0;
     end else begin
       for (int t = 0; t < Trackers; t++) begin
-        if (lock_pool_free[t]) begin
+        if (lock_pool_free[t] || (spare_return && (spare_trk_q == IdxW'(t)))) begin
           trk_valid_q[t] <= 1'b0;
         end
         if (trk_alloc[t]) begin
@@ -389,12 +393,31 @@ module lhn_trk_pool
     end else if (new_spare_q) begin
       spare_valid_q <= 1'b1;
       spare_trk_q   <= new_high_idx_q;
-    end else if (dir_trk_bi_claim_d5 || walk_pool_queue) begin
+    end else if (dir_trk_bi_claim_d5 || walk_pool_queue || spare_return) begin
       spare_valid_q <= 1'b0;
     end
   end
 
-  assign trk_dir_bi_avail = spare_valid_q;
+  // The spare is reserved ahead of the notices that come after it, so its place in the class
+  // is one more than the eviction trackers taken before it. That place only falls while the
+  // spare waits, and the lowest usage seen since it was written bounds it. A quota lowered
+  // so far that this place falls among the kept trackers withdraws the offer at once and
+  // frees the tracker.
+  assign spare_rank_next = (used_evict_q < spare_rank_q) ? used_evict_q : spare_rank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_rank_q <= '0;
+    end else if (new_spare_q) begin
+      spare_rank_q <= used_evict_q;
+    end else if (spare_valid_q) begin
+      spare_rank_q <= spare_rank_next;
+    end
+  end
+
+  assign spare_keep_ok = (SumW'(spare_rank_q) + SumW'(EvictKeep)) <= SumW'(ctrl_trk_quota.evict);
+  assign spare_return = spare_valid_q && !spare_keep_ok;
+  assign trk_dir_bi_avail = spare_valid_q && spare_keep_ok;
   assign trk_dir_bi_htag = {trk_gen_q[spare_trk_q], spare_trk_q};
   assign pool_spare_trk = spare_trk_q;
 
@@ -407,9 +430,10 @@ module lhn_trk_pool
       QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_IO));
   assign used_evict_base = used_evict_q -
       QuotaW'(lock_pool_rel_valid && (trk_cls_q[lock_pool_rel_trk] == CLS_EVICT)) -
-      QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_EVICT));
+      QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_EVICT)) -
+      QuotaW'(spare_return);
   assign free_count_base = free_count_q + QuotaW'(lock_pool_rel_valid) +
-      QuotaW'(lock_pool_move_valid);
+      QuotaW'(lock_pool_move_valid) + QuotaW'(spare_return);
 
   // the allocation comes last, as a select
   assign used_core_up = used_core_base + 1'b1;

@@ -36,6 +36,8 @@ module lhn_trk_pool_chk
     input logic   [Trackers-1:0] lock_pool_block,
     input logic                  spare_valid,
     input logic   [    IdxW-1:0] spare_trk,
+    input logic                  spare_return,
+    input logic                  trk_dir_bi_avail,
     input logic   [      IdxW:0] trk_dir_bi_htag,
     input logic                  pool_issue_core_ok,
     input logic                  pool_issue_evict_ok,
@@ -73,6 +75,15 @@ module lhn_trk_pool_chk
   int                  seen_free;
   logic                evict_ok_ref;
   logic                io_ok_ref;
+
+  // place of the spare in the eviction class
+  logic [Trackers-1:0] ahead_q;
+  int                  spare_place;
+  logic [  QuotaW-1:0] quota_evict_q;
+  logic [    IdxW-1:0] spare_trk_q;
+  logic                spare_keeps;
+  logic                lowered_now;
+  logic                lowered_q;
 
   // allocation ledger
   logic                issue_now;
@@ -182,7 +193,8 @@ module lhn_trk_pool_chk
       released_io_q <= int'(lock_pool_rel_valid && (trk_cls[lock_pool_rel_trk] == CLS_IO)) +
           int'(lock_pool_move_valid && (trk_cls[lock_pool_move_trk] == CLS_IO));
       released_evict_q <= int'(lock_pool_rel_valid && (trk_cls[lock_pool_rel_trk] == CLS_EVICT)) +
-          int'(lock_pool_move_valid && (trk_cls[lock_pool_move_trk] == CLS_EVICT));
+          int'(lock_pool_move_valid && (trk_cls[lock_pool_move_trk] == CLS_EVICT)) +
+          int'(spare_return);
     end
   end
 
@@ -296,6 +308,53 @@ module lhn_trk_pool_chk
   spare_offered :
   assert property (@(posedge clk) disable iff (!rst_n) new_spare |=> spare_valid);
 
+  // The spare comes ahead of every eviction tracker taken after it was chosen, so its place
+  // counts those taken before it and still held. Back-invalidations never take the last
+  // EvictKeep trackers of the quota, so an offered spare keeps its place within the quota less
+  // the keep, and a spare that a lowered quota leaves beyond it is given back in the cycle the
+  // quota is seen.
+  assign lowered_now = started_q && (ctrl_trk_quota.evict < quota_evict_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= '0;
+      quota_evict_q <= '0;
+      spare_trk_q <= '0;
+      lowered_q <= 1'b0;
+    end else begin
+      quota_evict_q <= ctrl_trk_quota.evict;
+      spare_trk_q <= spare_trk;
+      lowered_q <= (lowered_q && !new_spare) || lowered_now;
+      for (int t = 0; t < Trackers; t++) begin
+        if (new_spare) begin
+          ahead_q[t] <= trk_valid[t] && (trk_cls[t] == CLS_EVICT) && !lock_pool_free[t];
+        end else if (lock_pool_free[t]) begin
+          ahead_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    spare_place = 1;
+    for (int t = 0; t < Trackers; t++) begin
+      spare_place = spare_place + int'(ahead_q[t]);
+    end
+    spare_keeps = spare_place + int'(EvictKeep) <= int'(ctrl_trk_quota.evict);
+  end
+
+  spare_offer_keeps_last :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_dir_bi_avail |-> spare_valid && spare_keeps);
+
+  spare_given_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spare_valid && !spare_keeps |=> !spare_valid && !trk_valid[spare_trk_q]);
+
+  // only a lowered quota gives a spare back, never one that a claim takes in the same cycle
+  spare_return_lowered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spare_return |-> spare_valid && !trk_dir_bi_avail && (lowered_q || lowered_now));
+
   // the issue check uses the quota of its own cycle
   core_alloc_within_free :
   assert property (@(posedge clk) disable iff (!rst_n) issue_pool_core |-> core_ok_now);
@@ -337,6 +396,8 @@ bind lhn_trk_pool lhn_trk_pool_chk #(
     .lock_pool_block     (lock_pool_block),
     .spare_valid         (spare_valid_q),
     .spare_trk           (spare_trk_q),
+    .spare_return        (spare_return),
+    .trk_dir_bi_avail    (trk_dir_bi_avail),
     .trk_dir_bi_htag     (trk_dir_bi_htag),
     .pool_issue_core_ok  (pool_issue_core_ok),
     .pool_issue_evict_ok (pool_issue_evict_ok),
