@@ -150,8 +150,9 @@ module lhn_trk_pool_fv
   );
 
   // Ledger of the surroundings: a tracker is held from the cycle it is chosen until the lock
-  // frees it, and the spare back-invalidation tracker is held but not yet in use. The pool
-  // writes a chosen tracker in the next cycle.
+  // frees it or, for a spare that nothing has claimed, until the pool gives it back. The spare
+  // back-invalidation tracker is held but not yet in use. The pool writes a chosen tracker in
+  // the next cycle.
   logic [Trackers-1:0] held_q;
   cls_e [Trackers-1:0] held_cls_q;
   logic [Trackers-1:0] held_gen_q;
@@ -180,7 +181,7 @@ module lhn_trk_pool_fv
 
   always_comb begin
     spare_mask = '0;
-    spare_mask[spare_trk] = bi_avail;
+    spare_mask[spare_trk] = u_dut.spare_valid_q;
     in_use = held_q & ~spare_mask & ~chosen_q;
   end
 
@@ -195,7 +196,7 @@ module lhn_trk_pool_fv
     end else begin
       chosen_q <= chosen;
       for (int t = 0; t < Trackers; t++) begin
-        if (lock_free[t]) begin
+        if (lock_free[t] || (u_dut.spare_return && spare_mask[t])) begin
           held_q[t] <= 1'b0;
         end
         if (chosen[t]) begin
@@ -245,7 +246,7 @@ module lhn_trk_pool_fv
     end else begin
       quota_q <= ctrl_trk_quota;
       first_q <= 1'b0;
-      released_q <= rel_valid || move_valid;
+      released_q <= rel_valid || move_valid || u_dut.spare_return;
     end
   end
 
@@ -351,10 +352,11 @@ module lhn_trk_pool_fv
         assert (core_free <= core_free_expected);
       end
 
-      // the offered spare is a written eviction tracker that nothing uses yet
-      assert (!bi_avail || (32'(spare_trk) < Trackers));
-      assert (!bi_avail || (pool_valid[spare_trk] && (held_cls_q[spare_trk] == CLS_EVICT)));
-      assert (!bi_avail || (bi_htag == {held_gen_q[spare_trk], spare_trk}));
+      // the held spare is a written eviction tracker that nothing uses yet
+      assert (!u_dut.spare_valid_q || (32'(spare_trk) < Trackers));
+      assert (!u_dut.spare_valid_q ||
+              (pool_valid[spare_trk] && (held_cls_q[spare_trk] == CLS_EVICT)));
+      assert (!u_dut.spare_valid_q || (bi_htag == {held_gen_q[spare_trk], spare_trk}));
       assert (!(bi_avail && u_dut.new_spare_q));
       assert (!u_dut.new_spare_q || (chosen_q == (Trackers'(1) << u_dut.new_high_idx_q)));
     end
@@ -370,7 +372,7 @@ module lhn_trk_pool_fv
       spare_due_q <= 1'b0;
       spare_chosen_q <= 1'b0;
     end else begin
-      spare_due_q <= !bi_avail && !u_dut.new_spare_q && alloc_any && !issue_any &&
+      spare_due_q <= !u_dut.spare_valid_q && !u_dut.new_spare_q && alloc_any && !issue_any &&
           (32'(usage.evict) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict)) && evict_ok;
       spare_chosen_q <= u_dut.spare_fill;
     end
@@ -384,7 +386,61 @@ module lhn_trk_pool_fv
       assert (u_dut.new_spare_q);
     end
     if (rst_n && u_dut.new_spare_q) begin
-      assert (!bi_avail);
+      assert (!u_dut.spare_valid_q);
+    end
+  end
+
+  // Place of the spare: one more than the eviction trackers held when it was chosen and still
+  // held, because every eviction tracker taken later comes after it. An offered spare leaves
+  // the last EvictKeep trackers of the quota to notices, a spare beyond them is given back at
+  // once, and only a quota lowered since the spare was chosen gives one back.
+  logic [Trackers-1:0] ahead_q;
+  logic [  QuotaW-1:0] place;
+  logic                lowered_now;
+  logic                lowered_q;
+
+  assign lowered_now = ctrl_trk_quota.evict < quota_q.evict;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q   <= '0;
+      lowered_q <= 1'b0;
+    end else begin
+      lowered_q <= (lowered_q && !u_dut.new_spare_q) || lowered_now;
+      for (int t = 0; t < Trackers; t++) begin
+        if (u_dut.new_spare_q) begin
+          ahead_q[t] <= held_q[t] && !chosen_q[t] && (held_cls_q[t] == CLS_EVICT) && !lock_free[t];
+        end else if (lock_free[t]) begin
+          ahead_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    place = QuotaW'(1);
+    for (int t = 0; t < Trackers; t++) begin
+      place = place + QuotaW'(ahead_q[t]);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (!bi_avail || (32'(place) + 32'(EvictKeep) <= 32'(ctrl_trk_quota.evict)));
+      assert (!bi_avail || u_dut.spare_valid_q);
+      assert (!(u_dut.spare_valid_q && (32'(place) + 32'(EvictKeep) > 32'(ctrl_trk_quota.evict))) ||
+              u_dut.spare_return);
+      assert (!u_dut.spare_return || (u_dut.spare_valid_q && (lowered_q || lowered_now)));
+
+      // the ledger's place and the pool's bound on it
+      assert ((ahead_q & ~(held_q & ~spare_mask & ~chosen_q)) == '0);
+      for (int t = 0; t < Trackers; t++) begin
+        assert (!ahead_q[t] || (held_cls_q[t] == CLS_EVICT));
+      end
+      assert (!u_dut.spare_valid_q || (place <= u_dut.spare_rank_q));
+      assert (!u_dut.new_spare_q || (32'(usage.evict) + 32'(EvictKeep) <= 32'(quota_q.evict)));
+      assert (!(u_dut.spare_valid_q && !lowered_q) ||
+              (32'(u_dut.spare_rank_q) + 32'(EvictKeep) <= 32'(quota_q.evict)));
     end
   end
 
@@ -398,17 +454,31 @@ module lhn_trk_pool_fv
     end
   end
 
+  // a written spare is offered in the next cycle unless a quota lowered since it was chosen
+  // gives it back
   always_comb begin
     if (rst_n && spare_written_q) begin
-      assert (bi_avail);
+      assert (u_dut.spare_valid_q);
+      assert (bi_avail || lowered_q || lowered_now);
     end
   end
 
-  // reachable corners: a full pool, and the spare offered with no tracker left
+  // reachable corners: a full pool, the spare offered with no tracker left, a spare held at
+  // the eviction reserve, and one given back at the reserve
   always_comb begin
     if (rst_n) begin
       cover (held_all == QuotaW'(Trackers));
       cover (bi_avail && (free_count == '0));
+      cover (u_dut.spare_return && (ctrl_trk_quota.evict == EvictReserve));
+    end
+  end
+
+  // a spare at place 1 stays at the reserve quota only where the reserve exceeds the keep
+  if (EvictReserve > EvictKeep) begin : g_reserve_spare
+    always_comb begin
+      if (rst_n) begin
+        cover (bi_avail && (ctrl_trk_quota.evict == EvictReserve));
+      end
     end
   end
 

@@ -1,22 +1,33 @@
 # tracker pool, 8 trackers with reserves of 2 core, 1 I/O and 2 eviction and the last eviction
-# tracker kept from back-invalidations
+# tracker kept from back-invalidations; the keep tasks keep the last two, as many as the
+# eviction reserve, so that a spare alone lies beyond the keep rule at the reserve quota
 # prove: unbounded, k-induction of depth 1
-# cover: a full pool, and the spare offered with no tracker left, within depth 12
+# cover: a full pool, the spare offered with no tracker left, and a spare held and given back
+# at the eviction reserve, within depth 12
 [tasks]
 prove
 cover
+prove_keep
+cover_keep
 
 [options]
 prove: mode prove
 prove: depth 1
 cover: mode cover
 cover: depth 12
+prove_keep: mode prove
+prove_keep: depth 1
+cover_keep: mode cover
+cover_keep: depth 12
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang lhn_pkg.sv lhn_trk_pool.sv lhn_trk_pool_fv.sv --top lhn_trk_pool_fv
+prove: read_slang lhn_pkg.sv lhn_trk_pool.sv lhn_trk_pool_fv.sv --top lhn_trk_pool_fv
+cover: read_slang lhn_pkg.sv lhn_trk_pool.sv lhn_trk_pool_fv.sv --top lhn_trk_pool_fv
+prove_keep: read_slang lhn_pkg.sv lhn_trk_pool.sv lhn_trk_pool_fv.sv --top lhn_trk_pool_fv -G EvictKeep=2
+cover_keep: read_slang lhn_pkg.sv lhn_trk_pool.sv lhn_trk_pool_fv.sv --top lhn_trk_pool_fv -G EvictKeep=2
 prep -flatten -top lhn_trk_pool_fv
 
 [files]
