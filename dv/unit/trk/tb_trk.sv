@@ -299,6 +299,9 @@ module tb_trk;
   logic       [ HtagW-1:0] spare_htag_seen;
   bit                      spare_seen;
   logic       [QuotaW-1:0] spare_quota_evict;
+  bit                      spare_lowered;
+  int                      lowered_steps;
+  int                      spare_returns;
   longint                  cycle;
   int                      reqs_made;
   int                      errors;
@@ -1234,7 +1237,22 @@ module tb_trk;
 
     // spare reservation never takes the last eviction-class trackers
     // The spare shows one cycle after it is reserved, so it is checked against the quota of
-    // that earlier cycle. A quota lowered on the same edge does not take a reserved spare back.
+    // that earlier cycle. A lowered quota can take back a spare that no claim has taken,
+    // including one reserved just before the write and never shown. The generation of such a
+    // spare is read from the port in the two cycles after the write.
+    if (ctrl_trk_quota.evict < spare_quota_evict) begin
+      spare_lowered = 1;
+      lowered_steps = 2;
+    end
+    if (spare_seen && !trk_dir_bi_avail && htag_id[spare_htag_seen] < 0) begin
+      if (!spare_lowered) fail("spare given back without a lowered quota");
+      spare_seen = 0;
+      spare_returns++;
+    end
+    if (lowered_steps > 0) begin
+      if (!trk_dir_bi_avail) last_gen[int'(trk_dir_bi_htag[TrkW-1:0])] = trk_dir_bi_htag[TrkW];
+      lowered_steps--;
+    end
     if (trk_dir_bi_avail && (!spare_seen || trk_dir_bi_htag != spare_htag_seen)) begin
       int t = int'(trk_dir_bi_htag[TrkW-1:0]);
       if (spare_seen && htag_id[spare_htag_seen] < 0 && trk_dir_bi_htag != spare_htag_seen) begin
@@ -1247,6 +1265,7 @@ module tb_trk;
       last_gen[t] = trk_dir_bi_htag[TrkW];
       spare_seen = 1;
       spare_htag_seen = trk_dir_bi_htag;
+      spare_lowered = 0;
     end
     spare_quota_evict = ctrl_trk_quota.evict;
 
@@ -2012,6 +2031,106 @@ module tb_trk;
     if (!trk_dir_bi_avail) fail("spare not refilled");
   endtask
 
+  function automatic int notices_taken(int from_id);
+    int n = 0;
+    foreach (ops[k]) if (k >= from_id && (ops[k].kind == K_EVICT || ops[k].kind == K_WB)) n++;
+    return n;
+  endfunction
+
+  task automatic wait_notices(int from_id, int want, string what);
+    for (int w = 0; w < 300 && notices_taken(from_id) < want; w++) @(posedge clk);
+    wait_cycles(20);
+    if (notices_taken(from_id) != want) begin
+      fail($sformatf("%0d of %0d %s got a tracker", notices_taken(from_id), want, what));
+    end
+  endtask
+
+  task automatic expect_evict_used(int want, bit spare, string what);
+    if (int'(trk_ctrl_usage.evict) != want || trk_dir_bi_avail != spare) begin
+      fail($sformatf(
+           "%s: eviction usage %0d spare %0d, expected %0d and %0d",
+           what,
+           trk_ctrl_usage.evict,
+           trk_dir_bi_avail,
+           want,
+           spare
+           ));
+    end
+  endtask
+
+  // A quota lowered to the eviction reserve leaves the notices every tracker of it that the
+  // keep rule gives them. The idle spare after reset has place 1, and a spare reserved behind
+  // held notices has a later place.
+  task automatic dir_spare_quota();
+    bit kept;
+    int first;
+    int held;
+    int a;
+    logic [HtagW-1:0] old_htag;
+    manual_next = 0;
+    for (int w = 0; w < 100 && !trk_dir_bi_avail; w++) @(posedge clk);
+    expect_evict_used(1, 1, "idle after reset");
+
+    // idle spare, an Evict, then notices up to the reserve
+    kept = 1 + int'(EvictKeepFromBi) <= int'(ReserveEvict);
+    ctrl_trk_quota.evict <= ReserveEvict;
+    wait_cycles(3);
+    first = next_id;
+    push_notice(2, K_EVICT, 0);
+    for (int w = 0; w < 300 && !(ops.exists(first) && op_done(first)); w++) @(posedge clk);
+    if (!ops.exists(first)) fail("Evict got no tracker under the quota at its reserve");
+    if (!op_done(first)) fail("Evict not answered under the quota at its reserve");
+    wait_cycles(20);
+    expect_evict_used(kept ? 1 : 0, kept, "quota lowered to the reserve with the spare idle");
+    hold_next = 1;
+    first = next_id;
+    for (int k = 0; k < int'(ReserveEvict) - int'(kept) + 1; k++) begin
+      push_notice(k * LineTags + 2, K_WB, k);
+    end
+    wait_notices(first, int'(ReserveEvict) - int'(kept), "notices under the reserve quota");
+    expect_evict_used(int'(ReserveEvict), kept, "notices at the reserve quota");
+    hold_next = 0;
+    foreach (ops[k]) if (k >= first && ops[k].hold) release_hold(k);
+    settle();
+    if (notices_taken(first) != int'(ReserveEvict) - int'(kept) + 1) fail("last notice not served");
+    ctrl_trk_quota.evict <= QuotaEvictDefault;
+    for (int w = 0; w < 100 && !trk_dir_bi_avail; w++) @(posedge clk);
+    expect_evict_used(1, 1, "default quota restored");
+
+    // a spare reserved behind held notices, where the reserve leaves room for a spare at place 1
+    if (kept) begin
+      held = int'(ReserveEvict) - int'(EvictKeepFromBi) + 1;
+      hold_next = 1;
+      first = next_id;
+      for (int k = 0; k < held; k++) push_notice(k * LineTags + 2, K_WB, k);
+      wait_notices(first, held, "held notices");
+      hold_next = 0;
+      old_htag = trk_dir_bi_htag;
+      force_victim = 1;
+      set_force(0, ANS_GRANT, 0);
+      push_core(15 * LineTags + 4, K_RS, 30);
+      wait_state(15 * LineTags + 4, S_ACTIVE, a);
+      for (int w = 0; w < 300 && (!trk_dir_bi_avail || trk_dir_bi_htag == old_htag); w++) begin
+        @(posedge clk);
+      end
+      wait_cycles(100);
+      expect_evict_used(held + 1, 1, "spare reserved behind the held notices");
+      ctrl_trk_quota.evict <= ReserveEvict;
+      wait_cycles(3);
+      hold_next = 1;
+      for (int k = held; k < int'(ReserveEvict) + 1; k++) push_notice(k * LineTags + 2, K_WB, k);
+      wait_notices(first, int'(ReserveEvict), "notices under the reserve quota");
+      expect_evict_used(int'(ReserveEvict), 0, "notices fill the reserve quota");
+      hold_next = 0;
+      foreach (ops[k]) if (k >= first && ops[k].hold) release_hold(k);
+      settle();
+      ctrl_trk_quota.evict <= QuotaEvictDefault;
+      for (int w = 0; w < 100 && !trk_dir_bi_avail; w++) @(posedge clk);
+      expect_evict_used(1, 1, "default quota restored after the held notices");
+    end
+    if (spare_returns != 1) fail($sformatf("%0d spares given back, expected 1", spare_returns));
+  endtask
+
   // directed steps drive every event of a scripted transaction by hand
   task automatic n_ack(int id, int c, bit ep, bit data);
     add_core_event(cycle, E_ACK, id, data, c, ep, 1);
@@ -2522,7 +2641,7 @@ module tb_trk;
     void'($value$plusargs("delay=%d", delay_max));
     $display("%s seed %0d mode %s", test_name, seed, mode);
     void'($urandom(seed));
-    directed = (mode == "lock") || (mode == "notice");
+    directed = (mode == "lock") || (mode == "notice") || (mode == "spare_quota");
     nmode = (mode == "bcast") || (mode == "notice");
     claim_pct = 70;
     rd_ready_pct = 70;
@@ -2559,6 +2678,9 @@ module tb_trk;
     ctrl_trk_quota.io = QuotaIoDefault;
     ctrl_trk_quota.evict = QuotaEvictDefault;
     spare_quota_evict = QuotaEvictDefault;
+    spare_lowered = 0;
+    lowered_steps = 0;
+    spare_returns = 0;
     ctrl_query_core = '0;
     snp_trk_ready = 1;
     out_trk_rsp_ready = 1;
@@ -2601,6 +2723,10 @@ module tb_trk;
     dir_trk_init_done <= 1;
     if (mode == "notice") begin
       run_notice_directed();
+    end else if (mode == "spare_quota") begin
+      delay_max = 10;
+      dir_spare_quota();
+      drain();
     end else if (directed) begin
       run_directed();
     end else begin

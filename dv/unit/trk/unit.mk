@@ -51,3 +51,19 @@ trk_quota_live_TOP   := tb_trk
 trk_quota_live_BUILD := trk
 trk_quota_live_FILES := $(TRK_FILES)
 trk_quota_live_ARGS  := +test=trk_quota_live +mode=quota_live +seed=4 +reqs=9000 +delay=300
+
+# eviction quota lowered to its reserve with the back-invalidation spare held
+TESTS += trk_spare_quota
+trk_spare_quota_TOP   := tb_trk
+trk_spare_quota_BUILD := trk
+trk_spare_quota_FILES := $(TRK_FILES)
+trk_spare_quota_ARGS  := +test=trk_spare_quota +mode=spare_quota +seed=1
+
+# the same at the package's reduced tracker counts, on a build of its own
+$(BUILD)/sim/trk_reduced/sim: private VFLAGS += -DLHN_LAYOUT_REDUCED
+
+TESTS += trk_reduced_spare_quota
+trk_reduced_spare_quota_TOP   := tb_trk
+trk_reduced_spare_quota_BUILD := trk_reduced
+trk_reduced_spare_quota_FILES := $(TRK_FILES)
+trk_reduced_spare_quota_ARGS  := +test=trk_reduced_spare_quota +mode=spare_quota +seed=1
