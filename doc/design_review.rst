@@ -712,3 +712,18 @@ design, and the fixes now in it.
        outputs through copies taken at the falling edge.
      - ``+port_digest`` of ``top_random_1`` equal on the RTL and the release
        netlist, six tests equal on two builds and two simulator seeds
+   * - T15
+     - On the reduced build (eviction reserve 1, default quota 2, one tracker
+       kept from back-invalidations) the idle slice holds the spare. A
+       ``TRK_QUOTA`` write of the eviction quota to 1 was accepted, the spare
+       kept the only tracker of the quota, and a core's Evict was never
+       answered. At full size a quota lowered to the reserve behind a spare
+       reserved after several notices left the notices one tracker short of
+       what the keep rule gives them.
+     - Serious
+     - The pool keeps a bound on the spare's place in the eviction class. An
+       idle spare whose place leaves fewer than ``EvictKeepFromBi`` trackers
+       of the current quota is not offered and is freed in the same cycle. A
+       claimed spare keeps its tracker.
+     - ``trk_spare_quota``, ``trk_reduced_spare_quota``,
+       ``top_reduced_evict_quota``, ``trk_pool_prove``, ``trk_pool_prove_keep``

@@ -325,6 +325,24 @@ written in D1 like any tracker and offered to the pipeline
 offered home tag is always that of a written tracker. After a claim or queue
 the next spare is offered in the third cycle at the earliest.
 
+The spare is reserved ahead of the notices that arrive after it, so it takes
+its tracker only while the eviction usage, counting the spare, leaves
+``EvictKeepFromBi`` trackers of the quota free, and notices may then fill the
+rest of the quota. Its place in the class is one more than the eviction
+trackers taken before it and still held. The pool bounds that place from above
+with ``spare_rank_q``, which is loaded with the eviction usage in the cycle the
+spare is written and then follows the lowest usage seen. The spare is offered
+only while this place plus ``EvictKeepFromBi`` is within the current eviction
+quota. A quota write that lowers the quota below that sum withdraws the offer in
+the first cycle the new quota is seen, and the pool frees the tracker at the
+same edge, so the spare never holds one of the trackers kept for notices.
+Freeing an idle spare aborts no transaction, and a spare already claimed or
+queued stays with its back-invalidation. The returned tracker counts as a
+release in the class checks, which see it one cycle late. At the reduced sizes
+the eviction reserve equals ``EvictKeepFromBi``, so at a quota at the reserve
+no spare is held and a conflict victim replays until the quota is raised. At
+full size the reserve leaves room for a spare at place 1.
+
 Line lock
 ---------
 
