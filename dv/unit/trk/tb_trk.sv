@@ -2752,7 +2752,8 @@ module tb_trk;
       end
       if (!trk_dir_bi_avail) fail("no spare after drain");
     end
-    $display("%s allocations %0d activations %0d cycles %0d", test_name, allocs, actives, cycle);
+    $display("%s allocations %0d activations %0d cycles %0d spares given back %0d", test_name,
+             allocs, actives, cycle, spare_returns);
     if (nmode) begin
       $display("%s claims %0d resolved at d4 %0d replayed %0d deferred reads %0d own notices %0d",
                test_name, claims, resolves, notice_replays, deferred_reads, own_notices);
