@@ -2340,6 +2340,11 @@ microarchitecture chapter, with the unit's bound checker attached.
    * - ``trk_rand``, ``trk_rand_s2``, ``trk_quota``
      - Random pointer-mode transactions, with long delays, and class quotas.
      -
+   * - ``trk_spare_quota``, ``trk_reduced_spare_quota``
+     - The eviction quota lowered to its reserve while the idle spare is
+       held, then eviction notices, at full size and on a unit build with the
+       reduced sizes. Every notice under the quota must get a tracker.
+     - T17
    * - ``trk_lock``
      - Line lock, chains, completion entries and the eviction-class spare.
      - O4, S1, L1
