@@ -6,7 +6,7 @@ module lhn_bi_walk_pipe_chk
 (
     input logic                     clk,
     input logic                     rst_n,
-    input logic       [DirWays-1:0] ctrl_dir_retired_ways,
+    input logic       [DirWays-1:0] retired_d4,
     input logic                     trk_dir_bi_avail,
     input logic                     trk_dir_walk_room,
     input logic                     valid_d4,
@@ -48,7 +48,7 @@ module lhn_bi_walk_pipe_chk
     end
     if (valid_d4) begin
       locked_d5  <= locked_d4;
-      retired_d5 <= ctrl_dir_retired_ways;
+      retired_d5 <= retired_d4;
     end
   end
 
@@ -72,7 +72,8 @@ module lhn_bi_walk_pipe_chk
   pass_not_active :
   assert property (@(posedge clk) disable iff (!rst_n) (valid_d5 && pass_d5) |-> !active_d5);
 
-  // a queued sweep back-invalidation removes only a hit in a way retired when its row was read
+  // a queued sweep back-invalidation removes only a hit in a way retired in d3, where the
+  // walk match samples the mask
   walk_bi_write_retired :
   assert property (@(posedge clk) disable iff (!rst_n)
     (active_d5 && walk_bi_d5 && way_write_d5 && (issue_d5.op == OP_SWEEP)) |->
@@ -97,7 +98,7 @@ endmodule
 bind lhn_dir_pipe lhn_bi_walk_pipe_chk u_bi_walk_pipe_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
-    .ctrl_dir_retired_ways(ctrl_dir_retired_ways),
+    .retired_d4           (retired_d4),
     .trk_dir_bi_avail     (trk_dir_bi_avail),
     .trk_dir_walk_room    (trk_dir_walk_room),
     .valid_d4             (valid_d4),
