@@ -25,6 +25,7 @@ module lhn_dir_disp
     output logic active_d5,
     output logic write_d5,
     output logic way_write_d5,
+    output logic way_clear_d5,
 
     // d5 to the trackers
     output logic            dir_trk_hazard_d5,
@@ -65,6 +66,9 @@ module lhn_dir_disp
   cls_e                                   slot_cls_d5;
   logic                                   slot_free_d5;
   logic          [   WdbW-1:0]            slot_d5;
+  logic                                   resource_wait_d5;
+  logic                                   two_slots_d5;
+  logic                                   victim_first_d5;
   logic                                   resource_replay_d5;
   disp_e                                  disp_d5;
   logic                                   pass_ok_d5;
@@ -132,11 +136,18 @@ module lhn_dir_disp
       mem_dir_wdb_slot;
 
   // d5 lock result and disposition
-  assign resource_replay_d5 = (resolve_d5.alloc && (!resolve_d5.victim_found ||
-                                                    ctrl_dir_retired_ways[resolve_d5.victim_way])) ||
-                              (resolve_d5.needs_bi && !trk_dir_bi_avail) ||
-                              (need_slot_d5 && resolve_d5.victim_slot) ||
-                              ((op_take_d5 || resolve_d5.victim_slot) && !slot_free_d5);
+  assign resource_wait_d5 = (resolve_d5.alloc && (!resolve_d5.victim_found ||
+                                                  ctrl_dir_retired_ways[resolve_d5.victim_way])) ||
+                            (resolve_d5.needs_bi && !trk_dir_bi_avail) ||
+                            ((op_take_d5 || resolve_d5.victim_slot) && !slot_free_d5);
+  assign two_slots_d5 = need_slot_d5 && resolve_d5.victim_slot;
+  assign resource_replay_d5 = resource_wait_d5 || two_slots_d5;
+
+  // A miss that needs a slot of its own and one for its victim's owner cannot take both
+  // from the one offer. Its victim is then claimed with the offered slot and written
+  // invalid, and the miss is replayed, to allocate the freed way without a victim.
+  assign victim_first_d5 = valid_d5 && !pass_d5 && !hazard_d5 && !trk_dir_lock_held_d5 &&
+      !resource_wait_d5 && two_slots_d5;
 
   always_comb begin
     if (hazard_d5) begin
@@ -164,10 +175,12 @@ module lhn_dir_disp
 
   // the way of the pass takes the new entry
   assign way_write_d5 = pass_d5 ? pass_claim_d5 : resolve_d5.op_way_write;
-  assign write_d5 = ((active_d5 || pass_ok_d5) && resolve_d5.row_write) || pass_claim_d5;
+  assign way_clear_d5 = victim_first_d5;
+  assign write_d5 = ((active_d5 || pass_ok_d5) && resolve_d5.row_write) || pass_claim_d5 ||
+      victim_first_d5;
   assign take_d5 = (active_d5 && (op_take_d5 || resolve_d5.victim_slot)) ||
-      (pass_claim_d5 && pass_slot_d5);
-  assign bi_claim_d5 = (active_d5 && resolve_d5.needs_bi) || pass_claim_d5;
+      (pass_claim_d5 && pass_slot_d5) || victim_first_d5;
+  assign bi_claim_d5 = (active_d5 && resolve_d5.needs_bi) || pass_claim_d5 || victim_first_d5;
 
   assign dir_trk_hazard_d5 = valid_d5 && hazard_d5;
   assign dir_trk_bi_claim_d5 = bi_claim_d5;

@@ -124,6 +124,7 @@ module lhn_dir_pipe
   logic                                       active_d5;
   logic                                       write_d5;
   logic                                       way_write_d5;
+  logic                                       way_clear_d5;
   dir_row_t                                   post_data_d5;
   logic                                       post_valid_d5;
 
@@ -282,6 +283,7 @@ module lhn_dir_pipe
       .active_d5              (active_d5),
       .write_d5               (write_d5),
       .way_write_d5           (way_write_d5),
+      .way_clear_d5           (way_clear_d5),
       .dir_trk_hazard_d5      (dir_trk_hazard_d5),
       .dir_trk_bi_claim_d5    (dir_trk_bi_claim_d5),
       .dir_trk_bi_queue_d5    (dir_trk_bi_queue_d5),
@@ -318,6 +320,7 @@ module lhn_dir_pipe
       .post_valid_d5        (post_valid_d5),
       .way_d5               (resolve_d5.way),
       .way_write_d5         (way_write_d5),
+      .way_clear_d5         (way_clear_d5),
       .post_data_d5         (post_data_d5),
       .ctrl_dir_inject_valid(ctrl_dir_inject_valid),
       .ctrl_dir_inject      (ctrl_dir_inject),

@@ -35,7 +35,20 @@ module lhn_dir_pipe_chk
     input logic          [  DirBanks-1:0] bank_slot_drain,
     input logic          [  DirBanks-1:0] bank_lookup_valid,
     input logic                           dir_ctrl_inject_done,
-    input logic                           dir_ctrl_ecc_valid
+    input logic                           dir_ctrl_ecc_valid,
+    input logic                           valid_d5,
+    input logic                           pass_d5,
+    input logic                           hazard_d5,
+    input logic                           lock_held_d5,
+    input dir_resolve_t                   resolve_d5,
+    input logic          [   DirWays-1:0] retired_ways,
+    input logic                           bi_avail,
+    input logic                           active_d5,
+    input logic                           victim_first_d5,
+    input logic                           bi_claim_d5,
+    input logic                           way_clear_d5,
+    input logic                           way_write_d5,
+    input logic                           write_d5
 );
 
   // one user of a bank port per cycle, and no posted write lost
@@ -49,9 +62,49 @@ module lhn_dir_pipe_chk
       !(bank_lookup_valid[bank] && bank_slot_drain[bank]));
   end
 
+  // a miss replayed behind its victim dispatches the victim alone
+  logic victim_first_d6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_first_d6 <= 1'b0;
+    end else begin
+      victim_first_d6 <= victim_first_d5;
+    end
+  end
+
+  a_victim_first_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    victim_first_d6 |->
+      (dir_trk_disp_valid_d6 && (dir_trk_disp_d6.disp == DISP_REPLAY) && dir_trk_bi_valid_d6 &&
+       dir_trk_bi_d6.data_capture && dir_mem_wdb_take_d6 &&
+       (dir_mem_wdb_take_cls_d6 == CLS_EVICT) && !dir_snp_valid_d6 && !dir_mem_rd_valid_d6));
+
+  a_victim_first_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    victim_first_d5 |-> (bi_claim_d5 && write_d5 && way_write_d5 && way_clear_d5));
+
+  // A replay waits only on a resource that a later cycle can free. An operation whose lock,
+  // victim, tracker and first slot are all offered becomes active or claims its victim.
+  logic offered_d5;
+  cls_e offer_cls_d5;
+
+  assign offer_cls_d5 = resolve_d5.victim_slot ? CLS_EVICT : resolve_d5.issue.cls;
+  assign offered_d5 = !(resolve_d5.alloc && (!resolve_d5.victim_found ||
+                                             retired_ways[resolve_d5.victim_way])) &&
+      !(resolve_d5.needs_bi && !bi_avail) &&
+      (!(resolve_d5.victim_slot || (resolve_d5.op_disp.data_capture &&
+                                    !resolve_d5.issue.slot_valid)) ||
+       (mem_dir_wdb_avail[offer_cls_d5] && !dir_mem_wdb_take_d6));
+
+  a_replay_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_d5 && !pass_d5 && !hazard_d5 && !lock_held_d5 && offered_d5) |->
+      (active_d5 || bi_claim_d5));
+
   a_replay_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
-        (dir_trk_disp_valid_d6 && (dir_trk_disp_d6.disp != DISP_ACTIVE)) |->
+        (dir_trk_disp_valid_d6 && (dir_trk_disp_d6.disp != DISP_ACTIVE) && !victim_first_d6) |->
       (!$past(
       post_valid_d5
   ) && !dir_snp_valid_d6 && !dir_bi_valid_d6 && !dir_trk_bi_valid_d6 && !dir_mem_rd_valid_d6 &&
@@ -272,5 +325,18 @@ bind lhn_dir_pipe lhn_dir_pipe_chk u_lhn_dir_pipe_chk (
     .bank_slot_drain        (bank_slot_drain),
     .bank_lookup_valid      (bank_lookup_valid),
     .dir_ctrl_inject_done   (dir_ctrl_inject_done),
-    .dir_ctrl_ecc_valid     (dir_ctrl_ecc_valid)
+    .dir_ctrl_ecc_valid     (dir_ctrl_ecc_valid),
+    .valid_d5               (valid_d5),
+    .pass_d5                (pass_d5),
+    .hazard_d5              (hazard_d5),
+    .lock_held_d5           (trk_dir_lock_held_d5),
+    .resolve_d5             (resolve_d5),
+    .retired_ways           (ctrl_dir_retired_ways),
+    .bi_avail               (trk_dir_bi_avail),
+    .active_d5              (active_d5),
+    .victim_first_d5        (u_disp.victim_first_d5),
+    .bi_claim_d5            (dir_trk_bi_claim_d5),
+    .way_clear_d5           (way_clear_d5),
+    .way_write_d5           (way_write_d5),
+    .write_d5               (write_d5)
 );

@@ -161,7 +161,11 @@ module lhn_dir_resolve
     hit_shr_d4.mode = dir_mode_e'(hit_row_shr_d4.mode | (UnknownShr.mode & {2{marked_miss_d4}}));
   end
   assign alloc_d4 = marked_miss_d4 ? (op_entry_write_d4 && op_entry_keep_d4) : op_alloc_d4;
-  assign entry_write_d4 = alloc_d4 || op_entry_write_d4;
+
+  // An entry lands only in the hit way or the allocated one. A marked miss that the encoder
+  // leaves invalid (an I/O read, an I/O write or an atomic) must write no way, because its
+  // way select falls back to way 0 on a miss.
+  assign entry_write_d4 = alloc_d4 || (op_entry_write_d4 && hit_any_d4);
 
   // tag, sharers and owner flag of every way, for the victim choice
   always_comb begin

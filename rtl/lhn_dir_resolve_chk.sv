@@ -18,7 +18,9 @@ module lhn_dir_resolve_chk
     input logic [   WayW-1:0] victim_way_d4,
     input logic               hit_any_d4,
     input logic [   WayW-1:0] hit_way_d4,
-    input logic               load_d4
+    input logic               load_d4,
+    input logic               way_write_d4,
+    input logic [   WayW-1:0] way_d4
 );
 
   // markers never allocate
@@ -42,6 +44,12 @@ module lhn_dir_resolve_chk
   a_hit_no_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) (load_d4 && hit_any_d4) |-> !alloc_d4);
 
+  // an operation writes only the way it hit or the one it allocated
+  a_write_own_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (load_d4 && !pass_d4 && way_write_d4) |->
+      (alloc_d4 ? (way_d4 == victim_way_d4) : (hit_any_d4 && hit_d4[way_d4])));
+
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
@@ -62,5 +70,7 @@ bind lhn_dir_resolve lhn_dir_resolve_chk u_dir_resolve_chk (
     .victim_way_d4  (victim_way_d4),
     .hit_any_d4     (hit_any_d4),
     .hit_way_d4     (hit_way_d4),
-    .load_d4        (load_d4)
+    .load_d4        (load_d4),
+    .way_write_d4   (way_write_d4),
+    .way_d4         (way_d4)
 );

@@ -13,6 +13,7 @@ module lhn_dir_row
     input  logic                post_valid_d5,
     input  logic     [WayW-1:0] way_d5,
     input  logic                way_write_d5,
+    input  logic                way_clear_d5,
     output dir_row_t            post_data_d5,
 
     // error injection
@@ -24,6 +25,7 @@ module lhn_dir_row
   dir_row_t   row_d5;
   dir_entry_t entry_d5;
   dir_code_t  post_code_d5;
+  dir_code_t  way_code_d5;
   dir_row_t   post_base_d5;
   dir_row_t   inject_mask_d5;
 
@@ -57,9 +59,12 @@ module lhn_dir_row
       .check(post_code_d5.shr_word.check)
   );
 
+  // a way cleared in d5 takes the all-zero invalid codeword
+  assign way_code_d5 = way_clear_d5 ? '0 : post_code_d5;
+
   always_comb begin
     for (int unsigned way = 0; way < DirWays; way++) begin
-      post_base_d5[way] = (way_write_d5 && (way_d5 == WayW'(way))) ? post_code_d5 : row_d5[way];
+      post_base_d5[way] = (way_write_d5 && (way_d5 == WayW'(way))) ? way_code_d5 : row_d5[way];
     end
   end
 

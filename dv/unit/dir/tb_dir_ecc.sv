@@ -104,6 +104,11 @@ module tb_dir_ecc;
     logic           mem_rd_valid;
     logic           claim;
     logic [LaW-1:0] claim_line;
+    logic           bi_valid;
+    dir_trk_disp_t  bi;
+    logic           bi_snp_valid;
+    snp_disp_t      bi_snp;
+    int             takes;
     int             writes;
     dir_row_t       written;
     int             reports;
@@ -158,6 +163,15 @@ module tb_dir_ecc;
     if (dir_trk_bi_claim_d5) begin
       seen.claim = 1'b1;
       seen.claim_line = dir_trk_bi_line_d5;
+    end
+    if (dir_trk_bi_valid_d6) begin
+      seen.bi_valid = 1'b1;
+      seen.bi = dir_trk_bi_d6;
+      seen.bi_snp_valid = dir_bi_valid_d6;
+      seen.bi_snp = dir_bi_snp_d6;
+    end
+    if (dir_mem_wdb_take_d6) begin
+      seen.takes++;
     end
     if (u_dut.post_valid_d5) begin
       seen.writes++;
@@ -790,6 +804,194 @@ module tb_dir_ecc;
     expect_true(seen.reports == 0, "every error counted once");
   endtask
 
+  // the issue of an I/O operation, with the bridge's slot for a write
+  function automatic dir_issue_t io_issue(input dir_op_e op, input logic [LaW-1:0] line,
+                                          input logic full);
+    dir_issue_t issue;
+    issue = make_issue(op, line, 2);
+    if (op != OP_AMO) issue.cls = CLS_IO;
+    if (op == OP_IO_WRITE) begin
+      issue.slot_valid = 1'b1;
+      issue.slot = WdbW'(5);
+      issue.full = full;
+    end
+    return issue;
+  endfunction
+
+  // Issue a pass again while it is replayed, as its tracker does. Every pass
+  // must become active within a few issues when every resource is offered.
+  localparam int unsigned MaxIssues = 4;
+
+  task automatic run_until_active(input dir_issue_t issue, output int issues, output seen_t first);
+    issues = 0;
+    do begin
+      run_pass(issue);
+      if (issues == 0) first = seen;
+      issues++;
+    end while (seen.disp.disp == DISP_REPLAY && issues < MaxIssues);
+    expect_true(seen.disp.disp == DISP_ACTIVE, $sformatf(
+                "active within %0d issues, last disposition %s", MaxIssues, seen.disp.disp.name()));
+  endtask
+
+  // A set of sixteen lines, line k held in E by core k. An I/O read, I/O write or
+  // atomic of another line finds a lost tag in way w and is served as unknown.
+  // It must leave every other way as it was, the marker included.
+  task automatic case_marked_no_alloc();
+    dir_entry_t entries[DirWays];
+    dir_entry_t expected_entries[DirWays];
+    dir_row_t row;
+    logic [SetW-1:0] set;
+    dir_op_e ops[4] = '{OP_IO_READ, OP_IO_WRITE, OP_IO_WRITE, OP_AMO};
+    int ways[2] = '{5, 0};
+    int number;
+
+    number = 60;
+    foreach (ways[k]) begin
+      foreach (ops[o]) begin
+        dir_issue_t issue;
+        int lost;
+        string kind;
+        lost = ways[k];
+        kind = ops[o].name();
+        if (o == 1) kind = {kind, " full"};
+        if (o == 2) kind = {kind, " partial"};
+        start_case($sformatf("marked miss of %s, tag lost in way %0d", kind, lost));
+        set = case_set(number);
+        number++;
+        for (int w = 0; w < int'(DirWays); w++) begin
+          entries[w] = pointer_entry(TagW'(2000 + w), DST_EM, 1, w);
+        end
+        row = encode_row(entries);
+        row[lost] = flip(row[lost], 45);
+        row[lost] = flip(row[lost], 77);
+        put_row(set, row);
+        issue = io_issue(ops[o], line_of(2099, set), (o == 1));
+        run_pass(issue);
+        expect_true(seen.disp.disp == DISP_ACTIVE && seen.snp_valid && seen.snp.bcast == BC_FULL,
+                    "served as unknown");
+        expect_true(!seen.way_line, "no line recorded");
+        expect_report(0, 1);
+        expect_log(set, lost, ECC_WORD_TAG, 1'b1, syndrome_of(row[lost], ECC_WORD_TAG));
+        expected_entries = entries;
+        expected_entries[lost] = marker_entry();
+        expect_row(set, encode_row(expected_entries), "only the lost way changed, to a marker");
+
+        // the same operation again, in a clean marked set, writes nothing
+        run_pass(issue);
+        expect_true(seen.snp_valid && seen.snp.bcast == BC_FULL && seen.writes == 0,
+                    "second marked miss writes nothing");
+        expect_row(set, encode_row(expected_entries), "row unchanged");
+
+        if (lost != 0) begin
+          // line 0 keeps its entry and is forwarded by its owner
+          run_pass(make_issue(OP_READ_SHARED, line_of(2000, set), 40));
+          expect_true(seen.disp.disp == DISP_ACTIVE && seen.way_line && seen.disp.way == 4'd0,
+                      "line 0 hits way 0");
+          expect_true(
+              seen.snp_valid && seen.snp.bcast == BC_NONE && seen.snp.fwd_valid &&
+                      seen.snp.fwd_op == SNP_FWD_SHARED && seen.snp.fwd_core == 6'd0,
+              "forwarded by core 0");
+        end else begin
+          // line 0 was lost with the marker, so its WriteBack is pulled
+          run_pass(make_issue(OP_WRITEBACK, line_of(2000, set), 0));
+          expect_true(seen.disp.answer == ANS_WB_PULL && seen.disp.data_capture,
+                      "WriteBack of the lost line pulled");
+          expect_true(seen.writes == 0, "pull writes nothing");
+          if (o == 0) begin
+            int issues;
+            seen_t first;
+            run_until_active(make_issue(OP_READ_SHARED, line_of(2000, set), 40), issues, first);
+            expect_true(seen.snp_valid && seen.snp.bcast == BC_FULL && !seen.mem_rd_valid,
+                        "lost line read by a full-ack broadcast, not from memory");
+          end
+        end
+      end
+    end
+  endtask
+
+  // Fifteen lines held in E and a marker made from an invalid way, so no line was
+  // lost and the set is full. A ReadShared of another line needs a slot of its own
+  // and one for its victim's owner.
+  task automatic case_marked_full_set();
+    dir_entry_t entries[DirWays];
+    dir_entry_t expected_entries[DirWays];
+    dir_row_t row;
+    logic [SetW-1:0] set;
+    dir_op_e ops[3] = '{OP_IO_WRITE, OP_IO_WRITE, OP_AMO};
+    int issues;
+    seen_t first;
+    int victim;
+
+    for (int variant = 0; variant < 4; variant++) begin
+      start_case($sformatf("full set with a marker made from an invalid way, variant %0d", variant
+                 ));
+      set = case_set(70 + variant);
+      for (int w = 0; w < int'(DirWays); w++) begin
+        entries[w] = pointer_entry(TagW'(3000 + w), DST_EM, 1, w);
+      end
+      entries[15] = '0;
+      row = encode_row(entries);
+      row[15] = flip(row[15], 3);
+      row[15] = flip(row[15], 20);
+      put_row(set, row);
+      run_pass(io_issue(OP_IO_READ, line_of(3099, set), 1'b0));
+      expect_true(seen.snp_valid && seen.snp.bcast == BC_FULL, "i/o read served as unknown");
+      expect_report(0, 1);
+      expect_log(set, 15, ECC_WORD_SHR, 1'b1, syndrome_of(row[15], ECC_WORD_SHR));
+      expected_entries = entries;
+      expected_entries[15] = marker_entry();
+      expect_row(set, encode_row(expected_entries), "invalid way now a marker, lines kept");
+
+      if (variant < 3) begin
+        // an I/O write or atomic of another line leaves line 0 to its owner
+        run_pass(io_issue(ops[variant], line_of(3098, set), (variant == 0)));
+        expect_true(seen.snp_valid && seen.snp.bcast == BC_FULL && seen.writes == 0, $sformatf(
+                    "%s served as unknown, nothing written", ops[variant].name()));
+        expect_row(set, encode_row(expected_entries), "row unchanged");
+        run_pass(make_issue(OP_READ_SHARED, line_of(3000, set), 41));
+        expect_true(
+            seen.snp_valid && seen.snp.bcast == BC_NONE && seen.snp.fwd_valid &&
+                    seen.snp.fwd_core == 6'd0,
+            "line 0 forwarded by core 0");
+        continue;
+      end
+
+      // every line read by a second core, each answered
+      for (int w = 0; w < 15; w++) begin
+        run_pass(make_issue(OP_READ_SHARED, line_of(3000 + w, set), 20 + w));
+        expect_true(seen.disp.disp == DISP_ACTIVE && seen.disp.way == WayW'(w), $sformatf(
+                    "second reader of way %0d served", w));
+        expected_entries[w].shr.state  = DST_O;
+        expected_entries[w].shr.count  = 2;
+        expected_entries[w].shr.ptr[1] = CoreW'(20 + w);
+      end
+      expect_row(set, encode_row(expected_entries), "two holders in every line");
+
+      // the miss of core 60 is served as unknown after its victim's back-invalidation
+      run_until_active(make_issue(OP_READ_SHARED, line_of(3097, set), 60), issues, first);
+      expect_true(
+          seen.snp_valid && seen.snp.bcast == BC_FULL && seen.disp.data_capture &&
+                  seen.disp.mem_defer,
+          "served by a full-ack broadcast");
+      expect_true(first.claim, "victim claimed by the first issue");
+      victim = -1;
+      for (int w = 0; w < 15; w++) if (first.claim_line == line_of(3000 + w, set)) victim = w;
+      expect_true(victim >= 0, "victim is one of the fifteen lines");
+      expect_true(
+          first.bi_valid && first.bi.data_capture && first.bi_snp_valid &&
+                  first.bi_snp.fwd_valid && first.bi_snp.fwd_op == SNP_TO_HOME &&
+                  first.bi_snp.slot == OfferSlot && first.takes == 1,
+          "victim's owner recalled into the offered slot");
+      expect_true(seen.disp.way == WayW'(victim) && seen.way_line, "miss takes the freed way");
+      expect_true(seen.takes == 1 && seen.disp.slot == OfferSlot, "miss takes its own slot");
+      if (victim >= 0) begin
+        expected_entries[victim] = pointer_entry(TagW'(3097), DST_EM, 1, 60);
+        expect_row(set, encode_row(expected_entries), "new entry in the victim's way");
+      end
+      $display("  served after %0d issues, victim way %0d", issues, victim);
+    end
+  endtask
+
   initial begin
     int unsigned init_cycles;
     test_name = "dir_ecc";
@@ -818,6 +1020,8 @@ module tb_dir_ecc;
     case_clear();
     case_inject();
     case_counting();
+    case_marked_no_alloc();
+    case_marked_full_set();
 
     $display("%0d checks, %0d failed", checks, errors);
     if (errors != 0) fail($sformatf("%0d checks failed", errors));

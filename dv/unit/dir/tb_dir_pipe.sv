@@ -233,6 +233,8 @@ module tb_dir_pipe;
   int unsigned                    n_clear_passes;
   int unsigned                    n_clear_writes;
   int unsigned                    n_markers_cleared;
+  int unsigned                    n_marked_no_alloc;
+  int unsigned                    n_victim_first;
 
   // backdoor to the behavioural macros
   event                           inject_event;
@@ -758,6 +760,7 @@ module tb_dir_pipe;
     logic [SetW-1:0] set;
     logic slot_free;
     logic resource_replay;
+    logic victim_first;
     logic take_d6;
     op = stage[5];
     post_valid = 1'b0;
@@ -814,6 +817,7 @@ module tb_dir_pipe;
             !take_d6 && !trk_dir_lock_held_d5)
           n_class_replay++;
         resource_replay = 1'b0;
+        victim_first = 1'b0;
         if (op.enc.alloc && op.victim < 0) begin
           resource_replay = 1'b1;
           if (!trk_dir_lock_held_d5) n_no_victim++;
@@ -824,23 +828,37 @@ module tb_dir_pipe;
         end else if (op.needs_bi && !trk_dir_bi_avail) begin
           resource_replay = 1'b1;
           if (!trk_dir_lock_held_d5) n_no_bi++;
-        end else if ((op.enc.need_slot && op.victim_slot) ||
-                     ((op.enc.need_slot || op.victim_slot) && !slot_free)) begin
+        end else if ((op.enc.need_slot || op.victim_slot) && !slot_free) begin
           resource_replay = 1'b1;
           if (!trk_dir_lock_held_d5) n_slot_replay++;
+        end else if (op.enc.need_slot && op.victim_slot) begin
+          // one offered slot cannot serve both, so the victim goes first
+          resource_replay = 1'b1;
+          victim_first = 1'b1;
         end
         if (trk_dir_lock_held_d5) begin
           op.disp = DISP_CHAINED;
           n_chained++;
         end else if (resource_replay) begin
           op.disp = DISP_REPLAY;
+          if (victim_first) begin
+            op.claim = 1'b1;
+            op.take = 1'b1;
+            op.way_write = 1'b1;
+            op.write = 1'b1;
+            op.way = WayW'(op.victim);
+            op.entry = '0;
+            n_victim_first++;
+          end
         end else begin
           op.disp   = DISP_ACTIVE;
           op.active = 1'b1;
           n_active++;
-          op.way_write = op.enc.alloc || op.enc.entry_write;
+          // an entry is written only in the way hit or the way allocated
+          op.way_write = op.enc.alloc || (op.enc.entry_write && op.hit);
+          if (!op.hit && op.marked && op.enc.entry_write && !op.enc.alloc) n_marked_no_alloc++;
           op.write = op.way_write || op.corr > 0 || op.uncorr > 0;
-          op.way = op.enc.alloc ? WayW'(op.victim) : WayW'((op.hit_way >= 0) ? op.hit_way : 0);
+          op.way   = op.enc.alloc ? WayW'(op.victim) : WayW'((op.hit_way >= 0) ? op.hit_way : 0);
           op.entry = '0;
           if (!op.walk_bi && (op.enc.alloc || op.enc.entry_keep)) begin
             op.entry.tag.valid = 1'b1;
@@ -971,7 +989,7 @@ module tb_dir_pipe;
     if (!op.valid || op.hazard) return 1'b0;
     if (op.pass) return (op.pick >= 0) || errors;
     if (op.walk_bi) return op.still || errors;
-    return op.enc.alloc || op.enc.entry_write || errors;
+    return op.enc.alloc || (op.enc.entry_write && op.hit) || errors;
   endfunction
 
   // d1 hazard and bank ports, then the posted write of d5
@@ -1130,7 +1148,7 @@ module tb_dir_pipe;
           ) == 0 || (stage[3].valid && stage[3].pass && $urandom_range(
               29
           ) == 0) || (stage[4].valid && !stage[4].pass && $urandom_range(
-              59
+              29
           ) == 0)) begin
         ctrl_dir_retired_ways = ($urandom_range(1) == 0) ? '0 : sparse_mask(6);
         n_retired_changes++;
@@ -1245,6 +1263,8 @@ module tb_dir_pipe;
              n_pass_repairs, n_pass_queue_writes, n_walk_bi_repairs);
     $display("marker clears %0d, clears written %0d, markers cleared %0d", n_clear_passes,
              n_clear_writes, n_markers_cleared);
+    $display("marked misses left invalid %0d, victims sent ahead of their miss %0d",
+             n_marked_no_alloc, n_victim_first);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
     if (n_double_injected == 0 || n_marked_pulls == 0 || n_rebuilt == 0 || n_counted_written == 0 ||
         n_unknown_written == 0 || n_weighed == 0 || n_bcast_disp[BC_COUNTED] == 0 ||
@@ -1265,6 +1285,9 @@ module tb_dir_pipe;
       end
     end
     if (n_retired_replay == 0) fail("an allocation into a newly retired way was never replayed");
+    if (n_marked_no_alloc == 0 || n_victim_first == 0) begin
+      fail("a marked miss left invalid or a victim sent ahead of its miss was never exercised");
+    end
     if (n_pass_left == 0 || n_pass_replays == 0 || n_pass_no_room == 0 || n_pass_skipped == 0 ||
         n_walk_bi_match == 0 || n_walk_bi_stale == 0) begin
       fail("a walk case was never exercised");

@@ -433,6 +433,18 @@ package tb_dir_pkg;
         out.answer = ANS_WB_PULL;
         out.need_slot = 1'b1;
       end
+      // an unknown entry is broadcast to with full acks and left invalid
+      OP_AMO, OP_IO_WRITE, OP_IO_READ: begin
+        if (!counted) begin
+          out.snp_valid = 1'b1;
+          out.bcast = BC_FULL;
+          out.snp.fwd_op = (issue.op == OP_IO_READ) ? SNP_COPY : SNP_TO_HOME;
+          out.need_slot = 1'b1;
+          out.mem_defer = (issue.op != OP_IO_WRITE);
+          out.entry_write = 1'b1;
+          out.entry_keep = 1'b0;
+        end
+      end
       default: begin
       end
     endcase
