@@ -499,6 +499,22 @@ fault found while the units were designed.
        and ``req_txn`` only for ``SREQ_CORE``. The reference model binds
        every snoop by its kind.
      - ``top_chain_io_core0``
+   * - C11
+     - Fifteen lines held in E and a marker fill a set. A ReadShared of
+       another line is served as unknown, so it needs a write data buffer
+       line for the dirty data of its full-ack broadcast, and its victim has
+       an owner, so the back-invalidation needs a second line. The pipeline
+       is offered one line a cycle and replayed the miss on that condition,
+       which never changes, so the request was never answered.
+     - Serious
+     - The victim goes first. When the miss has everything else it needs,
+       D5 claims the victim with the offered eviction-class line, writes the
+       victim's way invalid and replays the miss, which then allocates the
+       freed way and takes one line for itself. A pass still takes at most
+       one offered line, so the class shares and reserves are kept.
+       ``a_replay_progress`` checks that an operation whose resources are
+       all offered becomes active or claims its victim.
+     - ``dir_ecc``, ``dir_pipe``, ``dir_pipe_bank``
 
 Findings of the top-level tests
 -------------------------------
@@ -712,3 +728,17 @@ design, and the fixes now in it.
        outputs through copies taken at the falling edge.
      - ``+port_digest`` of ``top_random_1`` equal on the RTL and the release
        netlist, six tests equal on two builds and two simulator seeds
+   * - T15
+     - A set holds 16 lines and a tag error in way 5 makes that way a marker.
+       An I/O read, I/O write or atomic of another line is served as unknown
+       and leaves the unknown entry invalid, with no allocation, and its pass
+       wrote the invalid entry into way 0, the way select of a miss. Line 0
+       lost its entry while core 0 held it. With the error in way 0 the
+       marker itself was erased, so a later read of the lost line came from
+       memory without a snoop and its WriteBack was answered
+       ``RSPO_WB_DONE``.
+     - Serious
+     - An operation writes an entry only into the way it hit or the way it
+       allocated, so a marked miss that does not allocate writes no way.
+       ``a_write_own_way`` checks the rule.
+     - ``dir_ecc``, ``dir_pipe``, ``dir_pipe_bank``

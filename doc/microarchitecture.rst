@@ -129,6 +129,17 @@ retired since the retired mask was sampled in D3, when the victim is valid and
 The victim and the slot need are registered in D4, and the availability of the
 spare tracker and of the slot is read in D5.
 
+A miss that needs a slot of its own (a ReadShared or ReadUnique served as
+unknown in a marked set) and whose victim has an owner needs two slots, but
+one slot is offered a cycle. When it finds everything else it needs, D5
+claims its victim alone. The victim's back-invalidation starts with the
+offered eviction-class slot, its way is written as an all-zero invalid way
+(``way_clear_d5`` of ``lhn_dir_row``) and the miss is replayed. Its next issue
+finds the freed way, needs no victim and takes one slot for itself. Every pass
+takes at most one offered slot, so the class shares and reserves of the write
+data buffer are unchanged. Another miss of the set can take the freed way
+first, and the miss then sends its next victim ahead in the same way.
+
 Tracker unit
 ------------
 
@@ -1276,6 +1287,10 @@ full-ack broadcast with data capture and reads memory after the acks, a
 WriteBack is pulled and an eviction notice is answered without a change. A
 miss that the encoder gives an entry to keep (ReadShared, ReadUnique) still
 allocates a way, because no core holds the line after the full-ack broadcast.
+A miss that the encoder leaves invalid (an I/O read, an I/O write or an
+atomic) writes no way, so the marker and every other way stay as they were.
+An entry is written only into the way that hit or the way allocated, because
+the way select of a miss that allocates nothing is way 0.
 
 ``OP_MARK_CLEAR`` is one pass on the set carried in its line. When it becomes
 active, every way that was read as a marker is written as an all-zero invalid
@@ -2408,11 +2423,18 @@ and notice logic, beside the handshake and FIFO checks of every unit.
        the held line.
    * - ``lhn_dir_resolve_chk``
      - No allocation selects a marker or a retired way, and a valid victim is
-       not locked. A hit never allocates, and the hit way is the way hit.
+       not locked. A hit never allocates, and the hit way is the way hit. An
+       operation writes an entry only into the way it hit or the way it
+       allocated.
    * - ``lhn_dir_pipe_chk``
      - Every codeword of a row written is clean unless injection changed the
        row, injection happens only with a row write, and an error report
        follows a row write.
+   * - ``lhn_dir_pipe_chk``
+     - An operation whose lock, victim, spare tracker and first slot are all
+       offered becomes active or claims its victim. A miss replayed behind
+       its victim writes the victim's way invalid, claims the spare tracker,
+       takes an eviction-class slot and dispatches nothing else of its own.
    * - ``lhn_snoop_issue_chk``
      - A broadcast flit uses a slot not held by another broadcast, at most
        ``NumBcastSlots`` broadcasts are outstanding, a delivery report names an
