@@ -614,14 +614,14 @@ from ``lhn_rr_pick``, which was shown equal to the old arbiter (see Results).
      - 0
      - ``make pnr PNR_UNITS=lhn_mem_wr_alloc``
    * - ``lhn_dir_resolve``
-     - ``01b8ed9``
+     - ``53937c5``
      - full
-     - 10,397
-     - 1,052.7
-     - 27.8
-     - 36.9
-     - 591.6
-     - 35.1
+     - 10,803
+     - 1,072.3
+     - 36.4
+     - 34.6
+     - 611.7
+     - 35.4
      - 0
      - ``make pnr PNR_UNITS=lhn_dir_resolve``
    * - ``lhn_dir_ecc``
@@ -664,6 +664,15 @@ choice carries each way's tag, sharer word and owner flag through the compare
 tree along with its key, so the select after the tree is gone. That layout
 found no setup violation after clock tree synthesis, and its worst WC path is
 now the combinational one from ``hit_d4`` to the ``entry_d4`` outputs.
+
+The RTL of ``53937c5``, whose entry write select of a miss also needs a hit or
+an allocation, was laid out again with the same flow. The repair after clock
+tree synthesis closed 23.7 ps at ``valid_d5`` and the one after global routing
+closed 28.5 ps at ``entry_d4[0]``. After routing the worst WC setup path is
+still from ``hit_d4`` to ``entry_d4``, at 36.4 ps, and the worst WC hold path
+is from ``set_d4`` to ``victim_line_d5``. Alone, ``make synth
+SYN_TOP=lhn_dir_resolve`` on the same RTL gives 8,507 cells and 99.9 ps of
+setup slack at WC on that path, without wires.
 
 ``lhn_trk_walk`` has 4,404 port bits, which give it a die of 16,089 square
 micrometres at 6.8% utilization. Its first detailed routing was stopped for
