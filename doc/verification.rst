@@ -31,7 +31,9 @@ Testbench models
    * - Memory
      - ``u_mem``
      - AXI4 slave with random read latency and random backpressure on every
-       channel. Its contents start from a fixed pattern per line.
+       channel. It returns read data a burst at a time, or with the beats of
+       different IDs interleaved (``u_mem.r_order``). Its contents start
+       from a fixed pattern per line.
    * - I/O master
      - ``io``
      - AXI4 master with bursts of any type, size and length, several IDs
@@ -162,6 +164,21 @@ flags more than ``CoreQueueDepth``, ``EvictQueueDepth`` (64),
 ``RspInCredits`` or ``DatInCredits``. Every flit that the slice sends is
 counted by channel and opcode, and every broadcast is logged with its send
 cycle and the cycle of its delivery report.
+
+A test can withhold snoop credits, the initial ones included. With
+``u_mesh.snp_hold`` set, no snoop credit is returned once
+``u_mesh.snp_hold_after`` have been returned since reset. With
+``u_mesh.snp_window_max`` set, returns stop for windows of
+``snp_window_min`` to ``snp_window_max`` cycles, each after
+``snp_gap_min`` to ``snp_gap_max`` cycles of normal returns. The windows draw
+from the mesh's random source only while they are enabled, so a test that
+does not use them keeps its traffic. The reference model's limit on open
+transactions pauses while ``snp_hold`` is set, as it does for a hold rule.
+
+In every test the mesh checks the order of the data-out channel. The next
+flit after a ``DAT_READ`` beat must be the other beat of the same line (same
+``dst``, ``txn`` and ``htag``), and any other flit sent between them is an
+error. Cycles without a flit may separate the two beats.
 
 I/O master
 ~~~~~~~~~~
@@ -2148,6 +2165,60 @@ that neither starts with lines left in the caches by the other. The
 blocked-set skip of the granted-request buffer is tested in isolation by
 ``ing_hot_sets``.
 
+Credits, read data order and quotas
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 16 28
+
+   * - Test
+     - What it covers
+     - Finding or corner case
+     - Pass criterion
+   * - ``top_snoop_credit_hold``
+     - The mesh returns one snoop credit after reset and then none. Every
+       core reads two lines into E, then sends ReadShared for two lines that
+       other cores own, all in one cycle, which makes 128 SNP_FWD_SHARED
+       dispatches. The credits return 3,000 cycles later.
+     - A dispatch without a credit waits, and so do those behind it
+     - At most one SNP_FWD_SHARED during the hold. Within 20,000 cycles of
+       the return every ReadShared completes after exactly one
+       SNP_FWD_SHARED, with the requester in S holding the line's data and
+       the owner in O. The wait rule holds. The 2,000-cycle check of the
+       core models is off, because the hold alone is longer.
+   * - ``top_snoop_credit_random_1``
+     - The traffic of ``top_random_1`` with 16 credits on each outbound
+       channel, and snoop credit returns held back in windows of 20 to 90
+       cycles, 10 to 150 cycles apart.
+     - As above, under random traffic
+     - No error, drained, the wait rule held.
+   * - ``top_rdata_interleave``
+     - Core 2 and core 1 send ReadShared misses on consecutive cycles. The
+       memory returns beat 0 of each, then beat 1 of each
+       (``R_FIRST_BEATS``).
+     - Read data of two IDs interleaved
+     - The memory interleaved the beats. No other flit between the two beats
+       of a line on data-out, and both cores in E with the memory's data.
+   * - ``top_rdata_interleave_amo``
+     - Cores 0 to 47 keep two read misses each in flight, as in
+       ``top_read_bw``, and the memory interleaves its R beats at random
+       (``R_RANDOM``). Core 60 sends AMO_ADD to one of 16 lines every 50
+       cycles for 12,000 cycles.
+     - Atomic results among interleaved read data
+     - The memory interleaved beats. No other flit between the two beats of
+       a line, and every AMO answered within the 2,000-cycle check of the
+       core models. The ports show no bound on a waiting result's delay, so
+       the longest time from request to result is printed only.
+   * - ``top_evict_quota_reserve``
+     - On an idle slice, which reads ``EVICT_USED`` 1, the eviction quota is
+       written to its reserve. A core holding a line in E sends Evict, then
+       16 cores send Evict together.
+     - Eviction quota at its reserve, with the back-invalidation spare taken
+     - The write is accepted and shown in ``TRK_QUOTA_STS``. The first Evict
+       is answered with ``RSPO_EVICT_ACK`` within 2,000 cycles, then every
+       other Evict, and ``EVICT_USED`` never reads above the quota.
+
 Reference directed tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2225,7 +2296,7 @@ that ``lhn_pkg`` gives under ``LHN_LAYOUT_REDUCED`` (8 trackers, 4 completion
 entries, core queues and a granted-request buffer of 2). The same counts are
 simulated on a ``tb_top`` build of their own (``reduced``, declared in
 ``dv/tests/reduced.mk``), which shares no objects with the full-size build, so
-the design that is laid out is also one that is run. Three tests run on it
+the design that is laid out is also one that is run. Four tests run on it
 with the same testbench, reference model, global checker and wait rule
 checker.
 
@@ -2240,6 +2311,9 @@ checker.
      - The traffic of ``top_random_1``
    * - ``top_reduced_amo_io_mix_1``
      - The atomic, I/O and core traffic of ``top_amo_io_mix_1``
+   * - ``top_reduced_evict_quota``
+     - The steps of ``top_evict_quota_reserve``, with the eviction quota at
+       its reserve of 1
 
 Each test names the tracker count it expects (``+trackers=8``) and fails when
 the build or the tracker pool has another count. The traffic is that of the

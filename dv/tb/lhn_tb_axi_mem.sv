@@ -55,6 +55,15 @@ module lhn_tb_axi_mem
   int unsigned ready_bp_pct = 0;
   int unsigned valid_bp_pct = 0;
 
+  // Read data of different ids interleaved by beat. Every due burst is opened, and
+  // R_FIRST_BEATS sends the first beat of every open burst, oldest first, ahead of any last
+  // beat, while R_RANDOM sends a beat of an open burst picked at random. Bursts of one id
+  // never overlap.
+  r_order_e    r_order = R_WHOLE_BURST;
+  burst_t      r_open            [     $];
+  bit          r_open_beat       [     $];
+  int unsigned r_split_beats;
+
   line_data_t  mem               [line_t];
   burst_t      rd_q              [     $];
   burst_t      aw_q              [     $];
@@ -107,7 +116,55 @@ module lhn_tb_axi_mem
 
   function automatic bit is_idle();
     return rd_q.size() == 0 && aw_q.size() == 0 && w_q.size() == 0 && b_q.size() == 0 &&
-        !r_busy && !mem_hn_bvalid;
+        !r_busy && !mem_hn_bvalid && r_open.size() == 0;
+  endfunction
+
+  // every due burst that is the oldest of its id and whose id has no burst open
+  function automatic void open_due();
+    bit blocked;
+    int i;
+    i = 0;
+    while (i < rd_q.size()) begin
+      blocked = rd_q[i].due > cyc;
+      for (int j = 0; j < i && !blocked; j++) if (rd_q[j].id == rd_q[i].id) blocked = 1'b1;
+      foreach (r_open[k]) if (r_open[k].id == rd_q[i].id) blocked = 1'b1;
+      if (blocked) begin
+        i++;
+      end else begin
+        r_open.push_back(rd_q[i]);
+        r_open_beat.push_back(1'b0);
+        rd_q.delete(i);
+      end
+    end
+  endfunction
+
+  // one beat of an open burst, with the other bursts still open counted as split
+  function automatic void send_interleaved();
+    int k;
+    line_data_t data;
+    burst_t cur;
+    bit beat;
+    open_due();
+    if (r_open.size() == 0 || !valid_now()) return;
+    k = 0;
+    if (r_order == R_RANDOM) k = int'(rand_range(r_open.size() - 1));
+    else
+      for (int j = r_open.size() - 1; j >= 0; j--) if (!r_open_beat[j]) k = j;
+    cur = r_open[k];
+    beat = r_open_beat[k];
+    r_open.delete(k);
+    r_open_beat.delete(k);
+    if (!beat) begin
+      r_open.push_back(cur);
+      r_open_beat.push_back(1'b1);
+    end
+    foreach (r_open_beat[j]) if (r_open_beat[j] && r_open[j].id != cur.id) r_split_beats++;
+    data = read_line(cur.line);
+    mem_hn_rvalid <= 1'b1;
+    mem_hn_rid <= cur.id;
+    mem_hn_rdata <= data[beat*AxiDataW+:AxiDataW];
+    mem_hn_rresp <= 2'b00;
+    mem_hn_rlast <= beat;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -116,6 +173,8 @@ module lhn_tb_axi_mem
     random_now = random_mem;
     if (!rst_n) begin
       rd_q.delete();
+      r_open.delete();
+      r_open_beat.delete();
       aw_q.delete();
       w_q.delete();
       b_q.delete();
@@ -177,29 +236,34 @@ module lhn_tb_axi_mem
         end
       end
 
-      // read data, one burst at a time, bursts out of order across ids
-      if (mem_hn_rvalid && hn_mem_rready) begin
-        mem_hn_rvalid <= 1'b0;
-        if (r_beat) r_busy = 1'b0;
-        r_beat = !r_beat;
-      end
-      if (!mem_hn_rvalid || hn_mem_rready) begin
-        if (!r_busy) begin
-          i = pick(rd_q);
-          if (i >= 0) begin
-            r_cur = rd_q[i];
-            rd_q.delete(i);
-            r_busy = 1'b1;
-            r_beat = 1'b0;
-          end
+      // read data, bursts out of order across ids, one at a time or interleaved by beat
+      if (r_order != R_WHOLE_BURST) begin
+        if (mem_hn_rvalid && hn_mem_rready) mem_hn_rvalid <= 1'b0;
+        if (!mem_hn_rvalid || hn_mem_rready) send_interleaved();
+      end else begin
+        if (mem_hn_rvalid && hn_mem_rready) begin
+          mem_hn_rvalid <= 1'b0;
+          if (r_beat) r_busy = 1'b0;
+          r_beat = !r_beat;
         end
-        if (r_busy && valid_now()) begin
-          data = read_line(r_cur.line);
-          mem_hn_rvalid <= 1'b1;
-          mem_hn_rid <= r_cur.id;
-          mem_hn_rdata <= data[r_beat*AxiDataW+:AxiDataW];
-          mem_hn_rresp <= 2'b00;
-          mem_hn_rlast <= r_beat;
+        if (!mem_hn_rvalid || hn_mem_rready) begin
+          if (!r_busy) begin
+            i = pick(rd_q);
+            if (i >= 0) begin
+              r_cur = rd_q[i];
+              rd_q.delete(i);
+              r_busy = 1'b1;
+              r_beat = 1'b0;
+            end
+          end
+          if (r_busy && valid_now()) begin
+            data = read_line(r_cur.line);
+            mem_hn_rvalid <= 1'b1;
+            mem_hn_rid <= r_cur.id;
+            mem_hn_rdata <= data[r_beat*AxiDataW+:AxiDataW];
+            mem_hn_rresp <= 2'b00;
+            mem_hn_rlast <= r_beat;
+          end
         end
       end
     end

@@ -45,6 +45,31 @@ module lhn_tb_mesh
   int          out_granted;
   int          edges_out_of_reset;
 
+  // Snoop credit returns withheld by a test, initial ones included. With snp_hold set, none
+  // is returned once snp_hold_after have been returned since reset. With snp_window_max set,
+  // returns stop for windows of snp_window_min to snp_window_max cycles, each after
+  // snp_gap_min to snp_gap_max cycles of normal returns. Windows draw from the mesh's own
+  // source only while they are enabled.
+  bit          snp_hold = 1'b0;
+  int unsigned snp_hold_after = 0;
+  int unsigned snp_window_min = 0;
+  int unsigned snp_window_max = 0;
+  int unsigned snp_gap_min = 0;
+  int unsigned snp_gap_max = 0;
+  int unsigned snp_returned;
+  longint      snp_window_end;
+  longint      snp_window_next;
+  int unsigned snp_windows;
+  longint      snp_withheld_cycles;
+
+  // data-out line order: lines with one beat sent, and the line whose other beat must come next
+  typedef logic [CoreW+TxnW+HtagW-1:0] dat_line_key_t;
+  dat_flit_t   dat_lines_open [dat_line_key_t];
+  longint      dat_lines_cycle[dat_line_key_t];
+  bit          dat_line_next;
+  dat_line_key_t dat_line_next_key;
+  int unsigned dat_line_breaks;
+
   bit          trace;
   longint      first_credit_cycle;
   longint      reset_end_cycle;
@@ -66,6 +91,50 @@ module lhn_tb_mesh
       if (first < 0 || sent_before(q[i], q[first])) first = i;
     end
     return first;
+  endfunction
+
+  function automatic bit snoop_withheld();
+    if (snp_hold && snp_returned >= snp_hold_after) return 1'b1;
+    if (snp_window_max == 0) return 1'b0;
+    if (cyc >= snp_window_next) begin
+      snp_window_end  = cyc + longint'(rand_range(snp_window_max, snp_window_min));
+      snp_window_next = snp_window_end + longint'(rand_range(snp_gap_max, snp_gap_min));
+      snp_windows++;
+    end
+    return cyc < snp_window_end;
+  endfunction
+
+  // The two beats of a line leave on data-out with no other flit between them, though cycles
+  // without a data credit may separate them.
+  function automatic string dat_flit_name(dat_flit_t flit);
+    return $sformatf("%s to core %0d txn %0d htag %0d beat %0d", flit.op.name(), flit.dst,
+                     flit.txn, flit.htag, flit.beat);
+  endfunction
+
+  function automatic void dat_line_check(dat_flit_t flit);
+    dat_line_key_t key;
+    bit closes;
+    key = {flit.dst, flit.txn, flit.htag};
+    closes = flit.op == DAT_READ && dat_lines_open.exists(key) &&
+        dat_lines_open[key].beat != flit.beat;
+    if (dat_line_next && !(closes && key == dat_line_next_key)) begin
+      dat_line_breaks++;
+      tb_error($sformatf("data out: %s sent between %s (cycle %0d) and its other beat",
+                         dat_flit_name(flit), dat_flit_name(dat_lines_open[dat_line_next_key]),
+                         dat_lines_cycle[dat_line_next_key]));
+    end
+    dat_line_next = 1'b0;
+    if (closes) begin
+      dat_lines_open.delete(key);
+      dat_lines_cycle.delete(key);
+    end else if (flit.op == DAT_READ) begin
+      if (dat_lines_open.exists(key))
+        tb_error($sformatf("data out: %s sent twice", dat_flit_name(flit)));
+      dat_lines_open[key] = flit;
+      dat_lines_cycle[key] = cyc;
+      dat_line_next = 1'b1;
+      dat_line_next_key = key;
+    end
   endfunction
 
   function automatic bit credit_now();
@@ -143,6 +212,9 @@ module lhn_tb_mesh
                               snp_in_mesh, rsp_in_mesh, dat_in_mesh)};
     foreach (bslot_busy[i])
     if (bslot_busy[i]) text = {text, $sformatf(" broadcast slot %0d without a delivery report", i)};
+    foreach (dat_lines_open[key])
+    text = {text, $sformatf(" data-out line without its other beat after %s",
+                            dat_flit_name(dat_lines_open[key]))};
     return text;
   endfunction
 
@@ -271,13 +343,19 @@ module lhn_tb_mesh
       snp_in_mesh = 0;
       rsp_in_mesh = 0;
       dat_in_mesh = 0;
+      snp_returned = 0;
+      snp_window_end = 0;
+      snp_window_next = 0;
+      dat_lines_open.delete();
+      dat_lines_cycle.delete();
+      dat_line_next = 1'b0;
       first_credit_cycle = -1;
       reset_end_cycle = -1;
       edges_out_of_reset = 0;
     end else begin
       if (reset_end_cycle < 0) reset_end_cycle = cyc;
       if (edges_out_of_reset < ResetSyncEdges) edges_out_of_reset++;
-      lhn_tb_chk_pkg::ref_mesh_held = hold_rules.size() != 0;
+      lhn_tb_chk_pkg::ref_mesh_held = hold_rules.size() != 0 || snp_hold;
 
       // credits from the home
       if (hn_mesh_req_credit != 0 && first_credit_cycle < 0) first_credit_cycle = cyc;
@@ -311,6 +389,7 @@ module lhn_tb_mesh
         count_flit(CH_DATO, int'(hn_mesh_dat_flit.op));
         dat_out_beats++;
         if (dat_in_mesh > int'(mesh_cfg.out_credits)) tb_error("data flit without a credit");
+        dat_line_check(hn_mesh_dat_flit);
         m.chan  = CH_DATO;
         m.dat   = hn_mesh_dat_flit;
         m.bcast = -1;
@@ -324,12 +403,16 @@ module lhn_tb_mesh
       mesh_hn_rsp_credit <= 1'b0;
       mesh_hn_dat_credit <= 1'b0;
       if (edges_out_of_reset == ResetSyncEdges) begin
-        if (snp_initial > 0) begin
+        if (snoop_withheld()) begin
+          snp_withheld_cycles++;
+        end else if (snp_initial > 0) begin
           snp_initial--;
+          snp_returned++;
           mesh_hn_snp_credit <= 1'b1;
         end else if (owed(snp_credit_owed) && credit_now()) begin
           void'(snp_credit_owed.pop_front());
           snp_in_mesh--;
+          snp_returned++;
           mesh_hn_snp_credit <= 1'b1;
         end
         if (rsp_initial > 0) begin

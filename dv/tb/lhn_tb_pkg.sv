@@ -81,9 +81,24 @@ package lhn_tb_pkg;
     int unsigned out_credits;
   } mesh_cfg_t;
 
+  localparam int unsigned OutCreditsDefault = 16;
+
+  // order of the memory model's read data beats: a whole burst at a time, or the beats of
+  // different ids interleaved, first beats first or at random
+  typedef enum int {
+    R_WHOLE_BURST,
+    R_FIRST_BEATS,
+    R_RANDOM
+  } r_order_e;
+
   longint cyc;
   core_cfg_t core_cfg[NumCores];
-  mesh_cfg_t mesh_cfg = '{delay_min: 1, delay_max: 4, credit_bp_pct: 0, out_credits: 16};
+  mesh_cfg_t mesh_cfg = '{
+      delay_min: 1,
+      delay_max: 4,
+      credit_bp_pct: 0,
+      out_credits: OutCreditsDefault
+  };
   int core_busy[NumCores];
   int core_issued[NumCores];
   int core_done[NumCores];

@@ -922,10 +922,14 @@ module tb_top;
   // mesh and I/O data meeting in the write data buffer
   `include "tests/lhn_wdb_race_tests.svh"
 
+  // snoop credits withheld, interleaved read data and the eviction quota at its reserve
+  `include "tests/lhn_credit_order_tests.svh"
+
   initial begin
     @(posedge clk);
     run_amo_test();
     run_io_test();
+    run_credit_order_test();
   end
 
   // Test drivers of single cores, then every core model, step in this one process in core

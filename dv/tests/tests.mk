@@ -281,5 +281,13 @@ $(BUILD)/sim/top/sim: dv/tests/lhn_wdb_race_tests.svh dv/tb/lhn_tb_wdb_race_prob
 
 $(foreach t,wdb_race_partial wdb_race_writeback wdb_race_two_ids,$(eval $(call top_vhome_test,$(t))))
 
+# snoop credits withheld by the mesh, memory read data interleaved by beat, and the eviction
+# quota at its reserve
+$(BUILD)/sim/top/sim: dv/tests/lhn_credit_order_tests.svh
+
+$(foreach t,snoop_credit_hold rdata_interleave rdata_interleave_amo evict_quota_reserve,\
+	$(eval $(call top_vhome_test,$(t))))
+$(eval $(call top_seeded,snoop_credit_random,1))
+
 # the reduced tracker and ingress counts of the layouts, on a build of their own
 include dv/tests/reduced.mk
