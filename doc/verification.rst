@@ -2188,9 +2188,11 @@ Credits, read data order and quotas
        the owner in O. The wait rule holds. The 2,000-cycle check of the
        core models is off, because the hold alone is longer.
    * - ``top_snoop_credit_random_1``
-     - The traffic of ``top_random_1`` with 16 credits on each outbound
+     - The traffic of ``top_random_1`` with four credits on each outbound
        channel, and snoop credit returns held back in windows of 20 to 90
-       cycles, 10 to 150 cycles apart.
+       cycles, 10 to 150 cycles apart. Four credits are given so that a
+       window often leaves the slice without a snoop credit while dispatches
+       keep coming, which 8 or 16 credits rarely do.
      - As above, under random traffic
      - No error, drained, the wait rule held.
    * - ``top_rdata_interleave``

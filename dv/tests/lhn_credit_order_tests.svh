@@ -91,8 +91,8 @@ task automatic test_snoop_credit_hold();
     if (core_h[requesters[i]].pend.exists(line_of(addrs[i][PaW-1:0])))
       $display("[%0d] credit hold: ReadShared of core %0d, line %h owned by core %0d still open",
                cyc, requesters[i], line_of(addrs[i][PaW-1:0]), owners[i]);
-    fail_test($sformatf("%0d of %0d ReadShared open 20000 cycles after the snoop credits returned, %0d of %0d SNP_FWD_SHARED sent",
-                        left, addrs.size(), n, addrs.size()));
+    fail_test($sformatf("[%0d] %0d of %0d ReadShared open 20000 cycles after the snoop credits returned, %0d of %0d SNP_FWD_SHARED sent",
+                        cyc, left, addrs.size(), n, addrs.size()));
   end
   if (n != addrs.size())
     tb_error($sformatf("%0d SNP_FWD_SHARED sent for %0d ReadShared", n, addrs.size()));
@@ -108,7 +108,11 @@ task automatic test_snoop_credit_hold();
   finish_test();
 endtask
 
-// the traffic of top_random, with snoop credit returns held back in random windows
+// The traffic of top_random, with snoop credit returns held back in random windows. The mesh
+// gives four credits per outbound channel, so that a window often leaves the slice without a
+// snoop credit while dispatches keep coming, which eight or 16 credits rarely do.
+localparam int unsigned CreditWindowCredits = 4;
+
 task automatic test_snoop_credit_random();
   int unsigned cycles;
   int unsigned credits;
@@ -116,7 +120,8 @@ task automatic test_snoop_credit_random();
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
   if (!$value$plusargs("window_max=%d", window)) window = 90;
   stress_setup();
-  if ($value$plusargs("out_credits=%d", credits)) mesh_cfg.out_credits = credits;
+  if (!$value$plusargs("out_credits=%d", credits)) credits = CreditWindowCredits;
+  mesh_cfg.out_credits = credits;
   u_mesh.snp_window_min = 20;
   u_mesh.snp_window_max = window;
   u_mesh.snp_gap_min = 10;
@@ -284,8 +289,8 @@ task automatic test_evict_quota_reserve();
   end
   if (core_h[5].evb.exists(line)) begin
     usage_sample(16, used);
-    fail_test($sformatf("Evict of core 5 line %h under eviction quota %0d not answered in %0d cycles, RSPO_EVICT_ACK expected, EVICT_USED reads %0d",
-                        line, ReserveEvict, n, used));
+    fail_test($sformatf("[%0d] Evict of core 5 line %h under eviction quota %0d not answered in %0d cycles, RSPO_EVICT_ACK expected, EVICT_USED reads %0d",
+                        cyc, line, ReserveEvict, n, used));
   end
   if (int'(flits_seen(CH_RSPO, int'(RSPO_EVICT_ACK))) != acks + 1)
     tb_error("the Evict was not answered with RSPO_EVICT_ACK");
@@ -309,8 +314,8 @@ task automatic test_evict_quota_reserve();
   $display("[%0d] quota at reserve: %0d of %0d Evicts answered in %0d cycles, eviction usage at most %0d",
            cyc, n, QuotaNoticeCores, cyc - start, most);
   if (quota_notices_open() != 0)
-    fail_test($sformatf("%0d of %0d Evicts under eviction quota %0d not answered in 6000 cycles",
-                        quota_notices_open(), QuotaNoticeCores, ReserveEvict));
+    fail_test($sformatf("[%0d] %0d of %0d Evicts under eviction quota %0d not answered in 6000 cycles",
+                        cyc, quota_notices_open(), QuotaNoticeCores, ReserveEvict));
   if (n != QuotaNoticeCores)
     tb_error($sformatf("%0d RSPO_EVICT_ACK for %0d Evicts", n, QuotaNoticeCores));
   if (most > int'(ReserveEvict))
