@@ -201,7 +201,11 @@ entry is written at once. The entry turns counted at the fifth holder, a
 counted count falls with every notice from a counted sharer that runs on its
 own, the entry returns to pointer mode (owner only) or becomes invalid when
 the count reaches zero, and an unknown entry is rebuilt as pointer mode with
-the requester as owner by its next ReadShared or ReadUnique.
+the requester as owner by its next ReadShared or ReadUnique. A miss in a set
+with an unknown-tag marker is predicted as a hit on an unknown entry until the
+marker clear. A ReadShared or ReadUnique then allocates its entry, an atomic
+or I/O operation writes none, and a WriteBack is pulled. The entries of the
+other lines of the set are unchanged.
 
 .. list-table:: Checks of the reference model
    :header-rows: 1
@@ -2086,6 +2090,55 @@ by the testbench's own encoder.
      -
      - ``ECC_INJECT`` reads 0 in the first cycle after reset, and traffic
        afterwards leaves no damaged codeword and counts no error.
+   * - ``top_marker_tag_way5``, ``top_marker_tag_way0``
+     - A set of 16 lines, line k held in E by core k, with two flipped bits
+       of the tag word of way 5 (way 0), found by an I/O read of another line
+       of the set. Core 40 then reads the line of way 0.
+     - L4
+     - The I/O read gets a full-ack broadcast and the latest data. The log
+       has ``MARKER`` set, ``WORD`` 0 and the way, the marker stays in its way
+       and the I/O read's line gets no entry. With way 5 the line of way 0
+       keeps its entry and its read is a SNP_FWD_SHARED to core 0 alone. With
+       way 0 that line was the one lost, and its read gets a full-ack
+       broadcast and E. After a flush and a marker clear every line reads
+       back its latest value.
+   * - ``top_marker_writeback``
+     - The way 0 case with lines 0 to 11 in M, then the WriteBack of the lost
+       line.
+     - L4
+     - The WriteBack is answered RSPO_WB_PULL, memory holds its data, and
+       every line reads back its latest value after the marker clear.
+   * - ``top_marker_io_write``, ``top_marker_io_partial``, ``top_marker_amo``
+     - A set of 15 lines with two flipped bits of the sharer word of its
+       invalid way, found by a full-line I/O write, a partial I/O write or an
+       atomic to another line of the set. Core 40 then reads the line of way
+       0.
+     - L4
+     - The operation gets a full-ack broadcast and writes no entry, memory
+       holds its data, the log has ``MARKER`` and ``WORD`` set, the marker
+       stays, and the read of the line of way 0 is a SNP_FWD_SHARED to its
+       holder alone.
+   * - ``top_marker_full_set``, ``top_marker_full_set_unique``
+     - The set of 15 lines with two flipped bits of the sharer word of its
+       invalid way, found by a read of the line of way 0 by a second core, so
+       that no miss passes the set first. Each other line is read by a second
+       core, then core 60 misses in the full set with a ReadShared
+       (ReadUnique).
+     - L4
+     - The log has ``MARKER`` and ``WORD`` set, the marker stays and the
+       line of way 0 keeps its entry. Every read is a SNP_FWD_SHARED to the
+       holder alone. For the miss a line of
+       the set is back-invalidated, and the miss gets a full-ack broadcast and
+       E (M). Every request is answered within the wait rule of a line with
+       nothing ahead, W + T, which is 1,528 cycles at the test's mesh delay of
+       at most 4 cycles and memory latency of 120 cycles. The wait rule
+       checker is armed with the same figures.
+   * - ``top_marker_lost_full``
+     - The way 5 case followed into a full set: the 15 lines that keep their
+       entries are read by a second core, then core 60 misses with a
+       ReadShared.
+     - L4
+     - As for ``top_marker_full_set``.
 
 Pointer-mode tests
 ~~~~~~~~~~~~~~~~~~

@@ -484,16 +484,26 @@ module lhn_ref_model
         end else begin
           t.exp_res = 1'b1;
           t.exp_compack = 1'b1;
-          predict_recall(t, view, 1'b0);
+          predict_recall(t, marker_view(t, view), 1'b0);
         end
       end
-      TK_IOW: predict_recall(t, view, t.io_mask == '1);
-      TK_IOR: predict_io_read(t, view);
+      TK_IOW: predict_recall(t, marker_view(t, view), t.io_mask == '1);
+      TK_IOR: predict_io_read(t, marker_view(t, view));
       default: begin
         t.exp_ans = 1'b1;
         t.ans_op  = RSPO_ERROR;
       end
     endcase
+  endfunction
+
+  // A miss in a set with an unknown-tag marker is served as an unknown entry. The entry stays
+  // out of the table, because an atomic or I/O operation leaves an unknown entry invalid.
+  function automatic ref_entry marker_view(ref_txn t, ref_entry view);
+    ref_entry unknown;
+    if (view != null || !marked(t.line)) return view;
+    unknown = new();
+    unknown.mode = MODE_UNKNOWN;
+    return unknown;
   endfunction
 
   // an AMO or I/O write: every holder goes, the owner with SnpToHome unless a full-line write

@@ -897,6 +897,7 @@ module tb_top;
   `include "tests/lhn_reconf_tests.svh"
   `include "tests/lhn_load_tests.svh"
   `include "tests/lhn_ecc_tests.svh"
+  `include "tests/lhn_marker_tests.svh"
   `include "tests/lhn_walk_tests.svh"
 
   // atomic and I/O tests, dispatched apart from the other top tests
@@ -1069,6 +1070,7 @@ module tb_top;
     run_reconf_test();
     run_load_test();
     run_ecc_test();
+    run_marker_test();
     #0;
     if (!test_claimed) begin
       repeat (2) @(posedge clk);

@@ -166,6 +166,12 @@ $(foreach k,1 2 3,$(eval $(call top_seeded,random_load,$(k))))
 $(foreach k,1 2 3,$(eval $(call top_seeded,load_changes,$(k))))
 $(foreach k,1 2 3,$(eval $(call top_seeded,ecc_random,$(k))))
 
+# misses in a directory set with an unknown-tag marker
+$(BUILD)/sim/top/sim: dv/tests/lhn_marker_tests.svh
+
+$(foreach t,marker_tag_way5 marker_tag_way0 marker_writeback marker_io_write marker_io_partial \
+	marker_amo marker_full_set marker_full_set_unique marker_lost_full,$(eval $(call top_directed,$(t))))
+
 # atomics and the I/O slave port, on the same build
 $(BUILD)/sim/top/sim: dv/tests/lhn_amo_tests.svh dv/tests/lhn_io_tests.svh
 
