@@ -226,7 +226,10 @@ task automatic marker_clear_and_read_back(int lines);
   end
 endtask
 
+// The wait rule checker is armed before the reset, so that it counts the credits that the mesh
+// grants there, and again with the delays of the directed test.
 task automatic marker_begin();
+  u_wait.arm(mesh_cfg.delay_max, u_mem.latency_max);
   begin_directed(600000);
   u_wait.arm(mesh_cfg.delay_max, u_mem.latency_max);
   marker_home_snoops.delete();
