@@ -922,10 +922,14 @@ module tb_top;
   // mesh and I/O data meeting in the write data buffer
   `include "tests/lhn_wdb_race_tests.svh"
 
+  // conflict victims under a raised eviction quota with every snoop held
+  `include "tests/lhn_bi_queue_tests.svh"
+
   initial begin
     @(posedge clk);
     run_amo_test();
     run_io_test();
+    run_bi_queue_test();
   end
 
   // Test drivers of single cores, then every core model, step in this one process in core

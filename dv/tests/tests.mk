@@ -281,5 +281,10 @@ $(BUILD)/sim/top/sim: dv/tests/lhn_wdb_race_tests.svh dv/tb/lhn_tb_wdb_race_prob
 
 $(foreach t,wdb_race_partial wdb_race_writeback wdb_race_two_ids,$(eval $(call top_vhome_test,$(t))))
 
+# conflict victims under a raised eviction quota while the mesh holds every snoop
+$(BUILD)/sim/top/sim: dv/tests/lhn_bi_queue_tests.svh
+
+$(foreach t,bi_queue_held,$(eval $(call top_vhome_test,$(t))))
+
 # the reduced tracker and ingress counts of the layouts, on a build of their own
 include dv/tests/reduced.mk
