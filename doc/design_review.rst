@@ -743,3 +743,21 @@ design, and the fixes now in it.
        issues from the trackers' side in D0 and dispatches in D6.
      - ``shr_snp`` (credit hold), ``top_snoop_credit_hold``,
        ``snoop_issue``
+   * - T19
+     - The eviction quota is written to 64 and every snoop is held at the
+       cores, so the 16 snoop credits stay in the mesh. Four directory sets
+       are full of lines held in S by one core each, and 48 cores send
+       ReadShared misses to those sets. Each miss claims the spare for its
+       victim, and the spare is refilled while the eviction class stays
+       ``EvictKeepFromBi`` (4) trackers below its quota. The victim queue of
+       the back-invalidation engine has 16 entries and no ready, so the 33rd
+       victim was refused and its back-invalidation lost
+       (``victim_queue_no_overflow`` at cycle 1,302 of seed 1).
+     - Serious
+     - The tracker unit counts the victim queue's entries from its push and
+       pop and offers the spare only while the queue has an entry for one
+       more claim, counting a claim in D5 whose push is in D6. A miss whose
+       victim finds no entry replays as if no spare were free, and a pass is
+       revisited. ``lhn_tracker_chk`` asserts that every claim leaves its push
+       an entry.
+     - ``top_bi_queue_held``, ``trk_victim_room``

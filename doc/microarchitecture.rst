@@ -325,6 +325,18 @@ written in D1 like any tracker and offered to the pipeline
 offered home tag is always that of a written tracker. After a claim or queue
 the next spare is offered in the third cycle at the earliest.
 
+The victim queue of the back-invalidation engine has no ready toward the
+pipeline, so the tracker unit offers the spare only while that queue can take
+one more claim. It keeps its own count of the queue's entries from the push
+(``dir_bi_valid_d6``) and the pop (``bi_snp_valid`` and ``snp_bi_ready``),
+and registers a room flag that is set while the entries after this edge, plus
+one for a claim in D5 whose push comes in D6, are fewer than
+``VictimQueueDepth`` (16). ``trk_dir_bi_avail`` is the spare's flag ANDed with
+the room flag, so a miss whose victim finds no entry replays as if no spare
+were free, and a pass leaves its set for a revisit. The spare stays reserved
+meanwhile. ``lhn_tracker_chk`` asserts that every claim leaves its push an
+entry (``claim_finds_victim_entry``).
+
 Line lock
 ---------
 
@@ -1515,9 +1527,11 @@ for ``lhn_dir_pipe`` and 74,653 cells, 11,310 flops and 297.9 ps for
 Back-invalidation engine
 ------------------------
 
-``lhn_bi_engine`` has two parts. The victim queue takes the snoop dispatch of
-every conflict victim from D6 (``dir_bi_snp_d6``) and offers it to snoop issue
-unchanged. An offer that snoop issue has partly sent (the named snoop) is held
+``lhn_bi_engine`` has two parts. The victim queue (``VictimQueueDepth``
+entries) takes the snoop dispatch of every conflict victim and every claimed
+walk way from D6 (``dir_bi_snp_d6``) and offers it to snoop issue unchanged.
+It never refuses a push, because the spare is offered only while it has room
+(see Tracker allocation). An offer that snoop issue has partly sent (the named snoop) is held
 until the broadcast has gone too, which can take as long as every broadcast
 slot stays held. The walker (``lhn_bi_walk``) runs the walks that the control
 block starts. A walk is a sequence of directory passes, one per set visit, and

@@ -270,7 +270,9 @@ reserve, so no class can be starved by the others. The sum of
 the quotas may exceed 96, in which case the classes compete for the shared pool
 up to their quotas. Back-invalidations never take the last
 ``EvictKeepFromBi`` (4) trackers of the eviction quota, and sweeps and leave
-scans never hold more than half of it.
+scans never hold more than half of it. Whatever the quota, a new conflict
+victim or walk back-invalidation also waits while ``VictimQueueDepth`` (16)
+others are waiting to send their snoops.
 
 A new quota is applied to allocations from the cycle after the write. No
 transaction is aborted, so a class above a lowered quota allocates nothing

@@ -1954,6 +1954,15 @@ model knows, and checks the read values of ``DOMAIN_MASK_LO``,
      - The same, with the three cycles in which the sequencer ignores the
        reports
      - As ``top_leave_transit``.
+   * - ``top_bi_queue_held``
+     - The eviction quota raised to 64, four directory sets full of lines held
+       in S by one core each, and 48 ReadShared misses to those sets while
+       every snoop and every CompAck is held for 1,500 cycles, so that more
+       victims wait than the mesh credits and the victim queue can take.
+     - T19
+     - More than 16 eviction-class trackers held during the hold. Every miss
+       completes, each set keeps four of its first lines and lost the other
+       twelve from every cache and the directory, and the slice drains.
 
 Load
 ~~~~
@@ -2362,6 +2371,11 @@ microarchitecture chapter, with the unit's bound checker attached.
      - The core quota raised and lowered while the class is full, with the
        busy report of one core.
      -
+   * - ``trk_victim_room``
+     - Twenty victims forced with the victim queue held at an eviction quota
+       of 40. Exactly 16 are claimed, the spare stays reserved but is not
+       offered, and the next victim is claimed once the queue drains.
+     - T19
    * - ``dir_ecc``
      - Correctable and uncorrectable errors in both codewords on passes that
        write and passes that would not, injection, and the error reports, with

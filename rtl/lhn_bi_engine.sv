@@ -29,7 +29,7 @@ module lhn_bi_engine
     input  logic                    mesh_hn_rsp_valid
 );
 
-  localparam int unsigned VictimDepth = 16;
+  localparam int unsigned VictimDepth = VictimQueueDepth;
   localparam int unsigned VictimCountW = $clog2(VictimDepth + 1);
   localparam int unsigned DispW = $bits(snp_disp_t);
 
@@ -38,7 +38,7 @@ module lhn_bi_engine
   localparam int unsigned NumSources = 1;
 
   // conflict victims
-  // read only by the checker, because the tracker quota keeps the queue from filling
+  // read only by the checker, because the tracker offers no spare to a claim that finds no entry
   /* verilator lint_off UNUSEDSIGNAL */
   logic      victim_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */

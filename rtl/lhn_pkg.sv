@@ -122,6 +122,8 @@ package lhn_pkg;
   localparam int unsigned NumWdb = 32;
   localparam int unsigned WdbW = 5;
   localparam int unsigned NumBcastSlots = 8;
+  localparam int unsigned VictimQueueDepth = 16;
+  localparam int unsigned VictimQueueCountW = $clog2(VictimQueueDepth + 1);
   localparam int unsigned BslotW = 3;
 
   // axi

@@ -73,6 +73,9 @@ module lhn_tracker
     input  dir_trk_disp_t                         dir_trk_disp_d6,
     input  logic                                  dir_trk_bi_valid_d6,
     input  dir_trk_disp_t                         dir_trk_bi_d6,
+    input  logic                                  dir_bi_valid_d6,
+    input  logic                                  bi_snp_valid,
+    input  logic                                  snp_bi_ready,
 
     // walk passes from the back-invalidation engine
     input  logic                     bi_trk_walk_valid,
@@ -144,6 +147,7 @@ module lhn_tracker
   logic     [ NumTrk-1:0]                         reissue;
   logic     [ NumTrk-1:0]                         reissue_owned;
   logic     [   TrkW-1:0]                         spare_trk;
+  logic                                           pool_bi_avail;
 
   // issue
   logic                                           pick_core;
@@ -297,7 +301,7 @@ module lhn_tracker
       .lock_pool_rel_trk       (lock_rel_trk),
       .lock_pool_move_valid    (lock_move_valid),
       .lock_pool_move_trk      (lock_move_trk),
-      .trk_dir_bi_avail        (trk_dir_bi_avail),
+      .trk_dir_bi_avail        (pool_bi_avail),
       .trk_dir_bi_htag         (trk_dir_bi_htag),
       .pool_spare_trk          (spare_trk),
       .dir_trk_bi_claim_d5     (dir_trk_bi_claim_d5),
@@ -306,6 +310,44 @@ module lhn_tracker
       .walk_pool_queue_op      (walk_queue_op),
       .walk_pool_queue_core    (walk_queue_core)
   );
+
+  // victim queue room
+  logic [VictimQueueCountW-1:0] victim_count_q;
+  logic [VictimQueueCountW-1:0] victim_count_next;
+  logic                         victim_pop;
+  logic                         victim_room_q;
+  logic                         victim_room_next;
+
+  // The victim queue of the back-invalidation engine takes every claim without a ready, so
+  // the spare is offered only while the queue has an entry for one more claim beyond its
+  // queued victims and a claim still on its way from D5 to D6. The count follows the
+  // queue's own pushes and pops.
+  assign victim_pop = bi_snp_valid && snp_bi_ready;
+
+  always_comb begin
+    victim_count_next = victim_count_q;
+    if (dir_bi_valid_d6 && !victim_pop) begin
+      victim_count_next = victim_count_q + 1'b1;
+    end else if (!dir_bi_valid_d6 && victim_pop) begin
+      victim_count_next = victim_count_q - 1'b1;
+    end
+  end
+
+  assign victim_room_next = dir_trk_bi_claim_d5 ?
+      (victim_count_next < VictimQueueCountW'(VictimQueueDepth - 1)) :
+      (victim_count_next < VictimQueueCountW'(VictimQueueDepth));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_count_q <= '0;
+      victim_room_q  <= 1'b1;
+    end else begin
+      victim_count_q <= victim_count_next;
+      victim_room_q  <= victim_room_next;
+    end
+  end
+
+  assign trk_dir_bi_avail = pool_bi_avail && victim_room_q;
 
   lhn_trk_issue u_issue (
       .clk                      (clk),

@@ -51,6 +51,10 @@ module lhn_tracker_chk
     input logic                                  dir_trk_disp_valid_d6,
     input dir_trk_disp_t                         dir_trk_disp_d6,
     input logic                                  dir_trk_bi_claim_d5,
+    input logic                                  trk_dir_bi_avail,
+    input logic                                  dir_bi_valid_d6,
+    input logic                                  bi_snp_valid,
+    input logic                                  snp_bi_ready,
     input logic                                  rsp_trk_ack_valid,
     input snp_ack_t                              rsp_trk_ack,
     input logic                                  rsp_trk_data_valid,
@@ -160,6 +164,39 @@ module lhn_tracker_chk
 
   claim_needs_spare :
   assert property (@(posedge clk) disable iff (!rst_n) dir_trk_bi_claim_d5 |-> spare_valid);
+
+  // every victim pushed in D6 finds an entry in the victim queue
+  logic [VictimQueueCountW-1:0] victim_count_q;
+  logic [VictimQueueCountW-1:0] victim_count_next;
+  logic                         victim_pop;
+  logic                         claim_q;
+
+  assign victim_pop = bi_snp_valid && snp_bi_ready;
+  assign victim_count_next = victim_count_q + VictimQueueCountW'(dir_bi_valid_d6) -
+      VictimQueueCountW'(victim_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_count_q <= '0;
+      claim_q <= 1'b0;
+    end else begin
+      victim_count_q <= victim_count_next;
+      claim_q <= dir_trk_bi_claim_d5;
+    end
+  end
+
+  claim_needs_avail :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_trk_bi_claim_d5 |-> trk_dir_bi_avail);
+
+  victim_push_after_claim :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_bi_valid_d6 |-> claim_q);
+
+  victim_pop_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) victim_pop |-> (victim_count_q != '0));
+
+  claim_finds_victim_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dir_trk_bi_claim_d5 |-> (victim_count_next < VictimQueueCountW'(VictimQueueDepth)));
 
   // acks and data name a live tracker of the right generation
   ack_generation :
@@ -290,6 +327,10 @@ bind lhn_tracker lhn_tracker_chk u_tracker_chk (
     .dir_trk_disp_valid_d6(dir_trk_disp_valid_d6),
     .dir_trk_disp_d6      (dir_trk_disp_d6),
     .dir_trk_bi_claim_d5  (dir_trk_bi_claim_d5),
+    .trk_dir_bi_avail     (trk_dir_bi_avail),
+    .dir_bi_valid_d6      (dir_bi_valid_d6),
+    .bi_snp_valid         (bi_snp_valid),
+    .snp_bi_ready         (snp_bi_ready),
     .rsp_trk_ack_valid    (rsp_trk_ack_valid),
     .rsp_trk_ack          (rsp_trk_ack),
     .rsp_trk_data_valid   (rsp_trk_data_valid),

@@ -163,6 +163,9 @@ module tb_trk;
   dir_trk_disp_t                         dir_trk_disp_d6;
   logic                                  dir_trk_bi_valid_d6;
   dir_trk_disp_t                         dir_trk_bi_d6;
+  logic                                  dir_bi_valid_d6;
+  logic                                  bi_snp_valid;
+  logic                                  snp_bi_ready;
   logic                                  rsp_trk_ack_valid;
   snp_ack_t                              rsp_trk_ack;
   logic                                  rsp_trk_compack_valid;
@@ -257,6 +260,9 @@ module tb_trk;
       .dir_trk_way_line_d5   (1'b0),
       .dir_trk_bi_valid_d6   (dir_trk_bi_valid_d6),
       .dir_trk_bi_d6         (dir_trk_bi_d6),
+      .dir_bi_valid_d6       (dir_bi_valid_d6),
+      .bi_snp_valid          (bi_snp_valid),
+      .snp_bi_ready          (snp_bi_ready),
       .rsp_trk_ack_valid     (rsp_trk_ack_valid),
       .rsp_trk_ack           (rsp_trk_ack),
       .rsp_trk_compack_valid (rsp_trk_compack_valid),
@@ -315,6 +321,9 @@ module tb_trk;
   ans_e                    force_ans;
   bit                      force_mem;
   bit                      force_victim;
+  int                      victim_q           [$];
+  int                      victim_push_id;
+  bit                      victim_hold;
   int                      trigger_stage;
   int                      trigger_id;
   int                      trigger_line;
@@ -1250,9 +1259,23 @@ module tb_trk;
     end
     spare_quota_evict = ctrl_trk_quota.evict;
 
+    // victim queue of the back-invalidation engine, which pops one victim a cycle unless held;
+    // a victim claimed while the queue is held gets its acks only once it has left
+    if (bi_snp_valid && snp_bi_ready) begin
+      id = victim_q.pop_front();
+      if (ops[id].hold) release_hold(id);
+    end
+    if (dir_bi_valid_d6) begin
+      if (victim_q.size() >= int'(VictimQueueDepth)) fail("victim pushed into a full queue");
+      victim_q.push_back(victim_push_id);
+    end
+    bi_snp_valid <= (victim_q.size() != 0);
+    snp_bi_ready <= (victim_q.size() != 0) && !victim_hold;
+
     // d6 back to the pipeline outputs of last cycle are replaced below
     dir_trk_disp_valid_d6 <= 1'b0;
     dir_trk_bi_valid_d6   <= 1'b0;
+    dir_bi_valid_d6       <= 1'b0;
 
     // d5 outcome
     claim = dir_trk_bi_claim_d5;
@@ -1337,6 +1360,7 @@ module tb_trk;
       o.kind = K_BI;
       o.htag = trk_dir_bi_htag;
       o.st = S_HEAD;
+      o.hold = victim_hold;
       o.born = cycle;
       o.done_at = -1;
       id = next_id++;
@@ -1347,6 +1371,8 @@ module tb_trk;
       dbi.trk = o.htag[TrkW-1:0];
       dir_trk_bi_valid_d6 <= 1'b1;
       dir_trk_bi_d6 <= dbi;
+      dir_bi_valid_d6 <= 1'b1;
+      victim_push_id = id;
       spare_seen = 0;
     end
 
@@ -2012,6 +2038,47 @@ module tb_trk;
     if (!trk_dir_bi_avail) fail("spare not refilled");
   endtask
 
+  // with the victim queue held, the spare stays reserved but is offered only while the queue
+  // has an entry for another claim, so exactly as many victims are claimed as the queue holds
+  task automatic dir_victim_room();
+    int bis;
+    int a;
+    ctrl_trk_quota.evict <= 7'd40;
+    wait_cycles(10);
+    victim_hold = 1;
+    set_force(0, ANS_GRANT, 0);
+    for (int k = 0; k < int'(VictimQueueDepth) + 4; k++) begin
+      int li = (k % NumSets) * LineTags + 1 + k / NumSets;
+      force_victim = 1;
+      push_core(li, K_RS, k);
+      wait_state(li, S_ACTIVE, a);
+      wait_cycles(20);
+    end
+    bis = 0;
+    foreach (ops[k]) if (ops[k].kind == K_BI) bis++;
+    if (bis != int'(VictimQueueDepth))
+      fail($sformatf("%0d victims claimed with the victim queue held, expected %0d", bis,
+                     VictimQueueDepth));
+    if (victim_q.size() != int'(VictimQueueDepth)) fail("victim queue not full");
+    if (trk_dir_bi_avail) fail("spare offered with the victim queue full");
+    if (!u_dut.u_pool.spare_valid_q) fail("spare not reserved while the victim queue is full");
+    victim_hold = 0;
+    wait_cycles(40);
+    if (!trk_dir_bi_avail) fail("spare not offered after the victim queue drained");
+    force_victim = 1;
+    push_core(10 * LineTags + 3, K_RS, 40);
+    wait_state(10 * LineTags + 3, S_ACTIVE, a);
+    for (int w = 0; w < 100 && force_victim; w++) @(posedge clk);
+    wait_cycles(20);
+    bis = 0;
+    foreach (ops[k]) if (ops[k].kind == K_BI) bis++;
+    if (bis != int'(VictimQueueDepth) + 1) fail("no victim claimed after the queue drained");
+    settle();
+    ctrl_trk_quota.evict <= QuotaEvictDefault;
+    force_on = 0;
+    settle();
+  endtask
+
   // directed steps drive every event of a scripted transaction by hand
   task automatic n_ack(int id, int c, bit ep, bit data);
     add_core_event(cycle, E_ACK, id, data, c, ep, 1);
@@ -2522,7 +2589,7 @@ module tb_trk;
     void'($value$plusargs("delay=%d", delay_max));
     $display("%s seed %0d mode %s", test_name, seed, mode);
     void'($urandom(seed));
-    directed = (mode == "lock") || (mode == "notice");
+    directed = (mode == "lock") || (mode == "notice") || (mode == "victim");
     nmode = (mode == "bcast") || (mode == "notice");
     claim_pct = 70;
     rd_ready_pct = 70;
@@ -2583,6 +2650,10 @@ module tb_trk;
     dir_trk_disp_d6 = '0;
     dir_trk_bi_valid_d6 = 0;
     dir_trk_bi_d6 = '0;
+    dir_bi_valid_d6 = 0;
+    bi_snp_valid = 0;
+    snp_bi_ready = 0;
+    victim_hold = 0;
     alloc_pend = 0;
     for (int s = 2; s <= 6; s++) begin
       p_valid[s] = 0;
@@ -2601,6 +2672,10 @@ module tb_trk;
     dir_trk_init_done <= 1;
     if (mode == "notice") begin
       run_notice_directed();
+    end else if (mode == "victim") begin
+      delay_max = 10;
+      dir_victim_room();
+      drain();
     end else if (directed) begin
       run_directed();
     end else begin

@@ -51,3 +51,10 @@ trk_quota_live_TOP   := tb_trk
 trk_quota_live_BUILD := trk
 trk_quota_live_FILES := $(TRK_FILES)
 trk_quota_live_ARGS  := +test=trk_quota_live +mode=quota_live +seed=4 +reqs=9000 +delay=300
+
+# the spare offered only while the victim queue has an entry for another claim
+TESTS += trk_victim_room
+trk_victim_room_TOP   := tb_trk
+trk_victim_room_BUILD := trk
+trk_victim_room_FILES := $(TRK_FILES)
+trk_victim_room_ARGS  := +test=trk_victim_room +mode=victim +seed=1
