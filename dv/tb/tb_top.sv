@@ -925,12 +925,15 @@ module tb_top;
 
   // snoop credits withheld, interleaved read data and the eviction quota at its reserve
   `include "tests/lhn_credit_order_tests.svh"
+  // conflict victims under a raised eviction quota with every snoop held
+  `include "tests/lhn_bi_queue_tests.svh"
 
   initial begin
     @(posedge clk);
     run_amo_test();
     run_io_test();
     run_credit_order_test();
+    run_bi_queue_test();
   end
 
   // Test drivers of single cores, then every core model, step in this one process in core

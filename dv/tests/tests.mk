@@ -295,5 +295,10 @@ $(foreach t,snoop_credit_hold rdata_interleave rdata_interleave_amo evict_quota_
 	$(eval $(call top_vhome_test,$(t))))
 $(eval $(call top_seeded,snoop_credit_random,1))
 
+# conflict victims under a raised eviction quota while the mesh holds every snoop
+$(BUILD)/sim/top/sim: dv/tests/lhn_bi_queue_tests.svh
+
+$(foreach t,bi_queue_held,$(eval $(call top_vhome_test,$(t))))
+
 # the reduced tracker and ingress counts of the layouts, on a build of their own
 include dv/tests/reduced.mk

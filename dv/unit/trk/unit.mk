@@ -67,3 +67,9 @@ trk_reduced_spare_quota_TOP   := tb_trk
 trk_reduced_spare_quota_BUILD := trk_reduced
 trk_reduced_spare_quota_FILES := $(TRK_FILES)
 trk_reduced_spare_quota_ARGS  := +test=trk_reduced_spare_quota +mode=spare_quota +seed=1
+# the spare offered only while the victim queue has an entry for another claim
+TESTS += trk_victim_room
+trk_victim_room_TOP   := tb_trk
+trk_victim_room_BUILD := trk
+trk_victim_room_FILES := $(TRK_FILES)
+trk_victim_room_ARGS  := +test=trk_victim_room +mode=victim +seed=1
