@@ -514,7 +514,8 @@ fault found while the units were designed.
        one offered line, so the class shares and reserves are kept.
        ``a_replay_progress`` checks that an operation whose resources are
        all offered becomes active or claims its victim.
-     - ``dir_ecc``, ``dir_pipe``, ``dir_pipe_bank``
+     - ``dir_ecc``, ``dir_pipe``, ``dir_pipe_bank``, ``top_marker_full_set``,
+       ``top_marker_full_set_unique``, ``top_marker_lost_full``
 
 Findings of the top-level tests
 -------------------------------
@@ -742,7 +743,8 @@ design, and the fixes now in it.
        back from the read data buffer in two consecutive cycles. The output
        arbiter is unchanged. ``lhn_mem_if_chk`` asserts the pairing at the
        output queue and on data out.
-     - ``mem_rd_interleave``, ``mem_rd``, ``top_rdata_interleave``
+     - ``mem_rd_interleave``, ``mem_rd``, ``top_rdata_interleave``,
+       ``top_rdata_interleave_amo``
    * - T16
      - The mesh returns one snoop credit after reset and then none for 3,000
        cycles, while 64 cores each send two ReadShared to lines owned
@@ -758,7 +760,7 @@ design, and the fixes now in it.
        that window never exceed the queue, and the ``snoop_issue`` proof
        issues from the trackers' side in D0 and dispatches in D6.
      - ``shr_snp`` (credit hold), ``top_snoop_credit_hold``,
-       ``snoop_issue``
+       ``top_snoop_credit_random_1``, ``snoop_issue``
    * - T17
      - On the reduced build (eviction reserve 1, default quota 2, one tracker
        kept from back-invalidations) the idle slice holds the spare. A
@@ -787,7 +789,9 @@ design, and the fixes now in it.
      - An operation writes an entry only into the way it hit or the way it
        allocated, so a marked miss that does not allocate writes no way.
        ``a_write_own_way`` checks the rule.
-     - ``dir_ecc``, ``dir_pipe``, ``dir_pipe_bank``
+     - ``dir_ecc``, ``dir_pipe``, ``dir_pipe_bank``, ``top_marker_tag_way5``,
+       ``top_marker_tag_way0``, ``top_marker_writeback``,
+       ``top_marker_io_write``, ``top_marker_io_partial``, ``top_marker_amo``
    * - T19
      - The eviction quota is written to 64 and every snoop is held at the
        cores, so the 16 snoop credits stay in the mesh. Four directory sets
