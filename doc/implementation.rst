@@ -515,12 +515,12 @@ was laid out. The release RTL changed ``lhn_mem_wr_alloc`` after its layout
 (one added term in the I/O class bit of the pipeline's offer), which was not
 laid out again. ``lhn_rsp_collect`` and ``lhn_ctrl`` were laid out before the
 hold margin and the port-driven die size were added to the flow, and their RTL
-is unchanged since. ``lhn_amo``, ``lhn_trk_busy`` and ``lhn_bi_engine`` were
-laid out with the hold margin at 40% utilization, and the run of
-``lhn_bi_engine`` was stopped in detailed routing and resumed from the flow's
-last saved step. ``lhn_trk_busy`` is unchanged since. In ``lhn_amo`` and
-``lhn_bi_engine`` only the round-robin arbiter has changed, to take its pick
-from ``lhn_rr_pick``, which was shown equal to the old arbiter (see Results).
+is unchanged since. ``lhn_amo`` and ``lhn_trk_busy`` were laid out with the
+hold margin at 40% utilization. ``lhn_trk_busy`` is unchanged since. In
+``lhn_amo`` only the round-robin arbiter has changed, to take its pick from
+``lhn_rr_pick``, which was shown equal to the old arbiter (see Results).
+``lhn_bi_engine`` was laid out again with the same flow after its victim queue
+depth became the package's ``VictimQueueDepth`` (16, as before).
 
 .. list-table::
    :header-rows: 1
@@ -581,14 +581,14 @@ from ``lhn_rr_pick``, which was shown equal to the old arbiter (see Results).
      - 0
      - ``make pnr PNR_UNITS=lhn_trk_busy``
    * - ``lhn_bi_engine``
-     - ``d5eb6b8``
+     - ``909363d``
      - full
-     - 14,944
-     - 2,020.3
-     - 351.5
-     - 47.6
-     - 903.6
-     - 36.2
+     - 14,629
+     - 2,029.7
+     - 369.0
+     - 48.2
+     - 899.3
+     - 36.7
      - 0
      - ``make pnr PNR_UNITS=lhn_bi_engine``
    * - ``lhn_out_arb``
