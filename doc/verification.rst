@@ -3765,9 +3765,9 @@ was read with the present ``dv/cov/waivers.txt``. In that run 186 tests
 passed and wrote their data, and the five known failures
 (``top_amo_io_mix_1``, ``_2``, ``_3``, ``_6`` and ``_8``) wrote none. Every
 unit and the total meet the target, and no unit is a known shortfall. The
-clean-clone run of ``7c98f53`` gave 99.7% of lines and 99.6% of branches in
-total, with every unit at 92.9% or more (``lhn_fifo`` branches); the
-per-unit table was not updated from it.
+clean-clone runs of ``7c98f53`` and ``909363d`` each gave 99.7% of lines and
+99.6% of branches in total, with every unit at 92.9% or more (``lhn_fifo``
+branches). The per-unit table was not updated from them.
 
 .. list-table::
    :header-rows: 1
@@ -4041,7 +4041,8 @@ Cover-point results
 The tables give every bin with its hits over the suite in the clean-clone
 run of ``56e4961``, in which 180 of the 182 bins were hit. The two bins listed
 as unreachable in ``dv/cov/waivers.txt`` stay unhit. In the clean-clone run of
-``7c98f53``, after the testbench's traffic changed, 179 bins were hit:
+``7c98f53``, after the testbench's traffic changed, and in that of
+``909363d``, 179 bins were hit:
 ``mode_x_op.counted_x_back_inv``, which random traffic had hit once, is not
 hit by the new traffic, and no directed test makes a back-invalidation
 operation meet a counted entry. It is listed in ``dv/cov/waivers.txt`` as

@@ -77,7 +77,8 @@ failing tests listed under Known issues.
   uncorrectable tag word is rebuilt from a held line or becomes an
   unknown-tag marker.
 - 256-bit AXI4 memory master with one read per tracker in flight, ordered
-  writes per line and byte-masked writes.
+  writes per line and byte-masked writes. Read data of different IDs may be
+  interleaved, and every line leaves on data out as two consecutive beats.
 
 ## Use
 
@@ -106,27 +107,27 @@ units, `doc/verification.rst` the testbench and the test plan, and
 ## Results
 
 Figures were measured with the make target named, in the clean-clone run of
-`.ci/run` on revision `7c98f53` unless the row says otherwise. Synthesis and
+`.ci/run` on revision `909363d` unless the row says otherwise. Synthesis and
 layout are run outside continuous integration.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Idle latency, request accepted to first snoop or ARVALID | 8 cycles or fewer | 8 cycles (read miss and snoop) | `make sim T=top_idle_latency` |
 | Read bandwidth on the data-out channel, 64 cores, 120-cycle memory | 0.45 lines per cycle or more | 0.468 lines per cycle (1,803 retries in the run) | `make sim T=top_read_bw` |
-| Workload mix, seed 2: reads, writes, mean sharers seen by writes, broadcast fraction of writes | 2/3, 1/3, 4, 0.1, each within a tenth | 0.682, 0.318, 4.00, 0.100, with 653 counted and 54 full-ack broadcasts | `make sim T=top_mix_2` |
-| Accepted request rate with a way sweep at 60% load, against the undisturbed run on the same seed | 80% or more, no request over 2,000 cycles | 100.1% (0.2355 against 0.2354 requests per cycle, sweep of 8,324 cycles), longest wait 495 cycles | `make sim T=top_load_sweep` |
-| Accepted request rate with a core leaving the domain at 60% load, against the undisturbed run | 80% or more, no request over 2,000 cycles | 100.0% (0.2354 against 0.2354 requests per cycle, leave of 8,415 cycles), longest wait 493 cycles | `make sim T=top_load_leave` |
-| Saturation and 60% load, mix of the load tests, seed 1 | load is defined against the saturation rate | saturation 0.3922 accepted requests per cycle (longest wait 2,147 cycles in that overload phase), 60% load 0.2353 offered and 0.2354 accepted, longest wait 608 cycles | `make sim T=top_load_undisturbed` |
-| One set hammered by 24 cores beside the workload mix at 60% load on the other 40 | no request over 2,000 cycles, other cores at 80% or more of their rate | other cores at 100.0% and 99.9% of their rate on seeds 1 and 2, longest wait 1,670 and 1,452 cycles (hot cores) | `make sim T=top_hot_load_1`, `top_hot_load_2` |
+| Workload mix, seed 2: reads, writes, mean sharers seen by writes, broadcast fraction of writes | 2/3, 1/3, 4, 0.1, each within a tenth | 0.682, 0.318, 4.00, 0.100, with 661 counted and 54 full-ack broadcasts | `make sim T=top_mix_2` |
+| Accepted request rate with a way sweep at 60% load, against the undisturbed run on the same seed | 80% or more, no request over 2,000 cycles | 100.1% (0.2311 against 0.2309 requests per cycle, sweep of 8,220 cycles), longest wait 723 cycles | `make sim T=top_load_sweep` |
+| Accepted request rate with a core leaving the domain at 60% load, against the undisturbed run | 80% or more, no request over 2,000 cycles | 100.1% (0.2311 against 0.2309 requests per cycle, leave of 8,337 cycles), longest wait 444 cycles | `make sim T=top_load_leave` |
+| Saturation and 60% load, mix of the load tests, seed 1 | load is defined against the saturation rate | saturation 0.3850 accepted requests per cycle (longest wait 1,943 cycles in that overload phase), 60% load 0.2310 offered and 0.2309 accepted, longest wait 514 cycles | `make sim T=top_load_undisturbed` |
+| One set hammered by 24 cores beside the workload mix at 60% load on the other 40 | no request over 2,000 cycles, other cores at 80% or more of their rate | other cores at 100.1% and 100.3% of their rate on seeds 1 and 2, longest wait 1,689 and 1,496 cycles (hot cores) | `make sim T=top_hot_load_1`, `top_hot_load_2` |
 | Same-ID full-line I/O writes, 64 in a row | none stated | 0.090 lines per cycle with one ID, 0.335 with four IDs | `make sim T=top_io_stream` |
 | Line and branch coverage of the RTL over the suite | 90% or more, per unit and in total | 99.7% of lines and 99.6% of branches, every unit at 92.9% or more, four exclusions (`doc/verification.rst`) | `make coverage` |
 | Cover points of the test plan | every bin hit, or a reason listed | 179 of 182 bins hit, 2 listed as unreachable with their reasons and 1 (`cg_mode_op.mode_x_op.counted_x_back_inv`) reachable but hit by no test of the current traffic | `make coverage` |
-| Formal proofs, 22 runs | every run proved | 13 unbounded (among them the atomic unit's arithmetic against the A extension, the I/O bridge's same-ID order and B responses, the tracker pool at 8 trackers, the write-buffer offers and the write buffer's byte merge at 32 lines), 4 bounded (the re-issue wait bound at depth 28 with 2 trackers, refused atomics in the ingress at depth 20, `trk_lock` at depth 18, `mem_wr_aw` at depth 16 with 4 lines) and 5 cover runs, every one as expected. Every formal property also runs as a concurrent assertion in a bound checker (`doc/verification.rst`) | `make formal` |
+| Formal proofs, 24 runs | every run proved | 14 unbounded (among them the atomic unit's arithmetic against the A extension, the I/O bridge's same-ID order and B responses, the snoop dispatch queue against the trackers' issue, the tracker pool at 8 trackers with two keep counts, the write-buffer offers and the write buffer's byte merge at 32 lines), 4 bounded (the re-issue wait bound at depth 28 with 2 trackers, refused atomics in the ingress at depth 20, `trk_lock` at depth 18, `mem_wr_aw` at depth 16 with 4 lines) and 6 cover runs, every one as expected. Every formal property also runs as a concurrent assertion in a bound checker (`doc/verification.rst`) | `make formal` |
 | Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_leave_join` 876,040 states and `pipe_two_lines` 4,989,699 states | `make protocol` |
 | Mutants, 33 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 28 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
-| Continuous integration, clean clone, eight jobs | half an hour | 22.2 minutes, 10,260 s of processor time in its targets, 246 passed, 0 failed, 1 known failure run, every model run, formal run, mutant and proof as expected, coverage report passed | `bash .ci/run` |
+| Continuous integration, clean clone, eight jobs | half an hour | 24.5 minutes, 10,428 s of processor time in its targets, 266 passed, 0 failed, 1 known failure run, every model run, formal run, mutant and proof as expected, coverage report passed | `bash .ci/run` |
 | Worst setup slack of the full design, slow corner, no wires | 0 ps or more | +102.4 ps, no failing endpoint, hold +2.1 ps, on the release RTL (`fb48009`, 754,919 cells with the 65 macros); worst path from the tracker pool's new-issue flag to the notice claim registers | `make synth` |
-| Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect` and `lhn_ctrl` (RTL of `4267b66`, before the hold margin), `lhn_amo`, `lhn_trk_busy` and `lhn_bi_engine` (RTL of `d5eb6b8`), `lhn_out_arb`, `lhn_mem_wr_alloc`, `lhn_dir_ecc` and `lhn_trk_walk` (RTL of `4fe28bd`; `lhn_mem_wr_alloc` has since gained one term in its I/O class check and was not laid out again) and `lhn_dir_resolve` (RTL of `01b8ed9`, second attempt) laid out alone at full size and met every figure: worst setup +27.8 ps (WC, `lhn_dir_resolve`), worst hold +6.3 ps (WC, `lhn_ctrl`) and +12.9 ps (BC, `lhn_amo`). The whole tracker at 8 trackers is a miss after two attempts (best: +34.8 ps setup at WC and +20.3 ps hold at BC after global routing, 18,026 violations after the first detailed-routing pass); the other units have no layout result (`doc/implementation.rst`) | `make pnr` |
+| Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect` and `lhn_ctrl` (RTL of `4267b66`, before the hold margin), `lhn_amo` and `lhn_trk_busy` (RTL of `d5eb6b8`), `lhn_out_arb`, `lhn_mem_wr_alloc`, `lhn_dir_ecc` and `lhn_trk_walk` (RTL of `4fe28bd`; `lhn_mem_wr_alloc` has since gained one term in its I/O class check and was not laid out again), `lhn_dir_resolve` (RTL of `53937c5`) and `lhn_bi_engine` (RTL of `909363d`) laid out alone at full size and met every figure: worst setup +36.4 ps (WC, `lhn_dir_resolve`), worst hold +6.3 ps (WC, `lhn_ctrl`) and +12.9 ps (BC, `lhn_amo`). The whole tracker at 8 trackers is a miss after two attempts (best: +34.8 ps setup at WC and +20.3 ps hold at BC after global routing, 18,026 violations after the first detailed-routing pass); the other units have no layout result (`doc/implementation.rst`) | `make pnr` |
 | Synthesized netlist, top-level tests in Verilator | `top_smoke` passes | `top_smoke`, `top_random_1` (7,536 requests and 79 retries, as on the RTL), `top_amo_io_wide_1`, `top_idle_latency` (8 cycles) and `top_io_stream` (713 and 191 cycles, as on the RTL) passed on the release netlist (`fb48009`); the build step of the testbench with the unit netlists took 15 minutes at one job with a peak of 13.4 GB | `make netlist-sim` |
 | Synthesized netlist out of reset, Icarus, from X | every control output known | every valid, ready, credit, interrupt and handshake output known in the last reset cycle and the 200 cycles after it, on the release netlist (`fb48009`) | `make netlist-reset` |
 
@@ -185,8 +186,9 @@ The following limits of this build are known.
   ran the write-buffer class fix of the release RTL. Continuous integration
   runs every test on simulator seed 1.
 - The idle latency is 8 cycles, at its limit.
-- `lhn_tracker.sv` (664 lines, connections only) is past the size at which a
-  module is split. The line lock's split was shown equal to the unsplit lock
+- `lhn_tracker.sv` (710 lines of connections and the victim queue count that
+  gates the back-invalidation spare) is past the size at which a module is
+  split. The line lock's split was shown equal to the unsplit lock
   at 24 trackers and 8 completion entries, and the check at full size did not
   finish.
 - Same-ID I/O writes are passed to the home one at a time, each once the one
@@ -221,6 +223,25 @@ The following limits of this build are known.
 - The tracker pool's class checks and the free count offered to the ingress
   see a release and a quota write one cycle late. This never allocates past a
   quota.
+- An idle back-invalidation spare is given back when a lowered eviction quota
+  leaves it among the trackers kept for notices. The random tracker tests
+  never do this (`trk_quota` and `trk_quota_live` give back no spare), so only
+  `trk_spare_quota`, `trk_reduced_spare_quota`, `top_reduced_evict_quota` and
+  the tracker pool proofs reach it.
+- At the reduced sizes the eviction reserve equals `EvictKeepFromBi` (1), so
+  at an eviction quota of 1 no back-invalidation can start, and a miss that
+  needs a victim, a way sweep and a leave scan wait until the quota is
+  raised.
+- While the back-invalidation engine holds 16 victims whose snoops have not
+  left (possible only with an eviction quota above 20 and the snoop channel
+  held back), a miss that needs a victim replays until one leaves, and its
+  wait has no bound of its own. `top_bi_queue_held` turns its wait checks off
+  for that hold.
+- A ReadShared or ReadUnique miss in a full set with an unknown-tag marker has
+  its victim back-invalidated first and is then replayed. If another miss of
+  the set takes the freed way first, the miss sends another victim, so the
+  number of replays of one request has no fixed bound, although every replay
+  serves a request.
 - A buffered resend of a core refused in cycle r is held back in cycles r and
   r+1 and answered `RSPO_ERROR` from r+2, because the grant buffer reads the
   refusals one cycle late.
