@@ -100,21 +100,20 @@ Results
 -------
 
 The figures below were taken at the slow corner (WC), without wire parasitics
-and with high-fanout nets not yet buffered, on the release RTL (``fb48009``).
-The run synthesized every unit and both shells from ``efa070c``. Between the
-two revisions only ``lhn_mem_wr_alloc``, ``lhn_io_rd`` and ``lhn_io_wr``
-changed, so ``lhn_mem_if`` and ``lhn_io_bridge`` were synthesized again from
-``fb48009`` with the netlists of the other units kept, and the whole design
-was timed again. ``source.txt`` records the hash of every RTL file that the
-timing run read. The previous full run (``b83b35e``) gave +156.8 ps.
+and with high-fanout nets not yet buffered, on the RTL of ``909363d``. Every
+unit and both shells were synthesized from that revision, because the package
+that every unit reads had changed, and the whole design was timed.
+``source.txt`` records the hash of every RTL file that the timing run read.
+The previous runs gave +102.4 ps (``fb48009``) and +156.8 ps (``b83b35e``) on
+the same worst path.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - ``fb48009`` (release)
+     - ``909363d``
    * - Worst setup slack, data paths
-     - +102.4 ps (``u_tracker/u_pool`` to ``u_tracker/u_notice``)
+     - +154.5 ps (``u_tracker/u_pool`` to ``u_tracker/u_notice``)
    * - Failing endpoints
      - 0
    * - Total negative slack
@@ -122,9 +121,9 @@ timing run read. The previous full run (``b83b35e``) gave +156.8 ps.
    * - Worst hold slack
      - +2.1 ps
    * - Cells, macros included
-     - 754,919
+     - 751,697
    * - Flops
-     - 86,856
+     - 86,011
    * - Macros
      - 40 ``fakeram7_256x256``, 13 ``fakeregfile_128x64``,
        12 ``fakeregfile_64x64``
@@ -144,27 +143,30 @@ than the 2,000th endpoint.
      - Slack (ps)
    * - ``u_tracker``
      - ``u_tracker``
-     - 102.4
+     - 154.5
    * - ``u_io_bridge``
      - ``u_mem_if``
-     - 196.3
+     - 189.9
    * - ``u_mem_if``
      - ``u_io_bridge``
-     - 230.0
-   * - ``u_tracker``
-     - ``u_ingress``
-     - 241.4
+     - 241.2
    * - inputs
      - ``u_ingress``
      - 266.3
+   * - ``u_tracker``
+     - ``u_ingress``
+     - 285.4
+   * - ``u_tracker``
+     - ``u_dir_pipe``
+     - 296.7
    * - inputs
      - ``u_mem_if``
-     - 316.5
+     - 310.2
    * - inputs
      - outputs (``hn_apb_pslverr``)
      - 528.6
 
-Wires are not in these figures, and the margin of 102.4 ps is what wires and
+Wires are not in these figures, and the margin of 154.5 ps is what wires and
 clock skew of a full layout would have to fit in. No path from the ingress to
 the tracker unit is among the 2,000 worst endpoints.
 
