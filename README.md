@@ -128,7 +128,7 @@ layout are run outside continuous integration.
 | Continuous integration, clean clone, eight jobs | half an hour | 24.5 minutes, 10,428 s of processor time in its targets, 266 passed, 0 failed, 1 known failure run, every model run, formal run, mutant and proof as expected, coverage report passed | `bash .ci/run` |
 | Worst setup slack of the full design, slow corner, no wires | 0 ps or more | +154.5 ps, no failing endpoint, hold +2.1 ps, on the RTL of `909363d` (751,697 cells with the 65 macros); worst path from the tracker pool's new-issue flag to the notice claim registers | `make synth` |
 | Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect` and `lhn_ctrl` (RTL of `4267b66`, before the hold margin), `lhn_amo` and `lhn_trk_busy` (RTL of `d5eb6b8`), `lhn_out_arb`, `lhn_mem_wr_alloc`, `lhn_dir_ecc` and `lhn_trk_walk` (RTL of `4fe28bd`; `lhn_mem_wr_alloc` has since gained one term in its I/O class check and was not laid out again), `lhn_dir_resolve` (RTL of `53937c5`) and `lhn_bi_engine` (RTL of `909363d`) laid out alone at full size and met every figure: worst setup +36.4 ps (WC, `lhn_dir_resolve`), worst hold +6.3 ps (WC, `lhn_ctrl`) and +12.9 ps (BC, `lhn_amo`). The whole tracker at 8 trackers is a miss after two attempts (best: +34.8 ps setup at WC and +20.3 ps hold at BC after global routing, 18,026 violations after the first detailed-routing pass); the other units have no layout result (`doc/implementation.rst`) | `make pnr` |
-| Synthesized netlist, top-level tests in Verilator | `top_smoke` passes | `top_smoke`, `top_random_1` (7,536 requests and 79 retries, as on the RTL), `top_amo_io_wide_1`, `top_idle_latency` (8 cycles) and `top_io_stream` (713 and 191 cycles, as on the RTL) passed on the release netlist (`fb48009`); the build step of the testbench with the unit netlists took 15 minutes at one job with a peak of 13.4 GB | `make netlist-sim` |
+| Synthesized netlist, top-level tests in Verilator | `top_smoke` passes | `top_smoke` passed on the netlist of `909363d`; the build step of the testbench with the unit netlists took 22 minutes at two jobs with a peak of 8.2 GB. `top_random_1`, `top_amo_io_wide_1`, `top_idle_latency` and `top_io_stream` passed on the release netlist of `fb48009` and were not run on the new one | `make netlist-sim` |
 | Synthesized netlist out of reset, Icarus, from X | every control output known | every valid, ready, credit, interrupt and handshake output known in the last reset cycle and the 200 cycles after it, on the netlist of `909363d` | `make netlist-reset` |
 
 The model runs and their known-bad variants (each of which must find its named
