@@ -55,12 +55,12 @@ package lhn_pkg;
 
   // default quotas and fixed reserves
 `ifdef LHN_LAYOUT_REDUCED
-  localparam logic [QuotaW-1:0] QuotaCoreDefault = 7'd4;
+  localparam logic [QuotaW-1:0] QuotaCoreDefault = 7'd3;
   localparam logic [QuotaW-1:0] QuotaIoDefault = 7'd2;
-  localparam logic [QuotaW-1:0] QuotaEvictDefault = 7'd2;
+  localparam logic [QuotaW-1:0] QuotaEvictDefault = 7'd3;
   localparam logic [QuotaW-1:0] ReserveCore = 7'd1;
   localparam logic [QuotaW-1:0] ReserveIo = 7'd1;
-  localparam logic [QuotaW-1:0] ReserveEvict = 7'd1;
+  localparam logic [QuotaW-1:0] ReserveEvict = 7'd2;
   localparam logic [QuotaW-1:0] EvictKeepFromBi = 7'd1;
 `else
   localparam logic [QuotaW-1:0] QuotaCoreDefault = 7'd64;
@@ -71,6 +71,19 @@ package lhn_pkg;
   localparam logic [QuotaW-1:0] ReserveEvict = 7'd8;
   localparam logic [QuotaW-1:0] EvictKeepFromBi = 7'd4;
 `endif
+
+  // Every eviction quota that TRK_QUOTA accepts is at least ReserveEvict. Notices keep the last
+  // EvictKeepFromBi trackers of the quota, so the back-invalidation spare has a tracker at every
+  // accepted quota only while the keep is below the reserve, and way sweeps and leave scans,
+  // which hold at most half the quota, then have at least one.
+  function automatic bit evict_sizes_ok();
+    if (EvictKeepFromBi == 0 || EvictKeepFromBi >= ReserveEvict) begin
+      $fatal(1, "eviction keep is zero or leaves the back-invalidation spare no tracker");
+    end
+    return 1'b1;
+  endfunction
+
+  localparam bit EvictSizesOk = evict_sizes_ok();
 
   // ingress queues and credits
   // a core has at most one notice outstanding, so the eviction queue has an entry per core
@@ -101,9 +114,6 @@ package lhn_pkg;
         ReserveCore > QuotaCoreDefault || ReserveIo > QuotaIoDefault ||
         ReserveEvict > QuotaEvictDefault) begin
       $fatal(1, "a reduced reserve is zero or above its default quota");
-    end
-    if (EvictKeepFromBi == 0 || EvictKeepFromBi >= QuotaEvictDefault) begin
-      $fatal(1, "reduced eviction keep leaves no tracker for back-invalidation");
     end
     if (CoreQueueDepth < 2 || GrantBufDepth < 1) begin
       $fatal(1, "reduced ingress queue depths are out of range");
