@@ -200,6 +200,7 @@ Trackers and credits
    * - Notices and back-invalidations for eviction-class trackers
      - Back-invalidations never take the last ``EvictKeepFromBi`` trackers of
        the eviction quota, and sweeps and leave scans hold at most half of it.
+       Every accepted quota leaves both sides at least one tracker.
      - Built
    * - Finished trackers when every completion entry is taken
      - A finished tracker keeps its line lock and its tracker until an entry

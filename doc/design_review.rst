@@ -762,8 +762,8 @@ design, and the fixes now in it.
      - ``shr_snp`` (credit hold), ``top_snoop_credit_hold``,
        ``top_snoop_credit_random_1``, ``snoop_issue``
    * - T17
-     - On the reduced build (eviction reserve 1, default quota 2, one tracker
-       kept from back-invalidations) the idle slice holds the spare. A
+     - On a reduced build with eviction reserve 1, default quota 2 and one
+       tracker kept from back-invalidations, the idle slice holds the spare. A
        ``TRK_QUOTA`` write of the eviction quota to 1 was accepted, the spare
        kept the only tracker of the quota, and a core's Evict was never
        answered. At full size a quota lowered to the reserve behind a spare
@@ -810,3 +810,27 @@ design, and the fixes now in it.
        revisited. ``lhn_tracker_chk`` asserts that every claim leaves its push
        an entry.
      - ``top_bi_queue_held``, ``trk_victim_room``
+   * - T20
+     - On a reduced build with eviction reserve 1 and one tracker kept from
+       back-invalidations, ``TRK_QUOTA`` set the eviction quota to its
+       reserve of 1, which is accepted. The spare is taken only while the
+       eviction usage plus ``EvictKeepFromBi`` is below the quota, so it was
+       never taken and ``EVICT_USED`` read 0 on the idle slice. A ReadShared
+       that missed in a full set was replayed with no snoop and no memory
+       read for 5,000 cycles, and a sweep of one way did not finish in
+       100,000 cycles. A leave scan waits for the same reason. Each waits for
+       as long as the quota stays at 1.
+     - Serious
+     - The package stops elaboration in both configurations unless
+       ``EvictKeepFromBi`` is above zero and below ``ReserveEvict``, so every
+       accepted eviction quota leaves the spare and a walk a tracker. The
+       reduced build has quotas 3, 2 and 3 with reserves 1, 1 and 2.
+       ``lhn_trk_pool`` checks the same rule of ``EvictKeep`` and
+       ``EvictReserve``.
+     - ``top_reduced_evict_reserve_victim``,
+       ``top_reduced_evict_reserve_sweep``,
+       ``top_reduced_evict_reserve_leave``,
+       ``top_reduced_evict_reserve_notices`` and their ``top_evict_reserve_*``
+       twins at full size, ``top_reduced_quota_step_*``,
+       ``top_quota_step_*``, ``top_reduced_random_evict_reserve_1``,
+       ``trk_reduced_spare_at_reserve``

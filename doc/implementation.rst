@@ -455,10 +455,10 @@ the package gives exactly the values of the full build.
      - 4 (12)
    * - ``QuotaCoreDefault``, ``QuotaIoDefault``, ``QuotaEvictDefault``
      - 64, 16, 16
-     - 4, 2, 2
+     - 3, 2, 3
    * - ``ReserveCore``, ``ReserveIo``, ``ReserveEvict``
      - 8, 2, 8
-     - 1, 1, 1
+     - 1, 1, 2
    * - ``EvictKeepFromBi``
      - 4
      - 1
@@ -472,11 +472,12 @@ the package gives exactly the values of the full build.
 A constant function of the package stops elaboration under the define when the
 reduced values are inconsistent: a tracker, completion or lock count that does
 not fit its width, default quotas that do not add up to ``NumTrk``, a reserve
-of zero or above its class's default quota, an eviction keep of zero or not
-below the eviction quota (which would leave no tracker for the
-back-invalidation spare), a core queue of fewer than two entries or an empty
-grant buffer. Slang, Yosys (``read_slang``) and Verilator stop on a planted
-wrong quota and on a planted wrong keep.
+of zero or above its class's default quota, a core queue of fewer than two
+entries or an empty grant buffer. Another one stops elaboration in both
+configurations unless ``EvictKeepFromBi`` is above zero and below
+``ReserveEvict``, the least eviction quota that TRK_QUOTA accepts. Slang, Yosys
+(``read_slang``) and Verilator stop on a planted wrong quota, and on a keep of
+zero or equal to the eviction reserve in either configuration.
 
 A layout must stay under about 13 GB, because the machine's 23 GB is shared
 with other builds and a layout of 60,000 cells on ASAP7 takes 18 GB. The hold

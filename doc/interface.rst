@@ -6,8 +6,8 @@ credited mesh channels, a 256-bit AXI4 memory master, a 256-bit AXI4 I/O slave,
 an APB register block and one interrupt. All ports are synchronous to ``clk``.
 The types named below are defined in ``rtl/lhn_pkg.sv``. The reduced layout
 configuration (``LHN_LAYOUT_REDUCED``) has 8 trackers, 4 completion entries,
-``CoreQueueDepth`` and ``GrantBufDepth`` of 2, default quotas of 4, 2 and 2,
-reserves of 1, 1 and 1 and ``EvictKeepFromBi`` of 1. Everything else is as in
+``CoreQueueDepth`` and ``GrantBufDepth`` of 2, default quotas of 3, 2 and 3,
+reserves of 1, 1 and 2 and ``EvictKeepFromBi`` of 1. Everything else is as in
 this chapter.
 
 Clock and reset

@@ -349,10 +349,10 @@ the first cycle the new quota is seen, and the pool frees the tracker at the
 same edge, so the spare never holds one of the trackers kept for notices.
 Freeing an idle spare aborts no transaction, and a spare already claimed or
 queued stays with its back-invalidation. The returned tracker counts as a
-release in the class checks, which see it one cycle late. At the reduced sizes
-the eviction reserve equals ``EvictKeepFromBi``, so at a quota at the reserve
-no spare is held and a conflict victim replays until the quota is raised. At
-full size the reserve leaves room for a spare at place 1.
+release in the class checks, which see it one cycle late. The package keeps
+``EvictKeepFromBi`` below ``ReserveEvict`` in both configurations, so at every
+quota that TRK_QUOTA accepts an eviction class with no other tracker leaves
+room for a spare at place 1.
 The victim queue of the back-invalidation engine has no ready toward the
 pipeline, so the tracker unit offers the spare only while that queue can take
 one more claim. It keeps its own count of the queue's entries from the push
@@ -639,12 +639,13 @@ A victim that needs back-invalidation is claimed with ``dir_trk_bi_claim_d5``
 and ``dir_trk_bi_line_d5`` in D5, using the tracker whose home tag
 ``trk_dir_bi_htag`` names. The tracker unit keeps that eviction-class tracker
 reserved ahead of time, never taking one of the last ``EvictKeepFromBi`` (4)
-eviction-class trackers. In D6 ``dir_trk_bi_valid_d6`` and ``dir_trk_bi_d6``
-give its disposition, with the fields above, and ``dir_bi_valid_d6`` with
-``dir_bi_snp_d6`` give its snoops to the back-invalidation engine. A counted
-victim gets SnpToHome to its owner, if any, with a capture slot and a counted
-broadcast that excludes the owner. An unknown victim gets a full-ack broadcast
-with a capture slot. ``mem_defer`` is never set for a back-invalidation.
+trackers of the eviction quota. In D6 ``dir_trk_bi_valid_d6`` and
+``dir_trk_bi_d6`` give its disposition, with the fields above, and
+``dir_bi_valid_d6`` with ``dir_bi_snp_d6`` give its snoops to the
+back-invalidation engine. A counted victim gets SnpToHome to its owner, if any,
+with a capture slot and a counted broadcast that excludes the owner. An unknown
+victim gets a full-ack broadcast with a capture slot. ``mem_defer`` is never
+set for a back-invalidation.
 
 Tracker completion
 ------------------
@@ -1676,8 +1677,10 @@ queued. It counts the marked trackers (``trk_bi_walk_held``), follows a marked
 tracker into its completion entry by home tag, and reports
 ``trk_bi_walk_busy`` while any is left. ``trk_dir_walk_room`` and
 ``trk_bi_walk_room`` are high while the held count is below half the eviction
-quota and the eviction class, counting the spare, leaves at least
-``EvictKeepFromBi`` trackers of the quota to notices.
+quota, rounded down, and the eviction class, counting the spare, leaves at
+least ``EvictKeepFromBi`` trackers of the quota to notices. Every accepted
+quota is above ``EvictKeepFromBi``, which is at least 1, so a walk can hold
+one back-invalidation whenever the eviction class holds no other tracker.
 
 The walker loads a pass at most every fourth cycle, so passes take at most a
 quarter of the issue slots and a walk of 2048 sets takes at least 8192 cycles.
@@ -2586,7 +2589,10 @@ and notice logic, beside the handshake and FIFO checks of every unit.
        not freed in that cycle. Every allocation hands out the other
        generation of its tracker, a valid tracker carries the generation last
        handed out, and the spare's home tag names the tracker and generation
-       chosen for it.
+       chosen for it. ``lhn_trk_pool`` stops elaboration unless
+       ``EvictKeep`` is above zero and below ``EvictReserve``, and the checker
+       asserts that an eviction class with no tracker at a quota of at least
+       ``EvictReserve`` leaves the spare a tracker.
    * - ``lhn_trk_issue_chk``
      - An issue is made only while snoop issue has room, and a disposition
        arrives in D6 exactly for an operation issued six cycles before.

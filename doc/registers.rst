@@ -270,7 +270,9 @@ reserve, so no class can be starved by the others. The sum of
 the quotas may exceed 96, in which case the classes compete for the shared pool
 up to their quotas. Back-invalidations never take the last
 ``EvictKeepFromBi`` (4) trackers of the eviction quota, and sweeps and leave
-scans never hold more than half of it. Whatever the quota, a new conflict
+scans never hold more than half of it. ``EvictKeepFromBi`` is below
+``ReserveEvict``, so every accepted eviction quota leaves conflict victims,
+sweeps and leave scans at least one tracker. Whatever the quota, a new conflict
 victim or walk back-invalidation also waits while ``VictimQueueDepth`` (16)
 others are waiting to send their snoops.
 

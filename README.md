@@ -228,10 +228,6 @@ The following limits of this build are known.
   never do this (`trk_quota` and `trk_quota_live` give back no spare), so only
   `trk_spare_quota`, `trk_reduced_spare_quota`, `top_reduced_evict_quota` and
   the tracker pool proofs reach it.
-- At the reduced sizes the eviction reserve equals `EvictKeepFromBi` (1), so
-  at an eviction quota of 1 no back-invalidation can start, and a miss that
-  needs a victim, a way sweep and a leave scan wait until the quota is
-  raised.
 - While the back-invalidation engine holds 16 victims whose snoops have not
   left (possible only with an eviction quota above 20 and the snoop channel
   held back), a miss that needs a victim replays until one leaves, and its
