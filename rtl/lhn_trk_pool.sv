@@ -84,6 +84,11 @@ module lhn_trk_pool
     $error("lhn_trk_pool: IdxW must hold the index of every one of the Trackers");
   end
 
+  // the least eviction quota is EvictReserve, and the spare needs a tracker there
+  if (EvictKeep == 0 || EvictKeep >= EvictReserve) begin : g_bad_evict_keep
+    $fatal(1, "lhn_trk_pool: EvictKeep must be above zero and below EvictReserve");
+  end
+
   localparam int unsigned SumW = QuotaW + 1;
   localparam int unsigned NumAdds = 4;
   localparam int unsigned AddNone = 0;

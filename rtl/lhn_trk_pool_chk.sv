@@ -308,6 +308,15 @@ module lhn_trk_pool_chk
   spare_offered :
   assert property (@(posedge clk) disable iff (!rst_n) new_spare |=> spare_valid);
 
+  // An eviction class that holds no tracker but the spare offers the spare at every accepted
+  // quota, once a tracker is free and the other reserves leave it room. An issue in the same
+  // cycle takes the tracker first.
+  idle_evict_offers_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ctrl_trk_quota.evict >= EvictReserve) && (used_evict == QuotaW'(spare_valid || new_spare)) &&
+        ((~trk_valid & ~lock_pool_block & ~trk_alloc) != '0) && pool_issue_evict_ok |->
+        spare_valid || new_spare || spare_fill || issue_now);
+
   // The spare comes ahead of every eviction tracker taken after it was chosen, so its place
   // counts those taken before it and still held. Back-invalidations never take the last
   // EvictKeep trackers of the quota, so an offered spare keeps its place within the quota less

@@ -463,22 +463,26 @@ module lhn_trk_pool_fv
     end
   end
 
-  // reachable corners: a full pool, the spare offered with no tracker left, a spare held at
-  // the eviction reserve, and one given back at the reserve
+  // An eviction class that holds no tracker but the spare offers the spare at every accepted
+  // quota, once a tracker is free and the other reserves leave it room. An issue in the same
+  // cycle takes the tracker first.
+  always_comb begin
+    if (rst_n && (ctrl_trk_quota.evict >= EvictReserve) &&
+        (usage.evict == QuotaW'(u_dut.spare_valid_q || u_dut.new_spare_q)) && alloc_any &&
+        evict_ok) begin
+      assert (u_dut.spare_valid_q || u_dut.new_spare_q || u_dut.spare_fill || issue_any);
+    end
+  end
+
+  // reachable corners: a full pool, the spare offered with no tracker left, the spare taken,
+  // held and given back at the eviction reserve
   always_comb begin
     if (rst_n) begin
       cover (held_all == QuotaW'(Trackers));
       cover (bi_avail && (free_count == '0));
+      cover (u_dut.spare_fill && (ctrl_trk_quota.evict == EvictReserve));
+      cover (bi_avail && (ctrl_trk_quota.evict == EvictReserve));
       cover (u_dut.spare_return && (ctrl_trk_quota.evict == EvictReserve));
-    end
-  end
-
-  // a spare at place 1 stays at the reserve quota only where the reserve exceeds the keep
-  if (EvictReserve > EvictKeep) begin : g_reserve_spare
-    always_comb begin
-      if (rst_n) begin
-        cover (bi_avail && (ctrl_trk_quota.evict == EvictReserve));
-      end
     end
   end
 

@@ -1,9 +1,10 @@
 # tracker pool, 8 trackers with reserves of 2 core, 1 I/O and 2 eviction and the last eviction
-# tracker kept from back-invalidations; the keep tasks keep the last two, as many as the
-# eviction reserve, so that a spare alone lies beyond the keep rule at the reserve quota
+# tracker kept from back-invalidations; the keep tasks keep the last two of an eviction reserve
+# of three, so that a spare behind one eviction tracker lies beyond the keep rule at the
+# reserve quota
 # prove: unbounded, k-induction of depth 1
-# cover: a full pool, the spare offered with no tracker left, and a spare held and given back
-# at the eviction reserve, within depth 12
+# cover: a full pool, the spare offered with no tracker left, and a spare taken, held and given
+# back at the eviction reserve, within depth 12
 [tasks]
 prove
 cover
@@ -26,8 +27,8 @@ smtbmc bitwuzla
 [script]
 prove: read_slang lhn_pkg.sv lhn_trk_pool.sv lhn_trk_pool_fv.sv --top lhn_trk_pool_fv
 cover: read_slang lhn_pkg.sv lhn_trk_pool.sv lhn_trk_pool_fv.sv --top lhn_trk_pool_fv
-prove_keep: read_slang lhn_pkg.sv lhn_trk_pool.sv lhn_trk_pool_fv.sv --top lhn_trk_pool_fv -G EvictKeep=2
-cover_keep: read_slang lhn_pkg.sv lhn_trk_pool.sv lhn_trk_pool_fv.sv --top lhn_trk_pool_fv -G EvictKeep=2
+prove_keep: read_slang lhn_pkg.sv lhn_trk_pool.sv lhn_trk_pool_fv.sv --top lhn_trk_pool_fv -G EvictReserve=3 -G EvictKeep=2
+cover_keep: read_slang lhn_pkg.sv lhn_trk_pool.sv lhn_trk_pool_fv.sv --top lhn_trk_pool_fv -G EvictReserve=3 -G EvictKeep=2
 prep -flatten -top lhn_trk_pool_fv
 
 [files]

@@ -2088,7 +2088,6 @@ module tb_trk;
   // keep rule gives them. The idle spare after reset has place 1, and a spare reserved behind
   // held notices has a later place.
   task automatic dir_spare_quota();
-    bit kept;
     int first;
     int held;
     int a;
@@ -2098,7 +2097,6 @@ module tb_trk;
     expect_evict_used(1, 1, "idle after reset");
 
     // idle spare, an Evict, then notices up to the reserve
-    kept = 1 + int'(EvictKeepFromBi) <= int'(ReserveEvict);
     ctrl_trk_quota.evict <= ReserveEvict;
     wait_cycles(3);
     first = next_id;
@@ -2107,54 +2105,108 @@ module tb_trk;
     if (!ops.exists(first)) fail("Evict got no tracker under the quota at its reserve");
     if (!op_done(first)) fail("Evict not answered under the quota at its reserve");
     wait_cycles(20);
-    expect_evict_used(kept ? 1 : 0, kept, "quota lowered to the reserve with the spare idle");
+    expect_evict_used(1, 1, "quota lowered to the reserve with the spare idle");
     hold_next = 1;
     first = next_id;
-    for (int k = 0; k < int'(ReserveEvict) - int'(kept) + 1; k++) begin
-      push_notice(k * LineTags + 2, K_WB, k);
-    end
-    wait_notices(first, int'(ReserveEvict) - int'(kept), "notices under the reserve quota");
-    expect_evict_used(int'(ReserveEvict), kept, "notices at the reserve quota");
+    for (int k = 0; k < int'(ReserveEvict); k++) push_notice(k * LineTags + 2, K_WB, k);
+    wait_notices(first, int'(ReserveEvict) - 1, "notices under the reserve quota");
+    expect_evict_used(int'(ReserveEvict), 1, "notices at the reserve quota");
     hold_next = 0;
     foreach (ops[k]) if (k >= first && ops[k].hold) release_hold(k);
     settle();
-    if (notices_taken(first) != int'(ReserveEvict) - int'(kept) + 1) fail("last notice not served");
+    if (notices_taken(first) != int'(ReserveEvict)) fail("last notice not served");
     ctrl_trk_quota.evict <= QuotaEvictDefault;
     for (int w = 0; w < 100 && !trk_dir_bi_avail; w++) @(posedge clk);
     expect_evict_used(1, 1, "default quota restored");
 
-    // a spare reserved behind held notices, where the reserve leaves room for a spare at place 1
-    if (kept) begin
-      held = int'(ReserveEvict) - int'(EvictKeepFromBi) + 1;
-      hold_next = 1;
-      first = next_id;
-      for (int k = 0; k < held; k++) push_notice(k * LineTags + 2, K_WB, k);
-      wait_notices(first, held, "held notices");
-      hold_next = 0;
-      old_htag = trk_dir_bi_htag;
-      force_victim = 1;
-      set_force(0, ANS_GRANT, 0);
-      push_core(15 * LineTags + 4, K_RS, 30);
-      wait_state(15 * LineTags + 4, S_ACTIVE, a);
-      for (int w = 0; w < 300 && (!trk_dir_bi_avail || trk_dir_bi_htag == old_htag); w++) begin
-        @(posedge clk);
-      end
-      wait_cycles(100);
-      expect_evict_used(held + 1, 1, "spare reserved behind the held notices");
-      ctrl_trk_quota.evict <= ReserveEvict;
-      wait_cycles(3);
-      hold_next = 1;
-      for (int k = held; k < int'(ReserveEvict) + 1; k++) push_notice(k * LineTags + 2, K_WB, k);
-      wait_notices(first, int'(ReserveEvict), "notices under the reserve quota");
-      expect_evict_used(int'(ReserveEvict), 0, "notices fill the reserve quota");
-      hold_next = 0;
-      foreach (ops[k]) if (k >= first && ops[k].hold) release_hold(k);
-      settle();
-      ctrl_trk_quota.evict <= QuotaEvictDefault;
-      for (int w = 0; w < 100 && !trk_dir_bi_avail; w++) @(posedge clk);
-      expect_evict_used(1, 1, "default quota restored after the held notices");
+    // a spare reserved behind held notices, one place beyond the keep rule at the reserve quota
+    held = int'(ReserveEvict) - int'(EvictKeepFromBi);
+    if (held + int'(EvictKeepFromBi) >= int'(QuotaEvictDefault)) begin
+      fail("default eviction quota leaves no spare behind the held notices");
     end
+    hold_next = 1;
+    first = next_id;
+    for (int k = 0; k < held; k++) push_notice(k * LineTags + 2, K_WB, k);
+    wait_notices(first, held, "held notices");
+    hold_next = 0;
+    old_htag = trk_dir_bi_htag;
+    force_victim = 1;
+    set_force(0, ANS_GRANT, 0);
+    push_core(15 * LineTags + 4, K_RS, 30);
+    wait_state(15 * LineTags + 4, S_ACTIVE, a);
+    for (int w = 0; w < 300 && (!trk_dir_bi_avail || trk_dir_bi_htag == old_htag); w++) begin
+      @(posedge clk);
+    end
+    wait_cycles(100);
+    expect_evict_used(held + 1, 1, "spare reserved behind the held notices");
+    ctrl_trk_quota.evict <= ReserveEvict;
+    wait_cycles(3);
+    hold_next = 1;
+    for (int k = held; k < int'(ReserveEvict) + 1; k++) push_notice(k * LineTags + 2, K_WB, k);
+    wait_notices(first, int'(ReserveEvict), "notices under the reserve quota");
+    expect_evict_used(int'(ReserveEvict), 0, "notices fill the reserve quota");
+    hold_next = 0;
+    foreach (ops[k]) if (k >= first && ops[k].hold) release_hold(k);
+    settle();
+    ctrl_trk_quota.evict <= QuotaEvictDefault;
+    for (int w = 0; w < 100 && !trk_dir_bi_avail; w++) @(posedge clk);
+    expect_evict_used(1, 1, "default quota restored after the held notices");
     if (spare_returns != 1) fail($sformatf("%0d spares given back, expected 1", spare_returns));
+  endtask
+
+  // At the eviction reserve the spare is taken after reset, notices fill the rest of the
+  // quota, and after a claim the spare comes back once the notices leave it room beyond the
+  // kept trackers.
+  task automatic dir_spare_reserve();
+    int first;
+    int bi;
+    int a;
+    int left;
+    bit spare;
+    int ids[$];
+    manual_next = 0;
+    expect_evict_used(1, 1, "idle at the reserve quota after reset");
+
+    // a burst of one notice more than the quota holds besides the spare
+    hold_next = 1;
+    first = next_id;
+    for (int k = 0; k < int'(ReserveEvict); k++) push_notice(k * LineTags + 2, K_WB, k);
+    wait_notices(first, int'(ReserveEvict) - 1, "notices beside the spare");
+    expect_evict_used(int'(ReserveEvict), 1, "notice burst at the reserve quota");
+
+    // the spare is claimed, and the waiting notice takes the tracker of its back-invalidation
+    force_victim = 1;
+    set_force(0, ANS_GRANT, 0);
+    push_core(15 * LineTags + 4, K_RS, 30);
+    wait_state(15 * LineTags + 4, S_ACTIVE, a);
+    release_hold(a);
+    for (int w = 0; w < 100 && force_victim; w++) @(posedge clk);
+    if (force_victim) fail("spare not claimed at the reserve quota");
+    bi = -1;
+    foreach (ops[k]) if (ops[k].kind == K_BI) bi = k;
+    if (bi < 0) fail("no back-invalidation after the claim");
+    for (int w = 0; w < 300 && ops.exists(bi) && !op_done(bi); w++) @(posedge clk);
+    if (ops.exists(bi) && !op_done(bi)) fail("back-invalidation did not finish");
+    wait_notices(first, int'(ReserveEvict), "notices after the claim");
+    wait_cycles(40);
+    expect_evict_used(int'(ReserveEvict), 0, "held notices fill the reserve quota");
+
+    // the spare returns once the notices leave the kept trackers free
+    hold_next = 0;
+    foreach (ops[k]) if (ops[k].kind == K_WB && ops[k].hold) ids.push_back(k);
+    if (ids.size() != int'(ReserveEvict)) fail($sformatf("%0d notices held", ids.size()));
+    left = ids.size();
+    foreach (ids[i]) begin
+      release_hold(ids[i]);
+      for (int w = 0; w < 300 && !op_done(ids[i]); w++) @(posedge clk);
+      if (!op_done(ids[i])) fail("released notice not answered");
+      wait_cycles(40);
+      left--;
+      spare = left + int'(EvictKeepFromBi) < int'(ReserveEvict);
+      expect_evict_used(left + int'(spare), spare, $sformatf("%0d notices left", left));
+    end
+    settle();
+    expect_evict_used(1, 1, "idle at the reserve quota");
   endtask
 
   // with the victim queue held, the spare stays reserved but is offered only while the queue
@@ -2708,7 +2760,8 @@ module tb_trk;
     void'($value$plusargs("delay=%d", delay_max));
     $display("%s seed %0d mode %s", test_name, seed, mode);
     void'($urandom(seed));
-    directed = (mode == "lock") || (mode == "notice") || (mode == "spare_quota") || (mode == "victim");
+    directed = (mode == "lock") || (mode == "notice") || (mode == "spare_quota") ||
+        (mode == "spare_reserve") || (mode == "victim");
     nmode = (mode == "bcast") || (mode == "notice");
     claim_pct = 70;
     rd_ready_pct = 70;
@@ -2743,8 +2796,8 @@ module tb_trk;
     dir_trk_init_done = 0;
     ctrl_trk_quota.core = QuotaCoreDefault;
     ctrl_trk_quota.io = QuotaIoDefault;
-    ctrl_trk_quota.evict = QuotaEvictDefault;
-    spare_quota_evict = QuotaEvictDefault;
+    ctrl_trk_quota.evict = (mode == "spare_reserve") ? ReserveEvict : QuotaEvictDefault;
+    spare_quota_evict = ctrl_trk_quota.evict;
     spare_lowered = 0;
     lowered_steps = 0;
     spare_returns = 0;
@@ -2797,6 +2850,10 @@ module tb_trk;
     end else if (mode == "spare_quota") begin
       delay_max = 10;
       dir_spare_quota();
+      drain();
+    end else if (mode == "spare_reserve") begin
+      delay_max = 10;
+      dir_spare_reserve();
       drain();
     end else if (mode == "victim") begin
       delay_max = 10;

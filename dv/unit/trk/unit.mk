@@ -67,6 +67,20 @@ trk_reduced_spare_quota_TOP   := tb_trk
 trk_reduced_spare_quota_BUILD := trk_reduced
 trk_reduced_spare_quota_FILES := $(TRK_FILES)
 trk_reduced_spare_quota_ARGS  := +test=trk_reduced_spare_quota +mode=spare_quota +seed=1
+
+# the spare taken, filled around and taken again with the eviction quota at its reserve
+TESTS += trk_spare_at_reserve
+trk_spare_at_reserve_TOP   := tb_trk
+trk_spare_at_reserve_BUILD := trk
+trk_spare_at_reserve_FILES := $(TRK_FILES)
+trk_spare_at_reserve_ARGS  := +test=trk_spare_at_reserve +mode=spare_reserve +seed=1
+
+TESTS += trk_reduced_spare_at_reserve
+trk_reduced_spare_at_reserve_TOP   := tb_trk
+trk_reduced_spare_at_reserve_BUILD := trk_reduced
+trk_reduced_spare_at_reserve_FILES := $(TRK_FILES)
+trk_reduced_spare_at_reserve_ARGS  := +test=trk_reduced_spare_at_reserve +mode=spare_reserve +seed=1
+
 # the spare offered only while the victim queue has an entry for another claim
 TESTS += trk_victim_room
 trk_victim_room_TOP   := tb_trk
