@@ -927,6 +927,8 @@ module tb_top;
   `include "tests/lhn_credit_order_tests.svh"
   // conflict victims under a raised eviction quota with every snoop held
   `include "tests/lhn_bi_queue_tests.svh"
+  // notices of a lost line behind a miss that waits for the back-invalidation spare
+  `include "tests/lhn_review_probe_tests.svh"
 
   initial begin
     @(posedge clk);

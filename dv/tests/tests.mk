@@ -302,3 +302,9 @@ $(foreach t,bi_queue_held,$(eval $(call top_vhome_test,$(t))))
 
 # the reduced tracker and ingress counts of the layouts, on a build of their own
 include dv/tests/reduced.mk
+
+# notices of a lost line behind a miss that waits for the back-invalidation spare
+$(BUILD)/sim/top/sim: dv/tests/lhn_review_probe_tests.svh
+
+$(foreach t,review_marker_notice_reserve review_marker_notice_default,\
+	$(eval $(call top_vhome_test,$(t))))
