@@ -2282,6 +2282,51 @@ Credits, read data order and quotas
      - The write is accepted and shown in ``TRK_QUOTA_STS``. The first Evict
        is answered with ``RSPO_EVICT_ACK`` within 2,000 cycles, then every
        other Evict, and ``EVICT_USED`` never reads above the quota.
+   * - ``top_evict_reserve_victim``
+     - On an idle slice ``TRK_QUOTA`` is written with the eviction quota one
+       below ``ReserveEvict``, then at ``ReserveEvict``. Cores 0 to 15 each
+       read one line of one set into E, one after the other, and core 50
+       reads a seventeenth line of the set.
+     - Conflict victim at the least accepted eviction quota
+     - The first write is refused and the second accepted. One SnpToHome
+       goes to the holder of one set line, core 50 is answered E with the
+       line's data within 2,000 cycles, and the other 15 lines stay held.
+       The idle slice then reads ``TRK_USAGE`` 0x00010000. The wait rule
+       holds.
+   * - ``top_evict_reserve_sweep``
+     - The quota and the full set of ``top_evict_reserve_victim``, then
+       ``WAY_RETIRE`` 0x0008. Once the sweep has finished, the way is
+       re-enabled and core 50 reads a seventeenth line of the set.
+     - Way sweep at the least accepted eviction quota
+     - ``WAY_STS`` reads ``SWEPT`` within 16,384 cycles, twice the least walk
+       time of 2048 sets at one pass every fourth cycle. The sweep sends one
+       SnpToHome, to the holder of the line in way 3, and leaves way 3 of
+       the set invalid. The read after the re-enable takes way 3 without a
+       snoop, and the idle slice reads ``EVICT_USED`` 1. The wait rule holds.
+   * - ``top_evict_reserve_leave``
+     - At the same quota core 37 stores two lines and reads two more, flushes
+       them, and leaves while one more ReadShared of it waits for its read
+       data (held in the mesh), so the scan finds that line named by the
+       core. The core joins again afterwards.
+     - Leave scan at the least accepted eviction quota
+     - Every notice of the flush is answered, ``DOMAIN_STS`` reads ``DONE``
+       within 16,384 cycles of the leave write, and one SnpToHome of the read
+       line has gone to core 37, which then holds no line. The mask bit is
+       cleared and a later request of the core is refused.
+   * - ``top_evict_reserve_notices``
+     - At the same quota the set of ``top_evict_reserve_victim`` is filled
+       and every snoop is held in the mesh, then core 50 misses in the set.
+       While the victim's SnpToHome is held, cores 20 to 27 send four
+       WriteBacks and four Evicts of lines in other sets and four holders of
+       other lines of the full set send Evict.
+     - Notices while a back-invalidation is in flight at the least accepted
+       eviction quota
+     - The SnpToHome is sent within 2,000 cycles of the miss. All twelve
+       notices are answered (eight ``RSPO_EVICT_ACK``, four ``RSPO_WB_PULL``)
+       within 2,000 cycles while the victim's holder still has its line, and
+       ``EVICT_USED`` never reads above the quota. Once the snoops are
+       released, core 50 is answered E within 2,000 cycles and memory holds
+       the written-back data.
 
 Reference directed tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2360,8 +2405,8 @@ that ``lhn_pkg`` gives under ``LHN_LAYOUT_REDUCED`` (8 trackers, 4 completion
 entries, core queues and a granted-request buffer of 2). The same counts are
 simulated on a ``tb_top`` build of their own (``reduced``, declared in
 ``dv/tests/reduced.mk``), which shares no objects with the full-size build, so
-the design that is laid out is also one that is run. Four tests run on it
-with the same testbench, reference model, global checker and wait rule
+the design that is laid out is also one that is run. The tests below run on
+it with the same testbench, reference model, global checker and wait rule
 checker.
 
 .. list-table::
@@ -2378,6 +2423,10 @@ checker.
    * - ``top_reduced_evict_quota``
      - The steps of ``top_evict_quota_reserve``, with the eviction quota at
        its reserve of 1
+   * - ``top_reduced_evict_reserve_victim``, ``top_reduced_evict_reserve_sweep``,
+       ``top_reduced_evict_reserve_leave``, ``top_reduced_evict_reserve_notices``
+     - The steps of the ``top_evict_reserve`` tests, with the eviction quota at
+       ``ReserveEvict`` of the reduced package
 
 Each test names the tracker count it expects (``+trackers=8``) and fails when
 the build or the tracker pool has another count. The traffic is that of the

@@ -927,6 +927,8 @@ module tb_top;
   `include "tests/lhn_credit_order_tests.svh"
   // conflict victims under a raised eviction quota with every snoop held
   `include "tests/lhn_bi_queue_tests.svh"
+  // conflict victims, walks and notices with the eviction quota at its reserve
+  `include "tests/lhn_evict_reserve_tests.svh"
 
   initial begin
     @(posedge clk);
@@ -934,6 +936,7 @@ module tb_top;
     run_io_test();
     run_credit_order_test();
     run_bi_queue_test();
+    run_evict_reserve_test();
   end
 
   // Test drivers of single cores, then every core model, step in this one process in core

@@ -23,3 +23,5 @@ $(eval $(call top_reduced,smoke,+test=smoke))
 $(eval $(call top_reduced,random_1,+test=random +seed=1 +wait_rule_only))
 $(eval $(call top_reduced,amo_io_mix_1,+test=amo_io_mix +seed=1 +wait_rule_only))
 $(eval $(call top_reduced,evict_quota,+test=evict_quota_reserve))
+$(foreach t,victim sweep leave notices,\
+	$(eval $(call top_reduced,evict_reserve_$(t),+test=evict_reserve_$(t))))

@@ -302,3 +302,8 @@ $(foreach t,bi_queue_held,$(eval $(call top_vhome_test,$(t))))
 
 # the reduced tracker and ingress counts of the layouts, on a build of their own
 include dv/tests/reduced.mk
+
+# conflict victims, a way sweep, a leave scan and notices with the eviction quota at its reserve
+$(BUILD)/sim/top/sim: dv/tests/lhn_evict_reserve_tests.svh
+
+$(foreach t,victim sweep leave notices,$(eval $(call top_vhome_test,evict_reserve_$(t))))
