@@ -929,6 +929,8 @@ module tb_top;
   `include "tests/lhn_bi_queue_tests.svh"
   // notices of a lost line behind a miss that waits for the back-invalidation spare
   `include "tests/lhn_review_probe_tests.svh"
+  // conflict victims, walks and notices with the eviction quota at its reserve
+  `include "tests/lhn_evict_reserve_tests.svh"
 
   initial begin
     @(posedge clk);
@@ -936,6 +938,7 @@ module tb_top;
     run_io_test();
     run_credit_order_test();
     run_bi_queue_test();
+    run_evict_reserve_test();
   end
 
   // Test drivers of single cores, then every core model, step in this one process in core

@@ -25,3 +25,5 @@ $(eval $(call top_reduced,amo_io_mix_1,+test=amo_io_mix +seed=1 +wait_rule_only)
 $(eval $(call top_reduced,evict_quota,+test=evict_quota_reserve))
 $(eval $(call top_reduced,review_marker_notice_reserve,+test=review_marker_notice_reserve))
 $(eval $(call top_reduced,review_marker_notice_default,+test=review_marker_notice_default))
+$(foreach t,victim sweep leave notices,\
+	$(eval $(call top_reduced,evict_reserve_$(t),+test=evict_reserve_$(t))))

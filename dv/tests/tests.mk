@@ -308,3 +308,8 @@ $(BUILD)/sim/top/sim: dv/tests/lhn_review_probe_tests.svh
 
 $(foreach t,review_marker_notice_reserve review_marker_notice_default,\
 	$(eval $(call top_vhome_test,$(t))))
+
+# conflict victims, a way sweep, a leave scan and notices with the eviction quota at its reserve
+$(BUILD)/sim/top/sim: dv/tests/lhn_evict_reserve_tests.svh
+
+$(foreach t,victim sweep leave notices,$(eval $(call top_vhome_test,evict_reserve_$(t))))
