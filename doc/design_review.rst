@@ -834,3 +834,20 @@ design, and the fixes now in it.
        twins at full size, ``top_reduced_quota_step_*``,
        ``top_quota_step_*``, ``top_reduced_random_evict_reserve_1``,
        ``trk_reduced_spare_at_reserve``
+   * - T21
+     - The tag word of one way of a full set is lost (uncorrectable error)
+       while its line is held by four cores, at an eviction quota of 8. The
+       spare is held by earlier conflict victims, so a ReadShared of the lost
+       line replays while it keeps the line's lock. The four holders' notices
+       replay behind that head on eviction-class trackers, and with four of
+       the eight trackers held the spare is never taken again. The read and
+       the notices wait for each other.
+     - Serious
+     - Not fixed in this build and listed in the README. The spare must get a
+       tracker ahead of notices that wait behind a miss, or such a notice must
+       give its tracker back, which changes the rule by which notices and
+       back-invalidations share the eviction quota.
+     - ``top_review_marker_notice_reserve``,
+       ``top_reduced_review_marker_notice_reserve``,
+       ``top_reduced_review_marker_notice_default`` (known failures),
+       ``top_review_marker_notice_default``

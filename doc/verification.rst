@@ -2165,6 +2165,21 @@ by the testbench's own encoder.
        ReadShared.
      - L4
      - As for ``top_marker_full_set``.
+   * - ``top_review_marker_notice_reserve``,
+       ``top_reduced_review_marker_notice_reserve``,
+       ``top_reduced_review_marker_notice_default``,
+       ``top_review_marker_notice_default``
+     - A full set whose tag word of one way is lost while the line of that
+       way is held by the eviction quota less ``EvictKeepFromBi`` cores.
+       The snoops of that many conflict victims are held so that a ReadShared
+       of the lost line finds no spare, the holders send their notices, and
+       the victims are released one at a time. Eviction quota at the reserve
+       (8, 2) or at the default (16, 3).
+     - Notices behind a miss that waits for the spare
+     - The read is served and every notice answered within 20,000 cycles of
+       the last release. The first three are known failures (README, Known
+       issues): the read and the notices wait for each other with
+       ``EVICT_USED`` at the quota less the keep. The fourth passes.
 
 Pointer-mode tests
 ~~~~~~~~~~~~~~~~~~
