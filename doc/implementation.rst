@@ -769,9 +769,21 @@ violations and a peak of 16.5 GB, and its first repair pass was at 20% after
 five more minutes when it was stopped, because at that rate the repair passes
 would not have finished within the time left and the memory was needed for
 the release netlist simulations. With two attempts made, the whole tracker is
-recorded as a miss, and its best figures are those after global routing
-above. It has no routed result, no DRC count and no BC setup or WC hold
-figure.
+recorded as a miss.
+
+A third layout ran the whole flow on the RTL of ``830e80c`` (the tracker's
+logic is that of the current RTL, whose later changes to the tracker are an
+elaboration check and bound checkers), with four router threads. Synthesis
+gave 40,023 cells, and global routing left 52,895 instances at 32%
+utilization, a worst setup slack of +57.6 ps at WC (from
+``u_pool.new_issue_q`` to ``trk_bi_walk_ready``) and a worst hold slack of
++20.3 ps at BC (``ing_trk_core_req`` to ``trk_amo_alloc_req``). Detailed
+routing reported 12,961 violations at 80% and at 90% of its first pass (after
+31 and 37 minutes), and the router was then killed by the kernel for lack of
+memory at a peak of 17.0 GB, while tests of other builds held the rest of the
+machine. The best figures of the whole tracker are
+those of this run after global routing. It has no routed result, no DRC
+count and no BC setup or WC hold figure.
 
 Neither layout times the design at full size. The full-size tracker was timed
 only before wires, as part of the connected design (``make synth``). It was

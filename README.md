@@ -127,7 +127,7 @@ layout are run outside continuous integration.
 | Mutants, 33 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 28 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
 | Continuous integration, clean clone, eight jobs | half an hour | 24.5 minutes, 10,428 s of processor time in its targets, 266 passed, 0 failed, 1 known failure run, every model run, formal run, mutant and proof as expected, coverage report passed | `bash .ci/run` |
 | Worst setup slack of the full design, slow corner, no wires | 0 ps or more | +154.5 ps, no failing endpoint, hold +2.1 ps, on the RTL of `909363d` (751,697 cells with the 65 macros); worst path from the tracker pool's new-issue flag to the notice claim registers | `make synth` |
-| Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect` and `lhn_ctrl` (RTL of `4267b66`, before the hold margin), `lhn_amo` and `lhn_trk_busy` (RTL of `d5eb6b8`), `lhn_out_arb`, `lhn_mem_wr_alloc`, `lhn_dir_ecc` and `lhn_trk_walk` (RTL of `4fe28bd`; `lhn_mem_wr_alloc` has since gained one term in its I/O class check and was not laid out again), `lhn_dir_resolve` (RTL of `53937c5`) and `lhn_bi_engine` (RTL of `909363d`) laid out alone at full size and met every figure: worst setup +36.4 ps (WC, `lhn_dir_resolve`), worst hold +6.3 ps (WC, `lhn_ctrl`) and +12.9 ps (BC, `lhn_amo`). The whole tracker at 8 trackers is a miss after two attempts (best: +34.8 ps setup at WC and +20.3 ps hold at BC after global routing, 18,026 violations after the first detailed-routing pass); the other units have no layout result (`doc/implementation.rst`) | `make pnr` |
+| Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect` and `lhn_ctrl` (RTL of `4267b66`, before the hold margin), `lhn_amo` and `lhn_trk_busy` (RTL of `d5eb6b8`), `lhn_out_arb`, `lhn_mem_wr_alloc`, `lhn_dir_ecc` and `lhn_trk_walk` (RTL of `4fe28bd`; `lhn_mem_wr_alloc` has since gained one term in its I/O class check and was not laid out again), `lhn_dir_resolve` (RTL of `53937c5`) and `lhn_bi_engine` (RTL of `909363d`) laid out alone at full size and met every figure: worst setup +36.4 ps (WC, `lhn_dir_resolve`), worst hold +6.3 ps (WC, `lhn_ctrl`) and +12.9 ps (BC, `lhn_amo`). The whole tracker at 8 trackers is a miss after three attempts (best, on the RTL of `830e80c`: +57.6 ps setup at WC and +20.3 ps hold at BC after global routing; the router was killed for memory at 17.0 GB near the end of its first pass); the other units have no layout result (`doc/implementation.rst`) | `make pnr` |
 | Synthesized netlist, top-level tests in Verilator | `top_smoke` passes | `top_smoke` passed on the netlist of `909363d`; the build step of the testbench with the unit netlists took 22 minutes at two jobs with a peak of 8.2 GB. `top_random_1`, `top_amo_io_wide_1`, `top_idle_latency` and `top_io_stream` passed on the release netlist of `fb48009` and were not run on the new one | `make netlist-sim` |
 | Synthesized netlist out of reset, Icarus, from X | every control output known | every valid, ready, credit, interrupt and handshake output known in the last reset cycle and the 200 cycles after it, on the netlist of `909363d` | `make netlist-reset` |
 
@@ -176,11 +176,12 @@ The following limits of this build are known.
   chapter), not by 2,000 cycles. The 64-line atomic and I/O mix and the
   steered hot-line runs of the mix are held to that rule.
 - Layout (`make pnr`) has results for ten units, which meet every figure.
-  The whole tracker at a reduced size of 8 trackers is a miss after two
-  attempts: the second (53,223 instances after hold repair) had no setup or
-  hold violation after global routing (+34.8 ps at WC, +20.3 ps at BC) and
-  ended its first detailed-routing pass with 18,026 violations at a peak of
-  16.5 GB, and was stopped in its first repair pass for the time left. The
+  The whole tracker at a reduced size of 8 trackers is a miss after three
+  attempts: the second (53,223 instances after hold repair) ended its first
+  detailed-routing pass with 18,026 violations at a peak of 16.5 GB and was
+  stopped in its first repair pass for the time left, and the third (52,895
+  instances, +57.6 ps at WC and +20.3 ps at BC after global routing) was
+  killed for memory at 17.0 GB near the end of its first pass. The
   whole ingress at its smallest queue depths (45,211 cells) reached +0.8 ps
   of setup slack after global routing, and its router was killed at 11.3 GB
   in its one attempt. Detailed routing of about 50,000 instances does not fit
