@@ -2282,6 +2282,37 @@ Credits, read data order and quotas
      - The write is accepted and shown in ``TRK_QUOTA_STS``. The first Evict
        is answered with ``RSPO_EVICT_ACK`` within 2,000 cycles, then every
        other Evict, and ``EVICT_USED`` never reads above the quota.
+   * - ``top_quota_step_low``, ``_mid``, ``_high``
+     - The eviction quota written to each value from 8 to 39, 40 to 71 and
+       72 to 96, while cores 32 to 47 run random traffic on 256 lines of 16
+       other sets at 4 requests per 1,000 cycles each. At each quota cores 0
+       to 15 fill a fresh directory set and core 50 reads a 17th line
+       of it, then cores 16 to 31 read a line each and send eight Evicts and
+       eight WriteBacks together. At some quotas (see below) way
+       ``quota % 16`` is retired and swept, and one of cores 56 to 63 leaves
+       while the data of a read made before the leave is held on the mesh,
+       then joins again.
+     - Every accepted eviction quota, conflict victims, sweeps and leave scans
+       competing with notices for eviction-class trackers
+     - Quotas 7 and 97 are refused. Each write is accepted and shown in
+       ``TRK_QUOTA_STS``. The miss is answered in E within 5,000 cycles with
+       exactly one line of the set back-invalidated by a home snoop, the
+       notices are answered within 5,000 cycles with ``EVICT_USED`` never
+       above the quota, the sweep reads ``SWEPT`` within 60,000 cycles with
+       the way empty, and the leave reads ``DONE`` within 60,000 cycles with
+       the leaving core's line back-invalidated and no entry naming the
+       core. Once idle at the default quota ``TRK_USAGE`` reads 0x00010000,
+       and the slice drains.
+
+The quota step tests take the range of quotas from ``+quota_from=`` and
+``+quota_to=``. Sweeps and leave scans take about 8,300 cycles each, so they run
+only at quotas 8, 9, 48, 95 and 96 and every fourth quota from 8
+(``+walk_stride=4``), 25 of the 89 quotas. The other quotas run the miss and
+the notices only. With ``make sim`` the three tests run 169,000, 152,000 and
+148,000 cycles in 86, 80 and 79 s of processor time, and
+``top_reduced_quota_step_all`` runs 139,000 cycles in 39 s. The background
+traffic and the notices hold at most 15 eviction-class trackers at once, so
+quotas above about 16 are accepted and stepped but never reached.
 
 Reference directed tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2360,7 +2391,7 @@ that ``lhn_pkg`` gives under ``LHN_LAYOUT_REDUCED`` (8 trackers, 4 completion
 entries, core queues and a granted-request buffer of 2). The same counts are
 simulated on a ``tb_top`` build of their own (``reduced``, declared in
 ``dv/tests/reduced.mk``), which shares no objects with the full-size build, so
-the design that is laid out is also one that is run. Four tests run on it
+the design that is laid out is also one that is run. Five tests run on it
 with the same testbench, reference model, global checker and wait rule
 checker.
 
@@ -2378,6 +2409,10 @@ checker.
    * - ``top_reduced_evict_quota``
      - The steps of ``top_evict_quota_reserve``, with the eviction quota at
        its reserve of 1
+   * - ``top_reduced_quota_step_all``
+     - The steps of the quota step tests at every eviction quota from the
+       reserve to 8, each with a sweep and a leave scan, and the background
+       traffic at 1 request per 1,000 cycles per core
 
 Each test names the tracker count it expects (``+trackers=8``) and fails when
 the build or the tracker pool has another count. The traffic is that of the

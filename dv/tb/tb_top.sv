@@ -927,6 +927,7 @@ module tb_top;
   `include "tests/lhn_credit_order_tests.svh"
   // conflict victims under a raised eviction quota with every snoop held
   `include "tests/lhn_bi_queue_tests.svh"
+  `include "tests/lhn_quota_step_tests.svh"
 
   initial begin
     @(posedge clk);
@@ -934,6 +935,7 @@ module tb_top;
     run_io_test();
     run_credit_order_test();
     run_bi_queue_test();
+    run_quota_step_test();
   end
 
   // Test drivers of single cores, then every core model, step in this one process in core

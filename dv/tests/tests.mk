@@ -302,3 +302,19 @@ $(foreach t,bi_queue_held,$(eval $(call top_vhome_test,$(t))))
 
 # the reduced tracker and ingress counts of the layouts, on a build of their own
 include dv/tests/reduced.mk
+
+# the eviction quota stepped through every accepted value, in parts of the range, with sweeps and
+# leave scans at the quotas that the walk stride picks
+$(BUILD)/sim/top/sim: dv/tests/lhn_quota_step_tests.svh
+
+define top_quota_step
+TESTS += top_quota_step_$(1)
+top_quota_step_$(1)_TOP   := tb_top
+top_quota_step_$(1)_BUILD := top
+top_quota_step_$(1)_FILES = $$(TB_FILES)
+top_quota_step_$(1)_ARGS  := +test=quota_step +quota_from=$(2) +quota_to=$(3) +walk_stride=$(4) +name=top_quota_step_$(1)
+endef
+
+$(eval $(call top_quota_step,low,8,39,4))
+$(eval $(call top_quota_step,mid,40,71,4))
+$(eval $(call top_quota_step,high,72,96,4))
