@@ -2342,6 +2342,33 @@ Credits, read data order and quotas
        ``EVICT_USED`` never reads above the quota. Once the snoops are
        released, core 50 is answered E within 2,000 cycles and memory holds
        the written-back data.
+   * - ``top_quota_step_1`` to ``_6``
+     - The eviction quota written to each value from 8 to 22, 23 to 37, 38
+       to 52, 53 to 67, 68 to 82 and 83 to 96, while cores 32 to 47 run random traffic on 256 lines of 16
+       other sets at 4 requests per 1,000 cycles each. At each quota cores 0
+       to 15 fill a fresh directory set and core 50 reads a 17th line
+       of it, then cores 16 to 31 read a line each and send eight Evicts and
+       eight WriteBacks together. Then way ``quota % 16`` is retired and
+       swept, and one of cores 56 to 63 leaves
+       while the data of a read made before the leave is held on the mesh,
+       then joins again.
+     - Every accepted eviction quota, conflict victims, sweeps and leave scans
+       competing with notices for eviction-class trackers
+     - Quotas 7 and 97 are refused. Each write is accepted and shown in
+       ``TRK_QUOTA_STS``. The miss is answered in E within 5,000 cycles with
+       exactly one line of the set back-invalidated by a home snoop, the
+       notices are answered within 5,000 cycles with ``EVICT_USED`` never
+       above the quota, the sweep reads ``SWEPT`` within 60,000 cycles with
+       the way empty, and the leave reads ``DONE`` within 60,000 cycles with
+       the leaving core's line back-invalidated and no entry naming the
+       core. Once idle at the default quota ``TRK_USAGE`` reads 0x00010000,
+       and the slice drains.
+
+The quota step tests take the range of quotas from ``+quota_from=`` and
+``+quota_to=``, and ``+walk_stride=`` runs the sweep and the leave scan only at
+every given quota (1 in the suite, so at every quota). The background traffic
+and the notices hold at most 15 eviction-class trackers at once, so quotas
+above about 16 are accepted and stepped but never reached.
 
 Reference directed tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2437,11 +2464,15 @@ checker.
      - The atomic, I/O and core traffic of ``top_amo_io_mix_1``
    * - ``top_reduced_evict_quota``
      - The steps of ``top_evict_quota_reserve``, with the eviction quota at
-       its reserve of 1
+       ``ReserveEvict`` of the reduced package
    * - ``top_reduced_evict_reserve_victim``, ``top_reduced_evict_reserve_sweep``,
        ``top_reduced_evict_reserve_leave``, ``top_reduced_evict_reserve_notices``
      - The steps of the ``top_evict_reserve`` tests, with the eviction quota at
        ``ReserveEvict`` of the reduced package
+   * - ``top_reduced_quota_step_all``
+     - The steps of the quota step tests at every eviction quota from the
+       reserve to 8, each with a sweep and a leave scan, and the background
+       traffic at 1 request per 1,000 cycles per core
 
 Each test names the tracker count it expects (``+trackers=8``) and fails when
 the build or the tracker pool has another count. The traffic is that of the

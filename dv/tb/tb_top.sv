@@ -931,6 +931,7 @@ module tb_top;
   `include "tests/lhn_review_probe_tests.svh"
   // conflict victims, walks and notices with the eviction quota at its reserve
   `include "tests/lhn_evict_reserve_tests.svh"
+  `include "tests/lhn_quota_step_tests.svh"
 
   initial begin
     @(posedge clk);
@@ -939,6 +940,7 @@ module tb_top;
     run_credit_order_test();
     run_bi_queue_test();
     run_evict_reserve_test();
+    run_quota_step_test();
   end
 
   // Test drivers of single cores, then every core model, step in this one process in core

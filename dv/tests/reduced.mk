@@ -27,3 +27,4 @@ $(eval $(call top_reduced,review_marker_notice_reserve,+test=review_marker_notic
 $(eval $(call top_reduced,review_marker_notice_default,+test=review_marker_notice_default))
 $(foreach t,victim sweep leave notices,\
 	$(eval $(call top_reduced,evict_reserve_$(t),+test=evict_reserve_$(t))))
+$(eval $(call top_reduced,quota_step_all,+test=quota_step +rate=1))

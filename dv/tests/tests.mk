@@ -313,3 +313,22 @@ $(foreach t,review_marker_notice_reserve review_marker_notice_default,\
 $(BUILD)/sim/top/sim: dv/tests/lhn_evict_reserve_tests.svh
 
 $(foreach t,victim sweep leave notices,$(eval $(call top_vhome_test,evict_reserve_$(t))))
+
+# the eviction quota stepped through every accepted value, in parts of the range, with a sweep
+# and a leave scan at every quota
+$(BUILD)/sim/top/sim: dv/tests/lhn_quota_step_tests.svh
+
+define top_quota_step
+TESTS += top_quota_step_$(1)
+top_quota_step_$(1)_TOP   := tb_top
+top_quota_step_$(1)_BUILD := top
+top_quota_step_$(1)_FILES = $$(TB_FILES)
+top_quota_step_$(1)_ARGS  := +test=quota_step +quota_from=$(2) +quota_to=$(3) +walk_stride=$(4) +name=top_quota_step_$(1)
+endef
+
+$(eval $(call top_quota_step,1,8,22,1))
+$(eval $(call top_quota_step,2,23,37,1))
+$(eval $(call top_quota_step,3,38,52,1))
+$(eval $(call top_quota_step,4,53,67,1))
+$(eval $(call top_quota_step,5,68,82,1))
+$(eval $(call top_quota_step,6,83,96,1))
