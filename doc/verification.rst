@@ -709,6 +709,16 @@ fails with ``end data`` and the first lines that differ. ``top_ref_checker_selft
 gives one line a latest value that memory does not hold and fails unless the
 check finds exactly that line.
 
+Finally, ``TRK_USAGE`` is read through the APB port. The registers chapter
+gives an idle slice ``CORE_USED`` and ``IO_USED`` of 0 and ``EVICT_USED`` of
+1, the back-invalidation spare, which is taken a few cycles after reset or
+after a claim. The register must read 0x00010000 within 32 cycles of the
+first read, or the test fails with ``end usage`` and the three counts. The
+rule has no exception for the eviction quota, because ``lhn_pkg`` keeps
+``EvictKeepFromBi`` below ``ReserveEvict``, so even a quota at the reserve
+leaves the spare a tracker. The check uses only the port, so it runs
+unchanged on the netlist.
+
 A test that fails before it reaches ``finish_test`` is not checked, because
 its traffic has not drained.
 
@@ -2282,6 +2292,15 @@ Credits, read data order and quotas
      - The write is accepted and shown in ``TRK_QUOTA_STS``. The first Evict
        is answered with ``RSPO_EVICT_ACK`` within 2,000 cycles, then every
        other Evict, and ``EVICT_USED`` never reads above the quota.
+   * - ``top_random_evict_reserve_1``
+     - The traffic of ``top_random_1``, with the eviction quota written to
+       ``ReserveEvict`` before the traffic starts and left there
+       (``+evict_quota_reserve``). The 512 lines fill 32 directory sets with
+       exactly 16 lines each, so no miss needs a conflict victim, and the run
+       covers notices and the idle spare at the reserve.
+     - Eviction quota at its reserve under random traffic
+     - The write is accepted and shown in ``TRK_QUOTA_STS``. No error,
+       drained, and ``EVICT_USED`` reads 1 at the end.
 
 Reference directed tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2360,8 +2379,8 @@ that ``lhn_pkg`` gives under ``LHN_LAYOUT_REDUCED`` (8 trackers, 4 completion
 entries, core queues and a granted-request buffer of 2). The same counts are
 simulated on a ``tb_top`` build of their own (``reduced``, declared in
 ``dv/tests/reduced.mk``), which shares no objects with the full-size build, so
-the design that is laid out is also one that is run. Four tests run on it
-with the same testbench, reference model, global checker and wait rule
+the design that is laid out is also one that is run. The tests below run on
+it with the same testbench, reference model, global checker and wait rule
 checker.
 
 .. list-table::
@@ -2378,12 +2397,18 @@ checker.
    * - ``top_reduced_evict_quota``
      - The steps of ``top_evict_quota_reserve``, with the eviction quota at
        its reserve of 1
+   * - ``top_reduced_random_evict_reserve_1``
+     - The traffic of ``top_random_1`` with the eviction quota at its reserve
+       (``+evict_quota_reserve``)
+   * - ``top_reduced_amo_io_mix_evict_reserve_1``
+     - The traffic of ``top_amo_io_mix_1`` with the eviction quota at its
+       reserve
 
 Each test names the tracker count it expects (``+trackers=8``) and fails when
 the build or the tracker pool has another count. The traffic is that of the
 full-size tests and far exceeds what four core trackers serve, so nearly
 every request is retried once (838 of 847 in ``top_reduced_random_1``). The
-2,000-cycle bound is stated for the full slice, so both random tests hold
+2,000-cycle bound is stated for the full slice, so the random tests hold
 requests to the wait rule of a line instead, whose re-issue term the checker
 takes from ``NumTrk`` (320 issue cycles at 8 trackers). Every size that the
 testbench depends on is read from ``lhn_pkg``, so the same sources serve both

@@ -849,8 +849,30 @@ module tb_top;
     $display("end data: %0d lines in memory and caches at their latest value", end_data_lines);
   endtask
 
-  // drain, let the checkers close, check the data and the end state and print the one result
-  // line
+  // idle usage, EVICT_USED 1 for the back-invalidation spare
+  localparam logic [ApbDataW-1:0] IdleUsage = 32'h0001_0000;
+
+  // The spare is taken again a few cycles after a claim or a reset, so TRK_USAGE is read for
+  // a short while before it counts as wrong.
+  task automatic check_end_usage(longint limit = 32);
+    logic [ApbDataW-1:0] usage;
+    longint start;
+    start = cyc;
+    do begin
+      apb.rd(TRK_USAGE, usage);
+    end while ((apb.last_error || usage != IdleUsage) && cyc - start < limit);
+    if (apb.last_error || usage != IdleUsage) begin
+      $display("[%0d] end usage: CORE_USED %0d, IO_USED %0d, EVICT_USED %0d, refused %0d", cyc,
+               usage[7:0], usage[15:8], usage[23:16], apb.last_error);
+      fail_test($sformatf("end usage: TRK_USAGE %h on the idle slice, expected %h", usage,
+                          IdleUsage));
+    end else begin
+      $display("end usage: TRK_USAGE %h on the idle slice", usage);
+    end
+  endtask
+
+  // drain, let the checkers close, check the data, the end state and the usage, and print the
+  // one result line
   task automatic finish_test(int drain_limit = 20000);
     stop_random();
     wait_quiet(drain_limit);
@@ -858,6 +880,7 @@ module tb_top;
     if (errors() != 0) fail_test($sformatf("%0d errors", errors()));
     check_end_data();
     check_end_state();
+    check_end_usage();
     pass_test();
   endtask
 

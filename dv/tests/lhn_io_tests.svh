@@ -690,6 +690,7 @@ task automatic test_amo_io_mix();
   u_wait.arm(mesh_cfg.delay_max, u_mem.latency_max);
   if ($test$plusargs("wait_rule_only")) lhn_tb_core_pkg::core_model::wait_unchecked = 1'b1;
   start_traffic();
+  evict_quota_option();
   random_setup(base, lines, rate);
   for (int c = 48; c < 56; c++) core_cfg[c].random_on = 1'b0;
 

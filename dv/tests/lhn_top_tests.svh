@@ -118,6 +118,7 @@ task automatic test_random();
   // bound, because the same traffic overloads the reduced slice
   if ($test$plusargs("wait_rule_only")) lhn_tb_core_pkg::core_model::wait_unchecked = 1'b1;
   start_traffic();
+  evict_quota_option();
   random_setup(line_t'(42'h2_0000), 512, rate);
   repeat (cycles) @(posedge clk);
   $display("random: %0d requests issued, %0d retried", sum(core_issued), sum(core_retries));
@@ -126,6 +127,16 @@ task automatic test_random();
   u_wait.report();
   lhn_tb_core_pkg::core_model::wait_unchecked = 1'b0;
   finish_test(40000);
+endtask
+
+// +evict_quota_reserve sets the eviction quota to its reserve before the traffic starts and
+// leaves it there
+task automatic evict_quota_option();
+  if (!$test$plusargs("evict_quota_reserve")) return;
+  write_reg(TRK_QUOTA, {22'd0, EVICT_CLASS, 8'(ReserveEvict)}, "eviction quota at its reserve");
+  apb.expect_rd(TRK_QUOTA_STS, 32'hFF_0000, 32'(ReserveEvict) << 16, 1'b0,
+                "eviction quota at its reserve");
+  $display("[%0d] eviction quota at its reserve of %0d", cyc, ReserveEvict);
 endtask
 
 function automatic int sum(int values[NumCores]);

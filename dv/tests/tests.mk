@@ -302,3 +302,10 @@ $(foreach t,bi_queue_held,$(eval $(call top_vhome_test,$(t))))
 
 # the reduced tracker and ingress counts of the layouts, on a build of their own
 include dv/tests/reduced.mk
+
+# random traffic with the eviction quota at its reserve for the whole run
+TESTS += top_random_evict_reserve_1
+top_random_evict_reserve_1_TOP   := tb_top
+top_random_evict_reserve_1_BUILD := top
+top_random_evict_reserve_1_FILES = $(TB_FILES)
+top_random_evict_reserve_1_ARGS  := +test=random +seed=1 +evict_quota_reserve +name=top_random_evict_reserve_1
