@@ -709,6 +709,16 @@ fails with ``end data`` and the first lines that differ. ``top_ref_checker_selft
 gives one line a latest value that memory does not hold and fails unless the
 check finds exactly that line.
 
+Finally, ``TRK_USAGE`` is read through the APB port. The registers chapter
+gives an idle slice ``CORE_USED`` and ``IO_USED`` of 0 and ``EVICT_USED`` of
+1, the back-invalidation spare, which is taken a few cycles after reset or
+after a claim. The register must read 0x00010000 within 32 cycles of the
+first read, or the test fails with ``end usage`` and the three counts. The
+rule has no exception for the eviction quota, because ``lhn_pkg`` keeps
+``EvictKeepFromBi`` below ``ReserveEvict``, so even a quota at the reserve
+leaves the spare a tracker. The check uses only the port, so it runs
+unchanged on the netlist.
+
 A test that fails before it reaches ``finish_test`` is not checked, because
 its traffic has not drained.
 
@@ -2344,12 +2354,12 @@ Credits, read data order and quotas
        the written-back data.
    * - ``top_quota_step_1`` to ``_6``
      - The eviction quota written to each value from 8 to 22, 23 to 37, 38
-       to 52, 53 to 67, 68 to 82 and 83 to 96, while cores 32 to 47 run random traffic on 256 lines of 16
-       other sets at 4 requests per 1,000 cycles each. At each quota cores 0
-       to 15 fill a fresh directory set and core 50 reads a 17th line
-       of it, then cores 16 to 31 read a line each and send eight Evicts and
-       eight WriteBacks together. Then way ``quota % 16`` is retired and
-       swept, and one of cores 56 to 63 leaves
+       to 52, 53 to 67, 68 to 82 and 83 to 96, while cores 32 to 47 run
+       random traffic on 256 lines of 16 other sets at 4 requests per 1,000
+       cycles each. At each quota cores 0 to 15 fill a fresh directory set
+       and core 50 reads a 17th line of it, then cores 16 to 31 read a line
+       each and send eight Evicts and eight WriteBacks together. Then way
+       ``quota % 16`` is retired and swept, and one of cores 56 to 63 leaves
        while the data of a read made before the leave is held on the mesh,
        then joins again.
      - Every accepted eviction quota, conflict victims, sweeps and leave scans
@@ -2363,6 +2373,15 @@ Credits, read data order and quotas
        the leaving core's line back-invalidated and no entry naming the
        core. Once idle at the default quota ``TRK_USAGE`` reads 0x00010000,
        and the slice drains.
+   * - ``top_random_evict_reserve_1``
+     - The traffic of ``top_random_1``, with the eviction quota written to
+       ``ReserveEvict`` before the traffic starts and left there
+       (``+evict_quota_reserve``). The 512 lines fill 32 directory sets with
+       exactly 16 lines each, so no miss needs a conflict victim, and the run
+       covers notices and the idle spare at the reserve.
+     - Eviction quota at its reserve under random traffic
+     - The write is accepted and shown in ``TRK_QUOTA_STS``. No error,
+       drained, and ``EVICT_USED`` reads 1 at the end.
 
 The quota step tests take the range of quotas from ``+quota_from=`` and
 ``+quota_to=``, and ``+walk_stride=`` runs the sweep and the leave scan only at
@@ -2473,12 +2492,18 @@ checker.
      - The steps of the quota step tests at every eviction quota from the
        reserve to 8, each with a sweep and a leave scan, and the background
        traffic at 1 request per 1,000 cycles per core
+   * - ``top_reduced_random_evict_reserve_1``
+     - The traffic of ``top_random_1`` with the eviction quota at its reserve
+       (``+evict_quota_reserve``)
+   * - ``top_reduced_amo_io_mix_evict_reserve_1``
+     - The traffic of ``top_amo_io_mix_1`` with the eviction quota at its
+       reserve
 
 Each test names the tracker count it expects (``+trackers=8``) and fails when
 the build or the tracker pool has another count. The traffic is that of the
 full-size tests and far exceeds what four core trackers serve, so nearly
 every request is retried once (838 of 847 in ``top_reduced_random_1``). The
-2,000-cycle bound is stated for the full slice, so both random tests hold
+2,000-cycle bound is stated for the full slice, so the random tests hold
 requests to the wait rule of a line instead, whose re-issue term the checker
 takes from ``NumTrk`` (320 issue cycles at 8 trackers). Every size that the
 testbench depends on is read from ``lhn_pkg``, so the same sources serve both

@@ -28,3 +28,5 @@ $(eval $(call top_reduced,review_marker_notice_default,+test=review_marker_notic
 $(foreach t,victim sweep leave notices,\
 	$(eval $(call top_reduced,evict_reserve_$(t),+test=evict_reserve_$(t))))
 $(eval $(call top_reduced,quota_step_all,+test=quota_step +rate=1))
+$(eval $(call top_reduced,random_evict_reserve_1,+test=random +seed=1 +wait_rule_only +evict_quota_reserve))
+$(eval $(call top_reduced,amo_io_mix_evict_reserve_1,+test=amo_io_mix +seed=1 +wait_rule_only +evict_quota_reserve))

@@ -332,3 +332,10 @@ $(eval $(call top_quota_step,3,38,52,1))
 $(eval $(call top_quota_step,4,53,67,1))
 $(eval $(call top_quota_step,5,68,82,1))
 $(eval $(call top_quota_step,6,83,96,1))
+
+# random traffic with the eviction quota at its reserve for the whole run
+TESTS += top_random_evict_reserve_1
+top_random_evict_reserve_1_TOP   := tb_top
+top_random_evict_reserve_1_BUILD := top
+top_random_evict_reserve_1_FILES = $(TB_FILES)
+top_random_evict_reserve_1_ARGS  := +test=random +seed=1 +evict_quota_reserve +name=top_random_evict_reserve_1
