@@ -3288,7 +3288,10 @@ environment that the proof takes for granted.
        chosen, and is not offered again meanwhile. The spare
        back-invalidation tracker is a held eviction tracker, is taken only
        while the eviction class has room beyond its kept tracker, and is
-       offered in the cycle after it is written. The harness assumes that
+       offered in the cycle after it is written. At every accepted eviction
+       quota an eviction class that holds nothing but the spare, with a free
+       tracker and room, holds the spare, is writing it or takes it, unless
+       an issue takes the tracker in that cycle. The harness assumes that
        the lock never frees a tracker in the cycle it is written, which
        ``alloc_not_freed`` checks in simulation.
      - unbounded (k-induction, depth 1)
@@ -3299,11 +3302,20 @@ environment that the proof takes for granted.
        ``core_free_exact``, ``spare_is_evict``, ``spare_keeps_last``,
        ``spare_offered``, ``alloc_generation``, ``generation_kept``,
        ``spare_home_tag``, ``alloc_written_next``, ``alloc_not_freed``,
-       ``issue_takes_offered``, ``spare_chosen``
-   * - ``trk_pool_cover``
+       ``issue_takes_offered``, ``spare_chosen``, ``idle_evict_offers_spare``
+   * - ``trk_pool_prove_keep``
+     - as ``trk_pool_prove``, with an eviction reserve of 3 and 2 eviction
+       trackers kept from back-invalidations
+     - as ``trk_pool_prove``, where a spare reserved behind one eviction
+       tracker lies beyond the keep rule at the reserve quota and is given
+       back
+     - unbounded (k-induction, depth 1)
      - as ``trk_pool_prove``
-     - A full pool, and the spare offered with no tracker free, are reached
-       (both at step 9).
+   * - ``trk_pool_cover``, ``trk_pool_cover_keep``
+     - as ``trk_pool_prove`` and ``trk_pool_prove_keep``
+     - A full pool, the spare offered with no tracker free, and the spare
+       taken, held and given back with the eviction quota at the reserve are
+       reached.
      - cover, depth 12
      - none, a reachability check of the harness of ``trk_pool_prove``
    * - ``trk_lock``
