@@ -3306,9 +3306,8 @@ environment that the proof takes for granted.
    * - ``trk_pool_prove_keep``
      - as ``trk_pool_prove``, with an eviction reserve of 3 and 2 eviction
        trackers kept from back-invalidations
-     - as ``trk_pool_prove``, where a spare reserved behind one eviction
-       tracker lies beyond the keep rule at the reserve quota and is given
-       back
+     - as ``trk_pool_prove``, with a spare behind one eviction tracker beyond
+       the keep rule at the reserve quota
      - unbounded (k-induction, depth 1)
      - as ``trk_pool_prove``
    * - ``trk_pool_cover``, ``trk_pool_cover_keep``
