@@ -525,6 +525,16 @@ hold margin at 40% utilization. ``lhn_trk_busy`` is unchanged since. In
 ``lhn_bi_engine`` was laid out again with the same flow after its victim queue
 depth became the package's ``VictimQueueDepth`` (16, as before).
 
+The RTL after ``909363d`` changed only the package's reduced values, an
+elaboration check in the package and one in ``lhn_trk_pool``, and a bound
+checker. The full-size design that Yosys elaborates (``read_slang``, ``proc``
+and ``opt_clean`` of ``lhn_top``, written without source attributes) is
+identical at ``2111c63`` and at ``4d6bc56``, and the flow's synthesis
+(``PNR_TARGET=synth syn/pnr.sh``) of each of the ten units below gives the same
+netlist at ``2111c63`` and at ``830e80c``, apart from source attributes. No
+unit with a layout result was therefore laid out again, and the ``make synth``
+figures of ``909363d`` hold for the current RTL.
+
 .. list-table::
    :header-rows: 1
 
