@@ -233,9 +233,10 @@ The following limits of this build are known.
   cycles after its last completion, and the rule does not bound an I/O
   operation's own wait or the time from a Retry to its resend. Nor does it
   bound the wait of an eviction notice for an eviction-class tracker: at the
-  reduced layout size of 8 trackers, runs of the workload mix outside the
-  suite showed notices over the rule's bound (488 cycles against 392), and
-  at full size no run has shown one.
+  reduced layout size of 8 trackers, with the earlier reduced quotas of 4, 2
+  and 2, runs of the workload mix outside the suite showed notices over the
+  rule's bound (488 cycles against 392). Those runs were not repeated at the
+  current reduced quotas, and at full size no run has shown one.
 - The tracker pool's class checks and the free count offered to the ingress
   see a release and a quota write one cycle late. This never allocates past a
   quota.
