@@ -831,9 +831,12 @@ design, and the fixes now in it.
        ``top_reduced_evict_reserve_sweep``,
        ``top_reduced_evict_reserve_leave``,
        ``top_reduced_evict_reserve_notices`` and their ``top_evict_reserve_*``
-       twins at full size, ``top_reduced_quota_step_*``,
-       ``top_quota_step_*``, ``top_reduced_random_evict_reserve_1``,
-       ``trk_reduced_spare_at_reserve``
+       twins at full size, ``top_reduced_quota_step_all``,
+       ``top_quota_step_1`` to ``_6``, ``top_reduced_random_evict_reserve_1``,
+       ``top_reduced_amo_io_mix_evict_reserve_1``,
+       ``top_random_evict_reserve_1``, ``trk_reduced_spare_at_reserve``,
+       ``trk_spare_at_reserve``, ``idle_evict_offers_spare``, and the
+       end-of-test ``TRK_USAGE`` check of every top-level test
    * - T21
      - The tag word of one way of a full set is lost (uncorrectable error)
        while its line is held by four cores, at an eviction quota of 8. The
