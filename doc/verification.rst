@@ -4066,6 +4066,10 @@ Exclusions
    * - ``rtl/lhn_secded_dec.sv``
      - 17 to 29
      - As above, the decoder's copy of the column table.
+   * - ``rtl/lhn_pkg.sv``
+     - 79 to 83
+     - Constant function of the package's eviction keep check, evaluated
+       during elaboration only.
    * - ``rtl/lhn_dir_lookup.sv``
      - 85 to 87
      - Case arms of the victim-weight function. Verilator folds them into one
