@@ -3897,8 +3897,9 @@ passed and wrote their data, and the five known failures
 (``top_amo_io_mix_1``, ``_2``, ``_3``, ``_6`` and ``_8``) wrote none. Every
 unit and the total meet the target, and no unit is a known shortfall. The
 clean-clone runs of ``7c98f53`` and ``909363d`` each gave 99.7% of lines and
-99.6% of branches in total, with every unit at 92.9% or more (``lhn_fifo``
-branches). The per-unit table was not updated from them.
+99.6% of branches in total, and that of ``116ae23`` gave 99.8% and 99.6%,
+with every unit at 92.9% or more (``lhn_fifo`` branches). The per-unit table
+was not updated from them.
 
 .. list-table::
    :header-rows: 1

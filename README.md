@@ -107,8 +107,10 @@ units, `doc/verification.rst` the testbench and the test plan, and
 ## Results
 
 Figures were measured with the make target named, in the clean-clone run of
-`.ci/run` on revision `909363d` unless the row says otherwise. Synthesis and
-layout are run outside continuous integration.
+`.ci/run` on revision `116ae23` unless the row says otherwise. Synthesis and
+layout are run outside continuous integration. The full-size RTL of `116ae23`
+elaborates to the same design as that of `909363d`, so the synthesis, layout
+and netlist figures of that revision hold for it (`doc/implementation.rst`).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -120,12 +122,12 @@ layout are run outside continuous integration.
 | Saturation and 60% load, mix of the load tests, seed 1 | load is defined against the saturation rate | saturation 0.3850 accepted requests per cycle (longest wait 1,943 cycles in that overload phase), 60% load 0.2310 offered and 0.2309 accepted, longest wait 514 cycles | `make sim T=top_load_undisturbed` |
 | One set hammered by 24 cores beside the workload mix at 60% load on the other 40 | no request over 2,000 cycles, other cores at 80% or more of their rate | other cores at 100.1% and 100.3% of their rate on seeds 1 and 2, longest wait 1,689 and 1,496 cycles (hot cores) | `make sim T=top_hot_load_1`, `top_hot_load_2` |
 | Same-ID full-line I/O writes, 64 in a row | none stated | 0.090 lines per cycle with one ID, 0.335 with four IDs | `make sim T=top_io_stream` |
-| Line and branch coverage of the RTL over the suite | 90% or more, per unit and in total | 99.7% of lines and 99.6% of branches, every unit at 92.9% or more, four exclusions (`doc/verification.rst`) | `make coverage` |
+| Line and branch coverage of the RTL over the suite | 90% or more, per unit and in total | 99.8% of lines and 99.6% of branches, every unit at 92.9% or more, five exclusions (`doc/verification.rst`) | `make coverage` |
 | Cover points of the test plan | every bin hit, or a reason listed | 179 of 182 bins hit, 2 listed as unreachable with their reasons and 1 (`cg_mode_op.mode_x_op.counted_x_back_inv`) reachable but hit by no test of the current traffic | `make coverage` |
 | Formal proofs, 24 runs | every run proved | 14 unbounded (among them the atomic unit's arithmetic against the A extension, the I/O bridge's same-ID order and B responses, the snoop dispatch queue against the trackers' issue, the tracker pool at 8 trackers with two keep counts, the write-buffer offers and the write buffer's byte merge at 32 lines), 4 bounded (the re-issue wait bound at depth 28 with 2 trackers, refused atomics in the ingress at depth 20, `trk_lock` at depth 18, `mem_wr_aw` at depth 16 with 4 lines) and 6 cover runs, every one as expected. Every formal property also runs as a concurrent assertion in a bound checker (`doc/verification.rst`) | `make formal` |
 | Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_leave_join` 876,040 states and `pipe_two_lines` 4,989,699 states | `make protocol` |
 | Mutants, 33 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 28 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
-| Continuous integration, clean clone, eight jobs | half an hour | 24.5 minutes, 10,428 s of processor time in its targets, 266 passed, 0 failed, 1 known failure run, every model run, formal run, mutant and proof as expected, coverage report passed | `bash .ci/run` |
+| Continuous integration, clean clone, eight jobs | half an hour | 26.3 minutes, 12,376 s of processor time in its targets, 287 passed, 0 failed, 4 known failures run, every model run, formal run, mutant and proof as expected, coverage report passed | `bash .ci/run` |
 | Worst setup slack of the full design, slow corner, no wires | 0 ps or more | +154.5 ps, no failing endpoint, hold +2.1 ps, on the RTL of `909363d` (751,697 cells with the 65 macros); worst path from the tracker pool's new-issue flag to the notice claim registers | `make synth` |
 | Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect` and `lhn_ctrl` (RTL of `4267b66`, before the hold margin), `lhn_amo` and `lhn_trk_busy` (RTL of `d5eb6b8`), `lhn_out_arb`, `lhn_mem_wr_alloc`, `lhn_dir_ecc` and `lhn_trk_walk` (RTL of `4fe28bd`; `lhn_mem_wr_alloc` has since gained one term in its I/O class check and was not laid out again), `lhn_dir_resolve` (RTL of `53937c5`) and `lhn_bi_engine` (RTL of `909363d`) laid out alone at full size and met every figure: worst setup +36.4 ps (WC, `lhn_dir_resolve`), worst hold +6.3 ps (WC, `lhn_ctrl`) and +12.9 ps (BC, `lhn_amo`). The whole tracker at 8 trackers is a miss after three attempts (best, on the RTL of `830e80c`: +57.6 ps setup at WC and +20.3 ps hold at BC after global routing; the router was killed for memory at 17.0 GB near the end of its first pass); the other units have no layout result (`doc/implementation.rst`) | `make pnr` |
 | Synthesized netlist, top-level tests in Verilator | `top_smoke` passes | `top_smoke` passed on the netlist of `909363d`; the build step of the testbench with the unit netlists took 22 minutes at two jobs with a peak of 8.2 GB. `top_random_1`, `top_amo_io_wide_1`, `top_idle_latency` and `top_io_stream` passed on the release netlist of `fb48009` and were not run on the new one | `make netlist-sim` |
