@@ -96,11 +96,13 @@ module lhn_trk_pool
   localparam int unsigned AddIo = 2;
   localparam int unsigned AddEvict = 3;
 
-  // class checks and the ingress free count, registered
+  // class checks and the ingress free count, registered; evict is the notices' check and spare
+  // the back-invalidation spare's
   typedef struct packed {
     logic              core;
     logic              evict;
     logic              io;
+    logic              spare;
     logic [QuotaW-1:0] core_free;
   } room_t;
 
@@ -114,20 +116,24 @@ module lhn_trk_pool
   logic    [Trackers-1:0][ TxnW-1:0] trk_txn_q;
   logic    [Trackers-1:0]            trk_reissue_q;
   logic    [Trackers-1:0]            trk_reissue_owned_q;
+  logic    [Trackers-1:0]            trk_bi_q;
   logic    [Trackers-1:0]            trk_alloc;
 
   // class usage
   logic    [  QuotaW-1:0]            used_core_q;
   logic    [  QuotaW-1:0]            used_io_q;
   logic    [  QuotaW-1:0]            used_evict_q;
+  logic    [  QuotaW-1:0]            used_bi_q;
   logic    [  QuotaW-1:0]            free_count_q;
   logic    [  QuotaW-1:0]            used_core_next;
   logic    [  QuotaW-1:0]            used_io_next;
   logic    [  QuotaW-1:0]            used_evict_next;
+  logic    [  QuotaW-1:0]            used_bi_next;
   logic    [  QuotaW-1:0]            free_count_next;
   logic    [  QuotaW-1:0]            used_core_base;
   logic    [  QuotaW-1:0]            used_io_base;
   logic    [  QuotaW-1:0]            used_evict_base;
+  logic    [  QuotaW-1:0]            used_bi_base;
   logic    [  QuotaW-1:0]            free_count_base;
   logic                              add_core;
   logic                              add_io;
@@ -136,6 +142,10 @@ module lhn_trk_pool
   room_t                             room_next;
   room_t                             room_q;
   logic                              spare_ok;
+  logic                              spare_owed_now;
+  logic                              spare_owed_next;
+  logic                              evict_quota_ok;
+  logic                              bi_quota_ok;
   logic    [  QuotaW-1:0]            used_core_up;
   logic    [  QuotaW-1:0]            used_io_up;
   logic    [  QuotaW-1:0]            used_evict_up;
@@ -165,11 +175,10 @@ module lhn_trk_pool
 
   // back-invalidation spare
   logic                              spare_valid_q;
+  logic                              spare_valid_next;
   logic    [    IdxW-1:0]            spare_trk_q;
   logic                              spare_fill;
   logic                              spare_ready;
-  logic    [  QuotaW-1:0]            spare_rank_q;
-  logic    [  QuotaW-1:0]            spare_rank_next;
   logic                              spare_keep_ok;
   logic                              spare_return;
 
@@ -187,24 +196,29 @@ module lhn_trk_pool
     return index;
   endfunction
 
-  // class checks against the reserves owed to the other classes
+  // Class checks against the reserves owed to the other classes. While no spare is held the
+  // eviction class is owed at least one tracker for it, which the core and I/O classes and the
+  // notices leave free, so a back-invalidation can always start.
   function automatic room_t rooms(
       input logic [QuotaW-1:0] used_core, input logic [QuotaW-1:0] used_io,
       input logic [QuotaW-1:0] used_evict, input logic [QuotaW-1:0] free_count,
-      input logic [QuotaW-1:0] quota_core);
+      input logic [QuotaW-1:0] quota_core, input logic spare_owed);
     logic  [QuotaW-1:0] owed_core;
     logic  [QuotaW-1:0] owed_io;
     logic  [QuotaW-1:0] owed_evict;
     logic  [  SumW-1:0] owed_not_core;
+    logic  [  SumW-1:0] owed_not_evict;
     logic  [QuotaW-1:0] quota_room;
     logic  [QuotaW-1:0] pool_room;
     room_t              room;
     owed_core = owed(used_core, CoreReserve);
     owed_io = owed(used_io, IoReserve);
-    owed_evict = owed(used_evict, EvictReserve);
+    owed_evict = (used_evict < EvictReserve) ? (EvictReserve - used_evict) : QuotaW'(spare_owed);
     owed_not_core = SumW'(owed_io) + SumW'(owed_evict);
+    owed_not_evict = SumW'(owed_core) + SumW'(owed_io);
     room.core = SumW'(free_count) > owed_not_core;
-    room.evict = SumW'(free_count) > (SumW'(owed_core) + SumW'(owed_io));
+    room.evict = SumW'(free_count) > (owed_not_evict + SumW'(spare_owed));
+    room.spare = SumW'(free_count) > owed_not_evict;
     room.io = SumW'(free_count) > (SumW'(owed_core) + SumW'(owed_evict));
     quota_room = (used_core < quota_core) ? (quota_core - used_core) : '0;
     pool_room = room.core ? QuotaW'(SumW'(free_count) - owed_not_core) : '0;
@@ -225,16 +239,31 @@ module lhn_trk_pool
   assign add_evict = issue_pool_evict || spare_fill;
 
   assign add_room[AddNone] = rooms(
-      used_core_q, used_io_q, used_evict_q, free_count_q, ctrl_trk_quota.core
+      used_core_q, used_io_q, used_evict_q, free_count_q, ctrl_trk_quota.core, spare_owed_next
   );
   assign add_room[AddCore] = rooms(
-      used_core_q + 1'b1, used_io_q, used_evict_q, free_count_q - 1'b1, ctrl_trk_quota.core
+      used_core_q + 1'b1,
+      used_io_q,
+      used_evict_q,
+      free_count_q - 1'b1,
+      ctrl_trk_quota.core,
+      spare_owed_next
   );
   assign add_room[AddIo] = rooms(
-      used_core_q, used_io_q + 1'b1, used_evict_q, free_count_q - 1'b1, ctrl_trk_quota.core
+      used_core_q,
+      used_io_q + 1'b1,
+      used_evict_q,
+      free_count_q - 1'b1,
+      ctrl_trk_quota.core,
+      spare_owed_next
   );
   assign add_room[AddEvict] = rooms(
-      used_core_q, used_io_q, used_evict_q + 1'b1, free_count_q - 1'b1, ctrl_trk_quota.core
+      used_core_q,
+      used_io_q,
+      used_evict_q + 1'b1,
+      free_count_q - 1'b1,
+      ctrl_trk_quota.core,
+      spare_owed_next
   );
 
   always_comb begin
@@ -252,17 +281,28 @@ module lhn_trk_pool
   // reset to the empty pool's checks, with no free count offered until the first edge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      room_q <= '{core: 1'b1, evict: 1'b1, io: 1'b1, core_free: '0};
+      room_q <= '{core: 1'b1, evict: 1'b1, io: 1'b1, spare: 1'b1, core_free: '0};
     end else begin
       room_q <= room_next;
     end
   end
 
   assign pool_issue_core_ok = (used_core_q < ctrl_trk_quota.core) && room_q.core;
-  assign pool_issue_evict_ok = (used_evict_q < ctrl_trk_quota.evict) && room_q.evict;
   assign pool_issue_io_ok = (used_io_q < ctrl_trk_quota.io) && room_q.io;
-  assign spare_ok = !spare_valid_q && !new_spare_q &&
-      ((SumW'(used_evict_q) + SumW'(EvictKeep)) < SumW'(ctrl_trk_quota.evict)) && room_q.evict;
+
+  // Notices never take the last tracker of the eviction quota while no spare is held, and
+  // back-invalidations, the spare counted, never take the last EvictKeep of it. The spare
+  // counts only back-invalidations against the quota, so notices that wait behind a request
+  // that needs it never keep it out. It still takes no tracker beyond the quota, unless the
+  // class holds no back-invalidation, whose end would free one: then only notices from before
+  // a lowered quota are left above it.
+  assign spare_owed_now = !spare_valid_q && !new_spare_q;
+  assign evict_quota_ok = (SumW'(used_evict_q) + SumW'(spare_owed_now)) <
+      SumW'(ctrl_trk_quota.evict);
+  assign bi_quota_ok = (SumW'(used_bi_q) + SumW'(EvictKeep)) < SumW'(ctrl_trk_quota.evict);
+  assign pool_issue_evict_ok = evict_quota_ok && room_q.evict;
+  assign spare_ok = spare_owed_now && bi_quota_ok &&
+      ((used_evict_q < ctrl_trk_quota.evict) || (used_bi_q == '0)) && room_q.spare;
   assign trk_ing_core_free = room_q.core_free;
 
   // lowest free index for issue, highest for the spare
@@ -319,6 +359,7 @@ module lhn_trk_pool
       trk_gen_q <= '0;
       trk_reissue_q <= '0;
       trk_reissue_owned_q <= '0;
+      trk_bi_q <= '0;
     end else begin
       for (int t = 0; t < Trackers; t++) begin
         if (lock_pool_free[t] || (spare_return && (spare_trk_q == IdxW'(t)))) begin
@@ -327,6 +368,8 @@ module lhn_trk_pool
         if (trk_alloc[t]) begin
           trk_valid_q[t] <= 1'b1;
           trk_gen_q[t]   <= !trk_gen_q[t];
+          // a back-invalidation from the spare, through its claim or queue to its end
+          trk_bi_q[t]    <= new_spare_q && new_high_q[t];
         end
         if (issue_pool_stage_load && issue_pool_stage_grant[t]) begin
           trk_reissue_q[t] <= 1'b0;
@@ -390,37 +433,32 @@ module lhn_trk_pool
     end
   end
 
-  // back-invalidation spare
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spare_valid_q <= 1'b0;
-      spare_trk_q   <= '0;
-    end else if (new_spare_q) begin
-      spare_valid_q <= 1'b1;
-      spare_trk_q   <= new_high_idx_q;
-    end else if (dir_trk_bi_claim_d5 || walk_pool_queue || spare_return) begin
-      spare_valid_q <= 1'b0;
-    end
-  end
-
-  // The spare is reserved ahead of the notices that come after it, so its place in the class
-  // is one more than the eviction trackers taken before it. That place only falls while the
-  // spare waits, and the lowest usage seen since it was written bounds it. A quota lowered
-  // so far that this place falls among the kept trackers withdraws the offer at once and
-  // frees the tracker.
-  assign spare_rank_next = (used_evict_q < spare_rank_q) ? used_evict_q : spare_rank_q;
+  // back-invalidation spare; the class checks of the next cycle owe it a tracker unless it is
+  // held after this edge (a spare chosen in this cycle is not yet counted, which only delays)
+  assign spare_valid_next = new_spare_q ||
+      (spare_valid_q && !(dir_trk_bi_claim_d5 || walk_pool_queue || spare_return));
+  assign spare_owed_next = !spare_valid_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spare_rank_q <= '0;
-    end else if (new_spare_q) begin
-      spare_rank_q <= used_evict_q;
-    end else if (spare_valid_q) begin
-      spare_rank_q <= spare_rank_next;
+      spare_valid_q <= 1'b0;
+    end else begin
+      spare_valid_q <= spare_valid_next;
     end
   end
 
-  assign spare_keep_ok = (SumW'(spare_rank_q) + SumW'(EvictKeep)) <= SumW'(ctrl_trk_quota.evict);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_trk_q <= '0;
+    end else if (new_spare_q) begin
+      spare_trk_q <= new_high_idx_q;
+    end
+  end
+
+  // Every other back-invalidation was taken before the spare, so the spare's place among them
+  // is their count with it. A quota lowered so far that this place falls among the kept
+  // trackers withdraws the offer at once and frees the tracker.
+  assign spare_keep_ok = (SumW'(used_bi_q) + SumW'(EvictKeep)) <= SumW'(ctrl_trk_quota.evict);
   assign spare_return = spare_valid_q && !spare_keep_ok;
   assign trk_dir_bi_avail = spare_valid_q && spare_keep_ok;
   assign trk_dir_bi_htag = {trk_gen_q[spare_trk_q], spare_trk_q};
@@ -437,6 +475,8 @@ module lhn_trk_pool
       QuotaW'(lock_pool_rel_valid && (trk_cls_q[lock_pool_rel_trk] == CLS_EVICT)) -
       QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_EVICT)) -
       QuotaW'(spare_return);
+  assign used_bi_base = used_bi_q - QuotaW'(lock_pool_rel_valid && trk_bi_q[lock_pool_rel_trk]) -
+      QuotaW'(lock_pool_move_valid && trk_bi_q[lock_pool_move_trk]) - QuotaW'(spare_return);
   assign free_count_base = free_count_q + QuotaW'(lock_pool_rel_valid) +
       QuotaW'(lock_pool_move_valid) + QuotaW'(spare_return);
 
@@ -448,6 +488,7 @@ module lhn_trk_pool
   assign used_core_next = add_core ? used_core_up : used_core_base;
   assign used_io_next = add_io ? used_io_up : used_io_base;
   assign used_evict_next = add_evict ? used_evict_up : used_evict_base;
+  assign used_bi_next = spare_fill ? (used_bi_base + 1'b1) : used_bi_base;
   assign free_count_next = (add_core || add_io || add_evict) ? free_count_down : free_count_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -455,11 +496,13 @@ module lhn_trk_pool
       used_core_q <= '0;
       used_io_q <= '0;
       used_evict_q <= '0;
+      used_bi_q <= '0;
       free_count_q <= QuotaW'(Trackers);
     end else begin
       used_core_q <= used_core_next;
       used_io_q <= used_io_next;
       used_evict_q <= used_evict_next;
+      used_bi_q <= used_bi_next;
       free_count_q <= free_count_next;
     end
   end

@@ -45,9 +45,11 @@ module lhn_trk_pool_chk
     input logic   [Trackers-1:0] trk_valid,
     input logic   [Trackers-1:0] trk_gen,
     input cls_e   [Trackers-1:0] trk_cls,
+    input logic   [Trackers-1:0] trk_bi,
     input logic   [  QuotaW-1:0] used_core,
     input logic   [  QuotaW-1:0] used_io,
     input logic   [  QuotaW-1:0] used_evict,
+    input logic   [  QuotaW-1:0] used_bi,
     input logic   [  QuotaW-1:0] free_count
 );
 
@@ -55,12 +57,18 @@ module lhn_trk_pool_chk
   logic [  QuotaW-1:0] count_core;
   logic [  QuotaW-1:0] count_io;
   logic [  QuotaW-1:0] count_evict;
+  logic [  QuotaW-1:0] count_bi;
   logic [  QuotaW-1:0] count_valid;
   logic                started_q;
   logic [  QuotaW-1:0] quota_core_q;
   int                  owed_core_ref;
   int                  owed_io_ref;
   int                  owed_evict_ref;
+  int                  owed_spare_ref;
+  int                  owed_evict_side_ref;
+  logic                spare_owed;
+  logic                spare_room_ref;
+  logic                spare_quota_ok;
   int                  pool_room_ref;
   int                  quota_room_ref;
   int                  core_free_ref;
@@ -95,6 +103,18 @@ module lhn_trk_pool_chk
   logic [    IdxW-1:0] spare_pick;
   logic [    IdxW-1:0] spare_pick_q;
 
+  function automatic int owed_after(input int used, input logic [QuotaW-1:0] reserve);
+    return (used < int'(reserve)) ? int'(reserve) - used : 0;
+  endfunction
+
+  function automatic logic [Trackers-1:0] evict_mask();
+    logic [Trackers-1:0] mask;
+    for (int t = 0; t < Trackers; t++) begin
+      mask[t] = trk_cls[t] == CLS_EVICT;
+    end
+    return mask;
+  endfunction
+
   // The tracker chosen in a cycle is written in the next. Usage counts from the choice, so a
   // tracker being written counts with the class it is written with.
   assign issue_now = issue_pool_core || issue_pool_io || issue_pool_evict;
@@ -117,6 +137,7 @@ module lhn_trk_pool_chk
     count_core  = '0;
     count_io    = '0;
     count_evict = '0;
+    count_bi    = '0;
     count_valid = '0;
     for (int t = 0; t < Trackers; t++) begin
       count_valid = count_valid + QuotaW'(trk_valid[t] || trk_alloc[t]);
@@ -126,8 +147,17 @@ module lhn_trk_pool_chk
                                     (trk_alloc[t] && (new_trk_cls == CLS_IO)));
       count_evict = count_evict + QuotaW'((trk_valid[t] && (trk_cls[t] == CLS_EVICT)) ||
                                           (trk_alloc[t] && (new_trk_cls == CLS_EVICT)));
+      count_bi = count_bi + QuotaW'((trk_valid[t] && trk_bi[t]) || (trk_alloc[t] && new_spare));
     end
   end
+
+  // a back-invalidation tracker is an eviction tracker that the spare took
+  bi_is_evict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_valid & trk_bi & ~trk_alloc) == (trk_valid & trk_bi & ~trk_alloc & evict_mask()));
+
+  usage_bi_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) count_bi == used_bi);
 
   usage_core_matches :
   assert property (@(posedge clk) disable iff (!rst_n) count_core == used_core);
@@ -165,6 +195,7 @@ module lhn_trk_pool_chk
       ctrl_trk_quota.io
   )));
 
+  // the eviction class also grows by a spare beyond the quota when it holds no back-invalidation
   evict_within_quota :
   assert property (@(posedge clk) disable iff (!rst_n) (used_evict > $past(
       used_evict
@@ -172,7 +203,16 @@ module lhn_trk_pool_chk
       used_evict
   ) < $past(
       ctrl_trk_quota.evict
-  )));
+  )) || ($past(
+      spare_fill
+  ) && ($past(
+      used_bi
+  ) == '0)));
+
+  // a notice leaves the last tracker of the quota while no spare is held
+  notice_leaves_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_pool_evict |-> 32'(used_evict) + 32'(spare_owed) < 32'(ctrl_trk_quota.evict));
 
   reserves_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -206,16 +246,24 @@ module lhn_trk_pool_chk
     owed_core_ref = (seen_core < int'(CoreReserve)) ? int'(CoreReserve) - seen_core : 0;
     owed_io_ref = (seen_io < int'(IoReserve)) ? int'(IoReserve) - seen_io : 0;
     owed_evict_ref = (seen_evict < int'(EvictReserve)) ? int'(EvictReserve) - seen_evict : 0;
-    core_ok_ref = (used_core < ctrl_trk_quota.core) && (seen_free > owed_io_ref + owed_evict_ref);
-    evict_ok_ref = (used_evict < ctrl_trk_quota.evict) && (seen_free > owed_core_ref + owed_io_ref);
-    io_ok_ref = (used_io < ctrl_trk_quota.io) && (seen_free > owed_core_ref + owed_evict_ref);
-    pool_room_ref = seen_free - owed_io_ref - owed_evict_ref;
+    // the registered checks owe the spare a tracker unless it is held in this cycle
+    owed_spare_ref = int'(!spare_valid);
+    owed_evict_side_ref = (owed_evict_ref > 0) ? owed_evict_ref : owed_spare_ref;
+    spare_owed = !spare_valid && !new_spare;
+    core_ok_ref = (used_core < ctrl_trk_quota.core) && (seen_free > owed_io_ref + owed_evict_side_ref);
+    evict_ok_ref = (32'(used_evict) + 32'(spare_owed) < 32'(ctrl_trk_quota.evict)) &&
+        (seen_free > owed_core_ref + owed_io_ref + owed_spare_ref);
+    io_ok_ref = (used_io < ctrl_trk_quota.io) && (seen_free > owed_core_ref + owed_evict_side_ref);
+    spare_room_ref = seen_free > owed_core_ref + owed_io_ref;
+    spare_quota_ok = (32'(used_bi) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict)) &&
+        ((used_evict < ctrl_trk_quota.evict) || (used_bi == '0));
+    pool_room_ref = seen_free - owed_io_ref - owed_evict_side_ref;
     pool_room_ref = (pool_room_ref > 0) ? pool_room_ref : 0;
     quota_room_ref = (seen_core < int'(quota_core_q)) ? int'(quota_core_q) - seen_core : 0;
     core_free_ref = (quota_room_ref < pool_room_ref) ? quota_room_ref : pool_room_ref;
     core_ok_now = (used_core < ctrl_trk_quota.core) && (int'(free_count) >
         ((used_io < IoReserve) ? int'(IoReserve) - int'(used_io) : 0) +
-        ((used_evict < EvictReserve) ? int'(EvictReserve) - int'(used_evict) : 0));
+        ((used_evict < EvictReserve) ? int'(EvictReserve) - int'(used_evict) : int'(!spare_valid)));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -293,35 +341,48 @@ module lhn_trk_pool_chk
     spare_valid |-> (spare_trk == spare_pick_q) &&
         (trk_dir_bi_htag == {gen_handed_q[spare_pick_q], spare_pick_q}));
 
+  // back-invalidations, the spare counted, never take the last EvictKeep trackers of the quota
   spare_keeps_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-    spare_fill |-> 32'(used_evict) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict));
+    spare_fill |-> 32'(used_bi) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict));
 
-  // a free tracker is chosen for the spare when nothing allocates and the class has room, and
-  // it is offered once written
+  // The spare is chosen exactly when no spare is held, nothing allocates, a tracker is free,
+  // the back-invalidations and the quota leave it room and the other reserves leave it a
+  // tracker, and it is offered once written. Notices count only against the quota, and not
+  // at all while the class holds no back-invalidation.
   spare_chosen :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !spare_valid && !new_spare && ((~trk_valid & ~lock_pool_block & ~trk_alloc) != '0) &&
-        !issue_now && pool_issue_evict_ok &&
-        (32'(used_evict) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict)) |=> new_spare);
+    spare_fill == (!spare_valid && !new_spare && ((~trk_valid & ~lock_pool_block & ~trk_alloc) != '0) &&
+        !issue_now && spare_room_ref && spare_quota_ok));
 
   spare_offered :
   assert property (@(posedge clk) disable iff (!rst_n) new_spare |=> spare_valid);
 
-  // An eviction class that holds no tracker but the spare offers the spare at every accepted
-  // quota, once a tracker is free and the other reserves leave it room. An issue in the same
-  // cycle takes the tracker first.
-  idle_evict_offers_spare :
+  // An eviction class that holds no back-invalidation but the spare offers the spare at every
+  // accepted quota, whatever notices it holds, once a tracker is free and the other reserves
+  // leave it room. An issue in the same cycle takes the tracker first.
+  no_bi_offers_spare :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ctrl_trk_quota.evict >= EvictReserve) && (used_evict == QuotaW'(spare_valid || new_spare)) &&
-        ((~trk_valid & ~lock_pool_block & ~trk_alloc) != '0) && pool_issue_evict_ok |->
+    (ctrl_trk_quota.evict >= EvictReserve) && (used_bi == QuotaW'(spare_valid || new_spare)) &&
+        ((~trk_valid & ~lock_pool_block & ~trk_alloc) != '0) && spare_room_ref |->
         spare_valid || new_spare || spare_fill || issue_now);
 
-  // The spare comes ahead of every eviction tracker taken after it was chosen, so its place
-  // counts those taken before it and still held. Back-invalidations never take the last
-  // EvictKeep trackers of the quota, so an offered spare keeps its place within the quota less
-  // the keep, and a spare that a lowered quota leaves beyond it is given back in the cycle the
-  // quota is seen.
+  // While no spare is held, an issue leaves the spare a tracker of the pool beyond the core and
+  // I/O reserves still owed after it, so a back-invalidation can start.
+  spare_room_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started_q && issue_now && !spare_valid && !new_spare |-> seen_free - 1 >
+        owed_after(
+      seen_core + int'(issue_pool_core), CoreReserve
+  ) + owed_after(
+      seen_io + int'(issue_pool_io), IoReserve
+  ));
+
+  // No back-invalidation is taken while the spare is held, so its place among them counts
+  // those taken before it and still held. Back-invalidations never take the last EvictKeep
+  // trackers of the quota, so an offered spare keeps its place within the quota less the keep,
+  // and a spare that a lowered quota leaves beyond it is given back in the cycle the quota is
+  // seen.
   assign lowered_now = started_q && (ctrl_trk_quota.evict < quota_evict_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -336,7 +397,7 @@ module lhn_trk_pool_chk
       lowered_q <= (lowered_q && !new_spare) || lowered_now;
       for (int t = 0; t < Trackers; t++) begin
         if (new_spare) begin
-          ahead_q[t] <= trk_valid[t] && (trk_cls[t] == CLS_EVICT) && !lock_pool_free[t];
+          ahead_q[t] <= trk_valid[t] && trk_bi[t] && !lock_pool_free[t];
         end else if (lock_pool_free[t]) begin
           ahead_q[t] <= 1'b0;
         end
@@ -414,8 +475,10 @@ bind lhn_trk_pool lhn_trk_pool_chk #(
     .trk_valid           (trk_valid_q),
     .trk_gen             (trk_gen_q),
     .trk_cls             (trk_cls_q),
+    .trk_bi              (trk_bi_q),
     .used_core           (used_core_q),
     .used_io             (used_io_q),
     .used_evict          (used_evict_q),
+    .used_bi             (used_bi_q),
     .free_count          (free_count_q)
 );
