@@ -98,6 +98,7 @@ module tb_trk;
     int               park_head;
     int               park_ptr;
     bit               manual_bcast;
+    bit               needs_victim;
   } op_t;
 
   typedef enum int {
@@ -324,6 +325,8 @@ module tb_trk;
   ans_e                    force_ans;
   bit                      force_mem;
   bit                      force_victim;
+  bit                      victim_sticky;
+  int                      force_bi_acks;
   int                      victim_q           [$];
   int                      victim_push_id;
   bit                      victim_hold;
@@ -436,6 +439,7 @@ module tb_trk;
     o.park_head = -1;
     o.park_ptr = 0;
     o.manual_bcast = 0;
+    o.needs_victim = 0;
     return o;
   endfunction
 
@@ -505,6 +509,25 @@ module tb_trk;
       end
     end
     return n;
+  endfunction
+
+  // back-invalidations in flight, each from a spare that a claim took
+  function automatic int live_bi();
+    int n = 0;
+    foreach (ops[id]) if (ops[id].kind == K_BI && !trk_done(id)) n++;
+    return n;
+  endfunction
+
+  // The spare is a tracker of the eviction class, held or owed, unless a claim in this cycle
+  // has already made it a back-invalidation. The classes hold at least their reserves, the
+  // I/O class being idle here. The model counts only unfinished operations, so it never
+  // counts more than the pool holds.
+  function automatic bit pool_room_kept(bit core_issue, bit evict_issue, bit claim);
+    int core_side = live_class(0) + int'(core_issue);
+    int evict_side = live_class(1) + int'(evict_issue) + (claim ? 0 : 1);
+    if (core_side < int'(ReserveCore)) core_side = int'(ReserveCore);
+    if (evict_side < int'(ReserveEvict)) evict_side = int'(ReserveEvict);
+    return core_side + int'(ReserveIo) + evict_side <= NumTrk;
   endfunction
 
   // drop finished predecessors that the tracker must already have released
@@ -612,6 +635,10 @@ module tb_trk;
         d.acks = AckW'(urand(0, 4));
         d.answer = ANS_NONE;
         d.data_capture = (d.acks != 0) && (urand(0, 1) == 0);
+        if (force_bi_acks >= 0) begin
+          d.acks = AckW'(force_bi_acks);
+          d.data_capture = 0;
+        end
       end
     endcase
     o.st = S_ACTIVE;
@@ -1244,7 +1271,9 @@ module tb_trk;
       mark_done(hit);
     end
 
-    // spare reservation never takes the last eviction-class trackers
+    // Back-invalidations, the spare counted, never take the last EvictKeepFromBi trackers of
+    // the eviction quota, and the spare goes beyond the quota only while the class holds no
+    // back-invalidation. Notices do not count against the keep.
     // The spare shows one cycle after it is reserved, so it is checked against the quota of
     // that earlier cycle. A lowered quota can take back a spare that no claim has taken,
     // including one reserved just before the write and never shown. The generation of such a
@@ -1268,8 +1297,10 @@ module tb_trk;
         // the previous spare was never claimed, so it cannot change
         fail("spare changed without a claim");
       end
-      if (live_class(1) + 1 > int'(spare_quota_evict) - int'(EvictKeepFromBi))
+      if (live_bi() + 1 + int'(EvictKeepFromBi) > int'(spare_quota_evict))
         fail("spare takes a kept tracker");
+      if (live_class(1) >= int'(spare_quota_evict) && live_bi() != 0)
+        fail("spare taken beyond the quota while a back-invalidation is held");
       if (last_gen[t] == trk_dir_bi_htag[TrkW]) fail("spare generation did not toggle");
       last_gen[t] = trk_dir_bi_htag[TrkW];
       spare_seen = 1;
@@ -1416,14 +1447,8 @@ module tb_trk;
       alloc_pend_cls <= CLS_CORE;
       alloc_pend_req <= core_q[0];
       if (live_class(0) >= int'(ctrl_trk_quota.core)) fail("core quota exceeded");
-      if (live_class(
-              0
-          ) + 1 + int'(ReserveIo) + ((live_class(
-              1
-          ) > int'(ReserveEvict)) ? live_class(
-              1
-          ) : int'(ReserveEvict)) > NumTrk) begin
-        fail("core allocation takes a reserve");
+      if (!pool_room_kept(1, 0, claim)) begin
+        fail("core allocation takes a reserve or the spare's tracker");
       end
       core_q_head_line = core_q[0].addr[PaW-1:LineOffW];
       void'(core_q.pop_front());
@@ -1435,9 +1460,11 @@ module tb_trk;
       alloc_pend <= 1'b1;
       alloc_pend_cls <= CLS_EVICT;
       alloc_pend_req <= ing_trk_evict_req;
-      // a spare claimed this cycle is already counted as its back-invalidation
-      if (live_class(1) + ((trk_dir_bi_avail && !claim) ? 1 : 0) >= int'(ctrl_trk_quota.evict))
-        fail("evict quota exceeded");
+      // A notice leaves the spare the last tracker of the quota, whether the spare is held or
+      // not. A spare claimed in this cycle is already counted as its back-invalidation.
+      if (live_class(1) + (claim ? 0 : 1) >= int'(ctrl_trk_quota.evict))
+        fail("notice takes the last tracker of the eviction quota");
+      if (!pool_room_kept(0, 1, claim)) fail("notice takes a reserve or the spare's tracker");
       if (nmode) begin
         if (!evq_v[offer_core]) fail("issue of an empty queue entry");
         evq_v[offer_core] = 0;
@@ -1573,12 +1600,15 @@ module tb_trk;
       if (p_valid[s] && la_set(p_issue[s].line) == la_set(is.line)) haz = 1;
     end
     if (!directed && urand(1, 100) <= replay_pct) haz = 1;
-    if ((force_victim || !directed) && !haz && (force_victim || urand(1, 100) <= victim_pct)) begin
+    // an operation that missed in a full set needs a victim on every pass until it is served
+    if ((force_victim || ops[id].needs_victim || !directed) && !haz &&
+        (force_victim || ops[id].needs_victim || urand(1, 100) <= victim_pct)) begin
       int base = (li / LineTags) * LineTags;
       for (int k = ReqTags; k < LineTags; k++) begin
         if (line_free_long(base + k)) vi = base + k;
       end
     end
+    if (vi >= 0 && force_victim && victim_sticky) ops[id].needs_victim = 1;
     if (vi >= 0) force_victim = 0;
     if (trigger_stage >= 1 && li == trigger_line && trigger_id >= 0) begin
       trigger_count = trigger_stage;
@@ -2027,7 +2057,9 @@ module tb_trk;
     settle();
   endtask
 
-  // the spare never takes the last eviction-class trackers
+  // Notices fill the eviction quota beside the spare. While its claim is in flight the class
+  // is full and holds a back-invalidation, so no spare is taken, and once the
+  // back-invalidation ends the spare is taken beside the held notices.
   task automatic dir_spare_limit();
     int held_ops [$];
     int accepted;
@@ -2041,13 +2073,20 @@ module tb_trk;
     if (accepted != int'(QuotaEvictDefault) - 1) fail($sformatf("%0d notices accepted", accepted));
     if (!trk_dir_bi_avail) fail("spare lost while notices fill the class");
     hold_next = 0;
+    victim_hold = 1;
+    force_bi_acks = 1;
     force_victim = 1;
     set_force(0, ANS_GRANT, 0);
     manual_next = 0;
     push_core(15 * LineTags + 4, K_RS, 30);
     wait_state(15 * LineTags + 4, S_ACTIVE, a);
     wait_cycles(200);
-    if (trk_dir_bi_avail) fail("spare refilled into the kept trackers");
+    if (trk_dir_bi_avail) fail("spare taken beyond the quota while a back-invalidation is held");
+    victim_hold = 0;
+    for (int w = 0; w < 300 && !trk_dir_bi_avail; w++) @(posedge clk);
+    if (!trk_dir_bi_avail) fail("spare not taken once the back-invalidation ended");
+    expect_evict_used(int'(QuotaEvictDefault), 1, "spare beside the held notices");
+    force_bi_acks = -1;
     foreach (held_ops[k]) begin
       release_hold(held_ops[k]);
       wait_cycles(30);
@@ -2084,14 +2123,13 @@ module tb_trk;
     end
   endtask
 
-  // A quota lowered to the eviction reserve leaves the notices every tracker of it that the
-  // keep rule gives them. The idle spare after reset has place 1, and a spare reserved behind
-  // held notices has a later place.
+  // Back-invalidations count against the eviction quota from the cycle the spare is chosen,
+  // and notices do not. A quota lowered to the eviction reserve leaves the notices every
+  // tracker of it but the spare's. A spare chosen behind held back-invalidations has a later
+  // place, which the reserve quota puts among the kept trackers, so it is given back.
   task automatic dir_spare_quota();
     int first;
     int held;
-    int a;
-    logic [HtagW-1:0] old_htag;
     manual_next = 0;
     for (int w = 0; w < 100 && !trk_dir_bi_avail; w++) @(posedge clk);
     expect_evict_used(1, 1, "idle after reset");
@@ -2119,50 +2157,59 @@ module tb_trk;
     for (int w = 0; w < 100 && !trk_dir_bi_avail; w++) @(posedge clk);
     expect_evict_used(1, 1, "default quota restored");
 
-    // a spare reserved behind held notices, one place beyond the keep rule at the reserve quota
+    // a spare chosen behind held back-invalidations, one place beyond the keep rule at the
+    // reserve quota
     held = int'(ReserveEvict) - int'(EvictKeepFromBi);
-    if (held + int'(EvictKeepFromBi) >= int'(QuotaEvictDefault)) begin
-      fail("default eviction quota leaves no spare behind the held notices");
+    if (held + 1 + int'(EvictKeepFromBi) > int'(QuotaEvictDefault)) begin
+      fail("default eviction quota leaves no spare behind the held back-invalidations");
     end
-    hold_next = 1;
-    first = next_id;
-    for (int k = 0; k < held; k++) push_notice(k * LineTags + 2, K_WB, k);
-    wait_notices(first, held, "held notices");
-    hold_next = 0;
-    old_htag = trk_dir_bi_htag;
-    force_victim = 1;
+    victim_hold = 1;
+    force_bi_acks = 1;
     set_force(0, ANS_GRANT, 0);
-    push_core(15 * LineTags + 4, K_RS, 30);
-    wait_state(15 * LineTags + 4, S_ACTIVE, a);
-    for (int w = 0; w < 300 && (!trk_dir_bi_avail || trk_dir_bi_htag == old_htag); w++) begin
-      @(posedge clk);
+    for (int k = 0; k < held; k++) begin
+      int a;
+      for (int w = 0; w < 100 && !trk_dir_bi_avail; w++) @(posedge clk);
+      force_victim = 1;
+      push_core(k * LineTags + 4, K_RS, 30 + k);
+      wait_state(k * LineTags + 4, S_ACTIVE, a);
+      if (force_victim) fail("no victim taken for a held back-invalidation");
     end
-    wait_cycles(100);
-    expect_evict_used(held + 1, 1, "spare reserved behind the held notices");
+    for (int w = 0; w < 100 && !trk_dir_bi_avail; w++) @(posedge clk);
+    wait_cycles(20);
+    expect_evict_used(held + 1, 1, "spare chosen behind the held back-invalidations");
     ctrl_trk_quota.evict <= ReserveEvict;
     wait_cycles(3);
+    expect_evict_used(held, 0, "spare given back at the reserve quota");
+
+    // while no spare is held, notices leave the last tracker of the quota
     hold_next = 1;
-    for (int k = held; k < int'(ReserveEvict) + 1; k++) push_notice(k * LineTags + 2, K_WB, k);
-    wait_notices(first, int'(ReserveEvict), "notices under the reserve quota");
-    expect_evict_used(int'(ReserveEvict), 0, "notices fill the reserve quota");
+    first = next_id;
+    for (int k = 0; k < int'(ReserveEvict); k++) push_notice(k * LineTags + 2, K_WB, k);
+    wait_notices(first, int'(EvictKeepFromBi) - 1, "notices beside the held back-invalidations");
+    expect_evict_used(int'(ReserveEvict) - 1, 0, "notices leave the spare a tracker");
+    victim_hold = 0;
+    wait_notices(first, int'(ReserveEvict) - 1, "notices after the back-invalidations");
+    for (int w = 0; w < 100 && !trk_dir_bi_avail; w++) @(posedge clk);
+    expect_evict_used(int'(ReserveEvict), 1, "spare beside the notices at the reserve quota");
     hold_next = 0;
+    force_bi_acks = -1;
     foreach (ops[k]) if (k >= first && ops[k].hold) release_hold(k);
     settle();
+    if (notices_taken(first) != int'(ReserveEvict)) fail("last notice not served");
     ctrl_trk_quota.evict <= QuotaEvictDefault;
     for (int w = 0; w < 100 && !trk_dir_bi_avail; w++) @(posedge clk);
     expect_evict_used(1, 1, "default quota restored after the held notices");
     if (spare_returns != 1) fail($sformatf("%0d spares given back, expected 1", spare_returns));
   endtask
 
-  // At the eviction reserve the spare is taken after reset, notices fill the rest of the
-  // quota, and after a claim the spare comes back once the notices leave it room beyond the
-  // kept trackers.
+  // At the eviction reserve the spare is taken after reset and notices fill the rest of the
+  // quota. After a claim the spare is taken again once its back-invalidation ends, ahead of
+  // the notice still waiting, which gets a tracker only when a held notice leaves.
   task automatic dir_spare_reserve();
     int first;
     int bi;
     int a;
     int left;
-    bit spare;
     int ids[$];
     manual_next = 0;
     expect_evict_used(1, 1, "idle at the reserve quota after reset");
@@ -2174,7 +2221,7 @@ module tb_trk;
     wait_notices(first, int'(ReserveEvict) - 1, "notices beside the spare");
     expect_evict_used(int'(ReserveEvict), 1, "notice burst at the reserve quota");
 
-    // the spare is claimed, and the waiting notice takes the tracker of its back-invalidation
+    // the spare is claimed, and taken again when its back-invalidation ends
     force_victim = 1;
     set_force(0, ANS_GRANT, 0);
     push_core(15 * LineTags + 4, K_RS, 30);
@@ -2187,14 +2234,17 @@ module tb_trk;
     if (bi < 0) fail("no back-invalidation after the claim");
     for (int w = 0; w < 300 && ops.exists(bi) && !op_done(bi); w++) @(posedge clk);
     if (ops.exists(bi) && !op_done(bi)) fail("back-invalidation did not finish");
-    wait_notices(first, int'(ReserveEvict), "notices after the claim");
+    for (int w = 0; w < 100 && !trk_dir_bi_avail; w++) @(posedge clk);
     wait_cycles(40);
-    expect_evict_used(int'(ReserveEvict), 0, "held notices fill the reserve quota");
+    if (notices_taken(first) != int'(ReserveEvict) - 1) begin
+      fail("waiting notice took the spare's tracker");
+    end
+    expect_evict_used(int'(ReserveEvict), 1, "spare taken again beside the held notices");
 
-    // the spare returns once the notices leave the kept trackers free
+    // the waiting notice takes the tracker of the first held notice to leave, and the spare stays
     hold_next = 0;
     foreach (ops[k]) if (ops[k].kind == K_WB && ops[k].hold) ids.push_back(k);
-    if (ids.size() != int'(ReserveEvict)) fail($sformatf("%0d notices held", ids.size()));
+    if (ids.size() != int'(ReserveEvict) - 1) fail($sformatf("%0d notices held", ids.size()));
     left = ids.size();
     foreach (ids[i]) begin
       release_hold(ids[i]);
@@ -2202,9 +2252,9 @@ module tb_trk;
       if (!op_done(ids[i])) fail("released notice not answered");
       wait_cycles(40);
       left--;
-      spare = left + int'(EvictKeepFromBi) < int'(ReserveEvict);
-      expect_evict_used(left + int'(spare), spare, $sformatf("%0d notices left", left));
+      expect_evict_used(left + 1, 1, $sformatf("%0d notices left", left));
     end
+    if (notices_taken(first) != int'(ReserveEvict)) fail("waiting notice not served");
     settle();
     expect_evict_used(1, 1, "idle at the reserve quota");
   endtask
@@ -2248,6 +2298,227 @@ module tb_trk;
     ctrl_trk_quota.evict <= QuotaEvictDefault;
     force_on = 0;
     settle();
+  endtask
+
+  // knobs of the spare tests, from plusargs
+  int quota_evict_arg;
+  int quota_lowered_arg;
+  int notices_arg;
+  int quota_core_arg;
+
+  task automatic wait_spare(int bound, string what);
+    for (int w = 0; w < bound && !trk_dir_bi_avail; w++) @(posedge clk);
+    if (!trk_dir_bi_avail) fail(what);
+  endtask
+
+  // one held back-invalidation, from a request with a victim that claims the spare
+  task automatic hold_bi(int li, int core);
+    int a;
+    int bis = live_bi();
+    wait_spare(100, "no spare for a held back-invalidation");
+    force_victim = 1;
+    push_core(li, K_RS, core);
+    wait_state(li, S_ACTIVE, a);
+    if (force_victim || live_bi() != bis + 1) fail("no back-invalidation for the request");
+  endtask
+
+  // an operation is active, or finished and already dropped from its line
+  function automatic bit served(int id);
+    return !ops.exists(id) || ops[id].st == S_ACTIVE;
+  endfunction
+
+  // a request that needs a victim, replaying with its line locked for want of the spare
+  task automatic stuck_request(int li, int core, output int id);
+    victim_sticky = 1;
+    force_victim = 1;
+    push_core(li, K_RS, core);
+    id = -1;
+    for (int w = 0; w < 200 && id < 0; w++) begin
+      @(posedge clk);
+      #1;
+      id = find_line_op(li, S_HEAD, mark_id);
+    end
+    if (id < 0) fail("request with a victim never held its line");
+  endtask
+
+  // Back-invalidations hold the quota less the keep, so no spare is taken, while a request
+  // that needs a victim replays with its line locked and notices of that line wait behind it.
+  // The notices leave the last tracker of the quota, and once the back-invalidations end the
+  // spare is taken, the request is served and every notice is answered.
+  task automatic dir_notice_spare();
+    int quota = quota_evict_arg;
+    int bis = quota - int'(EvictKeepFromBi);
+    int notices = quota - int'(EvictKeepFromBi);
+    int li = 15 * LineTags + 2;
+    int request;
+    int other;
+    int first;
+    int taken;
+    int evict_used;
+    bit spare_held;
+    if (bis > 15 || notices > 24) fail("eviction quota too large for the test");
+    manual_next = 0;
+    ctrl_trk_quota.evict <= QuotaW'(quota);
+    wait_spare(100, "no spare after reset");
+
+    // back-invalidations in flight, their snoops held in the victim queue
+    victim_hold = 1;
+    force_bi_acks = 1;
+    set_force(0, ANS_GRANT, 0);
+    for (int k = 0; k < bis; k++) hold_bi(k * LineTags + 1, k);
+    wait_cycles(40);
+    expect_evict_used(bis, 0, "back-invalidations at the quota less the keep");
+
+    // The request replays for want of the spare, and the notices of its line wait behind it.
+    // New notices of a set wait while a re-issue of that set is staged, so a request of
+    // another set replays as well and leaves them turns.
+    stuck_request(14 * LineTags + 2, 13, other);
+    stuck_request(li, 14, request);
+    first = next_id;
+    for (int k = 0; k < notices; k++) push_notice(li, (k % 2 == 0) ? K_WB : K_EVICT, 40 + k);
+    wait_cycles(2500);
+    taken = notices_taken(first);
+    evict_used = int'(trk_ctrl_usage.evict);
+    spare_held = trk_dir_bi_avail;
+    $display("%s beside %0d back-invalidations %0d notices took trackers, %0d replays", test_name,
+             bis, taken, notice_replays);
+    if (ops[request].st != S_HEAD || ops[other].st != S_HEAD) begin
+      fail("request served without the spare");
+    end
+
+    // the back-invalidations end, and the spare must be taken for the request
+    victim_hold = 0;
+    for (int w = 0; w < 1000 && !(served(request) && served(other)); w++) @(posedge clk);
+    if (!served(request) || !served(other)) begin
+      fail("spare not taken after the back-invalidations ended");
+    end
+    victim_sticky = 0;
+    force_bi_acks = -1;
+    settle();
+
+    // while no spare was held, the notices left the last tracker of the quota
+    if (taken != int'(EvictKeepFromBi) - 1 || evict_used != quota - 1 || spare_held) begin
+      fail($sformatf(
+           "beside the back-invalidations %0d notices, usage %0d spare %0d, expected %0d, %0d, 0",
+           taken,
+           evict_used,
+           spare_held,
+           int'(EvictKeepFromBi) - 1,
+           quota - 1
+           ));
+    end
+    ctrl_trk_quota.evict <= QuotaEvictDefault;
+    wait_spare(100, "no spare at the default quota");
+  endtask
+
+  // A quota lowered below the notices held leaves them above it. Once the class holds no
+  // back-invalidation the spare is taken beyond the quota, and a request that needs it is served.
+  task automatic dir_spare_lowered();
+    int quota = quota_evict_arg;
+    int lowered = quota_lowered_arg;
+    int notices = notices_arg;
+    int li = 15 * LineTags + 2;
+    int first;
+    int a;
+    if (notices + 1 > quota || notices <= lowered || lowered < int'(ReserveEvict)) begin
+      fail("notices must fit the quota and exceed the lowered one");
+    end
+    manual_next = 0;
+    ctrl_trk_quota.evict <= QuotaW'(quota);
+    wait_spare(100, "no spare after reset");
+
+    // notices held beside the spare, then the quota lowered below them
+    hold_next = 1;
+    first = next_id;
+    for (int k = 0; k < notices; k++) push_notice((k % 14) * LineTags + 3 + k / 14, K_WB, k);
+    wait_notices(first, notices, "held notices");
+    hold_next = 0;
+    expect_evict_used(notices + 1, 1, "notices beside the spare");
+    ctrl_trk_quota.evict <= QuotaW'(lowered);
+    wait_cycles(10);
+    expect_evict_used(notices + 1, 1, "spare kept at the lowered quota");
+
+    // the spare is claimed, and no spare is taken while its back-invalidation is held
+    victim_hold = 1;
+    force_bi_acks = 1;
+    set_force(0, ANS_GRANT, 0);
+    hold_bi(14 * LineTags + 1, 30);
+    wait_cycles(100);
+    expect_evict_used(notices + 1, 0, "back-invalidation held above the lowered quota");
+
+    // with no back-invalidation left the spare is taken beyond the quota
+    victim_hold = 0;
+    wait_spare(300, "spare not taken beyond the lowered quota");
+    expect_evict_used(notices + 1, 1, "spare beyond the lowered quota");
+
+    // a request that needs it is served while the notices are still held
+    victim_sticky = 1;
+    force_victim = 1;
+    push_core(li, K_RS, 31);
+    wait_state(li, S_ACTIVE, a);
+    victim_sticky = 0;
+    force_bi_acks = -1;
+    foreach (ops[k]) if (k >= first && ops[k].hold) release_hold(k);
+    settle();
+    ctrl_trk_quota.evict <= QuotaEvictDefault;
+    wait_spare(100, "no spare at the default quota");
+  endtask
+
+  // While no spare is held, a core class whose quota covers the pool leaves the spare a
+  // tracker beyond the I/O reserve, so the spare is taken as soon as the eviction class has
+  // room, though core requests still wait.
+  task automatic dir_spare_pool_room();
+    int quota = int'(QuotaEvictDefault);
+    int first;
+    int requests = quota_core_arg + 4;
+    int stable;
+    int core_used;
+    manual_next = 0;
+    wait_spare(100, "no spare after reset");
+
+    // notices fill the quota beside the spare, whose claim then leaves the class full
+    hold_next = 1;
+    first = next_id;
+    for (int k = 0; k < quota - 1; k++) push_notice((k % 14) * LineTags + 3 + k / 14, K_WB, k);
+    wait_notices(first, quota - 1, "held notices");
+    hold_next = 0;
+    victim_hold = 1;
+    force_bi_acks = 1;
+    set_force(0, ANS_GRANT, 0);
+    hold_bi(14 * LineTags + 1, 30);
+    wait_cycles(40);
+    expect_evict_used(quota, 0, "class full with the back-invalidation held");
+
+    // held core requests fill the pool
+    ctrl_trk_quota.core <= QuotaW'(quota_core_arg);
+    hold_next = 1;
+    set_force(1, ANS_GRANT, 0);
+    for (int k = 0; k < requests; k++) begin
+      push_core((k % 12) * LineTags + (k / 12) % int'(ReqTags), K_RS, k % NumCores);
+    end
+    stable = 0;
+    core_used = -1;
+    for (int w = 0; w < 3000 && stable < 200; w++) begin
+      @(posedge clk);
+      stable = (int'(trk_ctrl_usage.core) == core_used) ? stable + 1 : 0;
+      core_used = int'(trk_ctrl_usage.core);
+    end
+    if (core_q.size() == 0) fail("core requests did not outnumber the pool");
+    if (core_used != NumTrk - quota - int'(ReserveIo) - 1) begin
+      fail($sformatf("core class holds %0d trackers, expected %0d", core_used,
+                     NumTrk - quota - int'(ReserveIo) - 1));
+    end
+
+    // the back-invalidation ends and the spare is taken while core requests wait
+    victim_hold = 0;
+    wait_spare(300, "spare not taken while core requests wait");
+    if (core_q.size() == 0) fail("core requests no longer wait");
+    hold_next = 0;
+    force_bi_acks = -1;
+    foreach (ops[k]) if (ops[k].hold) release_hold(k);
+    settle();
+    ctrl_trk_quota.core <= QuotaCoreDefault;
+    wait_spare(100, "no spare at the default quotas");
   endtask
 
   // directed steps drive every event of a scripted transaction by hand
@@ -2602,7 +2873,7 @@ module tb_trk;
   task automatic dir_bi_headroom();
     int bis[$];
     int held[$];
-    int waiting[$];
+    int waiting;
     plan_t pl;
     pl = empty_plan();
     pl.on = 1;
@@ -2633,7 +2904,14 @@ module tb_trk;
     end
     wait_cycles(30);
     foreach (ops[k]) if (ops[k].kind == K_WB && ops[k].hold) held.push_back(k);
-    if (held.size() != 4) fail($sformatf("%0d notices hold the last trackers", held.size()));
+
+    // no spare is held, so the notices leave it the last tracker of the quota
+    if (held.size() != int'(QuotaEvictDefault) - 12 - 1) begin
+      fail($sformatf("%0d notices beside the back-invalidations", held.size()));
+    end
+    waiting = 0;
+    for (int k = 0; k < 4; k++) waiting += int'(evq_v[k]);
+    if (waiting != 4 - held.size()) fail("notice took the last tracker of the quota");
     hold_next = 0;
     for (int k = 4; k < 8; k++) begin
       evq_v[k] = 1;
@@ -2761,7 +3039,16 @@ module tb_trk;
     $display("%s seed %0d mode %s", test_name, seed, mode);
     void'($urandom(seed));
     directed = (mode == "lock") || (mode == "notice") || (mode == "spare_quota") ||
-        (mode == "spare_reserve") || (mode == "victim");
+        (mode == "spare_reserve") || (mode == "victim") || (mode == "notice_spare") ||
+        (mode == "spare_lowered") || (mode == "spare_pool_room");
+    quota_evict_arg = int'(QuotaEvictDefault);
+    quota_lowered_arg = int'(ReserveEvict);
+    notices_arg = 0;
+    quota_core_arg = NumTrk;
+    void'($value$plusargs("quota=%d", quota_evict_arg));
+    void'($value$plusargs("lowered=%d", quota_lowered_arg));
+    void'($value$plusargs("notices=%d", notices_arg));
+    void'($value$plusargs("core_quota=%d", quota_core_arg));
     nmode = (mode == "bcast") || (mode == "notice");
     claim_pct = 70;
     rd_ready_pct = 70;
@@ -2829,6 +3116,8 @@ module tb_trk;
     bi_snp_valid = 0;
     snp_bi_ready = 0;
     victim_hold = 0;
+    victim_sticky = 0;
+    force_bi_acks = -1;
     alloc_pend = 0;
     for (int s = 2; s <= 6; s++) begin
       p_valid[s] = 0;
@@ -2858,6 +3147,18 @@ module tb_trk;
     end else if (mode == "victim") begin
       delay_max = 10;
       dir_victim_room();
+      drain();
+    end else if (mode == "notice_spare") begin
+      delay_max = 10;
+      dir_notice_spare();
+      drain();
+    end else if (mode == "spare_lowered") begin
+      delay_max = 10;
+      dir_spare_lowered();
+      drain();
+    end else if (mode == "spare_pool_room") begin
+      delay_max = 10;
+      dir_spare_pool_room();
       drain();
     end else if (directed) begin
       run_directed();

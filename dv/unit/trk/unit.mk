@@ -87,3 +87,55 @@ trk_victim_room_TOP   := tb_trk
 trk_victim_room_BUILD := trk
 trk_victim_room_FILES := $(TRK_FILES)
 trk_victim_room_ARGS  := +test=trk_victim_room +mode=victim +seed=1
+
+# notices of a line wait behind a request that needs the spare while back-invalidations hold
+# the eviction quota less the keep
+TESTS += trk_notice_spare
+trk_notice_spare_TOP   := tb_trk
+trk_notice_spare_BUILD := trk
+trk_notice_spare_FILES := $(TRK_FILES)
+trk_notice_spare_ARGS  := +test=trk_notice_spare +mode=notice_spare +seed=1 +quota=8
+
+TESTS += trk_notice_spare_q16
+trk_notice_spare_q16_TOP   := tb_trk
+trk_notice_spare_q16_BUILD := trk
+trk_notice_spare_q16_FILES := $(TRK_FILES)
+trk_notice_spare_q16_ARGS  := +test=trk_notice_spare_q16 +mode=notice_spare +seed=1 +quota=16
+
+TESTS += trk_reduced_notice_spare
+trk_reduced_notice_spare_TOP   := tb_trk
+trk_reduced_notice_spare_BUILD := trk_reduced
+trk_reduced_notice_spare_FILES := $(TRK_FILES)
+trk_reduced_notice_spare_ARGS  := +test=trk_reduced_notice_spare +mode=notice_spare +seed=1 +quota=2
+
+TESTS += trk_reduced_notice_spare_q3
+trk_reduced_notice_spare_q3_TOP   := tb_trk
+trk_reduced_notice_spare_q3_BUILD := trk_reduced
+trk_reduced_notice_spare_q3_FILES := $(TRK_FILES)
+trk_reduced_notice_spare_q3_ARGS  := +test=trk_reduced_notice_spare_q3 +mode=notice_spare +seed=1 +quota=3
+
+# the spare taken beyond an eviction quota lowered below the notices held
+TESTS += trk_spare_lowered
+trk_spare_lowered_TOP   := tb_trk
+trk_spare_lowered_BUILD := trk
+trk_spare_lowered_FILES := $(TRK_FILES)
+trk_spare_lowered_ARGS  := +test=trk_spare_lowered +mode=spare_lowered +seed=1 +quota=16 +lowered=8 +notices=10
+
+TESTS += trk_reduced_spare_lowered
+trk_reduced_spare_lowered_TOP   := tb_trk
+trk_reduced_spare_lowered_BUILD := trk_reduced
+trk_reduced_spare_lowered_FILES := $(TRK_FILES)
+trk_reduced_spare_lowered_ARGS  := +test=trk_reduced_spare_lowered +mode=spare_lowered +seed=1 +quota=5 +lowered=2 +notices=3
+
+# a core quota that covers the pool leaves the spare a tracker while none is held
+TESTS += trk_spare_pool_room
+trk_spare_pool_room_TOP   := tb_trk
+trk_spare_pool_room_BUILD := trk
+trk_spare_pool_room_FILES := $(TRK_FILES)
+trk_spare_pool_room_ARGS  := +test=trk_spare_pool_room +mode=spare_pool_room +seed=1 +core_quota=96
+
+TESTS += trk_reduced_spare_pool_room
+trk_reduced_spare_pool_room_TOP   := tb_trk
+trk_reduced_spare_pool_room_BUILD := trk_reduced
+trk_reduced_spare_pool_room_FILES := $(TRK_FILES)
+trk_reduced_spare_pool_room_ARGS  := +test=trk_reduced_spare_pool_room +mode=spare_pool_room +seed=1 +core_quota=8
