@@ -346,6 +346,24 @@ module lhn_trk_pool_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     spare_fill |-> 32'(used_bi) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict));
 
+  // the spare goes beyond the eviction quota only while the class holds no back-invalidation
+  spare_within_quota :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spare_fill |-> (used_evict < ctrl_trk_quota.evict) || (used_bi == '0));
+
+  // The core and I/O classes below their reserves are never refused while a spare is held or
+  // the eviction class is below its reserve, and a notice is never refused while the eviction
+  // class, the spare's tracker counted, is below its reserve. The checks see a release one
+  // cycle late, so the cycle after one is left out.
+  reserve_not_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started_q && (released_core_q + released_io_q + released_evict_q == 0) |->
+        (!((used_core < CoreReserve) && (used_core < ctrl_trk_quota.core) &&
+           (spare_valid || (used_evict < EvictReserve))) || pool_issue_core_ok) &&
+        (!((used_io < IoReserve) && (used_io < ctrl_trk_quota.io) &&
+           (spare_valid || (used_evict < EvictReserve))) || pool_issue_io_ok) &&
+        (!(32'(used_evict) + 32'(!spare_valid) < 32'(EvictReserve)) || pool_issue_evict_ok));
+
   // The spare is chosen exactly when no spare is held, nothing allocates, a tracker is free,
   // the back-invalidations and the quota leave it room and the other reserves leave it a
   // tracker, and it is offered once written. Notices count only against the quota, and not
@@ -412,6 +430,9 @@ module lhn_trk_pool_chk
     end
     spare_keeps = spare_place + int'(EvictKeep) <= int'(ctrl_trk_quota.evict);
   end
+
+  spare_place_counts_bi :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> spare_place == int'(used_bi));
 
   spare_offer_keeps_last :
   assert property (@(posedge clk) disable iff (!rst_n) trk_dir_bi_avail |-> spare_valid && spare_keeps);

@@ -154,6 +154,7 @@ module lhn_trk_pool_fv
   // back-invalidation tracker is held but not yet in use. The pool writes a chosen tracker in
   // the next cycle.
   logic [Trackers-1:0] held_q;
+  logic [Trackers-1:0] held_bi_q;
   cls_e [Trackers-1:0] held_cls_q;
   logic [Trackers-1:0] held_gen_q;
   logic [Trackers-1:0] in_use;
@@ -163,6 +164,8 @@ module lhn_trk_pool_fv
   logic [  QuotaW-1:0] held_core;
   logic [  QuotaW-1:0] held_io;
   logic [  QuotaW-1:0] held_evict;
+  logic [  QuotaW-1:0] held_bi;
+  logic [  QuotaW-1:0] held_notices;
   logic [  QuotaW-1:0] held_all;
   logic [  QuotaW-1:0] free_count;
   cls_e                alloc_cls;
@@ -190,6 +193,7 @@ module lhn_trk_pool_fv
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
+      held_bi_q <= '0;
       held_cls_q <= {Trackers{CLS_CORE}};
       held_gen_q <= '0;
       chosen_q <= '0;
@@ -201,6 +205,7 @@ module lhn_trk_pool_fv
         end
         if (chosen[t]) begin
           held_q[t] <= 1'b1;
+          held_bi_q[t] <= !issue_any;
           held_cls_q[t] <= alloc_cls;
           held_gen_q[t] <= !held_gen_q[t];
         end
@@ -212,13 +217,16 @@ module lhn_trk_pool_fv
     held_core  = '0;
     held_io    = '0;
     held_evict = '0;
+    held_bi    = '0;
     held_all   = '0;
     for (int t = 0; t < Trackers; t++) begin
       held_all   = held_all + QuotaW'(held_q[t]);
+      held_bi    = held_bi + QuotaW'(held_q[t] && held_bi_q[t]);
       held_core  = held_core + QuotaW'(held_q[t] && (held_cls_q[t] == CLS_CORE));
       held_io    = held_io + QuotaW'(held_q[t] && (held_cls_q[t] == CLS_IO));
       held_evict = held_evict + QuotaW'(held_q[t] && (held_cls_q[t] == CLS_EVICT));
     end
+    held_notices = held_evict - held_bi;
   end
 
   assign free_count = u_dut.free_count_q;
@@ -231,6 +239,10 @@ module lhn_trk_pool_fv
   logic   [QuotaW-1:0] owed_core;
   logic   [QuotaW-1:0] owed_io;
   logic   [QuotaW-1:0] owed_evict;
+  logic                spare_owed_now;
+  logic                spare_owed_room;
+  logic                spare_room;
+  logic                spare_quota_ok;
   logic   [QuotaW-1:0] owed_not_core;
   logic   [QuotaW-1:0] owed_not_io;
   logic   [QuotaW-1:0] owed_not_evict;
@@ -252,10 +264,22 @@ module lhn_trk_pool_fv
 
   assign owed_core = (usage.core < CoreReserve) ? CoreReserve - usage.core : '0;
   assign owed_io = (usage.io < IoReserve) ? IoReserve - usage.io : '0;
-  assign owed_evict = (usage.evict < EvictReserve) ? EvictReserve - usage.evict : '0;
+  // While no spare is held or being written, a notice leaves the last tracker of the quota.
+  // The registered class checks owe the spare a tracker of the pool unless it is held in this
+  // cycle, within the eviction reserve or on top of it.
+  assign spare_owed_now = !u_dut.spare_valid_q && !u_dut.new_spare_q;
+  assign spare_owed_room = !u_dut.spare_valid_q;
+  assign owed_evict = (usage.evict < EvictReserve) ? EvictReserve - usage.evict :
+      QuotaW'(spare_owed_room);
   assign owed_not_core = owed_io + owed_evict;
   assign owed_not_io = owed_core + owed_evict;
-  assign owed_not_evict = owed_core + owed_io;
+  assign owed_not_evict = owed_core + owed_io + QuotaW'(spare_owed_room);
+  assign spare_room = free_count > owed_core + owed_io;
+
+  // Back-invalidations, the spare counted, leave the last EvictKeep trackers of the quota, and
+  // the spare goes beyond the quota only while the class holds no back-invalidation.
+  assign spare_quota_ok = (32'(held_bi) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict)) &&
+      ((usage.evict < ctrl_trk_quota.evict) || (held_bi == '0));
   assign quota_room = (usage.core < quota_q.core) ? quota_q.core - usage.core : '0;
   assign pool_room = (free_count > owed_not_core) ? free_count - owed_not_core : '0;
   assign core_free_expected = (quota_room < pool_room) ? quota_room : pool_room;
@@ -314,22 +338,35 @@ module lhn_trk_pool_fv
       assert (usage.io == held_io);
       assert (usage.evict == held_evict);
       assert (walk_used_evict == held_evict);
+      assert (u_dut.used_bi_q == held_bi);
+      assert (!(u_dut.new_issue_q && u_dut.new_spare_q));
+      for (int t = 0; t < Trackers; t++) begin
+        assert (!held_bi_q[t] || !held_q[t] || (held_cls_q[t] == CLS_EVICT));
+        assert (!pool_valid[t] || (u_dut.trk_bi_q[t] == held_bi_q[t]));
+        assert (!chosen_q[t] || (held_bi_q[t] == u_dut.new_spare_q));
+      end
 
-      // a class grows only below its quota, and back-invalidations leave the last eviction trackers
+      // A class grows only below its quota, and a notice also leaves the spare the last
+      // tracker of it. Back-invalidations leave the last eviction trackers, and the spare goes
+      // beyond the quota only while the class holds no back-invalidation.
       assert (!core_ok || (usage.core < ctrl_trk_quota.core));
       assert (!io_ok || (usage.io < ctrl_trk_quota.io));
-      assert (!evict_ok || (usage.evict < ctrl_trk_quota.evict));
-      assert (!u_dut.spare_fill || (32'(usage.evict) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict)));
+      assert (!evict_ok || (32'(usage.evict) + 32'(spare_owed_now) < 32'(ctrl_trk_quota.evict)));
+      assert (!u_dut.spare_fill || (32'(held_bi) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict)));
+      assert (!u_dut.spare_fill || (usage.evict < ctrl_trk_quota.evict) || (held_bi == '0));
 
       // the reserves of the other classes stay free, and a class below its reserve is never refused
       assert (32'((usage.core > CoreReserve) ? usage.core : CoreReserve) +
               32'((usage.io > IoReserve) ? usage.io : IoReserve) +
               32'((usage.evict > EvictReserve) ? usage.evict : EvictReserve) <= Trackers);
+      // The core and I/O reserves hold while a spare is held or the eviction class is below
+      // its reserve. A notice below the reserve, the spare's tracker counted, is never refused.
       if (!released_q) begin
-        assert (!((usage.core < CoreReserve) && (usage.core < ctrl_trk_quota.core)) || core_ok);
-        assert (!((usage.io < IoReserve) && (usage.io < ctrl_trk_quota.io)) || io_ok);
-        assert (!((usage.evict < EvictReserve) && (usage.evict < ctrl_trk_quota.evict)) ||
-                evict_ok);
+        assert (!((usage.core < CoreReserve) && (usage.core < ctrl_trk_quota.core) &&
+                  (u_dut.spare_valid_q || (usage.evict < EvictReserve))) || core_ok);
+        assert (!((usage.io < IoReserve) && (usage.io < ctrl_trk_quota.io) &&
+                  (u_dut.spare_valid_q || (usage.evict < EvictReserve))) || io_ok);
+        assert (!(32'(usage.evict) + 32'(spare_owed_room) < 32'(EvictReserve)) || evict_ok);
       end
 
       // The class checks and the ingress free count are exact, except in the cycle after a
@@ -337,13 +374,14 @@ module lhn_trk_pool_fv
       if (!released_q) begin
         assert (core_ok == ((usage.core < ctrl_trk_quota.core) && (free_count > owed_not_core)));
         assert (io_ok == ((usage.io < ctrl_trk_quota.io) && (free_count > owed_not_io)));
-        assert (evict_ok == ((usage.evict < ctrl_trk_quota.evict) &&
+        assert (evict_ok == ((32'(usage.evict) + 32'(spare_owed_now) < 32'(ctrl_trk_quota.evict)) &&
                              (free_count > owed_not_evict)));
       end else begin
         assert (!core_ok || ((usage.core < ctrl_trk_quota.core) && (free_count > owed_not_core)));
         assert (!io_ok || ((usage.io < ctrl_trk_quota.io) && (free_count > owed_not_io)));
-        assert (!evict_ok || ((usage.evict < ctrl_trk_quota.evict) &&
-                              (free_count > owed_not_evict)));
+        assert (!evict_ok ||
+                ((32'(usage.evict) + 32'(spare_owed_now) < 32'(ctrl_trk_quota.evict)) &&
+                 (free_count > owed_not_evict)));
       end
       if (!first_q && !released_q) begin
         assert (core_free == core_free_expected);
@@ -362,25 +400,29 @@ module lhn_trk_pool_fv
     end
   end
 
-  // the spare is chosen in the cycle after one may be taken and no request takes it, and
-  // offered in the cycle after that
-  logic spare_due_q;
+  // The spare is chosen exactly when none is held, a tracker is free, no request takes it,
+  // the back-invalidations and the quota leave it room and the core and I/O reserves leave it
+  // a tracker, except in the cycle after a release, which the pool sees one cycle late. It is
+  // written in the next cycle.
+  logic spare_due;
   logic spare_chosen_q;
+
+  assign spare_due = spare_owed_now && alloc_any && !issue_any && spare_quota_ok && spare_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spare_due_q <= 1'b0;
       spare_chosen_q <= 1'b0;
     end else begin
-      spare_due_q <= !u_dut.spare_valid_q && !u_dut.new_spare_q && alloc_any && !issue_any &&
-          (32'(usage.evict) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict)) && evict_ok;
       spare_chosen_q <= u_dut.spare_fill;
     end
   end
 
   always_comb begin
-    if (rst_n && spare_due_q) begin
-      assert (u_dut.new_spare_q);
+    if (rst_n && !released_q) begin
+      assert (u_dut.spare_fill == spare_due);
+    end
+    if (rst_n && released_q && u_dut.spare_fill) begin
+      assert (spare_due);
     end
     if (rst_n && spare_chosen_q) begin
       assert (u_dut.new_spare_q);
@@ -390,10 +432,10 @@ module lhn_trk_pool_fv
     end
   end
 
-  // Place of the spare: one more than the eviction trackers held when it was chosen and still
-  // held, because every eviction tracker taken later comes after it. An offered spare leaves
-  // the last EvictKeep trackers of the quota to notices, a spare beyond them is given back at
-  // once, and only a quota lowered since the spare was chosen gives one back.
+  // Place of the spare: one more than the back-invalidations held when it was chosen and still
+  // held, because no back-invalidation is taken while it is held. An offered spare leaves the
+  // last EvictKeep trackers of the quota, a spare beyond them is given back at once, and only a
+  // quota lowered since the spare was chosen gives one back.
   logic [Trackers-1:0] ahead_q;
   logic [  QuotaW-1:0] place;
   logic                lowered_now;
@@ -409,7 +451,7 @@ module lhn_trk_pool_fv
       lowered_q <= (lowered_q && !u_dut.new_spare_q) || lowered_now;
       for (int t = 0; t < Trackers; t++) begin
         if (u_dut.new_spare_q) begin
-          ahead_q[t] <= held_q[t] && !chosen_q[t] && (held_cls_q[t] == CLS_EVICT) && !lock_free[t];
+          ahead_q[t] <= held_q[t] && !chosen_q[t] && held_bi_q[t] && !lock_free[t];
         end else if (lock_free[t]) begin
           ahead_q[t] <= 1'b0;
         end
@@ -435,12 +477,13 @@ module lhn_trk_pool_fv
       // the ledger's place and the pool's bound on it
       assert ((ahead_q & ~(held_q & ~spare_mask & ~chosen_q)) == '0);
       for (int t = 0; t < Trackers; t++) begin
-        assert (!ahead_q[t] || (held_cls_q[t] == CLS_EVICT));
+        assert (!ahead_q[t] || held_bi_q[t]);
       end
-      assert (!u_dut.spare_valid_q || (place <= u_dut.spare_rank_q));
-      assert (!u_dut.new_spare_q || (32'(usage.evict) + 32'(EvictKeep) <= 32'(quota_q.evict)));
+      assert (!u_dut.spare_valid_q || (ahead_q == (held_q & held_bi_q & ~spare_mask)));
+      assert (!u_dut.spare_valid_q || (place == held_bi));
+      assert (!u_dut.new_spare_q || (32'(held_bi) + 32'(EvictKeep) <= 32'(quota_q.evict)));
       assert (!(u_dut.spare_valid_q && !lowered_q) ||
-              (32'(u_dut.spare_rank_q) + 32'(EvictKeep) <= 32'(quota_q.evict)));
+              (32'(held_bi) + 32'(EvictKeep) <= 32'(quota_q.evict)));
     end
   end
 
@@ -463,19 +506,31 @@ module lhn_trk_pool_fv
     end
   end
 
-  // An eviction class that holds no tracker but the spare offers the spare at every accepted
-  // quota, once a tracker is free and the other reserves leave it room. An issue in the same
-  // cycle takes the tracker first.
+  // An eviction class that holds no back-invalidation but the spare offers the spare at every
+  // accepted quota, whatever notices it holds, once a tracker is free and the core and I/O
+  // reserves leave it room. An issue in the same cycle takes the tracker first.
   always_comb begin
-    if (rst_n && (ctrl_trk_quota.evict >= EvictReserve) &&
-        (usage.evict == QuotaW'(u_dut.spare_valid_q || u_dut.new_spare_q)) && alloc_any &&
-        evict_ok) begin
+    if (rst_n && !released_q && (ctrl_trk_quota.evict >= EvictReserve) &&
+        (held_bi == QuotaW'(u_dut.spare_valid_q || u_dut.new_spare_q)) && alloc_any &&
+        spare_room) begin
       assert (u_dut.spare_valid_q || u_dut.new_spare_q || u_dut.spare_fill || issue_any);
     end
   end
 
-  // reachable corners: a full pool, the spare offered with no tracker left, the spare taken,
-  // held and given back at the eviction reserve
+  // notices holding the quota less one with no spare held, and the spare taken then
+  logic notices_at_quota_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notices_at_quota_q <= 1'b0;
+    end else if (32'(held_notices) + 1 == 32'(ctrl_trk_quota.evict) && spare_owed_now) begin
+      notices_at_quota_q <= 1'b1;
+    end
+  end
+
+  // Reachable corners: a full pool, the spare offered with no tracker left, the spare taken,
+  // held and given back at the eviction reserve, the spare taken beside notices that hold the
+  // quota less one and taken beyond a lowered quota.
   always_comb begin
     if (rst_n) begin
       cover (held_all == QuotaW'(Trackers));
@@ -483,6 +538,9 @@ module lhn_trk_pool_fv
       cover (u_dut.spare_fill && (ctrl_trk_quota.evict == EvictReserve));
       cover (bi_avail && (ctrl_trk_quota.evict == EvictReserve));
       cover (u_dut.spare_return && (ctrl_trk_quota.evict == EvictReserve));
+      cover (notices_at_quota_q && u_dut.spare_fill &&
+             (32'(held_notices) + 1 == 32'(ctrl_trk_quota.evict)));
+      cover (u_dut.spare_fill && (usage.evict >= ctrl_trk_quota.evict));
     end
   end
 

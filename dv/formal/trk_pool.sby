@@ -3,8 +3,9 @@
 # of three, so that a spare behind one eviction tracker lies beyond the keep rule at the
 # reserve quota
 # prove: unbounded, k-induction of depth 1
-# cover: a full pool, the spare offered with no tracker left, and a spare taken, held and given
-# back at the eviction reserve, within depth 12
+# cover: a full pool, the spare offered with no tracker left, a spare taken, held and given
+# back at the eviction reserve, the spare taken beside notices that hold the quota less one,
+# and the spare taken beyond a lowered quota, within depth 12
 [tasks]
 prove
 cover
