@@ -952,6 +952,8 @@ module tb_top;
   `include "tests/lhn_bi_queue_tests.svh"
   // notices of a lost line behind a miss that waits for the back-invalidation spare
   `include "tests/lhn_review_probe_tests.svh"
+  // the same notices beside a shared pool, a lowered quota and the marker recovery
+  `include "tests/lhn_notice_pool_tests.svh"
   // conflict victims, walks and notices with the eviction quota at its reserve
   `include "tests/lhn_evict_reserve_tests.svh"
   `include "tests/lhn_quota_step_tests.svh"

@@ -30,3 +30,5 @@ $(foreach t,victim sweep leave notices,\
 $(eval $(call top_reduced,quota_step_all,+test=quota_step +rate=1))
 $(eval $(call top_reduced,random_evict_reserve_1,+test=random +seed=1 +wait_rule_only +evict_quota_reserve))
 $(eval $(call top_reduced,amo_io_mix_evict_reserve_1,+test=amo_io_mix +seed=1 +wait_rule_only +evict_quota_reserve))
+$(foreach t,shared lower_held lower_mid,\
+	$(eval $(call top_reduced,notice_pool_$(t),+test=notice_pool_$(t))))

@@ -309,6 +309,15 @@ $(BUILD)/sim/top/sim: dv/tests/lhn_review_probe_tests.svh
 $(foreach t,review_marker_notice_reserve review_marker_notice_default,\
 	$(eval $(call top_vhome_test,$(t))))
 
+# notices of a lost line behind its waiting miss with the pool oversubscribed, with the eviction
+# quota lowered under them, and in the recovery flush of the logged set
+$(BUILD)/sim/top/sim: dv/tests/lhn_notice_pool_tests.svh
+
+$(foreach t,notice_pool_shared notice_pool_lower_held notice_pool_lower_mid \
+	notice_pool_recovery_reserve notice_pool_recovery_mid notice_pool_recovery_default,\
+	$(eval $(call top_vhome_test,$(t))))
+$(foreach k,1 2 3,$(eval $(call top_seeded,notice_pool_recovery_random,$(k))))
+
 # conflict victims, a way sweep, a leave scan and notices with the eviction quota at its reserve
 $(BUILD)/sim/top/sim: dv/tests/lhn_evict_reserve_tests.svh
 
