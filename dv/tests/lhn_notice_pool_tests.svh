@@ -219,6 +219,7 @@ task automatic pool_wait_answered(int quota, string what);
   $display("[%0d] notice pool: %s, everything answered %0d cycles after the last release", cyc,
            what, cyc - pool_last_release);
   lhn_tb_core_pkg::core_model::wait_unchecked = 1'b0;
+  io.timeout = 4000;
 endtask
 
 // the miss of the lost line, which must still wait for the spare when the holders' notices come
@@ -247,6 +248,8 @@ task automatic pool_flood(int misses);
       k++;
     end
   end
+  // the I/O reads of the lost line wait behind the held victims on purpose
+  io.timeout = 1000000;
   for (int i = 0; i < 8; i++) begin
     if (i < 2) handle = io.axi_rd_start(.id(i), .addr(pool_lost_addr), .len(1));
     else
