@@ -137,15 +137,18 @@ task automatic pool_fill_lost_set(int holders, bit sharers);
   wait_quiet();
 endtask
 
-// the sets of the conflict victims, each line held in S by one core
+// The sets of the conflict victims, each line held in S by one core. One set is read at a
+// time, because 48 reads at once would keep some of them past the wait limit of the core
+// models on the reduced build's three core trackers.
 task automatic pool_fill_bi_sets();
   pool_bi_lines.delete();
-  for (int s = 0; s < PoolBiSets; s++)
+  for (int s = 0; s < PoolBiSets; s++) begin
     for (int k = 0; k < int'(DirWays); k++) begin
       core_steps::rd_shared_nb((28 + s * int'(DirWays) + k) % NumCores, pool_bi_addr(s, k));
       pool_bi_lines.push_back(line_of(pool_bi_addr(s, k)[PaW-1:0]));
     end
-  wait_quiet();
+    wait_quiet();
+  end
 endtask
 
 // the tag word of the lost line's way made uncorrectable, found by a read of another line of
