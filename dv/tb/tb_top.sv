@@ -955,6 +955,8 @@ module tb_top;
   // conflict victims, walks and notices with the eviction quota at its reserve
   `include "tests/lhn_evict_reserve_tests.svh"
   `include "tests/lhn_quota_step_tests.svh"
+  // the lost-line case at every accepted eviction quota
+  `include "tests/lhn_notice_spare_tests.svh"
 
   initial begin
     @(posedge clk);

@@ -25,6 +25,8 @@ $(eval $(call top_reduced,amo_io_mix_1,+test=amo_io_mix +seed=1 +wait_rule_only)
 $(eval $(call top_reduced,evict_quota,+test=evict_quota_reserve))
 $(eval $(call top_reduced,review_marker_notice_reserve,+test=review_marker_notice_reserve))
 $(eval $(call top_reduced,review_marker_notice_default,+test=review_marker_notice_default))
+$(eval $(call top_reduced,notice_spare,+test=reduced_notice_spare))
+$(eval $(call top_reduced,notice_spare_random_1,+test=reduced_notice_spare_random +seed=1))
 $(foreach t,victim sweep leave notices,\
 	$(eval $(call top_reduced,evict_reserve_$(t),+test=evict_reserve_$(t))))
 $(eval $(call top_reduced,quota_step_all,+test=quota_step +rate=1))

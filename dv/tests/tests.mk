@@ -309,6 +309,13 @@ $(BUILD)/sim/top/sim: dv/tests/lhn_review_probe_tests.svh
 $(foreach t,review_marker_notice_reserve review_marker_notice_default,\
 	$(eval $(call top_vhome_test,$(t))))
 
+# the lost-line case at every accepted eviction quota, the notices at chosen and random offsets
+$(BUILD)/sim/top/sim: dv/tests/lhn_notice_spare_tests.svh
+
+$(foreach t,notice_spare_low notice_spare_high notice_spare_large,\
+	$(eval $(call top_vhome_test,$(t))))
+$(eval $(call top_seeded,notice_spare_random,1))
+
 # conflict victims, a way sweep, a leave scan and notices with the eviction quota at its reserve
 $(BUILD)/sim/top/sim: dv/tests/lhn_evict_reserve_tests.svh
 
