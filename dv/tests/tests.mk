@@ -318,6 +318,13 @@ $(foreach t,notice_pool_shared notice_pool_lower_held notice_pool_lower_mid \
 	$(eval $(call top_vhome_test,$(t))))
 $(foreach k,1 2 3,$(eval $(call top_seeded,notice_pool_recovery_random,$(k))))
 
+# the lost-line case at every accepted eviction quota, the notices at chosen and random offsets
+$(BUILD)/sim/top/sim: dv/tests/lhn_notice_spare_tests.svh
+
+$(foreach t,notice_spare_low notice_spare_high notice_spare_large,\
+	$(eval $(call top_vhome_test,$(t))))
+$(eval $(call top_seeded,notice_spare_random,1))
+
 # conflict victims, a way sweep, a leave scan and notices with the eviction quota at its reserve
 $(BUILD)/sim/top/sim: dv/tests/lhn_evict_reserve_tests.svh
 
