@@ -198,9 +198,16 @@ Trackers and credits
        free.
      - Built
    * - Notices and back-invalidations for eviction-class trackers
-     - Back-invalidations never take the last ``EvictKeepFromBi`` trackers of
-       the eviction quota, and sweeps and leave scans hold at most half of it.
-       Every accepted quota leaves both sides at least one tracker.
+     - Back-invalidations, the spare counted, never take the last
+       ``EvictKeepFromBi`` trackers of the eviction quota, and sweeps and
+       leave scans hold at most half of it. While no spare is held, notices
+       never take the last tracker of the quota. A spare can therefore be
+       taken whenever the class holds no back-invalidation, and otherwise at
+       the latest once one of its back-invalidations ends, whatever notices
+       wait. Every accepted quota leaves back-invalidations at least one
+       tracker. It leaves notices ``EvictKeepFromBi`` trackers while a spare
+       is held and one fewer while none is held, so in the reduced
+       configuration a notice can wait for a back-invalidation to end.
      - Built
    * - Finished trackers when every completion entry is taken
      - A finished tracker keeps its line lock and its tracker until an entry
@@ -375,6 +382,14 @@ R. A core request or I/O operation accepted later than the order window after
 R is never served before R. A core request can hold its line for a while
 after it completes at the ports, until the delivery report of its broadcast,
 and the order window covers that time too.
+
+A request that misses in a full set needs the eviction class's spare tracker
+for the back-invalidation of its victim, and it replays while it holds its
+line until the spare is offered. The notices of its line wait behind it.
+Notices never keep the spare out (Trackers and credits), so it can be taken
+at the latest once one of the back-invalidations that the eviction class
+holds ends. While ``VictimQueueDepth`` (16) victims wait to send their snoops,
+it is offered only once one of them leaves the victim queue.
 
 R completes within W + (a + 1) x T + n x N counted cycles of its acceptance,
 where a is the number of operations ahead that are not notices and n the

@@ -212,7 +212,8 @@ from ``ctrl_trk_quota``. The bound checkers ``lhn_trk_pool_chk`` and
    * - ``EvictKeep``
      - ``lhn_trk_pool``
      - ``EvictKeepFromBi`` (4)
-     - Trackers of the eviction quota that the back-invalidation spare never takes
+     - Trackers of the eviction quota that back-invalidations, the spare
+       counted, never take
    * - ``AgeTickW``
      - ``lhn_trk_issue``
      - 5
@@ -336,23 +337,43 @@ written in D1 like any tracker and offered to the pipeline
 offered home tag is always that of a written tracker. After a claim or queue
 the next spare is offered in the third cycle at the earliest.
 
-The spare is reserved ahead of the notices that arrive after it, so it takes
-its tracker only while the eviction usage, counting the spare, leaves
-``EvictKeepFromBi`` trackers of the quota free, and notices may then fill the
-rest of the quota. Its place in the class is one more than the eviction
-trackers taken before it and still held. The pool bounds that place from above
-with ``spare_rank_q``, which is loaded with the eviction usage in the cycle the
-spare is written and then follows the lowest usage seen. The spare is offered
-only while this place plus ``EvictKeepFromBi`` is within the current eviction
-quota. A quota write that lowers the quota below that sum withdraws the offer in
-the first cycle the new quota is seen, and the pool frees the tracker at the
-same edge, so the spare never holds one of the trackers kept for notices.
-Freeing an idle spare aborts no transaction, and a spare already claimed or
-queued stays with its back-invalidation. The returned tracker counts as a
-release in the class checks, which see it one cycle late. The package keeps
-``EvictKeepFromBi`` below ``ReserveEvict`` in both configurations, so at every
-quota that TRK_QUOTA accepts an eviction class with no other tracker leaves
-room for a spare at place 1.
+Back-invalidations count against the eviction quota apart from notices.
+``trk_bi_q`` marks every tracker that was written as the spare, through its
+claim or queue to its end, and ``used_bi_q`` counts the marked trackers and
+the spare from the cycle it is chosen. The spare is chosen only while
+``used_bi_q`` plus ``EvictKeepFromBi`` is below the eviction quota, so
+back-invalidations never take the last ``EvictKeepFromBi`` trackers of it. It
+is also chosen only while the whole eviction usage is below the quota, or
+while the class holds no back-invalidation. The second case arises only when
+a lowered quota has left notices above it. No back-invalidation is then left
+whose end would free a tracker, so the spare may take one beyond the quota.
+
+While no spare is held or being written, the class checks owe the spare one
+tracker. A notice is issued only while the eviction usage plus one is below
+the quota, so it never takes the last tracker of the quota. In the shared
+pool the core and I/O classes leave the eviction class its reserve shortfall,
+and one tracker once it is at or above its reserve. Notices leave one tracker
+beyond the core and I/O shortfalls, which is all that the spare itself needs.
+Notices that wait behind a request that needs the spare therefore never keep
+it out, and a back-invalidation can start at the latest once one of those
+already held ends. The pool's part of the checks is registered and takes the
+owed tracker from ``spare_valid_next``, the spare's flag after the edge, so a
+spare chosen in one cycle is still owed a tracker in the next, which only
+delays other allocations.
+
+No back-invalidation is taken while the spare is held, so its place among the
+back-invalidations is ``used_bi_q``. The spare is offered only while this place
+plus ``EvictKeepFromBi`` is within the current eviction quota. A quota write
+that lowers the quota below that sum withdraws the offer in the first cycle
+the new quota is seen, and the pool frees the tracker at the same edge, so the
+spare never holds one of the trackers kept for notices. Freeing an idle spare
+aborts no transaction, and a spare already claimed or queued stays with its
+back-invalidation. The returned tracker counts as a release in the class
+checks, which see it one cycle late. The package keeps ``EvictKeepFromBi``
+below ``ReserveEvict`` in both configurations, so at every quota that
+TRK_QUOTA accepts an eviction class with no back-invalidation leaves room for
+a spare at place 1.
+
 The victim queue of the back-invalidation engine has no ready toward the
 pipeline, so the tracker unit offers the spare only while that queue can take
 one more claim. It keeps its own count of the queue's entries from the push
@@ -638,14 +659,14 @@ operation alone.
 A victim that needs back-invalidation is claimed with ``dir_trk_bi_claim_d5``
 and ``dir_trk_bi_line_d5`` in D5, using the tracker whose home tag
 ``trk_dir_bi_htag`` names. The tracker unit keeps that eviction-class tracker
-reserved ahead of time, never taking one of the last ``EvictKeepFromBi`` (4)
-trackers of the eviction quota. In D6 ``dir_trk_bi_valid_d6`` and
-``dir_trk_bi_d6`` give its disposition, with the fields above, and
-``dir_bi_valid_d6`` with ``dir_bi_snp_d6`` give its snoops to the
-back-invalidation engine. A counted victim gets SnpToHome to its owner, if any,
-with a capture slot and a counted broadcast that excludes the owner. An unknown
-victim gets a full-ack broadcast with a capture slot. ``mem_defer`` is never
-set for a back-invalidation.
+reserved ahead of time, and back-invalidations, this one counted, never take
+the last ``EvictKeepFromBi`` (4) trackers of the eviction quota. In D6
+``dir_trk_bi_valid_d6`` and ``dir_trk_bi_d6`` give its disposition, with the
+fields above, and ``dir_bi_valid_d6`` with ``dir_bi_snp_d6`` give its snoops to
+the back-invalidation engine. A counted victim gets SnpToHome to its owner, if
+any, with a capture slot and a counted broadcast that excludes the owner. An
+unknown victim gets a full-ack broadcast with a capture slot. ``mem_defer`` is
+never set for a back-invalidation.
 
 Tracker completion
 ------------------
@@ -1674,13 +1695,14 @@ Accounting and pacing
 
 ``lhn_trk_walk`` in the tracker unit marks every tracker that a pass claimed or
 queued. It counts the marked trackers (``trk_bi_walk_held``), follows a marked
-tracker into its completion entry by home tag, and reports
-``trk_bi_walk_busy`` while any is left. ``trk_dir_walk_room`` and
-``trk_bi_walk_room`` are high while the held count is below half the eviction
-quota, rounded down, and the eviction class, counting the spare, leaves at
-least ``EvictKeepFromBi`` trackers of the quota to notices. Every accepted
-quota is above ``EvictKeepFromBi``, which is at least 1, so a walk can hold
-one back-invalidation whenever the eviction class holds no other tracker.
+tracker into its completion entry by home tag, and reports ``trk_bi_walk_busy``
+while any is left. ``trk_dir_walk_room`` and ``trk_bi_walk_room`` are high
+while the held count is below half the eviction quota, rounded down, and the
+whole eviction usage, notices and the spare included, leaves at least
+``EvictKeepFromBi`` trackers of the quota free. Unlike the spare's check, it
+counts notices, so notices can hold a walk back until they finish. Every
+accepted quota is above ``EvictKeepFromBi``, which is at least 1, so a walk can
+hold one back-invalidation whenever the eviction class holds no other tracker.
 
 The walker loads a pass at most every fourth cycle, so passes take at most a
 quarter of the issue slots and a walk of 2048 sets takes at least 8192 cycles.
@@ -2580,19 +2602,33 @@ and notice logic, beside the handshake and FIFO checks of every unit.
        before it still waits, and no two completion entries hold one home
        tag.
    * - ``lhn_trk_pool_chk``
-     - The class usage counters and the free count match the pool, a class
-       grows only under its quota, and the reserves fit the pool. The class
-       checks equal their definition from the counts of the same cycle, and
-       the free count offered to the ingress equals its definition with the
-       previous cycle's quota. At most one free tracker is chosen a cycle,
-       issue takes the offered one, and it is written in the next cycle and
-       not freed in that cycle. Every allocation hands out the other
-       generation of its tracker, a valid tracker carries the generation last
-       handed out, and the spare's home tag names the tracker and generation
-       chosen for it. ``lhn_trk_pool`` stops elaboration unless
-       ``EvictKeep`` is above zero and below ``EvictReserve``, and the checker
-       asserts that an eviction class with no tracker at a quota of at least
-       ``EvictReserve`` leaves the spare a tracker.
+     - The class usage counters, the count of back-invalidation trackers
+       (``usage_bi_matches``) and the free count match the pool, and every
+       tracker marked as a back-invalidation is of the eviction class
+       (``bi_is_evict``). A class grows only under its quota, except for a
+       spare taken beyond the eviction quota while the class holds no
+       back-invalidation, and the reserves fit the pool. While no spare is
+       held, a notice leaves the last tracker of the eviction quota
+       (``notice_leaves_spare``), and every issue leaves the spare a tracker
+       of the pool beyond the core and I/O reserves still owed
+       (``spare_room_left``). The class checks equal their definition from
+       the counts of the same cycle, and the free count offered to the
+       ingress equals its definition with the previous cycle's quota. At most
+       one free tracker is chosen a cycle, issue takes the offered one, and
+       it is written in the next cycle and not freed in that cycle. The spare
+       is chosen exactly when its definition holds (``spare_chosen``), and
+       back-invalidations, the spare counted, never take the last
+       ``EvictKeep`` trackers of the quota. An offered spare keeps its place
+       within the quota less the keep, and an idle spare that a lowered quota
+       leaves beyond it is given back in the cycle the quota is seen. Every
+       allocation hands out the other generation of its tracker, a valid
+       tracker carries the generation last handed out, and the spare's home
+       tag names the tracker and generation chosen for it. ``lhn_trk_pool``
+       stops elaboration unless ``EvictKeep`` is above zero and below
+       ``EvictReserve``, and the checker asserts that an eviction class with
+       no back-invalidation at a quota of at least ``EvictReserve`` leaves
+       the spare a tracker, whatever notices it holds
+       (``no_bi_offers_spare``).
    * - ``lhn_trk_issue_chk``
      - An issue is made only while snoop issue has room, and a disposition
        arrives in D6 exactly for an operation issued six cycles before.
