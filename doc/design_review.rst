@@ -770,7 +770,7 @@ design, and the fixes now in it.
        reserved after several notices left the notices one tracker short of
        what the keep rule gives them.
      - Serious
-     - The pool keeps a bound on the spare's place in the eviction class. An
+     - The pool counts the spare's place among the back-invalidations. An
        idle spare whose place leaves fewer than ``EvictKeepFromBi`` trackers
        of the current quota is not offered and is freed in the same cycle. A
        claimed spare keeps its tracker.
@@ -813,13 +813,13 @@ design, and the fixes now in it.
    * - T20
      - On a reduced build with eviction reserve 1 and one tracker kept from
        back-invalidations, ``TRK_QUOTA`` set the eviction quota to its
-       reserve of 1, which is accepted. The spare is taken only while the
-       eviction usage plus ``EvictKeepFromBi`` is below the quota, so it was
-       never taken and ``EVICT_USED`` read 0 on the idle slice. A ReadShared
-       that missed in a full set was replayed with no snoop and no memory
-       read for 5,000 cycles, and a sweep of one way did not finish in
-       100,000 cycles. A leave scan waits for the same reason. Each waits for
-       as long as the quota stays at 1.
+       reserve of 1, which is accepted. The spare was then taken only while
+       the eviction usage plus ``EvictKeepFromBi`` was below the quota, so it
+       was never taken and ``EVICT_USED`` read 0 on the idle slice. A
+       ReadShared that missed in a full set was replayed with no snoop and no
+       memory read for 5,000 cycles, and a sweep of one way did not finish in
+       100,000 cycles. A leave scan waited for the same reason. Each waited
+       for as long as the quota stayed at 1.
      - Serious
      - The package stops elaboration in both configurations unless
        ``EvictKeepFromBi`` is above zero and below ``ReserveEvict``, so every
@@ -835,22 +835,29 @@ design, and the fixes now in it.
        ``top_quota_step_1`` to ``_6``, ``top_reduced_random_evict_reserve_1``,
        ``top_reduced_amo_io_mix_evict_reserve_1``,
        ``top_random_evict_reserve_1``, ``trk_reduced_spare_at_reserve``,
-       ``trk_spare_at_reserve``, ``idle_evict_offers_spare``, and the
+       ``trk_spare_at_reserve``, ``no_bi_offers_spare``, and the
        end-of-test ``TRK_USAGE`` check of every top-level test
    * - T21
      - The tag word of one way of a full set is lost (uncorrectable error)
-       while its line is held by four cores, at an eviction quota of 8. The
-       spare is held by earlier conflict victims, so a ReadShared of the lost
-       line replays while it keeps the line's lock. The four holders' notices
-       replay behind that head on eviction-class trackers, and with four of
-       the eight trackers held the spare is never taken again. The read and
-       the notices wait for each other.
+       while its line is held by four cores, at an eviction quota of 8. Four
+       earlier conflict victims hold eviction-class trackers, so a ReadShared
+       of the lost line finds no spare and replays while it keeps the line's
+       lock. The four holders' notices replay behind that head on
+       eviction-class trackers. The spare was taken only while the whole
+       eviction usage, notices included, plus ``EvictKeepFromBi`` was below
+       the quota, so once the victims finished the notices kept it out, and
+       the read and the notices waited for each other.
      - Serious
-     - Not fixed in this build and listed in the README. The spare must get a
-       tracker ahead of notices that wait behind a miss, or such a notice must
-       give its tracker back, which changes the rule by which notices and
-       back-invalidations share the eviction quota.
+     - Only back-invalidations, the spare counted, are kept from the last
+       ``EvictKeepFromBi`` trackers of the quota, and ``lhn_trk_pool`` counts
+       them apart from notices. While no spare is held, notices never take
+       the last tracker of the quota, and the other classes and the notices
+       leave the spare a tracker of the pool. The spare may take a tracker
+       beyond a lowered quota while the class holds no back-invalidation.
+       Notices that wait behind a request that needs the spare can then
+       never keep it out, so a back-invalidation can start at the latest
+       once one of those already held ends.
      - ``top_review_marker_notice_reserve``,
        ``top_reduced_review_marker_notice_reserve``,
-       ``top_reduced_review_marker_notice_default`` (known failures),
+       ``top_reduced_review_marker_notice_default``,
        ``top_review_marker_notice_default``

@@ -139,27 +139,12 @@ of the load tests are given in `doc/verification.rst`.
 
 ## Known issues
 
-`dv/tests/known_failures.txt` lists the tests below, which run in `make test`
-but do not fail it.
+`dv/tests/known_failures.txt` lists the test below, which runs in `make test`
+but does not fail it.
 
 - `top_wdb_race_partial` asks that a mesh fill and an I/O fill of one
   write-buffer line and beat meet in one cycle in at least one of its 48
   trials, and none does (see the limit below). Its data checks pass.
-- `top_review_marker_notice_reserve`, `top_reduced_review_marker_notice_reserve`
-  and `top_reduced_review_marker_notice_default` show a hang after an
-  uncorrectable tag error. A line whose tag was lost (an unknown-tag marker in
-  a full set) is still held by cores. A ReadShared of it misses, finds no
-  back-invalidation spare because earlier conflict victims hold it, and
-  replays while it keeps the line's lock. The notices of the line's holders
-  then replay behind that head on eviction-class trackers. Once they hold the
-  eviction quota less `EvictKeepFromBi`, the pool never takes the spare again,
-  so the read and the notices wait for each other. The tests fail at the
-  eviction reserve on both builds (quota 8 and 2) and at the reduced default
-  of 3, and `top_review_marker_notice_default` (quota 16) passes, because its
-  twelve notices do not all get trackers before a spare is taken. The fault
-  is not fixed in this build. A fix must let the spare in ahead of such
-  notices, or give a replayed notice's tracker back, and changes the rule by
-  which notices and back-invalidations share the eviction quota.
 
 The following limits of this build are known.
 
