@@ -138,12 +138,15 @@ module lhn_trk_pool
   logic                              add_core;
   logic                              add_io;
   logic                              add_evict;
-  room_t   [ NumAdds-1:0]            add_room;
-  room_t                             room_next;
-  room_t                             room_q;
+  room_t                             room_kept_next;
+  room_t                             room_owed_next;
+  room_t                             room_kept_q;
+  room_t                             room_owed_q;
+  room_t                             room_now;
   logic                              spare_ok;
   logic                              spare_owed_now;
-  logic                              spare_owed_next;
+  logic                              evict_below_quota;
+  logic                              evict_below_last;
   logic                              evict_quota_ok;
   logic                              bi_quota_ok;
   logic    [  QuotaW-1:0]            used_core_up;
@@ -196,9 +199,9 @@ module lhn_trk_pool
     return index;
   endfunction
 
-  // Class checks against the reserves owed to the other classes. While no spare is held the
-  // eviction class is owed at least one tracker for it, which the core and I/O classes and the
-  // notices leave free, so a back-invalidation can always start.
+  // Class checks against the reserves owed to the other classes. With spare_owed the eviction
+  // class is owed at least one tracker for the spare, which the core and I/O classes and the
+  // notices leave free.
   function automatic room_t rooms(
       input logic [QuotaW-1:0] used_core, input logic [QuotaW-1:0] used_io,
       input logic [QuotaW-1:0] used_evict, input logic [QuotaW-1:0] free_count,
@@ -238,72 +241,90 @@ module lhn_trk_pool
   assign add_io = issue_pool_io;
   assign add_evict = issue_pool_evict || spare_fill;
 
-  assign add_room[AddNone] = rooms(
-      used_core_q, used_io_q, used_evict_q, free_count_q, ctrl_trk_quota.core, spare_owed_next
-  );
-  assign add_room[AddCore] = rooms(
-      used_core_q + 1'b1,
-      used_io_q,
-      used_evict_q,
-      free_count_q - 1'b1,
-      ctrl_trk_quota.core,
-      spare_owed_next
-  );
-  assign add_room[AddIo] = rooms(
-      used_core_q,
-      used_io_q + 1'b1,
-      used_evict_q,
-      free_count_q - 1'b1,
-      ctrl_trk_quota.core,
-      spare_owed_next
-  );
-  assign add_room[AddEvict] = rooms(
-      used_core_q,
-      used_io_q,
-      used_evict_q + 1'b1,
-      free_count_q - 1'b1,
-      ctrl_trk_quota.core,
-      spare_owed_next
-  );
+  // Each check is registered both with and without the tracker owed to the spare, and the
+  // spare's own flag, which the claim in D5 drives late, selects between them in the next cycle.
+  for (genvar variant = 0; variant < 2; variant++) begin : g_room
+    room_t [NumAdds-1:0] add_room;
+    room_t               room_next;
 
-  always_comb begin
-    if (add_core) begin
-      room_next = add_room[AddCore];
-    end else if (add_io) begin
-      room_next = add_room[AddIo];
-    end else if (add_evict) begin
-      room_next = add_room[AddEvict];
-    end else begin
-      room_next = add_room[AddNone];
+    assign add_room[AddNone] = rooms(
+        used_core_q, used_io_q, used_evict_q, free_count_q, ctrl_trk_quota.core, 1'(variant)
+    );
+    assign add_room[AddCore] = rooms(
+        used_core_q + 1'b1,
+        used_io_q,
+        used_evict_q,
+        free_count_q - 1'b1,
+        ctrl_trk_quota.core,
+        1'(variant)
+    );
+    assign add_room[AddIo] = rooms(
+        used_core_q,
+        used_io_q + 1'b1,
+        used_evict_q,
+        free_count_q - 1'b1,
+        ctrl_trk_quota.core,
+        1'(variant)
+    );
+    assign add_room[AddEvict] = rooms(
+        used_core_q,
+        used_io_q,
+        used_evict_q + 1'b1,
+        free_count_q - 1'b1,
+        ctrl_trk_quota.core,
+        1'(variant)
+    );
+
+    always_comb begin
+      if (add_core) begin
+        room_next = add_room[AddCore];
+      end else if (add_io) begin
+        room_next = add_room[AddIo];
+      end else if (add_evict) begin
+        room_next = add_room[AddEvict];
+      end else begin
+        room_next = add_room[AddNone];
+      end
+    end
+
+    if (variant == 0) begin : g_kept
+      assign room_kept_next = room_next;
+    end else begin : g_owed
+      assign room_owed_next = room_next;
     end
   end
 
   // reset to the empty pool's checks, with no free count offered until the first edge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      room_q <= '{core: 1'b1, evict: 1'b1, io: 1'b1, spare: 1'b1, core_free: '0};
+      room_kept_q <= '{core: 1'b1, evict: 1'b1, io: 1'b1, spare: 1'b1, core_free: '0};
+      room_owed_q <= '{core: 1'b1, evict: 1'b1, io: 1'b1, spare: 1'b1, core_free: '0};
     end else begin
-      room_q <= room_next;
+      room_kept_q <= room_kept_next;
+      room_owed_q <= room_owed_next;
     end
   end
 
-  assign pool_issue_core_ok = (used_core_q < ctrl_trk_quota.core) && room_q.core;
-  assign pool_issue_io_ok = (used_io_q < ctrl_trk_quota.io) && room_q.io;
+  // the spare is owed a tracker of the pool while it is not held
+  assign room_now = spare_valid_q ? room_kept_q : room_owed_q;
 
-  // Notices never take the last tracker of the eviction quota while no spare is held, and
-  // back-invalidations, the spare counted, never take the last EvictKeep of it. The spare
-  // counts only back-invalidations against the quota, so notices that wait behind a request
-  // that needs it never keep it out. It still takes no tracker beyond the quota, unless the
-  // class holds no back-invalidation, whose end would free one: then only notices from before
-  // a lowered quota are left above it.
-  assign spare_owed_now = !spare_valid_q && !new_spare_q;
-  assign evict_quota_ok = (SumW'(used_evict_q) + SumW'(spare_owed_now)) <
-      SumW'(ctrl_trk_quota.evict);
+  assign pool_issue_core_ok = (used_core_q < ctrl_trk_quota.core) && room_now.core;
+  assign pool_issue_io_ok = (used_io_q < ctrl_trk_quota.io) && room_now.io;
+
+  // Back-invalidations, the spare counted, never take the last EvictKeep trackers of the
+  // eviction quota, and notices leave the last tracker of it while a spare could be taken and
+  // none is held. Notices and back-invalidations queued behind a line are not counted against
+  // the keep, so what waits behind a request that needs the spare never keeps it out. The
+  // spare goes beyond the quota only when the class holds no counted back-invalidation, whose
+  // end would free a tracker.
   assign bi_quota_ok = (SumW'(used_bi_q) + SumW'(EvictKeep)) < SumW'(ctrl_trk_quota.evict);
-  assign pool_issue_evict_ok = evict_quota_ok && room_q.evict;
-  assign spare_ok = spare_owed_now && bi_quota_ok &&
-      ((used_evict_q < ctrl_trk_quota.evict) || (used_bi_q == '0)) && room_q.spare;
-  assign trk_ing_core_free = room_q.core_free;
+  assign spare_owed_now = !spare_valid_q && !new_spare_q && bi_quota_ok;
+  assign evict_below_quota = used_evict_q < ctrl_trk_quota.evict;
+  assign evict_below_last = (SumW'(used_evict_q) + 1'b1) < SumW'(ctrl_trk_quota.evict);
+  assign evict_quota_ok = spare_owed_now ? evict_below_last : evict_below_quota;
+  assign pool_issue_evict_ok = evict_quota_ok && room_now.evict;
+  assign spare_ok = spare_owed_now && (evict_below_quota || (used_bi_q == '0)) && room_now.spare;
+  assign trk_ing_core_free = room_now.core_free;
 
   // lowest free index for issue, highest for the spare
   assign alloc_able = ~trk_valid_q & ~lock_pool_block & ~trk_alloc;
@@ -371,6 +392,10 @@ module lhn_trk_pool
           // a back-invalidation from the spare, through its claim or queue to its end
           trk_bi_q[t]    <= new_spare_q && new_high_q[t];
         end
+        // a queued back-invalidation waits in its line's chain, so it leaves the keep
+        if (walk_pool_queue && (spare_trk_q == IdxW'(t))) begin
+          trk_bi_q[t] <= 1'b0;
+        end
         if (issue_pool_stage_load && issue_pool_stage_grant[t]) begin
           trk_reissue_q[t] <= 1'b0;
         end
@@ -433,11 +458,9 @@ module lhn_trk_pool
     end
   end
 
-  // back-invalidation spare; the class checks of the next cycle owe it a tracker unless it is
-  // held after this edge (a spare chosen in this cycle is not yet counted, which only delays)
+  // back-invalidation spare
   assign spare_valid_next = new_spare_q ||
       (spare_valid_q && !(dir_trk_bi_claim_d5 || walk_pool_queue || spare_return));
-  assign spare_owed_next = !spare_valid_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -476,7 +499,8 @@ module lhn_trk_pool
       QuotaW'(lock_pool_move_valid && (trk_cls_q[lock_pool_move_trk] == CLS_EVICT)) -
       QuotaW'(spare_return);
   assign used_bi_base = used_bi_q - QuotaW'(lock_pool_rel_valid && trk_bi_q[lock_pool_rel_trk]) -
-      QuotaW'(lock_pool_move_valid && trk_bi_q[lock_pool_move_trk]) - QuotaW'(spare_return);
+      QuotaW'(lock_pool_move_valid && trk_bi_q[lock_pool_move_trk]) - QuotaW'(spare_return) -
+      QuotaW'(walk_pool_queue);
   assign free_count_base = free_count_q + QuotaW'(lock_pool_rel_valid) +
       QuotaW'(lock_pool_move_valid) + QuotaW'(spare_return);
 

@@ -249,7 +249,8 @@ module lhn_trk_pool_chk
     // the registered checks owe the spare a tracker unless it is held in this cycle
     owed_spare_ref = int'(!spare_valid);
     owed_evict_side_ref = (owed_evict_ref > 0) ? owed_evict_ref : owed_spare_ref;
-    spare_owed = !spare_valid && !new_spare;
+    spare_owed = !spare_valid && !new_spare &&
+        (32'(used_bi) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict));
     core_ok_ref = (used_core < ctrl_trk_quota.core) && (seen_free > owed_io_ref + owed_evict_side_ref);
     evict_ok_ref = (32'(used_evict) + 32'(spare_owed) < 32'(ctrl_trk_quota.evict)) &&
         (seen_free > owed_core_ref + owed_io_ref + owed_spare_ref);
@@ -385,11 +386,12 @@ module lhn_trk_pool_chk
         ((~trk_valid & ~lock_pool_block & ~trk_alloc) != '0) && spare_room_ref |->
         spare_valid || new_spare || spare_fill || issue_now);
 
-  // While no spare is held, an issue leaves the spare a tracker of the pool beyond the core and
-  // I/O reserves still owed after it, so a back-invalidation can start.
+  // While no spare is held, an issue never takes the tracker beyond the core and I/O reserves
+  // that the spare needs.
   spare_room_left :
   assert property (@(posedge clk) disable iff (!rst_n)
-    started_q && issue_now && !spare_valid && !new_spare |-> seen_free - 1 >
+    started_q && issue_now && !spare_valid && !new_spare &&
+        (seen_free > owed_core_ref + owed_io_ref) |-> seen_free - 1 >
         owed_after(
       seen_core + int'(issue_pool_core), CoreReserve
   ) + owed_after(

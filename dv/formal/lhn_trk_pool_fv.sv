@@ -209,6 +209,10 @@ module lhn_trk_pool_fv
           held_cls_q[t] <= alloc_cls;
           held_gen_q[t] <= !held_gen_q[t];
         end
+        // a queued back-invalidation leaves the keep
+        if (walk_queue && spare_mask[t]) begin
+          held_bi_q[t] <= 1'b0;
+        end
       end
     end
   end
@@ -264,10 +268,11 @@ module lhn_trk_pool_fv
 
   assign owed_core = (usage.core < CoreReserve) ? CoreReserve - usage.core : '0;
   assign owed_io = (usage.io < IoReserve) ? IoReserve - usage.io : '0;
-  // While no spare is held or being written, a notice leaves the last tracker of the quota.
-  // The registered class checks owe the spare a tracker of the pool unless it is held in this
-  // cycle, within the eviction reserve or on top of it.
-  assign spare_owed_now = !u_dut.spare_valid_q && !u_dut.new_spare_q;
+  // While no spare is held or being written and the back-invalidations leave it room, a notice
+  // leaves the last tracker of the quota. The registered class checks owe the spare a tracker
+  // of the pool unless it is held in this cycle, within the eviction reserve or on top of it.
+  assign spare_owed_now = !u_dut.spare_valid_q && !u_dut.new_spare_q &&
+      (32'(u_dut.used_bi_q) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict));
   assign spare_owed_room = !u_dut.spare_valid_q;
   assign owed_evict = (usage.evict < EvictReserve) ? EvictReserve - usage.evict :
       QuotaW'(spare_owed_room);
