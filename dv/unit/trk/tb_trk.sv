@@ -327,7 +327,7 @@ module tb_trk;
   bit                      force_victim;
   bit                      victim_sticky;
   int                      force_bi_acks;
-  int                      victim_q           [$];
+  int                      victim_q          [       $];
   int                      victim_push_id;
   bit                      victim_hold;
   int                      trigger_stage;
@@ -702,8 +702,9 @@ module tb_trk;
   function automatic bit line_notice_pending(int li);
     for (int c = 0; c < NumCores; c++) if (evq_v[c] && evq_li[c] == li) return 1;
     // a notice taken from the queue in the last cycle has left evq_v but is not an op yet
-    if (alloc_pend && alloc_pend_cls == CLS_EVICT &&
-        idx_of(alloc_pend_req.addr[PaW-1:LineOffW]) == li)
+    if (alloc_pend && alloc_pend_cls == CLS_EVICT && idx_of(
+            alloc_pend_req.addr[PaW-1:LineOffW]
+        ) == li)
       return 1;
     foreach (ops[k]) begin
       if ((ops[k].kind == K_EVICT || ops[k].kind == K_WB) && ops[k].line_idx == li && !op_done(k))
@@ -1319,8 +1320,8 @@ module tb_trk;
       if (victim_q.size() >= int'(VictimQueueDepth)) fail("victim pushed into a full queue");
       victim_q.push_back(victim_push_id);
     end
-    bi_snp_valid <= (victim_q.size() != 0);
-    snp_bi_ready <= (victim_q.size() != 0) && !victim_hold;
+    bi_snp_valid          <= (victim_q.size() != 0);
+    snp_bi_ready          <= (victim_q.size() != 0) && !victim_hold;
 
     // d6 back to the pipeline outputs of last cycle are replaced below
     dir_trk_disp_valid_d6 <= 1'b0;
@@ -1461,8 +1462,12 @@ module tb_trk;
       alloc_pend_cls <= CLS_EVICT;
       alloc_pend_req <= ing_trk_evict_req;
       // A notice leaves the spare the last tracker of the quota, whether the spare is held or
-      // not. A spare claimed in this cycle is already counted as its back-invalidation.
-      if (live_class(1) + (claim ? 0 : 1) >= int'(ctrl_trk_quota.evict))
+      // not, while the back-invalidations leave the spare room. A spare claimed in this cycle
+      // is already counted as its back-invalidation.
+      if (live_class(
+              1
+          ) + ((claim || (live_bi() + 1 + int'(EvictKeepFromBi) > int'(ctrl_trk_quota.evict))) ? 0 :
+               1) >= int'(ctrl_trk_quota.evict))
         fail("notice takes the last tracker of the eviction quota");
       if (!pool_room_kept(0, 1, claim)) fail("notice takes a reserve or the spare's tracker");
       if (nmode) begin
@@ -1505,8 +1510,9 @@ module tb_trk;
             "dut: valid %0d head %0d lkvalid %0d rq %0d stage %0d %0h finished %0d used %0d %0d free %0d spare %0d",
             u_dut.u_pool.trk_valid_q[ops[k].htag[6:0]], u_dut.u_lock.lk_head_q[ops[k].htag[6:0]],
             u_dut.u_lock.lk_valid_q[ops[k].htag[6:0]], u_dut.u_pool.trk_reissue_q[ops[k].htag[6:0]],
-            u_dut.u_issue.stage_valid_q, u_dut.u_issue.stage_issue_q.trk, u_dut.state_finished[ops[k].htag[6:0]],
-            u_dut.u_pool.used_core_q, u_dut.u_pool.used_evict_q, u_dut.u_pool.free_count_q, u_dut.u_pool.spare_valid_q);
+            u_dut.u_issue.stage_valid_q, u_dut.u_issue.stage_issue_q.trk,
+            u_dut.state_finished[ops[k].htag[6:0]], u_dut.u_pool.used_core_q,
+            u_dut.u_pool.used_evict_q, u_dut.u_pool.free_count_q, u_dut.u_pool.spare_valid_q);
         fail($sformatf(
              "op %0d htag %0h line %0d stuck in state %0d",
              k,
@@ -1602,7 +1608,9 @@ module tb_trk;
     if (!directed && urand(1, 100) <= replay_pct) haz = 1;
     // an operation that missed in a full set needs a victim on every pass until it is served
     if ((force_victim || ops[id].needs_victim || !directed) && !haz &&
-        (force_victim || ops[id].needs_victim || urand(1, 100) <= victim_pct)) begin
+        (force_victim || ops[id].needs_victim || urand(
+            1, 100
+        ) <= victim_pct)) begin
       int base = (li / LineTags) * LineTags;
       for (int k = ReqTags; k < LineTags; k++) begin
         if (line_free_long(base + k)) vi = base + k;
@@ -1891,7 +1899,8 @@ module tb_trk;
     for (int w = 0; w < max_cycles && !model_empty(); w++) @(posedge clk);
     if (!model_empty()) fail("traffic did not drain");
     wait_cycles(60);
-    if (u_dut.u_pool.trk_valid_q != (NumTrk'(1) << u_dut.u_pool.spare_trk_q)) fail("trackers left after drain");
+    if (u_dut.u_pool.trk_valid_q != (NumTrk'(1) << u_dut.u_pool.spare_trk_q))
+      fail("trackers left after drain");
     if (u_dut.u_lock.cmp_valid_q != '0) fail("completion entries left after drain");
   endtask
 
@@ -2163,7 +2172,7 @@ module tb_trk;
     if (held + 1 + int'(EvictKeepFromBi) > int'(QuotaEvictDefault)) begin
       fail("default eviction quota leaves no spare behind the held back-invalidations");
     end
-    victim_hold = 1;
+    victim_hold   = 1;
     force_bi_acks = 1;
     set_force(0, ANS_GRANT, 0);
     for (int k = 0; k < held; k++) begin
@@ -2278,8 +2287,8 @@ module tb_trk;
     bis = 0;
     foreach (ops[k]) if (ops[k].kind == K_BI) bis++;
     if (bis != int'(VictimQueueDepth))
-      fail($sformatf("%0d victims claimed with the victim queue held, expected %0d", bis,
-                     VictimQueueDepth));
+      fail($sformatf(
+           "%0d victims claimed with the victim queue held, expected %0d", bis, VictimQueueDepth));
     if (victim_q.size() != int'(VictimQueueDepth)) fail("victim queue not full");
     if (trk_dir_bi_avail) fail("spare offered with the victim queue full");
     if (!u_dut.u_pool.spare_valid_q) fail("spare not reserved while the victim queue is full");
@@ -2330,7 +2339,7 @@ module tb_trk;
   // a request that needs a victim, replaying with its line locked for want of the spare
   task automatic stuck_request(int li, int core, output int id);
     victim_sticky = 1;
-    force_victim = 1;
+    force_victim  = 1;
     push_core(li, K_RS, core);
     id = -1;
     for (int w = 0; w < 200 && id < 0; w++) begin
@@ -2362,7 +2371,7 @@ module tb_trk;
     wait_spare(100, "no spare after reset");
 
     // back-invalidations in flight, their snoops held in the victim queue
-    victim_hold = 1;
+    victim_hold   = 1;
     force_bi_acks = 1;
     set_force(0, ANS_GRANT, 0);
     for (int k = 0; k < bis; k++) hold_bi(k * LineTags + 1, k);
@@ -2439,7 +2448,7 @@ module tb_trk;
     expect_evict_used(notices + 1, 1, "spare kept at the lowered quota");
 
     // the spare is claimed, and no spare is taken while its back-invalidation is held
-    victim_hold = 1;
+    victim_hold   = 1;
     force_bi_acks = 1;
     set_force(0, ANS_GRANT, 0);
     hold_bi(14 * LineTags + 1, 30);
@@ -2453,7 +2462,7 @@ module tb_trk;
 
     // a request that needs it is served while the notices are still held
     victim_sticky = 1;
-    force_victim = 1;
+    force_victim  = 1;
     push_core(li, K_RS, 31);
     wait_state(li, S_ACTIVE, a);
     victim_sticky = 0;
@@ -2505,8 +2514,11 @@ module tb_trk;
     end
     if (core_q.size() == 0) fail("core requests did not outnumber the pool");
     if (core_used != NumTrk - quota - int'(ReserveIo) - 1) begin
-      fail($sformatf("core class holds %0d trackers, expected %0d", core_used,
-                     NumTrk - quota - int'(ReserveIo) - 1));
+      fail($sformatf(
+           "core class holds %0d trackers, expected %0d",
+           core_used,
+           NumTrk - quota - int'(ReserveIo) - 1
+           ));
     end
 
     // the back-invalidation ends and the spare is taken while core requests wait
