@@ -272,29 +272,38 @@ up to their quotas.
 
 The eviction class holds notices and back-invalidations (conflict victims,
 sweeps and leave scans). Every back-invalidation starts from a spare tracker
-that the class keeps ready. Back-invalidations, the spare counted, never take
-the last ``EvictKeepFromBi`` (4) trackers of the eviction quota, and notices do
-not count against this limit. While no spare is held, notices never take the
-last tracker of the quota, and the pool keeps one tracker free for the spare
-beyond the reserves of the core and I/O classes. A spare can therefore be taken
-whenever the class holds no back-invalidation, and otherwise at the latest once
-one of its back-invalidations ends, whatever notices are waiting. Sweeps and
-leave scans start only while the whole eviction usage leaves
+that the class keeps ready. The back-invalidations that run (the spare,
+conflict victims, and sweeps and leave scans that claim an unlocked line)
+never take the last ``EvictKeepFromBi`` (4) trackers of the eviction quota,
+the spare counted. A back-invalidation that a sweep or leave scan queues
+behind a busy line stops counting against this limit when it is queued,
+because it waits for the transaction that holds the line, which may itself
+need the spare. Such back-invalidations are bounded by the walk instead.
+Sweeps and leave scans start only while the whole eviction usage leaves
 ``EvictKeepFromBi`` trackers of the quota free, and never hold more than half
-of it. ``EvictKeepFromBi`` is below ``ReserveEvict``, so every accepted
-eviction quota leaves conflict victims, sweeps and leave scans at least one
-tracker. Whatever the quota, a new conflict victim or walk back-invalidation
-also waits while ``VictimQueueDepth`` (16) others are waiting to send their
-snoops.
+of it.
+
+Notices do not count against the back-invalidations' limit. While no spare is
+held and the counted back-invalidations leave room for one, notices never take
+the last tracker of the quota, and the pool keeps one tracker free for the
+spare beyond the reserves of the core and I/O classes. Notices therefore
+always keep ``EvictKeepFromBi`` trackers of the quota against the counted
+back-invalidations, and a spare can be taken whenever the class holds no
+counted back-invalidation, and otherwise at the latest once one of them ends,
+whatever notices are waiting. ``EvictKeepFromBi`` is below ``ReserveEvict``,
+so every accepted eviction quota leaves conflict victims, sweeps and leave
+scans at least one tracker. Whatever the quota, a new conflict victim or walk
+back-invalidation also waits while ``VictimQueueDepth`` (16) others are
+waiting to send their snoops.
 
 A new quota is applied to allocations from the cycle after the write. No
 transaction is aborted, so a class above a lowered quota allocates nothing
 until its usage has fallen below the new quota. The one exception is the
 spare, which may be taken beyond the eviction quota when the class holds no
-back-invalidation, so notices left above a lowered quota never keep it out.
-An idle spare is given back when a lowered quota leaves fewer than
-``EvictKeepFromBi`` trackers of it above the back-invalidations, the spare
-counted.
+counted back-invalidation, so notices left above a lowered quota never keep it
+out. An idle spare is given back when a lowered quota leaves fewer than
+``EvictKeepFromBi`` trackers of it above the counted back-invalidations, the
+spare counted.
 
 TRK_QUOTA_STS
 ~~~~~~~~~~~~~
