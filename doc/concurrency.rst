@@ -198,16 +198,20 @@ Trackers and credits
        free.
      - Built
    * - Notices and back-invalidations for eviction-class trackers
-     - Back-invalidations, the spare counted, never take the last
-       ``EvictKeepFromBi`` trackers of the eviction quota, and sweeps and
-       leave scans hold at most half of it. While no spare is held, notices
-       never take the last tracker of the quota. A spare can therefore be
-       taken whenever the class holds no back-invalidation, and otherwise at
-       the latest once one of its back-invalidations ends, whatever notices
-       wait. Every accepted quota leaves back-invalidations at least one
-       tracker. It leaves notices ``EvictKeepFromBi`` trackers while a spare
-       is held and one fewer while none is held, so in the reduced
-       configuration a notice can wait for a back-invalidation to end.
+     - Back-invalidations that run, the spare counted, never take the last
+       ``EvictKeepFromBi`` trackers of the eviction quota. One that a sweep
+       or leave scan queues behind a busy line is not counted, and is bounded
+       by the walk, which starts only while the eviction usage leaves
+       ``EvictKeepFromBi`` trackers of the quota free and holds at most half
+       of it. While no spare is held and the counted back-invalidations leave
+       room for one, notices never take the last tracker of the quota. A
+       spare can therefore be taken whenever the class holds no counted
+       back-invalidation, and otherwise at the latest once one of them ends,
+       whatever notices wait. Every accepted quota leaves both sides at least
+       one tracker, and notices keep ``EvictKeepFromBi`` trackers against the
+       counted back-invalidations. A notice beyond that share, or beside
+       back-invalidations that a walk queued, can wait for a
+       back-invalidation to end.
      - Built
    * - Finished trackers when every completion entry is taken
      - A finished tracker keeps its line lock and its tracker until an entry
@@ -386,9 +390,9 @@ and the order window covers that time too.
 A request that misses in a full set needs the eviction class's spare tracker
 for the back-invalidation of its victim, and it replays while it holds its
 line until the spare is offered. The notices of its line wait behind it.
-Notices never keep the spare out (Trackers and credits), so it can be taken
-at the latest once one of the back-invalidations that the eviction class
-holds ends. While ``VictimQueueDepth`` (16) victims wait to send their snoops,
+Neither notices nor back-invalidations that a walk queued behind a busy line
+keep the spare out (Trackers and credits), so it can be taken at the latest
+once one of the other back-invalidations that the eviction class holds ends. While ``VictimQueueDepth`` (16) victims wait to send their snoops,
 it is offered only once one of them leaves the victim queue.
 
 R completes within W + (a + 1) x T + n x N counted cycles of its acceptance,
