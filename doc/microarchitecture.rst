@@ -213,7 +213,7 @@ from ``ctrl_trk_quota``. The bound checkers ``lhn_trk_pool_chk`` and
      - ``lhn_trk_pool``
      - ``EvictKeepFromBi`` (4)
      - Trackers of the eviction quota that back-invalidations, the spare
-       counted, never take
+       counted and those queued by a walk not, never take
    * - ``AgeTickW``
      - ``lhn_trk_issue``
      - 5
@@ -339,31 +339,50 @@ the next spare is offered in the third cycle at the earliest.
 
 Back-invalidations count against the eviction quota apart from notices.
 ``trk_bi_q`` marks every tracker that was written as the spare, through its
-claim or queue to its end, and ``used_bi_q`` counts the marked trackers and
-the spare from the cycle it is chosen. The spare is chosen only while
-``used_bi_q`` plus ``EvictKeepFromBi`` is below the eviction quota, so
-back-invalidations never take the last ``EvictKeepFromBi`` trackers of it. It
-is also chosen only while the whole eviction usage is below the quota, or
-while the class holds no back-invalidation. The second case arises only when
-a lowered quota has left notices above it. No back-invalidation is then left
-whose end would free a tracker, so the spare may take one beyond the quota.
+claim to its end, and ``used_bi_q`` counts the marked trackers and the spare
+from the cycle it is chosen. A walk that queues the spare behind a busy line
+(``walk_pool_queue``) clears its mark and lowers ``used_bi_q`` in that cycle.
+The queued back-invalidation waits for the line's head, which may itself need
+the spare, so queued back-invalidations that held the quota less
+``EvictKeepFromBi`` would otherwise keep out the spare that their head needs.
+They are bounded by the walk's room instead (Accounting and pacing). The
+spare is chosen only while ``used_bi_q`` plus ``EvictKeepFromBi`` is below
+the eviction quota, so the back-invalidations that run never take the last
+``EvictKeepFromBi`` trackers of it. It is also chosen only while the whole
+eviction usage is below the quota, or while the class holds no counted
+back-invalidation. The second case arises only when a lowered quota has left
+notices above it. No counted back-invalidation is then left whose end would
+free a tracker, so the spare may take one beyond the quota.
 
-While no spare is held or being written, the class checks owe the spare one
-tracker. A notice is issued only while the eviction usage plus one is below
-the quota, so it never takes the last tracker of the quota. In the shared
-pool the core and I/O classes leave the eviction class its reserve shortfall,
-and one tracker once it is at or above its reserve. Notices leave one tracker
-beyond the core and I/O shortfalls, which is all that the spare itself needs.
-Notices that wait behind a request that needs the spare therefore never keep
-it out, and a back-invalidation can start at the latest once one of those
-already held ends. The pool's part of the checks is registered and takes the
-owed tracker from ``spare_valid_next``, the spare's flag after the edge, so a
-spare chosen in one cycle is still owed a tracker in the next, which only
-delays other allocations.
+While no spare is held or being written and ``used_bi_q`` plus
+``EvictKeepFromBi`` is below the quota (``spare_owed_now``), a notice is
+issued only while the eviction usage plus one is below the quota, so it
+leaves the last tracker for the spare. Otherwise a notice is issued while the
+usage is below the quota, so notices always keep ``EvictKeepFromBi`` trackers
+against the counted back-invalidations. While no spare is held, the class
+checks also owe the spare one tracker of the pool. The core and I/O classes
+leave the eviction class its reserve shortfall, and one tracker once it is at
+or above its reserve. Notices leave one tracker beyond the core and I/O
+shortfalls, which is all that the spare itself needs. Notices and queued
+back-invalidations that wait behind a request that needs the spare therefore
+never keep it out, and a back-invalidation can start at the latest once one
+of the counted ones ends.
+
+The pool's part of each class check is registered twice from the counts and
+the allocation of the cycle, once with the tracker owed to the spare
+(``room_owed_q``) and once without it (``room_kept_q``). In the next cycle
+``spare_valid_q`` selects between them (``room_now``). The notice's quota
+check selects between two compares made from flops, ``evict_below_last``
+(usage plus one below the quota) and ``evict_below_quota``, by
+``spare_owed_now``. The result equals that of one check registered from the
+spare's flag after the edge, so a spare chosen in one cycle is still owed a
+tracker in the next, which only delays other allocations. The split keeps
+the claim in D5, which ends the spare late in the cycle, out of the adders of
+the checks.
 
 No back-invalidation is taken while the spare is held, so its place among the
-back-invalidations is ``used_bi_q``. The spare is offered only while this place
-plus ``EvictKeepFromBi`` is within the current eviction quota. A quota write
+counted back-invalidations is ``used_bi_q``. The spare is offered only while
+this place plus ``EvictKeepFromBi`` is within the current eviction quota. A quota write
 that lowers the quota below that sum withdraws the offer in the first cycle
 the new quota is seen, and the pool frees the tracker at the same edge, so the
 spare never holds one of the trackers kept for notices. Freeing an idle spare
@@ -1680,9 +1699,10 @@ Queued back-invalidations
 
 A queued back-invalidation takes the spare tracker with the line, the walk's
 opcode (``OP_SWEEP`` or ``OP_SCAN``) and the scan core, and sets it for
-re-issue without the lock. It then issues like any request. In D5 the lock
-search links it at the tail of the line's chain, or makes it the head when the
-line has been released. When it runs as head, the pipeline presents it to the
+re-issue without the lock. From then on it no longer counts against
+``EvictKeepFromBi`` (Tracker allocation). It then issues like any request. In
+D5 the lock search links it at the tail of the line's chain, or makes it the
+head when the line has been released. When it runs as head, the pipeline presents it to the
 sharer encoder as ``OP_BACK_INV``, with a hit only if the line still hits in a
 way that matches its walk (still retired, or still naming the core). A match is
 invalidated like a victim and its row is written. Otherwise it finishes
@@ -1700,9 +1720,11 @@ while any is left. ``trk_dir_walk_room`` and ``trk_bi_walk_room`` are high
 while the held count is below half the eviction quota, rounded down, and the
 whole eviction usage, notices and the spare included, leaves at least
 ``EvictKeepFromBi`` trackers of the quota free. Unlike the spare's check, it
-counts notices, so notices can hold a walk back until they finish. Every
-accepted quota is above ``EvictKeepFromBi``, which is at least 1, so a walk can
-hold one back-invalidation whenever the eviction class holds no other tracker.
+counts notices, so notices can hold a walk back until they finish. The pool
+does not count queued back-invalidations against ``EvictKeepFromBi``, so this
+room is what bounds them. Every accepted quota is above ``EvictKeepFromBi``,
+which is at least 1, so a walk can hold one back-invalidation whenever the
+eviction class holds no other tracker.
 
 The walker loads a pass at most every fourth cycle, so passes take at most a
 quarter of the issue slots and a walk of 2048 sets takes at least 8192 cycles.
@@ -2607,28 +2629,35 @@ and notice logic, beside the handshake and FIFO checks of every unit.
        tracker marked as a back-invalidation is of the eviction class
        (``bi_is_evict``). A class grows only under its quota, except for a
        spare taken beyond the eviction quota while the class holds no
-       back-invalidation, and the reserves fit the pool. While no spare is
-       held, a notice leaves the last tracker of the eviction quota
-       (``notice_leaves_spare``), and every issue leaves the spare a tracker
-       of the pool beyond the core and I/O reserves still owed
-       (``spare_room_left``). The class checks equal their definition from
-       the counts of the same cycle, and the free count offered to the
-       ingress equals its definition with the previous cycle's quota. At most
-       one free tracker is chosen a cycle, issue takes the offered one, and
-       it is written in the next cycle and not freed in that cycle. The spare
-       is chosen exactly when its definition holds (``spare_chosen``), and
-       back-invalidations, the spare counted, never take the last
-       ``EvictKeep`` trackers of the quota. An offered spare keeps its place
-       within the quota less the keep, and an idle spare that a lowered quota
-       leaves beyond it is given back in the cycle the quota is seen. Every
-       allocation hands out the other generation of its tracker, a valid
-       tracker carries the generation last handed out, and the spare's home
-       tag names the tracker and generation chosen for it. ``lhn_trk_pool``
-       stops elaboration unless ``EvictKeep`` is above zero and below
-       ``EvictReserve``, and the checker asserts that an eviction class with
-       no back-invalidation at a quota of at least ``EvictReserve`` leaves
-       the spare a tracker, whatever notices it holds
-       (``no_bi_offers_spare``).
+       counted back-invalidation (``spare_within_quota``), and the reserves
+       fit the pool. While no spare is held and the counted
+       back-invalidations leave it room, a notice leaves the last tracker of
+       the eviction quota (``notice_leaves_spare``). While no spare is held,
+       an issue never takes the tracker beyond the core and I/O reserves that
+       the spare needs (``spare_room_left``). The class checks equal their
+       definition from the counts of the same cycle, and the free count
+       offered to the ingress equals its definition with the previous cycle's
+       quota. Except in the cycle after a release, a core or I/O request
+       below its class's reserve and quota is not refused while a spare is
+       held or the eviction class is below its reserve, and a notice is not
+       refused while the eviction class, the spare's tracker counted, is
+       below its reserve (``reserve_not_refused``). At most one free tracker
+       is chosen a cycle, issue takes the offered one, and it is written in
+       the next cycle and not freed in that cycle. The spare is chosen
+       exactly when its definition holds (``spare_chosen``), and the counted
+       back-invalidations, the spare included, never take the last
+       ``EvictKeep`` trackers of the quota. The spare's place among the
+       back-invalidations equals their count (``spare_place_counts_bi``), an
+       offered spare keeps its place within the quota less the keep, and an
+       idle spare that a lowered quota leaves beyond it is given back in the
+       cycle the quota is seen. Every allocation hands out the other
+       generation of its tracker, a valid tracker carries the generation last
+       handed out, and the spare's home tag names the tracker and generation
+       chosen for it. ``lhn_trk_pool`` stops elaboration unless ``EvictKeep``
+       is above zero and below ``EvictReserve``, and the checker asserts that
+       an eviction class with no counted back-invalidation at a quota of at
+       least ``EvictReserve`` leaves the spare a tracker, whatever notices it
+       holds (``no_bi_offers_spare``).
    * - ``lhn_trk_issue_chk``
      - An issue is made only while snoop issue has room, and a disposition
        arrives in D6 exactly for an operation issued six cycles before.
