@@ -848,16 +848,58 @@ design, and the fixes now in it.
        the quota, so once the victims finished the notices kept it out, and
        the read and the notices waited for each other.
      - Serious
-     - Only back-invalidations, the spare counted, are kept from the last
-       ``EvictKeepFromBi`` trackers of the quota, and ``lhn_trk_pool`` counts
-       them apart from notices. While no spare is held, notices never take
-       the last tracker of the quota, and the other classes and the notices
-       leave the spare a tracker of the pool. The spare may take a tracker
-       beyond a lowered quota while the class holds no back-invalidation.
-       Notices that wait behind a request that needs the spare can then
-       never keep it out, so a back-invalidation can start at the latest
-       once one of those already held ends.
-     - ``top_review_marker_notice_reserve``,
+     - Only back-invalidations that run, the spare counted, are kept from the
+       last ``EvictKeepFromBi`` trackers of the quota, and ``lhn_trk_pool``
+       counts them apart from notices. While no spare is held and the counted
+       back-invalidations leave it room, notices never take the last tracker
+       of the quota, and the other classes and the notices leave the spare a
+       tracker of the pool. Notices otherwise keep ``EvictKeepFromBi``
+       trackers against the counted back-invalidations. The spare may take a
+       tracker beyond a lowered quota while the class holds no counted
+       back-invalidation. Notices that wait behind a request that needs the
+       spare can then never keep it out, so a back-invalidation can start at
+       the latest once one of the counted ones ends. The tracker owed to the
+       spare made the claim in D5 reach the adders of the registered class
+       checks, so each check is registered with and without it and
+       ``spare_valid_q`` selects in the next cycle. The notice's quota check
+       selects between two compares made from flops.
+     - Top level: ``top_review_marker_notice_reserve``,
+       ``top_review_marker_notice_default``,
        ``top_reduced_review_marker_notice_reserve``,
        ``top_reduced_review_marker_notice_default``,
-       ``top_review_marker_notice_default``
+       ``top_notice_spare_low``, ``top_notice_spare_high``,
+       ``top_notice_spare_large`` (failing, listed in the known failures),
+       ``top_notice_spare_random_1``, ``top_reduced_notice_spare``,
+       ``top_reduced_notice_spare_random_1``, ``top_notice_pool_shared``,
+       ``top_notice_pool_lower_held``, ``top_notice_pool_lower_mid``,
+       ``top_notice_pool_recovery_reserve``, ``_mid`` and ``_default``,
+       ``top_notice_pool_recovery_random_1`` to ``_3``,
+       ``top_reduced_notice_pool_shared``,
+       ``top_reduced_notice_pool_lower_held``,
+       ``top_reduced_notice_pool_lower_mid``. Unit: ``trk_notice_spare``,
+       ``trk_notice_spare_q16``, ``trk_reduced_notice_spare``,
+       ``trk_reduced_notice_spare_q3``, ``trk_spare_lowered``,
+       ``trk_reduced_spare_lowered``, ``trk_spare_pool_room``,
+       ``trk_reduced_spare_pool_room``. Formal: ``trk_pool_prove``,
+       ``trk_pool_cover``, ``trk_pool_prove_keep``,
+       ``trk_pool_cover_keep``. Mutants ``m37`` (a notice check without the
+       tracker owed to the spare) and ``m38`` (the spare's keep check on the
+       whole eviction usage).
+   * - T22
+     - Found by reading the pool once T21 was fixed, with no run. A
+       back-invalidation that a sweep or leave scan queued behind a busy line
+       still counted against ``EvictKeepFromBi`` while it waited in the
+       line's chain. When the head of that line is a miss that needs the
+       spare, queued back-invalidations that hold the quota less the keep (4
+       of a quota of 8, or 1 of a quota of 2 on the reduced build, within
+       the walk's half of the quota) keep the spare out, and the head and the
+       queued back-invalidations wait for each other.
+     - Serious
+     - A back-invalidation leaves the count in the cycle a walk queues it
+       (``trk_bi_q`` cleared and ``used_bi_q`` lowered). Queued
+       back-invalidations stay bounded by the walk, which starts a pass only
+       while the whole eviction usage plus ``EvictKeepFromBi`` is within the
+       quota and it holds less than half of the quota.
+     - ``trk_pool_prove`` and ``trk_pool_prove_keep``, whose harness drops a
+       queued back-invalidation from its own count and checks ``used_bi_q``
+       against it. No simulation test was written for this case.
