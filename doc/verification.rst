@@ -948,7 +948,13 @@ A test that fails and is not yet expected to pass is listed with its reason in
 ``dv/tests/known_failures.txt``. It still runs, but does not fail the suite.
 The list holds ``top_wdb_race_partial``, whose trials never make a mesh fill
 and an I/O fill of one write-buffer beat meet in one cycle, because the bridge
-asks for its tracker only once every W beat of a line is in the buffer.
+asks for its tracker only once every W beat of a line is in the buffer. It
+also holds ``top_notice_spare_large``. At the eviction quota of 24, with 20
+conflict victims and 20 notices of the lost line sent 16 cycles after its read
+(seed 1), the reference model reports at cycle 8,404 an Evict that starts
+while a WriteBack of the same line waits for its pulled data, and then that
+WriteBack's data and a memory write as matching no transaction. The read and
+every notice were answered 3 cycles after the last hold was released.
 ``top_hot_load_1`` left the list when the testbench's traffic changed (it had
 waited up to 2,037 cycles behind ReadShared transactions that read memory
 while they held their line, and now waits up to 1,670).
@@ -2187,9 +2193,59 @@ by the testbench's own encoder.
        (8, 2) or at the default (16, 3).
      - Notices behind a miss that waits for the spare
      - The read is served and every notice answered within 20,000 cycles of
-       the last release. The first three are known failures (README, Known
-       issues): the read and the notices wait for each other with
-       ``EVICT_USED`` at the quota less the keep. The fourth passes.
+       the last release.
+   * - ``top_notice_spare_low``, ``top_notice_spare_high``,
+       ``top_notice_spare_large``, ``top_notice_spare_random_1``
+     - The case of ``top_review_marker_notice_reserve`` from reset at each
+       eviction quota of a list, with the quota less ``EvictKeepFromBi``
+       conflict victims (at most 44) and as many holders of the lost line (at
+       most 63). The notices follow the read by 16 and 129 cycles at quotas 8
+       to 12, by 10 and 64 cycles at 13 to 16, by 16 cycles and one random
+       offset at 24, 48 and 96, and by one random offset of 10 to 129
+       cycles at 8 to 16 (seed 1).
+     - Notices behind a miss that waits for the spare, at every quota from
+       the reserve to the default and at 24, 48 and 96
+     - With every victim served and the quota less the keep held,
+       ``EVICT_USED`` equals the victims. The read and every notice finish
+       within the wait rule of a line after the last release, with the
+       notices ahead, and fail at 20,000 cycles. Each notice is answered
+       ``RSPO_WB_PULL`` or ``RSPO_EVICT_ACK`` as it was a WriteBack or an
+       Evict, the reader holds the line in E with its latest data, a line of
+       the lost line's set was back-invalidated, and the class usage is idle
+       at the end.
+   * - ``top_notice_pool_shared``
+     - The case at the default eviction quota with the core quota raised to
+       the pool less the eviction reserve and the I/O quota to twice its
+       default. Before the notices, every second other core reads the lost
+       line, each other core makes two misses in the victims' sets, and the
+       I/O port makes eight reads of both.
+     - Notices and the waiting miss in a pool that the other classes fill
+     - The pool holds at least all but the I/O reserve and one tracker with
+       the notices sent. Every request, notice and I/O read is answered
+       within 20,000 cycles of the last release.
+   * - ``top_notice_pool_lower_held``, ``top_notice_pool_lower_mid``
+     - The case at the default eviction quota, lowered to the reserve while
+       the notices wait, before the first release or once half of the held
+       victim lines are released.
+     - A spare beyond a lowered quota
+     - As for ``top_notice_pool_shared``.
+   * - ``top_notice_pool_recovery_reserve``, ``_mid`` and ``_default``
+     - The recovery of the registers chapter after ``ECC_LOG.MARKER`` reads
+       1, at eviction quotas 8, 12 and 16. The quota less
+       ``EvictKeepFromBi`` conflict victims are held, a miss of the lost line
+       waits, and every holder of a line of the logged set flushes it while
+       8 other cores make 6 reads each of lines of the set (30% ReadUnique)
+       and the victims are released 100 cycles apart. The set is then
+       flushed again and the marker cleared.
+     - The documented recovery provoking the notice and spare wait
+     - Every request and notice is answered within 20,000 cycles of the last
+       release, the marker clear finishes and leaves no marker, and every
+       line of the set reads back its latest value.
+   * - ``top_notice_pool_recovery_random_1`` to ``_3``
+     - The recovery with the quota, held victims, holders, readers, reads,
+       ReadUnique share, release gap and flush delay drawn from the seed.
+     -
+     - As for ``top_notice_pool_recovery_reserve``.
 
 Pointer-mode tests
 ~~~~~~~~~~~~~~~~~~
@@ -2498,6 +2554,15 @@ checker.
    * - ``top_reduced_amo_io_mix_evict_reserve_1``
      - The traffic of ``top_amo_io_mix_1`` with the eviction quota at its
        reserve
+   * - ``top_reduced_notice_spare``
+     - The case of the ``top_notice_spare`` tests at every eviction quota from
+       the reserve to 8, the notices 10, 16 and 129 cycles after the read
+   * - ``top_reduced_notice_spare_random_1``
+     - The same quotas with two random offsets each (seed 1)
+   * - ``top_reduced_notice_pool_shared``,
+       ``top_reduced_notice_pool_lower_held``,
+       ``top_reduced_notice_pool_lower_mid``
+     - The steps of the ``top_notice_pool`` tests of the same names
 
 Each test names the tracker count it expects (``+trackers=8``) and fails when
 the build or the tracker pool has another count. The traffic is that of the
@@ -2630,6 +2695,32 @@ microarchitecture chapter, with the unit's bound checker attached.
        of 40. Exactly 16 are claimed, the spare stays reserved but is not
        offered, and the next victim is claimed once the queue drains.
      - T19
+   * - ``trk_notice_spare``, ``trk_notice_spare_q16``,
+       ``trk_reduced_notice_spare``, ``trk_reduced_notice_spare_q3``
+     - Back-invalidations with held snoops fill the eviction quota less the
+       keep (quotas 8 and 16 at full size, 2 and 3 on the reduced build). Two
+       requests that need a victim replay with their lines locked, and as
+       many notices of one of those lines as the quota less the keep wait
+       behind it. The requests must not be served before the
+       back-invalidations end and must be served after. The test checks the
+       number of notices that took trackers, the eviction usage and the
+       spare's offer beside the held back-invalidations.
+     - T21
+   * - ``trk_spare_lowered``, ``trk_reduced_spare_lowered``
+     - Notices held beside the spare (10 of a quota of 16, 3 of 5), the quota
+       lowered below them (to 8, 2), then the spare claimed and its
+       back-invalidation held. No spare is taken while it is held, and once
+       it ends the spare is taken beyond the lowered quota and a request that
+       needs it is served while the notices are still held.
+     - T21
+   * - ``trk_spare_pool_room``, ``trk_reduced_spare_pool_room``
+     - The default eviction quota filled by held notices and one held
+       back-invalidation, then core requests beyond the pool with the core
+       quota at 96 (8). The core class stops one tracker short of the pool
+       less the eviction quota and the I/O reserve, and once the
+       back-invalidation ends the spare is taken while core requests still
+       wait.
+     - T21
    * - ``dir_ecc``
      - Correctable and uncorrectable errors in both codewords on passes that
        write and passes that would not, injection, and the error reports, with
@@ -3277,32 +3368,47 @@ environment that the proof takes for granted.
      - A tracker is handed out only while it is free and no completion entry
        holds its last generation, at most one a cycle, with a new generation.
        The pool holds exactly the trackers allocated and not yet freed, each
-       with its class, and the class counts and the free count equal the
-       trackers held. A class gets a tracker only below its quota and while
+       with its class, and the class counts, the count of back-invalidations
+       and the free count equal the trackers held. A back-invalidation is a
+       tracker that the spare took, of the eviction class, until it ends or a
+       walk queues it. A class gets a tracker only below its quota and while
        the free trackers exceed the reserves owed to the other classes, and
-       the larger of usage and reserve, summed over the classes, never exceeds
-       the pool. The class checks and the ingress free count are exact, and a
-       class below its reserve and its quota is never refused, except in the
-       cycle after a release, which they see one cycle late and in which they
-       can only be short. Each tracker is written in the cycle after it is
-       chosen, and is not offered again meanwhile. The spare
-       back-invalidation tracker is a held eviction tracker, is taken only
-       while the eviction class has room beyond its kept tracker, and is
-       offered in the cycle after it is written. At every accepted eviction
-       quota an eviction class that holds nothing but the spare, with a free
-       tracker and room, holds the spare, is writing it or takes it, unless
-       an issue takes the tracker in that cycle. The harness assumes that
-       the lock never frees a tracker in the cycle it is written, which
-       ``alloc_not_freed`` checks in simulation.
+       the larger of usage and reserve, summed over the classes, never
+       exceeds the pool. While no spare is held or being written and the
+       counted back-invalidations leave it room, a notice also leaves the
+       last tracker of the eviction quota, and while no spare is held the
+       other classes and the notices leave it a tracker of the pool. The
+       class checks and the ingress free count are exact, and a class below
+       its reserve and its quota is never refused while a spare is held or
+       the eviction class is below its reserve (a notice while the eviction
+       class, the spare's tracker counted, is below its reserve), except in
+       the cycle after a release, which they see one cycle late and in which
+       they can only be short. Each tracker is written in the cycle after it
+       is chosen, and is not offered again meanwhile. The spare
+       back-invalidation tracker is a held eviction tracker, is chosen
+       exactly when its definition holds, never lets the counted
+       back-invalidations take the last kept trackers, goes beyond the quota
+       only while the class holds no counted back-invalidation, and is
+       offered in the cycle after it is written. Its place equals the count
+       of back-invalidations. At every accepted eviction quota an eviction
+       class that holds no counted back-invalidation but the spare, with a
+       free tracker and room in the pool, holds the spare, is writing it or
+       takes it, whatever notices it holds, unless an issue takes the
+       tracker in that cycle. The harness assumes that the lock never frees a
+       tracker in the cycle it is written, which ``alloc_not_freed`` checks
+       in simulation.
      - unbounded (k-induction, depth 1)
      - ``lhn_trk_pool_chk``: ``alloc_fresh``, ``one_allocation``,
        ``usage_core_matches``, ``usage_io_matches``, ``usage_evict_matches``,
-       ``free_count_matches``, ``core_within_quota``, ``io_within_quota``,
-       ``evict_within_quota``, ``reserves_kept``, ``class_checks_exact``,
-       ``core_free_exact``, ``spare_is_evict``, ``spare_keeps_last``,
-       ``spare_offered``, ``alloc_generation``, ``generation_kept``,
-       ``spare_home_tag``, ``alloc_written_next``, ``alloc_not_freed``,
-       ``issue_takes_offered``, ``spare_chosen``, ``idle_evict_offers_spare``
+       ``usage_bi_matches``, ``bi_is_evict``, ``free_count_matches``,
+       ``core_within_quota``, ``io_within_quota``, ``evict_within_quota``,
+       ``notice_leaves_spare``, ``spare_room_left``, ``reserves_kept``,
+       ``reserve_not_refused``, ``class_checks_exact``, ``core_free_exact``,
+       ``spare_is_evict``, ``spare_keeps_last``, ``spare_within_quota``,
+       ``spare_offered``, ``spare_place_counts_bi``, ``alloc_generation``,
+       ``generation_kept``, ``spare_home_tag``, ``alloc_written_next``,
+       ``alloc_not_freed``, ``issue_takes_offered``, ``spare_chosen``,
+       ``no_bi_offers_spare``
    * - ``trk_pool_prove_keep``
      - as ``trk_pool_prove``, with an eviction reserve of 3 and 2 eviction
        trackers kept from back-invalidations
@@ -3312,9 +3418,10 @@ environment that the proof takes for granted.
      - as ``trk_pool_prove``
    * - ``trk_pool_cover``, ``trk_pool_cover_keep``
      - as ``trk_pool_prove`` and ``trk_pool_prove_keep``
-     - A full pool, the spare offered with no tracker free, and the spare
-       taken, held and given back with the eviction quota at the reserve are
-       reached.
+     - A full pool, the spare offered with no tracker free, the spare taken,
+       held and given back with the eviction quota at the reserve, the spare
+       taken beside notices that hold the quota less one, and the spare taken
+       beyond a lowered quota are reached.
      - cover, depth 12
      - none, a reachability check of the harness of ``trk_pool_prove``
    * - ``trk_lock``
