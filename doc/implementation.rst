@@ -100,40 +100,67 @@ Results
 -------
 
 The figures below were taken at the slow corner (WC), without wire parasitics
-and with high-fanout nets not yet buffered, on the RTL of ``909363d``. Every
-unit and both shells were synthesized from that revision, because the package
-that every unit reads had changed, and the whole design was timed.
+and with high-fanout nets not yet buffered, on the RTL of ``cfaf18a``. A full
+``make synth`` of ``32cf3ec`` synthesized every unit and both shells. Between
+the two revisions only ``lhn_trk_pool`` and its bound checker changed, and the
+pool, like the line lock, takes a parameter from ``lhn_tracker`` and is
+therefore synthesized inside the tracker shell. Both shells were synthesized again from ``cfaf18a``,
+the unit netlists were taken from the run of ``32cf3ec``, and the whole design
+was timed with the commands of ``syn/synth.sh``. The new shell of
+``lhn_top`` equals that of ``32cf3ec`` apart from source attributes.
 ``source.txt`` records the hash of every RTL file that the timing run read.
-The previous runs gave +102.4 ps (``fb48009``) and +156.8 ps (``b83b35e``) on
-the same worst path.
+
+The RTL of ``cfaf18a`` misses the period by 104.7 ps. The run of ``32cf3ec``
+gave the figures of ``909363d`` exactly, whose full-size RTL elaborates to the
+same design, so the second column is the design before the change of the
+spare rule in the pool.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - ``909363d``
+     - ``cfaf18a``
+     - ``32cf3ec``
    * - Worst setup slack, data paths
+     - -104.7 ps (``u_tracker/u_issue`` to ``u_tracker/u_pool``)
      - +154.5 ps (``u_tracker/u_pool`` to ``u_tracker/u_notice``)
    * - Failing endpoints
+     - 20
      - 0
    * - Total negative slack
+     - -719.5 ps
      - 0 ps
    * - Worst hold slack
      - +2.1 ps
+     - +2.1 ps
    * - Cells, macros included
+     - 752,020
      - 751,697
    * - Flops
+     - 86,108
      - 86,011
    * - Macros
      - 40 ``fakeram7_256x256``, 13 ``fakeregfile_128x64``,
        12 ``fakeregfile_64x64``
+     - the same
 
-The worst path starts at the pool's registered new-issue flag and ends at the
-claim registers of ``lhn_trk_notice``, which decide in the cycle of a new
-transaction whether it takes an eviction notice waiting on its line. The worst
-path between each pair of units that appears among the 2,000 worst endpoints
-of each path group is given below. Pairs that do not appear have more margin
-than the 2,000th endpoint.
+Two paths fail, and both are new in ``cfaf18a``. The worst starts at
+``issue_op_trk_d5`` in ``lhn_trk_issue``, passes the line lock to
+``trk_dir_lock_held_d5``, crosses ``lhn_dir_pipe`` to ``dir_trk_bi_claim_d5``
+and ends at the registered core free count of the pool
+(``trk_ing_core_free``), because the class checks registered in the pool now
+depend on whether the spare is held in the next cycle, which a claim of the
+spare in D5 clears. Six endpoints of ``trk_ing_core_free`` fail, by up to
+104.7 ps. The other path starts at the pool's ``new_spare_q``, which now
+enters ``pool_issue_evict_ok`` through the eviction quota compare, and ends at
+the claim registers of ``lhn_trk_notice`` (14 endpoints, by up to 38.1 ps).
+At ``32cf3ec`` the worst path to ``trk_ing_core_free`` had 373.3 ps of
+slack and the worst path from ``new_spare_q`` 196.8 ps. The worst path inside the pool alone, among its own registers, has
++69.6 ps. The worst path between each pair of units that appears among the
+2,000 worst endpoints of each path group is given below. Pairs that do not
+appear have more margin than the 2,000th endpoint, and at ``cfaf18a`` the
+2,000 worst endpoints between registers all belong to paths that start in the
+tracker.
 
 .. list-table::
    :header-rows: 1
@@ -143,22 +170,16 @@ than the 2,000th endpoint.
      - Slack (ps)
    * - ``u_tracker``
      - ``u_tracker``
-     - 154.5
-   * - ``u_io_bridge``
-     - ``u_mem_if``
-     - 189.9
-   * - ``u_mem_if``
+     - -104.7
+   * - ``u_tracker``
+     - ``u_ingress``
+     - 160.6
+   * - ``u_tracker``
      - ``u_io_bridge``
-     - 241.2
+     - 167.0
    * - inputs
      - ``u_ingress``
      - 266.3
-   * - ``u_tracker``
-     - ``u_ingress``
-     - 285.4
-   * - ``u_tracker``
-     - ``u_dir_pipe``
-     - 296.7
    * - inputs
      - ``u_mem_if``
      - 310.2
@@ -166,9 +187,9 @@ than the 2,000th endpoint.
      - outputs (``hn_apb_pslverr``)
      - 528.6
 
-Wires are not in these figures, and the margin of 154.5 ps is what wires and
-clock skew of a full layout would have to fit in. No path from the ingress to
-the tracker unit is among the 2,000 worst endpoints.
+Wires are not in these figures. At ``32cf3ec`` the worst margin was 154.5 ps,
+the same path as in the runs of ``fb48009`` (+102.4 ps) and ``b83b35e``
+(+156.8 ps).
 
 Each unit was also timed alone on ``cd831d9``, with the port budgets of
 ``syn/constraints.sdc`` on its own ports (``syn/synth.sh <unit>``). A unit
@@ -532,8 +553,7 @@ and ``opt_clean`` of ``lhn_top``, written without source attributes) is
 identical at ``2111c63`` and at ``4d6bc56``, and the flow's synthesis
 (``PNR_TARGET=synth syn/pnr.sh``) of each of the ten units below gives the same
 netlist at ``2111c63`` and at ``830e80c``, apart from source attributes. No
-unit with a layout result was therefore laid out again, and the ``make synth``
-figures of ``909363d`` hold for the current RTL.
+unit with a layout result was therefore laid out again.
 
 .. list-table::
    :header-rows: 1

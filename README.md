@@ -128,7 +128,7 @@ and netlist figures of that revision hold for it (`doc/implementation.rst`).
 | Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_leave_join` 876,040 states and `pipe_two_lines` 4,989,699 states | `make protocol` |
 | Mutants, 33 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 28 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
 | Continuous integration, clean clone, eight jobs | half an hour | 26.3 minutes, 12,376 s of processor time in its targets, 287 passed, 0 failed, 4 known failures run, every model run, formal run, mutant and proof as expected, coverage report passed | `bash .ci/run` |
-| Worst setup slack of the full design, slow corner, no wires | 0 ps or more | +154.5 ps, no failing endpoint, hold +2.1 ps, on the RTL of `909363d` (751,697 cells with the 65 macros); worst path from the tracker pool's new-issue flag to the notice claim registers | `make synth` |
+| Worst setup slack of the full design, slow corner, no wires | 0 ps or more | -104.7 ps, 20 failing endpoints, hold +2.1 ps, on the RTL of `cfaf18a` (752,020 cells with the 65 macros; unit netlists of `32cf3ec`, whose RTL of those units is the same, with both shells synthesized from `cfaf18a`), a miss; worst path from the issue unit's D5 tracker through the line lock and the directory's spare claim to the pool's core free count, and 14 endpoints from the pool's new-spare flag to the notice claim registers. `32cf3ec` gave +154.5 ps with no failing endpoint (751,697 cells) | `make synth` |
 | Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect` and `lhn_ctrl` (RTL of `4267b66`, before the hold margin), `lhn_amo` and `lhn_trk_busy` (RTL of `d5eb6b8`), `lhn_out_arb`, `lhn_mem_wr_alloc`, `lhn_dir_ecc` and `lhn_trk_walk` (RTL of `4fe28bd`; `lhn_mem_wr_alloc` has since gained one term in its I/O class check and was not laid out again), `lhn_dir_resolve` (RTL of `53937c5`) and `lhn_bi_engine` (RTL of `909363d`) laid out alone at full size and met every figure: worst setup +36.4 ps (WC, `lhn_dir_resolve`), worst hold +6.3 ps (WC, `lhn_ctrl`) and +12.9 ps (BC, `lhn_amo`). The whole tracker at 8 trackers is a miss after three attempts (best, on the RTL of `830e80c`: +57.6 ps setup at WC and +20.3 ps hold at BC after global routing; the router was killed for memory at 17.0 GB near the end of its first pass); the other units have no layout result (`doc/implementation.rst`) | `make pnr` |
 | Synthesized netlist, top-level tests in Verilator | `top_smoke` passes | `top_smoke` passed on the netlist of `909363d`; the build step of the testbench with the unit netlists took 22 minutes at two jobs with a peak of 8.2 GB. `top_random_1`, `top_amo_io_wide_1`, `top_idle_latency` and `top_io_stream` passed on the release netlist of `fb48009` and were not run on the new one | `make netlist-sim` |
 | Synthesized netlist out of reset, Icarus, from X | every control output known | every valid, ready, credit, interrupt and handshake output known in the last reset cycle and the 200 cycles after it, on the netlist of `909363d` | `make netlist-reset` |
