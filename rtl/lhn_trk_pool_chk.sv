@@ -249,7 +249,8 @@ module lhn_trk_pool_chk
     // the registered checks owe the spare a tracker unless it is held in this cycle
     owed_spare_ref = int'(!spare_valid);
     owed_evict_side_ref = (owed_evict_ref > 0) ? owed_evict_ref : owed_spare_ref;
-    spare_owed = !spare_valid && !new_spare;
+    spare_owed = !spare_valid && !new_spare &&
+        (32'(used_bi) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict));
     core_ok_ref = (used_core < ctrl_trk_quota.core) && (seen_free > owed_io_ref + owed_evict_side_ref);
     evict_ok_ref = (32'(used_evict) + 32'(spare_owed) < 32'(ctrl_trk_quota.evict)) &&
         (seen_free > owed_core_ref + owed_io_ref + owed_spare_ref);
@@ -346,6 +347,24 @@ module lhn_trk_pool_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     spare_fill |-> 32'(used_bi) + 32'(EvictKeep) < 32'(ctrl_trk_quota.evict));
 
+  // the spare goes beyond the eviction quota only while the class holds no back-invalidation
+  spare_within_quota :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spare_fill |-> (used_evict < ctrl_trk_quota.evict) || (used_bi == '0));
+
+  // The core and I/O classes below their reserves are never refused while a spare is held or
+  // the eviction class is below its reserve, and a notice is never refused while the eviction
+  // class, the spare's tracker counted, is below its reserve. The checks see a release one
+  // cycle late, so the cycle after one is left out.
+  reserve_not_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started_q && (released_core_q + released_io_q + released_evict_q == 0) |->
+        (!((used_core < CoreReserve) && (used_core < ctrl_trk_quota.core) &&
+           (spare_valid || (used_evict < EvictReserve))) || pool_issue_core_ok) &&
+        (!((used_io < IoReserve) && (used_io < ctrl_trk_quota.io) &&
+           (spare_valid || (used_evict < EvictReserve))) || pool_issue_io_ok) &&
+        (!(32'(used_evict) + 32'(!spare_valid) < 32'(EvictReserve)) || pool_issue_evict_ok));
+
   // The spare is chosen exactly when no spare is held, nothing allocates, a tracker is free,
   // the back-invalidations and the quota leave it room and the other reserves leave it a
   // tracker, and it is offered once written. Notices count only against the quota, and not
@@ -367,11 +386,12 @@ module lhn_trk_pool_chk
         ((~trk_valid & ~lock_pool_block & ~trk_alloc) != '0) && spare_room_ref |->
         spare_valid || new_spare || spare_fill || issue_now);
 
-  // While no spare is held, an issue leaves the spare a tracker of the pool beyond the core and
-  // I/O reserves still owed after it, so a back-invalidation can start.
+  // While no spare is held, an issue never takes the tracker beyond the core and I/O reserves
+  // that the spare needs.
   spare_room_left :
   assert property (@(posedge clk) disable iff (!rst_n)
-    started_q && issue_now && !spare_valid && !new_spare |-> seen_free - 1 >
+    started_q && issue_now && !spare_valid && !new_spare &&
+        (seen_free > owed_core_ref + owed_io_ref) |-> seen_free - 1 >
         owed_after(
       seen_core + int'(issue_pool_core), CoreReserve
   ) + owed_after(
@@ -412,6 +432,9 @@ module lhn_trk_pool_chk
     end
     spare_keeps = spare_place + int'(EvictKeep) <= int'(ctrl_trk_quota.evict);
   end
+
+  spare_place_counts_bi :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> spare_place == int'(used_bi));
 
   spare_offer_keeps_last :
   assert property (@(posedge clk) disable iff (!rst_n) trk_dir_bi_avail |-> spare_valid && spare_keeps);
