@@ -100,67 +100,54 @@ Results
 -------
 
 The figures below were taken at the slow corner (WC), without wire parasitics
-and with high-fanout nets not yet buffered, on the RTL of ``cfaf18a``. A full
+and with high-fanout nets not yet buffered, on the RTL of ``8daa605``. A full
 ``make synth`` of ``32cf3ec`` synthesized every unit and both shells. Between
 the two revisions only ``lhn_trk_pool`` and its bound checker changed, and the
 pool, like the line lock, takes a parameter from ``lhn_tracker`` and is
-therefore synthesized inside the tracker shell. Both shells were synthesized again from ``cfaf18a``,
-the unit netlists were taken from the run of ``32cf3ec``, and the whole design
-was timed with the commands of ``syn/synth.sh``. The new shell of
-``lhn_top`` equals that of ``32cf3ec`` apart from source attributes.
-``source.txt`` records the hash of every RTL file that the timing run read.
-
-The RTL of ``cfaf18a`` misses the period by 104.7 ps. The run of ``32cf3ec``
-gave the figures of ``909363d`` exactly, whose full-size RTL elaborates to the
-same design, so the second column is the design before the change of the
-spare rule in the pool.
+therefore synthesized inside the tracker shell. Both shells were synthesized
+again from ``8daa605``, the unit netlists were taken from the run of
+``32cf3ec``, and the whole design was timed with the commands of
+``syn/synth.sh``. The new shell of ``lhn_top`` equals that of ``32cf3ec``
+apart from source attributes. ``source.txt`` records the hash of every RTL
+file that the timing run read. The run of ``32cf3ec`` gave the figures of
+``909363d`` exactly, whose full-size RTL elaborates to the same design, so the
+second column is the design before the change of the spare rules in the pool.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - ``cfaf18a``
+     - ``8daa605``
      - ``32cf3ec``
    * - Worst setup slack, data paths
-     - -104.7 ps (``u_tracker/u_issue`` to ``u_tracker/u_pool``)
+     - +119.2 ps (``u_tracker/u_pool`` to ``u_tracker/u_notice``)
      - +154.5 ps (``u_tracker/u_pool`` to ``u_tracker/u_notice``)
    * - Failing endpoints
-     - 20
      - 0
-   * - Total negative slack
-     - -719.5 ps
-     - 0 ps
+     - 0
    * - Worst hold slack
      - +2.1 ps
      - +2.1 ps
    * - Cells, macros included
-     - 752,020
+     - 752,252
      - 751,697
    * - Flops
-     - 86,108
+     - 86,117
      - 86,011
    * - Macros
      - 40 ``fakeram7_256x256``, 13 ``fakeregfile_128x64``,
        12 ``fakeregfile_64x64``
      - the same
 
-Two paths fail, and both are new in ``cfaf18a``. The worst starts at
-``issue_op_trk_d5`` in ``lhn_trk_issue``, passes the line lock to
-``trk_dir_lock_held_d5``, crosses ``lhn_dir_pipe`` to ``dir_trk_bi_claim_d5``
-and ends at the registered core free count of the pool
-(``trk_ing_core_free``), because the class checks registered in the pool now
-depend on whether the spare is held in the next cycle, which a claim of the
-spare in D5 clears. Six endpoints of ``trk_ing_core_free`` fail, by up to
-104.7 ps. The other path starts at the pool's ``new_spare_q``, which now
-enters ``pool_issue_evict_ok`` through the eviction quota compare, and ends at
-the claim registers of ``lhn_trk_notice`` (14 endpoints, by up to 38.1 ps).
-At ``32cf3ec`` the worst path to ``trk_ing_core_free`` had 373.3 ps of
-slack and the worst path from ``new_spare_q`` 196.8 ps. The worst path inside the pool alone, among its own registers, has
-+69.6 ps. The worst path between each pair of units that appears among the
-2,000 worst endpoints of each path group is given below. Pairs that do not
-appear have more margin than the 2,000th endpoint, and at ``cfaf18a`` the
-2,000 worst endpoints between registers all belong to paths that start in the
-tracker.
+The worst path is the one of earlier revisions, from the pool's
+``new_issue_q`` through the notice offer to the claim registers of
+``lhn_trk_notice``. It lost 35 ps to the eviction quota compare of the notice
+check, which selects between two compares made from flops. The claim of the
+spare in D5 only selects between the two registered variants of the class
+checks, so it no longer reaches the checks' adders. The worst path between
+each pair of units that appears among the 2,000 worst endpoints of each path
+group is given below. Pairs that do not appear have more margin than the
+2,000th endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -170,13 +157,16 @@ tracker.
      - Slack (ps)
    * - ``u_tracker``
      - ``u_tracker``
-     - -104.7
+     - 119.2
+   * - ``u_io_bridge``
+     - ``u_mem_if``
+     - 189.9
+   * - ``u_mem_if``
+     - ``u_io_bridge``
+     - 241.2
    * - ``u_tracker``
      - ``u_ingress``
-     - 160.6
-   * - ``u_tracker``
-     - ``u_io_bridge``
-     - 167.0
+     - 258.2
    * - inputs
      - ``u_ingress``
      - 266.3
@@ -187,9 +177,8 @@ tracker.
      - outputs (``hn_apb_pslverr``)
      - 528.6
 
-Wires are not in these figures. At ``32cf3ec`` the worst margin was 154.5 ps,
-the same path as in the runs of ``fb48009`` (+102.4 ps) and ``b83b35e``
-(+156.8 ps).
+Wires are not in these figures. The same path had +154.5 ps at ``32cf3ec``,
++102.4 ps at ``fb48009`` and +156.8 ps at ``b83b35e``.
 
 Each unit was also timed alone on ``cd831d9``, with the port budgets of
 ``syn/constraints.sdc`` on its own ports (``syn/synth.sh <unit>``). A unit
@@ -679,6 +668,17 @@ unit with a layout result was therefore laid out again.
      - 30.0
      - 0
      - ``make pnr PNR_UNITS=lhn_trk_walk``
+   * - ``lhn_tracker``
+     - ``cfaf18a``
+     - 8 trackers (``LHN_LAYOUT_REDUCED``)
+     - 52,645
+     - 6,084.4
+     - 71.6
+     - 40.6
+     - 629.4
+     - 21.2
+     - 0
+     - ``make pnr PNR_UNITS=lhn_tracker``
 
 Every layout above has every net routed and every port bit with a minimum
 and a maximum delay, and meets its figures.
@@ -801,9 +801,8 @@ would not have finished within the time left and the memory was needed for
 the release netlist simulations. With two attempts made, the whole tracker is
 recorded as a miss.
 
-A third layout ran the whole flow on the RTL of ``830e80c`` (the tracker's
-logic is that of the current RTL, whose later changes to the tracker are an
-elaboration check and bound checkers), with four router threads. Synthesis
+A third layout ran the whole flow on the RTL of ``830e80c``, with four router
+threads. Synthesis
 gave 40,023 cells, and global routing left 52,895 instances at 32%
 utilization, a worst setup slack of +57.6 ps at WC (from
 ``u_pool.new_issue_q`` to ``trk_bi_walk_ready``) and a worst hold slack of
@@ -811,9 +810,19 @@ utilization, a worst setup slack of +57.6 ps at WC (from
 routing reported 12,961 violations at 80% and at 90% of its first pass (after
 31 and 37 minutes), and the router was then killed by the kernel for lack of
 memory at a peak of 17.0 GB, while tests of other builds held the rest of the
-machine. The best figures of the whole tracker are
-those of this run after global routing. It has no routed result, no DRC
-count and no BC setup or WC hold figure.
+machine. It has no routed result.
+
+A fourth layout ran the whole flow on the RTL of ``cfaf18a`` with four router
+threads and no other large build on the machine, and met every figure (row
+``lhn_tracker`` of the table above). It took 90 minutes, of which 52 in
+detailed routing, whose peak was 18.3 GB. The first pass ended with 18,507
+violations and the repair passes brought them to none. The pool RTL
+of the current revision (``8daa605``) differs from ``cfaf18a`` in the
+registered class checks, which are kept in two variants and selected by the
+spare's flag, in the notice check, which selects between two compares, in the
+back-invalidations that a walk queues, which leave the keep count, and in the
+notices' rule, which now leaves the spare a tracker only while the
+back-invalidations leave it room. That RTL has not been laid out whole.
 
 Neither layout times the design at full size. The full-size tracker was timed
 only before wires, as part of the connected design (``make synth``). It was

@@ -108,9 +108,8 @@ units, `doc/verification.rst` the testbench and the test plan, and
 
 Figures were measured with the make target named, in the clean-clone run of
 `.ci/run` on revision `116ae23` unless the row says otherwise. Synthesis and
-layout are run outside continuous integration. The full-size RTL of `116ae23`
-elaborates to the same design as that of `909363d`, so the synthesis, layout
-and netlist figures of that revision hold for it (`doc/implementation.rst`).
+layout are run outside continuous integration, and each row names the RTL
+revision it was made on (`doc/implementation.rst`).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -128,10 +127,10 @@ and netlist figures of that revision hold for it (`doc/implementation.rst`).
 | Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_leave_join` 876,040 states and `pipe_two_lines` 4,989,699 states | `make protocol` |
 | Mutants, 33 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 28 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
 | Continuous integration, clean clone, eight jobs | half an hour | 26.3 minutes, 12,376 s of processor time in its targets, 287 passed, 0 failed, 4 known failures run, every model run, formal run, mutant and proof as expected, coverage report passed | `bash .ci/run` |
-| Worst setup slack of the full design, slow corner, no wires | 0 ps or more | -104.7 ps, 20 failing endpoints, hold +2.1 ps, on the RTL of `cfaf18a` (752,020 cells with the 65 macros; unit netlists of `32cf3ec`, whose RTL of those units is the same, with both shells synthesized from `cfaf18a`), a miss; worst path from the issue unit's D5 tracker through the line lock and the directory's spare claim to the pool's core free count, and 14 endpoints from the pool's new-spare flag to the notice claim registers. `32cf3ec` gave +154.5 ps with no failing endpoint (751,697 cells) | `make synth` |
-| Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect` and `lhn_ctrl` (RTL of `4267b66`, before the hold margin), `lhn_amo` and `lhn_trk_busy` (RTL of `d5eb6b8`), `lhn_out_arb`, `lhn_mem_wr_alloc`, `lhn_dir_ecc` and `lhn_trk_walk` (RTL of `4fe28bd`; `lhn_mem_wr_alloc` has since gained one term in its I/O class check and was not laid out again), `lhn_dir_resolve` (RTL of `53937c5`) and `lhn_bi_engine` (RTL of `909363d`) laid out alone at full size and met every figure: worst setup +36.4 ps (WC, `lhn_dir_resolve`), worst hold +6.3 ps (WC, `lhn_ctrl`) and +12.9 ps (BC, `lhn_amo`). The whole tracker at 8 trackers is a miss after three attempts (best, on the RTL of `830e80c`: +57.6 ps setup at WC and +20.3 ps hold at BC after global routing; the router was killed for memory at 17.0 GB near the end of its first pass); the other units have no layout result (`doc/implementation.rst`) | `make pnr` |
-| Synthesized netlist, top-level tests in Verilator | `top_smoke` passes | `top_smoke` passed on the netlist of `909363d`; the build step of the testbench with the unit netlists took 22 minutes at two jobs with a peak of 8.2 GB. `top_random_1`, `top_amo_io_wide_1`, `top_idle_latency` and `top_io_stream` passed on the release netlist of `fb48009` and were not run on the new one | `make netlist-sim` |
-| Synthesized netlist out of reset, Icarus, from X | every control output known | every valid, ready, credit, interrupt and handshake output known in the last reset cycle and the 200 cycles after it, on the netlist of `909363d` | `make netlist-reset` |
+| Worst setup slack of the full design, slow corner, no wires | 0 ps or more | +119.2 ps, no failing endpoint, hold +2.1 ps, on the RTL of `8daa605` (752,252 cells with the 65 macros; unit netlists of `32cf3ec`, whose RTL of those units is the same, with both shells synthesized from `8daa605`); worst path from the tracker pool's new-issue flag to the notice claim registers | `make synth` |
+| Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect` and `lhn_ctrl` (RTL of `4267b66`, before the hold margin), `lhn_amo` and `lhn_trk_busy` (RTL of `d5eb6b8`), `lhn_out_arb`, `lhn_mem_wr_alloc`, `lhn_dir_ecc` and `lhn_trk_walk` (RTL of `4fe28bd`; `lhn_mem_wr_alloc` has since gained one term in its I/O class check and was not laid out again), `lhn_dir_resolve` (RTL of `53937c5`) and `lhn_bi_engine` (RTL of `909363d`) laid out alone at full size and met every figure: worst setup +36.4 ps (WC, `lhn_dir_resolve`), worst hold +6.3 ps (WC, `lhn_ctrl`) and +12.9 ps (BC, `lhn_amo`). The whole tracker at 8 trackers (`LHN_LAYOUT_REDUCED`, RTL of `cfaf18a`, 52,645 cells) met every figure: setup +71.6 ps WC and +629.4 ps BC, hold +40.6 ps WC and +21.2 ps BC, no DRC. The pool RTL changed after it (`8daa605`: the class checks registered in two variants, walk-queued back-invalidations out of the keep count, the notices' last-tracker rule) and the tracker has not been laid out whole on it. The other units have no layout result (`doc/implementation.rst`) | `make pnr` |
+| Synthesized netlist, top-level tests in Verilator | `top_smoke` passes | `top_smoke` passed on the netlist of `909363d`; the build step of the testbench with the unit netlists took 22 minutes at two jobs with a peak of 8.2 GB. `top_random_1`, `top_amo_io_wide_1`, `top_idle_latency` and `top_io_stream` passed on the release netlist of `fb48009` and were not run on the new one ; none was run on the netlist of `8daa605` | `make netlist-sim` |
+| Synthesized netlist out of reset, Icarus, from X | every control output known | every valid, ready, credit, interrupt and handshake output known in the last reset cycle and the 200 cycles after it, on the netlist of `909363d`, not run on that of `8daa605` | `make netlist-reset` |
 
 The model runs and their known-bad variants (each of which must find its named
 error) are described in `doc/protocol.rst`. The load definition and the phases
@@ -162,24 +161,27 @@ The following limits of this build are known.
   way, a request's wait is bounded by the wait rule of a line (concurrency
   chapter), not by 2,000 cycles. The 64-line atomic and I/O mix and the
   steered hot-line runs of the mix are held to that rule.
-- Layout (`make pnr`) has results for ten units, which meet every figure.
-  The whole tracker at a reduced size of 8 trackers is a miss after three
-  attempts: the second (53,223 instances after hold repair) ended its first
-  detailed-routing pass with 18,026 violations at a peak of 16.5 GB and was
-  stopped in its first repair pass for the time left, and the third (52,895
-  instances, +57.6 ps at WC and +20.3 ps at BC after global routing) was
-  killed for memory at 17.0 GB near the end of its first pass. The
-  whole ingress at its smallest queue depths (45,211 cells) reached +0.8 ps
-  of setup slack after global routing, and its router was killed at 11.3 GB
-  in its one attempt. Detailed routing of about 50,000 instances does not fit
-  the memory of this machine beside other builds. `lhn_mem_wr_order` reached
-  detailed routing five times and was stopped each time for memory, and
-  `lhn_dir_lookup` at `Banks=2` has no routed result. The other units have no
-  layout result (`doc/implementation.rst`). `lhn_rsp_collect` and `lhn_ctrl`
-  were laid out before the hold margin. On dies sized for many ports the hold
-  repair adds many buffers (27,799 in `lhn_dir_lookup`).
-- The netlist simulations ran on the release netlist, each unit netlist
-  built alone. The testbench build of the whole netlist needs about 13 GB.
+- Layout (`make pnr`) has results for ten units laid out alone and for the
+  whole tracker at a reduced size of 8 trackers, which meet every figure. The
+  whole tracker was laid out on the RTL of `cfaf18a`, and the pool's later
+  changes of `8daa605` were not laid out. The whole ingress at its smallest
+  queue depths (45,211 cells) reached +0.8 ps of setup slack after global
+  routing, and its router was killed at 11.3 GB in its one attempt.
+  `lhn_mem_wr_order` reached detailed routing five times and was stopped each
+  time for memory, and `lhn_dir_lookup` at `Banks=2` has no routed result.
+  The other units have no layout result (`doc/implementation.rst`).
+  `lhn_rsp_collect` and `lhn_ctrl` were laid out before the hold margin. On
+  dies sized for many ports the hold repair adds many buffers (27,799 in
+  `lhn_dir_lookup`).
+- A hang found by reading the pool and not reproduced: while the spare is
+  held, the core and I/O classes may take every tracker beyond the reserves
+  when the quotas add up to more than 96. If a walk then queues the spare
+  behind a line whose head is a miss that needs the spare, and every other
+  tracker waits behind such heads, no tracker is left for the next spare.
+  The pool owes the spare a tracker only while none is held. No test builds
+  this case.
+- The netlist simulations ran on the netlist of `909363d`, each unit netlist
+  built alone, and not on that of `8daa605`. The testbench build of the whole netlist needs about 13 GB.
 - Two soaks ran every seeded top-level test on test seeds that the suite does
   not use, and `top_smoke` and the random tests on simulator seeds 2 to 5:
   seeds 101 to 110 on the RTL of `b83b35e` and seeds 111 to 120 on that of
