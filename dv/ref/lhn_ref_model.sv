@@ -1243,6 +1243,32 @@ module lhn_ref_model
     endcase
   endfunction
 
+  // A transaction absorbs notices from the cycle it dispatches its full-ack broadcast, and
+  // snoop issue may send that broadcast much later, so a notice answered while its line shows no
+  // active transaction starts the oldest operation of the line, accepted before the notice, that
+  // broadcasts with full acks. The answer carries its home tag, which its later outputs must name.
+  function automatic void start_absorber(ref_txn n, logic [HtagW-1:0] htag);
+    ref_txn h;
+    if (n.absorb_kind != ABS_NONE || n.started || active_on(n.line) != null) return;
+    h = null;
+    foreach (pend[i]) begin
+      if (h != null || pend[i] == n || pend[i].line != n.line || pend[i].arrived > n.arrived)
+        continue;
+      if (!(pend[i].kind inside {TK_RS, TK_RU, TK_AMO, TK_IOR, TK_IOW})) continue;
+      if (pend[i].kind == TK_AMO && pend[i].amo_error) continue;
+      if (pend[i].kind == TK_IOW && !pend[i].io_data_in) continue;
+      if (is_core_req(pend[i]) && pend[i].core == n.core) continue;
+      if (must_refuse.exists(pend[i].id)) continue;
+      predict(pend[i]);
+      if (pend[i].bc_form == BC_FULL) h = pend[i];
+    end
+    if (h == null) return;
+    note(n.line, $sformatf("%s answered with htag %h, taken as dispatched by %s", n.name(), htag,
+                           h.name()));
+    start(h);
+    learn_trk(h, int'(htag[TrkW-1:0]), "notice answer");
+  endfunction
+
   // which transaction, if any, takes a notice answered while its line is active
   function automatic void classify_notice(ref_txn n);
     ref_txn h;
@@ -1388,6 +1414,7 @@ module lhn_ref_model
           return;
         end
         gchk_notice_answered(dst, rsp.line);
+        start_absorber(t, rsp.htag);
         classify_notice(t);
         start(t);
         if (!t.exp_ans || t.ans_seen) begin
