@@ -868,7 +868,7 @@ design, and the fixes now in it.
        ``top_reduced_review_marker_notice_reserve``,
        ``top_reduced_review_marker_notice_default``,
        ``top_notice_spare_low``, ``top_notice_spare_high``,
-       ``top_notice_spare_large`` (failing, listed in the known failures),
+       ``top_notice_spare_large``,
        ``top_notice_spare_random_1``, ``top_reduced_notice_spare``,
        ``top_reduced_notice_spare_random_1``, ``top_notice_pool_shared``,
        ``top_notice_pool_lower_held``, ``top_notice_pool_lower_mid``,

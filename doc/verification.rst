@@ -352,6 +352,16 @@ expected acks by one, so the prediction differs only when that notice takes
 the count to zero, which the model then reports as a mismatch of the
 broadcast.
 
+A full-ack broadcast may wait in the mesh after its transaction has become
+active, and the home answers the line's notices for that transaction
+meanwhile. When a notice is answered while no transaction of its line has been
+seen to start, the model therefore starts the oldest operation of the line
+that arrived before the notice and is predicted to send a full-ack broadcast,
+and records the answer's home tag as that operation's tracker, which the
+broadcast must then name. If a notice overtakes an earlier request of the line
+that is still being retried and then runs on its own, the model starts that
+request wrongly and reports a mismatch, never a silent pass.
+
 The home may count an absorbed Evict before its answer leaves, and the order
 of that answer and the transaction's Comp, Grant, result, memory read, memory
 write or B response is free. When one of these outputs, or the start of the next
@@ -948,13 +958,7 @@ A test that fails and is not yet expected to pass is listed with its reason in
 ``dv/tests/known_failures.txt``. It still runs, but does not fail the suite.
 The list holds ``top_wdb_race_partial``, whose trials never make a mesh fill
 and an I/O fill of one write-buffer beat meet in one cycle, because the bridge
-asks for its tracker only once every W beat of a line is in the buffer. It
-also holds ``top_notice_spare_large``. At the eviction quota of 24, with 20
-conflict victims and 20 notices of the lost line sent 16 cycles after its read
-(seed 1), the reference model reports at cycle 8,404 an Evict that starts
-while a WriteBack of the same line waits for its pulled data, and then that
-WriteBack's data and a memory write as matching no transaction. The read and
-every notice were answered 3 cycles after the last hold was released.
+asks for its tracker only once every W beat of a line is in the buffer.
 ``top_hot_load_1`` left the list when the testbench's traffic changed (it had
 waited up to 2,037 cycles behind ReadShared transactions that read memory
 while they held their line, and now waits up to 1,670).
