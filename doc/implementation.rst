@@ -822,7 +822,11 @@ registered class checks, which are kept in two variants and selected by the
 spare's flag, in the notice check, which selects between two compares, in the
 back-invalidations that a walk queues, which leave the keep count, and in the
 notices' rule, which now leaves the spare a tracker only while the
-back-invalidations leave it room. That RTL has not been laid out whole.
+back-invalidations leave it room. A layout of that RTL with the same flow
+had a worst setup slack of +18.5 ps at WC after global routing, and its router
+was killed by the kernel for lack of memory at 16.3 GB at 70% of its first
+pass, while the clean-clone run of ``.ci/run`` held the rest of the machine.
+It has no routed result.
 
 Neither layout times the design at full size. The full-size tracker was timed
 only before wires, as part of the connected design (``make synth``). It was

@@ -128,7 +128,7 @@ revision it was made on (`doc/implementation.rst`).
 | Mutants, 33 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 28 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
 | Continuous integration, clean clone, eight jobs | half an hour | 26.3 minutes, 12,376 s of processor time in its targets, 287 passed, 0 failed, 4 known failures run, every model run, formal run, mutant and proof as expected, coverage report passed | `bash .ci/run` |
 | Worst setup slack of the full design, slow corner, no wires | 0 ps or more | +119.2 ps, no failing endpoint, hold +2.1 ps, on the RTL of `8daa605` (752,252 cells with the 65 macros; unit netlists of `32cf3ec`, whose RTL of those units is the same, with both shells synthesized from `8daa605`); worst path from the tracker pool's new-issue flag to the notice claim registers | `make synth` |
-| Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect` and `lhn_ctrl` (RTL of `4267b66`, before the hold margin), `lhn_amo` and `lhn_trk_busy` (RTL of `d5eb6b8`), `lhn_out_arb`, `lhn_mem_wr_alloc`, `lhn_dir_ecc` and `lhn_trk_walk` (RTL of `4fe28bd`; `lhn_mem_wr_alloc` has since gained one term in its I/O class check and was not laid out again), `lhn_dir_resolve` (RTL of `53937c5`) and `lhn_bi_engine` (RTL of `909363d`) laid out alone at full size and met every figure: worst setup +36.4 ps (WC, `lhn_dir_resolve`), worst hold +6.3 ps (WC, `lhn_ctrl`) and +12.9 ps (BC, `lhn_amo`). The whole tracker at 8 trackers (`LHN_LAYOUT_REDUCED`, RTL of `cfaf18a`, 52,645 cells) met every figure: setup +71.6 ps WC and +629.4 ps BC, hold +40.6 ps WC and +21.2 ps BC, no DRC. The pool RTL changed after it (`8daa605`: the class checks registered in two variants, walk-queued back-invalidations out of the keep count, the notices' last-tracker rule) and the tracker has not been laid out whole on it. The other units have no layout result (`doc/implementation.rst`) | `make pnr` |
+| Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect` and `lhn_ctrl` (RTL of `4267b66`, before the hold margin), `lhn_amo` and `lhn_trk_busy` (RTL of `d5eb6b8`), `lhn_out_arb`, `lhn_mem_wr_alloc`, `lhn_dir_ecc` and `lhn_trk_walk` (RTL of `4fe28bd`; `lhn_mem_wr_alloc` has since gained one term in its I/O class check and was not laid out again), `lhn_dir_resolve` (RTL of `53937c5`) and `lhn_bi_engine` (RTL of `909363d`) laid out alone at full size and met every figure: worst setup +36.4 ps (WC, `lhn_dir_resolve`), worst hold +6.3 ps (WC, `lhn_ctrl`) and +12.9 ps (BC, `lhn_amo`). The whole tracker at 8 trackers (`LHN_LAYOUT_REDUCED`, RTL of `cfaf18a`, 52,645 cells) met every figure: setup +71.6 ps WC and +629.4 ps BC, hold +40.6 ps WC and +21.2 ps BC, no DRC. The pool RTL changed after it (`8daa605`: the class checks registered in two variants, walk-queued back-invalidations out of the keep count, the notices' last-tracker rule) and its layout on that RTL (+18.5 ps WC setup after global routing) was killed for memory at 16.3 GB in detailed routing beside the clean-clone CI run, so it has no routed result. The other units have no layout result (`doc/implementation.rst`) | `make pnr` |
 | Synthesized netlist, top-level tests in Verilator | `top_smoke` passes | `top_smoke` passed on the netlist of `909363d`; the build step of the testbench with the unit netlists took 22 minutes at two jobs with a peak of 8.2 GB. `top_random_1`, `top_amo_io_wide_1`, `top_idle_latency` and `top_io_stream` passed on the release netlist of `fb48009` and were not run on the new one ; none was run on the netlist of `8daa605` | `make netlist-sim` |
 | Synthesized netlist out of reset, Icarus, from X | every control output known | every valid, ready, credit, interrupt and handshake output known in the last reset cycle and the 200 cycles after it, on the netlist of `909363d`, not run on that of `8daa605` | `make netlist-reset` |
 
@@ -163,8 +163,9 @@ The following limits of this build are known.
   steered hot-line runs of the mix are held to that rule.
 - Layout (`make pnr`) has results for ten units laid out alone and for the
   whole tracker at a reduced size of 8 trackers, which meet every figure. The
-  whole tracker was laid out on the RTL of `cfaf18a`, and the pool's later
-  changes of `8daa605` were not laid out. The whole ingress at its smallest
+  whole tracker was laid out on the RTL of `cfaf18a`. Its layout on the
+  pool's later changes of `8daa605` was killed for memory in detailed routing
+  and has no routed result. The whole ingress at its smallest
   queue depths (45,211 cells) reached +0.8 ps of setup slack after global
   routing, and its router was killed at 11.3 GB in its one attempt.
   `lhn_mem_wr_order` reached detailed routing five times and was stopped each
