@@ -125,7 +125,7 @@ revision it was made on (`doc/implementation.rst`).
 | Cover points of the test plan | every bin hit, or a reason listed | 179 of 182 bins hit, 2 listed as unreachable with their reasons and 1 (`cg_mode_op.mode_x_op.counted_x_back_inv`) reachable but hit by no test of the current traffic | `make coverage` |
 | Formal proofs, 24 runs | every run proved | 14 unbounded (among them the atomic unit's arithmetic against the A extension, the I/O bridge's same-ID order and B responses, the snoop dispatch queue against the trackers' issue, the tracker pool at 8 trackers with two keep counts, the write-buffer offers and the write buffer's byte merge at 32 lines), 4 bounded (the re-issue wait bound at depth 28 with 2 trackers, refused atomics in the ingress at depth 20, `trk_lock` at depth 18, `mem_wr_aw` at depth 16 with 4 lines) and 6 cover runs, every one as expected. Every formal property also runs as a concurrent assertion in a bound checker (`doc/verification.rst`) | `make formal` |
 | Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_leave_join` 876,040 states and `pipe_two_lines` 4,989,699 states | `make protocol` |
-| Mutants, 33 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 28 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
+| Mutants, 35 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 30 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
 | Continuous integration, clean clone, eight jobs | half an hour | 26.3 minutes, 12,376 s of processor time in its targets, 287 passed, 0 failed, 4 known failures run, every model run, formal run, mutant and proof as expected, coverage report passed | `bash .ci/run` |
 | Worst setup slack of the full design, slow corner, no wires | 0 ps or more | +119.2 ps, no failing endpoint, hold +2.1 ps, on the RTL of `8daa605` (752,252 cells with the 65 macros; unit netlists of `32cf3ec`, whose RTL of those units is the same, with both shells synthesized from `8daa605`); worst path from the tracker pool's new-issue flag to the notice claim registers | `make synth` |
 | Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect` and `lhn_ctrl` (RTL of `4267b66`, before the hold margin), `lhn_amo` and `lhn_trk_busy` (RTL of `d5eb6b8`), `lhn_out_arb`, `lhn_mem_wr_alloc`, `lhn_dir_ecc` and `lhn_trk_walk` (RTL of `4fe28bd`; `lhn_mem_wr_alloc` has since gained one term in its I/O class check and was not laid out again), `lhn_dir_resolve` (RTL of `53937c5`) and `lhn_bi_engine` (RTL of `909363d`) laid out alone at full size and met every figure: worst setup +36.4 ps (WC, `lhn_dir_resolve`), worst hold +6.3 ps (WC, `lhn_ctrl`) and +12.9 ps (BC, `lhn_amo`). The whole tracker at 8 trackers (`LHN_LAYOUT_REDUCED`, RTL of `cfaf18a`, 52,645 cells) met every figure: setup +71.6 ps WC and +629.4 ps BC, hold +40.6 ps WC and +21.2 ps BC, no DRC. The pool RTL changed after it (`8daa605`: the class checks registered in two variants, walk-queued back-invalidations out of the keep count, the notices' last-tracker rule) and its layout on that RTL (+18.5 ps WC setup after global routing) was killed for memory at 16.3 GB in detailed routing beside the clean-clone CI run, so it has no routed result. The other units have no layout result (`doc/implementation.rst`) | `make pnr` |
