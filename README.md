@@ -107,7 +107,8 @@ units, `doc/verification.rst` the testbench and the test plan, and
 ## Results
 
 Figures were measured with the make target named, in the clean-clone run of
-`.ci/run` on revision `116ae23` unless the row says otherwise. Synthesis and
+`.ci/run` on revision `116ae23` unless the row says otherwise. The rows of
+coverage, mutants and continuous integration are from the run on `a5558d4`. Synthesis and
 layout are run outside continuous integration, and each row names the RTL
 revision it was made on (`doc/implementation.rst`).
 
@@ -126,7 +127,7 @@ revision it was made on (`doc/implementation.rst`).
 | Formal proofs, 24 runs | every run proved | 14 unbounded (among them the atomic unit's arithmetic against the A extension, the I/O bridge's same-ID order and B responses, the snoop dispatch queue against the trackers' issue, the tracker pool at 8 trackers with two keep counts, the write-buffer offers and the write buffer's byte merge at 32 lines), 4 bounded (the re-issue wait bound at depth 28 with 2 trackers, refused atomics in the ingress at depth 20, `trk_lock` at depth 18, `mem_wr_aw` at depth 16 with 4 lines) and 6 cover runs, every one as expected. Every formal property also runs as a concurrent assertion in a bound checker (`doc/verification.rst`) | `make formal` |
 | Protocol models, message level and pipeline, 18 runs | every run gives its expected result | all 18 as expected, for example `msg_leave_join` 876,040 states and `pipe_two_lines` 4,989,699 states | `make protocol` |
 | Mutants, 35 deliberate one-line faults | every mutant killed, proved equivalent, or one of at most two waived | 30 killed, 3 proved equivalent, 2 waived (`doc/implementation.rst`) | `make mutants` |
-| Continuous integration, clean clone, eight jobs | half an hour | 26.3 minutes, 12,376 s of processor time in its targets, 287 passed, 0 failed, 4 known failures run, every model run, formal run, mutant and proof as expected, coverage report passed | `bash .ci/run` |
+| Continuous integration, clean clone, eight jobs | half an hour | 27.1 minutes on `a5558d4`, 12,554 s of processor time in its targets, 316 passed, 0 failed, 1 known failure run, every model run, formal run, mutant and proof as expected, coverage report passed (the first clean-clone run of that day timed out `io_wr_prove` at 900 s while a layout held the machine; the second passed it in 492 s) | `bash .ci/run` |
 | Worst setup slack of the full design, slow corner, no wires | 0 ps or more | +119.2 ps, no failing endpoint, hold +2.1 ps, on the RTL of `8daa605` (752,252 cells with the 65 macros; unit netlists of `32cf3ec`, whose RTL of those units is the same, with both shells synthesized from `8daa605`); worst path from the tracker pool's new-issue flag to the notice claim registers | `make synth` |
 | Layout at 533 MHz, both corners | every net routed, no DRC, no negative slack | `lhn_rsp_collect` and `lhn_ctrl` (RTL of `4267b66`, before the hold margin), `lhn_amo` and `lhn_trk_busy` (RTL of `d5eb6b8`), `lhn_out_arb`, `lhn_mem_wr_alloc`, `lhn_dir_ecc` and `lhn_trk_walk` (RTL of `4fe28bd`; `lhn_mem_wr_alloc` has since gained one term in its I/O class check and was not laid out again), `lhn_dir_resolve` (RTL of `53937c5`) and `lhn_bi_engine` (RTL of `909363d`) laid out alone at full size and met every figure: worst setup +36.4 ps (WC, `lhn_dir_resolve`), worst hold +6.3 ps (WC, `lhn_ctrl`) and +12.9 ps (BC, `lhn_amo`). The whole tracker at 8 trackers (`LHN_LAYOUT_REDUCED`, RTL of `cfaf18a`, 52,645 cells) met every figure: setup +71.6 ps WC and +629.4 ps BC, hold +40.6 ps WC and +21.2 ps BC, no DRC. The pool RTL changed after it (`8daa605`: the class checks registered in two variants, walk-queued back-invalidations out of the keep count, the notices' last-tracker rule) and its layout on that RTL (+18.5 ps WC setup after global routing) was killed for memory at 16.3 GB in detailed routing beside the clean-clone CI run, so it has no routed result. The other units have no layout result (`doc/implementation.rst`) | `make pnr` |
 | Synthesized netlist, top-level tests in Verilator | `top_smoke` passes | `top_smoke` passed on the netlist of `909363d`; the build step of the testbench with the unit netlists took 22 minutes at two jobs with a peak of 8.2 GB. `top_random_1`, `top_amo_io_wide_1`, `top_idle_latency` and `top_io_stream` passed on the release netlist of `fb48009` and were not run on the new one ; none was run on the netlist of `8daa605` | `make netlist-sim` |
